@@ -1,0 +1,19 @@
++define+PT_NATIVE
++incdir+${PT_ROOT}/rtl/include
+${PT_ROOT}/rtl/pkg/pt_cfg_pkg.sv
+${PT_ROOT}/rtl/pkg/pt_pkg.sv
+${PT_ROOT}/rtl/common/pt_fifo.sv
+${PT_ROOT}/rtl/common/pt_rr_arb.sv
+${PT_ROOT}/rtl/common/pt_plru_tree.sv
+${PT_ROOT}/rtl/common/pt_ram_1rw.sv
+${PT_ROOT}/rtl/common/pt_reset_sync.sv
+${PT_ROOT}/rtl/common/pt_err_merge.sv
+${PT_ROOT}/rtl/l1tlb/pt_l1tlb.sv
+${PT_ROOT}/rtl/l2tlb/pt_l2tlb.sv
+${PT_ROOT}/rtl/walker/pt_walker.sv
+${PT_ROOT}/rtl/axi/pt_axi.sv
+${PT_ROOT}/rtl/sd/pt_sd_init.sv
+${PT_ROOT}/rtl/sd/pt_sd_dist.sv
+${PT_ROOT}/rtl/sd/pt_sd_agent.sv
+${PT_ROOT}/rtl/regs/pt_regs.sv
+${PT_ROOT}/rtl/top/pt_top.sv

@@ -1,0 +1,674 @@
+// =============================================================================
+// pt_top.sv : porthole-tlb cluster top level
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_top
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+#(
+  parameter int unsigned NUM_HARTS = 16
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic [2:0]                          cluster_id_i,
+
+  // ---------------------------------------------------------------------------
+  // ITLB ports
+  // ---------------------------------------------------------------------------
+  input  logic [NUM_HARTS-1:0]                itlb_req_valid_i,
+  output logic [NUM_HARTS-1:0]                itlb_req_ready_o,
+  input  logic [NUM_HARTS-1:0][TAG_W-1:0]     itlb_req_tag_i,
+  input  logic [NUM_HARTS-1:0][XLEN-1:0]      itlb_req_vaddr_i,
+  input  logic [NUM_HARTS-1:0]                itlb_req_priv_u_i,
+  input  logic [NUM_HARTS-1:0]                itlb_req_virt_i,
+  output logic [NUM_HARTS-1:0]                itlb_rsp_valid_o,
+  output logic [NUM_HARTS-1:0][TAG_W-1:0]     itlb_rsp_tag_o,
+  output logic [NUM_HARTS-1:0]                itlb_rsp_fault_o,
+  output logic [NUM_HARTS-1:0][PA_W-1:0]      itlb_rsp_paddr_o,
+  output logic [NUM_HARTS-1:0][4:0]           itlb_rsp_cause_o,
+  output logic [NUM_HARTS-1:0][XLEN-1:0]      itlb_rsp_tval_o,
+  output logic [NUM_HARTS-1:0][XLEN-1:0]      itlb_rsp_tval2_o,
+  output logic [NUM_HARTS-1:0]                itlb_rsp_implicit_o,
+
+  // ---------------------------------------------------------------------------
+  // DTLB ports
+  // ---------------------------------------------------------------------------
+  input  logic [NUM_HARTS-1:0]                dtlb_req_valid_i,
+  output logic [NUM_HARTS-1:0]                dtlb_req_ready_o,
+  input  logic [NUM_HARTS-1:0][TAG_W-1:0]     dtlb_req_tag_i,
+  input  logic [NUM_HARTS-1:0][XLEN-1:0]      dtlb_req_vaddr_i,
+  input  logic [NUM_HARTS-1:0]                dtlb_req_store_i,
+  input  logic [NUM_HARTS-1:0]                dtlb_req_priv_u_i,
+  input  logic [NUM_HARTS-1:0]                dtlb_req_virt_i,
+  input  logic [NUM_HARTS-1:0]                dtlb_req_hlvx_i,
+  output logic [NUM_HARTS-1:0]                dtlb_rsp_valid_o,
+  output logic [NUM_HARTS-1:0][TAG_W-1:0]     dtlb_rsp_tag_o,
+  output logic [NUM_HARTS-1:0]                dtlb_rsp_fault_o,
+  output logic [NUM_HARTS-1:0][PA_W-1:0]      dtlb_rsp_paddr_o,
+  output logic [NUM_HARTS-1:0][4:0]           dtlb_rsp_cause_o,
+  output logic [NUM_HARTS-1:0][XLEN-1:0]      dtlb_rsp_tval_o,
+  output logic [NUM_HARTS-1:0][XLEN-1:0]      dtlb_rsp_tval2_o,
+  output logic [NUM_HARTS-1:0]                dtlb_rsp_implicit_o,
+
+  // ---------------------------------------------------------------------------
+  // Translation context per hart
+  // ---------------------------------------------------------------------------
+  input  logic [NUM_HARTS-1:0][XLEN-1:0]      hart_satp_i,
+  input  logic [NUM_HARTS-1:0][XLEN-1:0]      hart_vsatp_i,
+  input  logic [NUM_HARTS-1:0][XLEN-1:0]      hart_hgatp_i,
+  input  logic [NUM_HARTS-1:0]                hart_sum_i,
+  input  logic [NUM_HARTS-1:0]                hart_mxr_i,
+  input  logic [NUM_HARTS-1:0]                hart_vsum_i,
+  input  logic [NUM_HARTS-1:0]                hart_vmxr_i,
+  input  logic [NUM_HARTS-1:0]                hart_adue_i,
+  input  logic [NUM_HARTS-1:0]                hart_hadue_i,
+
+  // ---------------------------------------------------------------------------
+  // AXI5 manager
+  // ---------------------------------------------------------------------------
+  output logic                                axi_awvalid_o,
+  input  logic                                axi_awready_i,
+  output logic [AXI_ID_W-1:0]                 axi_awid_o,
+  output logic [AXI_ADDR_W-1:0]               axi_awaddr_o,
+  output logic [7:0]                          axi_awlen_o,
+  output logic [2:0]                          axi_awsize_o,
+  output logic [1:0]                          axi_awburst_o,
+  output logic                                axi_awlock_o,
+  output logic [3:0]                          axi_awcache_o,
+  output logic [2:0]                          axi_awprot_o,
+  output logic [3:0]                          axi_awqos_o,
+  output logic [5:0]                          axi_awatop_o,
+  output logic                                axi_wvalid_o,
+  input  logic                                axi_wready_i,
+  output logic [AXI_DATA_W-1:0]               axi_wdata_o,
+  output logic [AXI_STRB_W-1:0]               axi_wstrb_o,
+  output logic                                axi_wlast_o,
+  input  logic                                axi_bvalid_i,
+  output logic                                axi_bready_o,
+  input  logic [AXI_ID_W-1:0]                 axi_bid_i,
+  input  logic [1:0]                          axi_bresp_i,
+  output logic                                axi_arvalid_o,
+  input  logic                                axi_arready_i,
+  output logic [AXI_ID_W-1:0]                 axi_arid_o,
+  output logic [AXI_ADDR_W-1:0]               axi_araddr_o,
+  output logic [7:0]                          axi_arlen_o,
+  output logic [2:0]                          axi_arsize_o,
+  output logic [1:0]                          axi_arburst_o,
+  output logic                                axi_arlock_o,
+  output logic [3:0]                          axi_arcache_o,
+  output logic [2:0]                          axi_arprot_o,
+  output logic [3:0]                          axi_arqos_o,
+  input  logic                                axi_rvalid_i,
+  output logic                                axi_rready_o,
+  input  logic [AXI_ID_W-1:0]                 axi_rid_i,
+  input  logic [AXI_DATA_W-1:0]               axi_rdata_i,
+  input  logic [1:0]                          axi_rresp_i,
+  input  logic                                axi_rlast_i,
+
+  // ---------------------------------------------------------------------------
+  // APB4 slave
+  // ---------------------------------------------------------------------------
+  input  logic                                apb_psel_i,
+  input  logic                                apb_penable_i,
+  input  logic                                apb_pwrite_i,
+  input  logic [APB_ADDR_W-1:0]               apb_paddr_i,
+  input  logic [APB_DATA_W-1:0]               apb_pwdata_i,
+  input  logic [APB_DATA_W/8-1:0]             apb_pstrb_i,
+  input  logic [2:0]                          apb_pprot_i,
+  output logic                                apb_pready_o,
+  output logic [APB_DATA_W-1:0]               apb_prdata_o,
+  output logic                                apb_pslverr_o,
+
+  // ---------------------------------------------------------------------------
+  // Inter-cluster links
+  // ---------------------------------------------------------------------------
+  output logic                                xc_tx_valid_o,
+  output logic [XC_FLIT_W-1:0]                xc_tx_flit_o,
+  output logic                                xc_tx_vc_o,
+  output logic                                xc_tx_head_o,
+  output logic                                xc_tx_tail_o,
+  input  logic [1:0]                          xc_tx_credit_i,
+  input  logic                                xc_rx_valid_i,
+  input  logic [XC_FLIT_W-1:0]                xc_rx_flit_i,
+  input  logic                                xc_rx_vc_i,
+  input  logic                                xc_rx_head_i,
+  input  logic                                xc_rx_tail_i,
+  output logic [1:0]                          xc_rx_credit_o,
+
+  // ---------------------------------------------------------------------------
+  // Error interrupt
+  // ---------------------------------------------------------------------------
+  output logic                                irq_o
+);
+
+  localparam int unsigned NUM_ERR = ERR_SRCS;
+
+  logic rst_n;
+
+  // Walker side
+  logic         [NUM_HARTS-1:0] walk_valid;
+  logic         [NUM_HARTS-1:0] walk_ready;
+  pt_walk_req_t [NUM_HARTS-1:0] walk_req;
+  logic         [NUM_HARTS-1:0] walk_rsp_valid;
+  logic         [NUM_HARTS-1:0] walk_rsp_ready;
+  pt_fill_t                     walk_rsp;
+  logic                         mem_valid;
+  logic                         mem_ready;
+  pt_walk_mem_req_t             mem_req;
+  logic                         mem_rsp_valid;
+  pt_walk_mem_rsp_t             mem_rsp;
+
+  // Shootdown fabric
+  logic                         cmd_valid;
+  pt_cmd_req_t                  cmd_req;
+  logic                         cmd_ready;
+  logic [31:0]                  cmd_rdata;
+  logic                         cmd_err;
+  logic                         pl_valid;
+  logic                         pl_ready;
+  pt_pl_req_t                   pl_req;
+  logic                         pl_rsp_valid;
+  logic                         pl_rsp_ready;
+  pt_pl_rsp_t                   pl_rsp;
+  logic                         rq_valid;
+  logic                         rq_ready;
+  pt_sd_req_t                   rq;
+  logic                         act_rd_valid;
+  logic [SLOT_W-1:0]            act_rd_slot;
+  logic [ACT_IX_W-1:0]          act_rd_index;
+  pt_action_t                   act_rd;
+  logic                         done_valid;
+  logic [SLOT_W-1:0]            done_slot;
+  logic                         done_wr_err;
+  logic                         disp_valid;
+  pt_sd_disp_t                  disp;
+  logic [NUM_HARTS-1:0]         disp_targets;
+  logic [NUM_HARTS-1:0]         agent_ready;
+  logic                         walker_purge_ready;
+  logic [DSEQ_W-1:0]            last_dseq;
+  logic [DSEQ_W-1:0]            walker_done_dseq;
+  logic [NUM_HARTS-1:0]         ack_valid;
+  pt_sd_ack_t [NUM_HARTS-1:0]   ack;
+  logic [NUM_HARTS-1:0]         offline;
+  logic                         wr_valid;
+  logic                         wr_ready;
+  pt_sd_wr_t                    wr_req;
+  logic                         wr_rsp_valid;
+  pt_sd_wr_rsp_t                wr_rsp;
+
+  // Configuration and errors
+  logic [NUM_HARTS-1:0]         online;
+  logic [31:0]                  sd_timeout;
+  pt_part_cfg_t                 part_cfg;
+  logic [NUM_ERR-1:0]           err_valid;
+  logic [NUM_ERR-1:0]           err_ready;
+  pt_err_t [NUM_ERR-1:0]        err;
+  logic [NUM_HARTS-1:0]         tlb_err_valid;
+  pt_err_t [NUM_HARTS-1:0]      tlb_err;
+  logic [NUM_HARTS-1:0]         tlb_err_ready;
+  logic [NUM_HARTS-1:0]         tlb_err_lost;
+  logic                         tlb_err_lost_all;
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  pt_reset_sync u_reset_sync (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  // ===========================================================================
+  // Per-hart translation path and agent
+  // ===========================================================================
+  for (genvar hart = 0; hart < NUM_HARTS; hart++) begin : g_hart
+    pt_hart_ctx_t        csr;
+    pt_xlate_req_t       ireq;
+    pt_xlate_req_t       dreq;
+    pt_xlate_rsp_t       irsp;
+    pt_xlate_rsp_t       drsp;
+    logic                imiss_valid;
+    logic                imiss_ready;
+    pt_miss_req_t        imiss;
+    logic                ifill_valid;
+    pt_fill_t            ifill;
+    logic                dmiss_valid;
+    logic                dmiss_ready;
+    pt_miss_req_t        dmiss;
+    logic                dfill_valid;
+    pt_fill_t            dfill;
+    logic                hold;
+    logic                epoch_bump;
+    logic                flush;
+    logic [2:0]          drained;
+    logic [2:0]          busy;
+    logic [2:0]          starving;
+    logic [2:0]          purge_valid;
+    logic [2:0]          purge_ready;
+    pt_purge_t           purge;
+    logic [2:0][AGENT_FIFO-1:0] purge_done;
+    logic [2:0]          array_err_valid;
+    pt_err_t [2:0]       array_err;
+
+    // Context and request fields
+    assign csr.satp   = hart_satp_i[hart];
+    assign csr.vsatp  = hart_vsatp_i[hart];
+    assign csr.hgatp  = hart_hgatp_i[hart];
+    assign csr.sum    = hart_sum_i[hart];
+    assign csr.mxr    = hart_mxr_i[hart];
+    assign csr.vsum   = hart_vsum_i[hart];
+    assign csr.vmxr   = hart_vmxr_i[hart];
+    assign csr.adue   = hart_adue_i[hart];
+    assign csr.hadue  = hart_hadue_i[hart];
+
+    assign ireq.tag    = itlb_req_tag_i[hart];
+    assign ireq.vaddr  = itlb_req_vaddr_i[hart];
+    assign ireq.access = ACC_FETCH;
+    assign ireq.priv_u = itlb_req_priv_u_i[hart];
+    assign ireq.virt   = itlb_req_virt_i[hart];
+    assign ireq.hlvx   = 1'b0;
+
+    assign dreq.tag    = dtlb_req_tag_i[hart];
+    assign dreq.vaddr  = dtlb_req_vaddr_i[hart];
+    assign dreq.access = dtlb_req_store_i[hart] ? ACC_STORE : ACC_LOAD;
+    assign dreq.priv_u = dtlb_req_priv_u_i[hart];
+    assign dreq.virt   = dtlb_req_virt_i[hart];
+    assign dreq.hlvx   = dtlb_req_hlvx_i[hart];
+
+    assign itlb_rsp_tag_o[hart]      = irsp.tag;
+    assign itlb_rsp_fault_o[hart]    = irsp.fault;
+    assign itlb_rsp_paddr_o[hart]    = irsp.paddr;
+    assign itlb_rsp_cause_o[hart]    = irsp.cause;
+    assign itlb_rsp_tval_o[hart]     = irsp.tval;
+    assign itlb_rsp_tval2_o[hart]    = irsp.tval2;
+    assign itlb_rsp_implicit_o[hart] = irsp.implicit;
+
+    assign dtlb_rsp_tag_o[hart]      = drsp.tag;
+    assign dtlb_rsp_fault_o[hart]    = drsp.fault;
+    assign dtlb_rsp_paddr_o[hart]    = drsp.paddr;
+    assign dtlb_rsp_cause_o[hart]    = drsp.cause;
+    assign dtlb_rsp_tval_o[hart]     = drsp.tval;
+    assign dtlb_rsp_tval2_o[hart]    = drsp.tval2;
+    assign dtlb_rsp_implicit_o[hart] = drsp.implicit;
+
+    // -------------------------------------------------------------------------
+    // ITLB
+    // -------------------------------------------------------------------------
+    pt_l1tlb #(
+      .ENTRIES (ITLB_ENTRIES)
+    ) u_itlb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .req_valid_i   (itlb_req_valid_i[hart]),
+      .req_ready_o   (itlb_req_ready_o[hart]),
+      .req_i         (ireq),
+      .csr_i         (csr),
+      .rsp_valid_o   (itlb_rsp_valid_o[hart]),
+      .rsp_o         (irsp),
+      .miss_valid_o  (imiss_valid),
+      .miss_ready_i  (imiss_ready),
+      .miss_o        (imiss),
+      .fill_valid_i  (ifill_valid),
+      .fill_i        (ifill),
+      .hold_i        (hold),
+      .epoch_bump_i  (epoch_bump),
+      .flush_i       (flush),
+      .drained_o     (drained[0]),
+      .busy_o        (busy[0]),
+      .starving_o    (starving[0]),
+      .purge_valid_i (purge_valid[0]),
+      .purge_ready_o (purge_ready[0]),
+      .purge_i       (purge),
+      .purge_done_o  (purge_done[0]),
+      .err_valid_o   (array_err_valid[0]),
+      .err_o         (array_err[0])
+    );
+
+    // -------------------------------------------------------------------------
+    // DTLB
+    // -------------------------------------------------------------------------
+    pt_l1tlb #(
+      .ENTRIES (DTLB_ENTRIES)
+    ) u_dtlb (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .req_valid_i   (dtlb_req_valid_i[hart]),
+      .req_ready_o   (dtlb_req_ready_o[hart]),
+      .req_i         (dreq),
+      .csr_i         (csr),
+      .rsp_valid_o   (dtlb_rsp_valid_o[hart]),
+      .rsp_o         (drsp),
+      .miss_valid_o  (dmiss_valid),
+      .miss_ready_i  (dmiss_ready),
+      .miss_o        (dmiss),
+      .fill_valid_i  (dfill_valid),
+      .fill_i        (dfill),
+      .hold_i        (hold),
+      .epoch_bump_i  (epoch_bump),
+      .flush_i       (flush),
+      .drained_o     (drained[1]),
+      .busy_o        (busy[1]),
+      .starving_o    (starving[1]),
+      .purge_valid_i (purge_valid[1]),
+      .purge_ready_o (purge_ready[1]),
+      .purge_i       (purge),
+      .purge_done_o  (purge_done[1]),
+      .err_valid_o   (array_err_valid[1]),
+      .err_o         (array_err[1])
+    );
+
+    // -------------------------------------------------------------------------
+    // L2 slice
+    // -------------------------------------------------------------------------
+    pt_l2tlb u_l2tlb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .imiss_valid_i    (imiss_valid),
+      .imiss_ready_o    (imiss_ready),
+      .imiss_i          (imiss),
+      .ifill_valid_o    (ifill_valid),
+      .ifill_o          (ifill),
+      .dmiss_valid_i    (dmiss_valid),
+      .dmiss_ready_o    (dmiss_ready),
+      .dmiss_i          (dmiss),
+      .dfill_valid_o    (dfill_valid),
+      .dfill_o          (dfill),
+      .walk_valid_o     (walk_valid[hart]),
+      .walk_ready_i     (walk_ready[hart]),
+      .walk_o           (walk_req[hart]),
+      .walk_rsp_valid_i (walk_rsp_valid[hart]),
+      .walk_rsp_ready_o (walk_rsp_ready[hart]),
+      .walk_rsp_i       (walk_rsp),
+      .hold_i           (hold),
+      .epoch_bump_i     (epoch_bump),
+      .flush_i          (flush),
+      .drained_o        (drained[2]),
+      .busy_o           (busy[2]),
+      .starving_o       (starving[2]),
+      .purge_valid_i    (purge_valid[2]),
+      .purge_ready_o    (purge_ready[2]),
+      .purge_i          (purge),
+      .purge_done_o     (purge_done[2]),
+      .err_valid_o      (array_err_valid[2]),
+      .err_o            (array_err[2])
+    );
+
+    // -------------------------------------------------------------------------
+    // Shootdown agent
+    // -------------------------------------------------------------------------
+    pt_sd_agent u_agent (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .online_i           (online[hart]),
+      .offline_o          (offline[hart]),
+      .disp_valid_i       (disp_valid),
+      .disp_i             (disp),
+      .disp_target_i      (disp_targets[hart]),
+      .disp_ready_o       (agent_ready[hart]),
+      .last_dseq_i        (last_dseq),
+      .walker_done_dseq_i (walker_done_dseq),
+      .ack_valid_o        (ack_valid[hart]),
+      .ack_o              (ack[hart]),
+      .hold_o             (hold),
+      .epoch_bump_o       (epoch_bump),
+      .flush_o            (flush),
+      .drained_i          (drained),
+      .busy_i             (busy),
+      .starving_i         (starving),
+      .purge_valid_o      (purge_valid),
+      .purge_ready_i      (purge_ready),
+      .purge_o            (purge),
+      .purge_done_i       (purge_done)
+    );
+
+    // Parity and multiple-hit reports, one per cycle per hart
+    pt_err_merge #(
+      .N (3)
+    ) u_err_merge (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .err_valid_i (array_err_valid),
+      .err_i       (array_err),
+      .err_valid_o (tlb_err_valid[hart]),
+      .err_ready_i (tlb_err_ready[hart]),
+      .err_o       (tlb_err[hart]),
+      .err_lost_o  (tlb_err_lost[hart])
+    );
+  end
+
+  // ===========================================================================
+  // Walker
+  // ===========================================================================
+  pt_walker #(
+    .NUM_HARTS (NUM_HARTS)
+  ) u_walker (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .walk_valid_i      (walk_valid),
+    .walk_ready_o      (walk_ready),
+    .walk_i            (walk_req),
+    .walk_rsp_valid_o  (walk_rsp_valid),
+    .walk_rsp_ready_i  (walk_rsp_ready),
+    .walk_rsp_o        (walk_rsp),
+    .mem_valid_o       (mem_valid),
+    .mem_ready_i       (mem_ready),
+    .mem_o             (mem_req),
+    .mem_rsp_valid_i   (mem_rsp_valid),
+    .mem_rsp_i         (mem_rsp),
+    .purge_valid_i     (disp_valid),
+    .purge_ready_o     (walker_purge_ready),
+    .purge_i           (disp),
+    .purge_targets_i   (disp_targets),
+    .purge_done_dseq_o (walker_done_dseq),
+    .part_i            (part_cfg)
+  );
+
+  // ===========================================================================
+  // AXI manager
+  // ===========================================================================
+  pt_axi u_axi (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .walk_valid_i     (mem_valid),
+    .walk_ready_o     (mem_ready),
+    .walk_i           (mem_req),
+    .walk_rsp_valid_o (mem_rsp_valid),
+    .walk_rsp_o       (mem_rsp),
+    .pl_valid_i       (pl_valid),
+    .pl_ready_o       (pl_ready),
+    .pl_i             (pl_req),
+    .pl_rsp_valid_o   (pl_rsp_valid),
+    .pl_rsp_ready_i   (pl_rsp_ready),
+    .pl_rsp_o         (pl_rsp),
+    .wr_valid_i       (wr_valid),
+    .wr_ready_o       (wr_ready),
+    .wr_i             (wr_req),
+    .wr_rsp_valid_o   (wr_rsp_valid),
+    .wr_rsp_o         (wr_rsp),
+    .axi_awvalid_o    (axi_awvalid_o),
+    .axi_awready_i    (axi_awready_i),
+    .axi_awid_o       (axi_awid_o),
+    .axi_awaddr_o     (axi_awaddr_o),
+    .axi_awlen_o      (axi_awlen_o),
+    .axi_awsize_o     (axi_awsize_o),
+    .axi_awburst_o    (axi_awburst_o),
+    .axi_awlock_o     (axi_awlock_o),
+    .axi_awcache_o    (axi_awcache_o),
+    .axi_awprot_o     (axi_awprot_o),
+    .axi_awqos_o      (axi_awqos_o),
+    .axi_awatop_o     (axi_awatop_o),
+    .axi_wvalid_o     (axi_wvalid_o),
+    .axi_wready_i     (axi_wready_i),
+    .axi_wdata_o      (axi_wdata_o),
+    .axi_wstrb_o      (axi_wstrb_o),
+    .axi_wlast_o      (axi_wlast_o),
+    .axi_bvalid_i     (axi_bvalid_i),
+    .axi_bready_o     (axi_bready_o),
+    .axi_bid_i        (axi_bid_i),
+    .axi_bresp_i      (axi_bresp_i),
+    .axi_arvalid_o    (axi_arvalid_o),
+    .axi_arready_i    (axi_arready_i),
+    .axi_arid_o       (axi_arid_o),
+    .axi_araddr_o     (axi_araddr_o),
+    .axi_arlen_o      (axi_arlen_o),
+    .axi_arsize_o     (axi_arsize_o),
+    .axi_arburst_o    (axi_arburst_o),
+    .axi_arlock_o     (axi_arlock_o),
+    .axi_arcache_o    (axi_arcache_o),
+    .axi_arprot_o     (axi_arprot_o),
+    .axi_arqos_o      (axi_arqos_o),
+    .axi_rvalid_i     (axi_rvalid_i),
+    .axi_rready_o     (axi_rready_o),
+    .axi_rid_i        (axi_rid_i),
+    .axi_rdata_i      (axi_rdata_i),
+    .axi_rresp_i      (axi_rresp_i),
+    .axi_rlast_i      (axi_rlast_i)
+  );
+
+  // ===========================================================================
+  // Shootdown initiator and distributor
+  // ===========================================================================
+  pt_sd_init #(
+    .NUM_HARTS (NUM_HARTS)
+  ) u_sd_init (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .cluster_id_i   (cluster_id_i),
+    .cmd_valid_i    (cmd_valid),
+    .cmd_i          (cmd_req),
+    .cmd_ready_o    (cmd_ready),
+    .cmd_rdata_o    (cmd_rdata),
+    .cmd_err_o      (cmd_err),
+    .pl_valid_o     (pl_valid),
+    .pl_ready_i     (pl_ready),
+    .pl_o           (pl_req),
+    .pl_rsp_valid_i (pl_rsp_valid),
+    .pl_rsp_ready_o (pl_rsp_ready),
+    .pl_rsp_i       (pl_rsp),
+    .rq_valid_o     (rq_valid),
+    .rq_ready_i     (rq_ready),
+    .rq_o           (rq),
+    .act_rd_valid_i (act_rd_valid),
+    .act_rd_slot_i  (act_rd_slot),
+    .act_rd_index_i (act_rd_index),
+    .act_rd_o       (act_rd),
+    .done_valid_i   (done_valid),
+    .done_slot_i    (done_slot),
+    .done_wr_err_i  (done_wr_err),
+    .err_valid_o    (err_valid[ERR_SRC_INIT]),
+    .err_ready_i    (err_ready[ERR_SRC_INIT]),
+    .err_o          (err[ERR_SRC_INIT])
+  );
+
+  pt_sd_dist #(
+    .NUM_HARTS (NUM_HARTS)
+  ) u_sd_dist (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .cluster_id_i       (cluster_id_i),
+    .rq_valid_i         (rq_valid),
+    .rq_ready_o         (rq_ready),
+    .rq_i               (rq),
+    .act_rd_valid_o     (act_rd_valid),
+    .act_rd_slot_o      (act_rd_slot),
+    .act_rd_index_o     (act_rd_index),
+    .act_rd_i           (act_rd),
+    .done_valid_o       (done_valid),
+    .done_slot_o        (done_slot),
+    .done_wr_err_o      (done_wr_err),
+    .disp_valid_o       (disp_valid),
+    .disp_o             (disp),
+    .disp_targets_o     (disp_targets),
+    .agent_ready_i      (agent_ready),
+    .walker_ready_i     (walker_purge_ready),
+    .last_dseq_o        (last_dseq),
+    .walker_done_dseq_i (walker_done_dseq),
+    .ack_valid_i        (ack_valid),
+    .ack_i              (ack),
+    .offline_i          (offline),
+    .timeout_i          (sd_timeout),
+    .wr_valid_o         (wr_valid),
+    .wr_ready_i         (wr_ready),
+    .wr_o               (wr_req),
+    .wr_rsp_valid_i     (wr_rsp_valid),
+    .wr_rsp_i           (wr_rsp),
+    .err_valid_o        (err_valid[ERR_SRC_DIST]),
+    .err_ready_i        (err_ready[ERR_SRC_DIST]),
+    .err_o              (err[ERR_SRC_DIST])
+  );
+
+  // ===========================================================================
+  // Array errors of every hart, one per cycle into the log
+  // ===========================================================================
+  assign tlb_err_ready = '1;
+
+  pt_err_merge #(
+    .N (NUM_HARTS)
+  ) u_tlb_err_merge (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .err_valid_i (tlb_err_valid),
+    .err_i       (tlb_err),
+    .err_valid_o (err_valid[ERR_SRC_TLB]),
+    .err_ready_i (err_ready[ERR_SRC_TLB]),
+    .err_o       (err[ERR_SRC_TLB]),
+    .err_lost_o  (tlb_err_lost_all)
+  );
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  pt_regs #(
+    .NUM_HARTS (NUM_HARTS),
+    .NUM_ERR   (NUM_ERR)
+  ) u_regs (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .cluster_id_i (cluster_id_i),
+    .psel_i       (apb_psel_i),
+    .penable_i    (apb_penable_i),
+    .pwrite_i     (apb_pwrite_i),
+    .paddr_i      (apb_paddr_i),
+    .pwdata_i     (apb_pwdata_i),
+    .pstrb_i      (apb_pstrb_i),
+    .pprot_i      (apb_pprot_i),
+    .pready_o     (apb_pready_o),
+    .prdata_o     (apb_prdata_o),
+    .pslverr_o    (apb_pslverr_o),
+    .cmd_valid_o  (cmd_valid),
+    .cmd_o        (cmd_req),
+    .cmd_ready_i  (cmd_ready),
+    .cmd_rdata_i  (cmd_rdata),
+    .cmd_err_i    (cmd_err),
+    .online_o     (online),
+    .sd_timeout_o (sd_timeout),
+    .part_o       (part_cfg),
+    .err_valid_i  (err_valid),
+    .err_ready_o  (err_ready),
+    .err_i        (err),
+    .err_lost_i   (tlb_err_lost != '0 || tlb_err_lost_all),
+    .irq_o        (irq_o)
+  );
+
+  // ===========================================================================
+  // Inter-cluster links, idle until pt_xc is built
+  // ===========================================================================
+  assign err_valid[ERR_SRC_XC] = 1'b0;
+  assign err[ERR_SRC_XC]       = '0;
+  assign xc_tx_valid_o         = 1'b0;
+  assign xc_tx_flit_o          = '0;
+  assign xc_tx_vc_o            = 1'b0;
+  assign xc_tx_head_o          = 1'b0;
+  assign xc_tx_tail_o          = 1'b0;
+  assign xc_rx_credit_o        = '0;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PT_ASSERT_KNOWN(top_irq_known, irq_o, clk_i, rst_n)
+  `PT_ASSERT_KNOWN(top_axi_valid_known, {axi_awvalid_o, axi_wvalid_o, axi_arvalid_o}, clk_i, rst_n)
+  `PT_ASSERT_KNOWN(top_ready_known, {itlb_req_ready_o, dtlb_req_ready_o}, clk_i, rst_n)
+
+endmodule
