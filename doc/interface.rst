@@ -1,0 +1,576 @@
+=======================
+porthole-tlb interface
+=======================
+
+1. Overview
+===========
+
+``pt_top`` translates virtual addresses for the harts of one cluster and
+carries out TLB shootdowns requested by those harts. Each hart has an ITLB
+port, a DTLB port and a set of context inputs. The cluster has one AXI5
+manager port toward the coherent L2, one APB4 slave port for registers and
+command pages, a pair of inter-cluster links, a cluster number strap and an
+error interrupt. Everything is synchronous to ``clk_i``.
+
+The block is built in two variants selected at compile time.
+
+========  ================================================================
+Build     Translation
+========  ================================================================
+HYP       Sv39 and Sv48 for V=0. For V=1, Sv39 or Sv48 VS-stage over
+          Sv39x4 or Sv48x4 G-stage, Bare allowed in either stage.
+          14-bit VMIDs.
+NATIVE    Sv39, Sv48 and Sv57, single stage. V=1 requests are treated as
+          V=0 and the hypervisor context inputs are ignored.
+========  ================================================================
+
+2. Clock and reset
+==================
+
+The block has one clock domain. ``rst_ni`` is asynchronous and active low,
+and its release is synchronized inside the block, so the block leaves reset
+two cycles after ``rst_ni`` rises. Reset clears every TLB, walk cache,
+request slot, error log entry and register, abandons every walk and
+shootdown in progress, and restores the register reset values. While the
+block is in reset, and in the two cycles of the release, every ready output
+is low and every valid output is low, so no port accepts or starts a transfer.
+An access may be presented in the first cycle after that and is accepted
+normally.
+
+The AXI interconnect and the APB manager must be reset together with the
+block. A response for a transaction issued before a reset must never reach
+the block after it.
+
+3. Ports
+========
+
+The following table lists the ports of ``pt_top``. ``N`` is the parameter
+``NUM_HARTS`` (16 for the product, 4 for the layout). Per-hart ports are
+packed arrays indexed by hart.
+
+=========================  =====  ========  ===================================
+Port                       Dir    Width     Description
+=========================  =====  ========  ===================================
+clk_i                      in     1         Clock
+rst_ni                     in     1         Asynchronous reset, active low
+cluster_id_i               in     3         Cluster number strap, static
+itlb_req_valid_i           in     N         Fetch translation request
+itlb_req_ready_o           out    N         Request accepted
+itlb_req_tag_i             in     N x 3     Request tag
+itlb_req_vaddr_i           in     N x 64    Virtual address
+itlb_req_priv_u_i          in     N         Effective privilege is U (else S)
+itlb_req_virt_i            in     N         V=1 (guest) access
+itlb_rsp_valid_o           out    N         Response, one cycle
+itlb_rsp_tag_o             out    N x 3     Tag of the request answered
+itlb_rsp_fault_o           out    N         Fault (else translation)
+itlb_rsp_paddr_o           out    N x 56    Physical address
+itlb_rsp_cause_o           out    N x 5     Exception code
+itlb_rsp_tval_o            out    N x 64    Faulting virtual address
+itlb_rsp_tval2_o           out    N x 64    Guest physical address >> 2
+itlb_rsp_implicit_o        out    N         Fault on an implicit VS access
+dtlb_req_*                 in     as ITLB   Same as ITLB, plus the two below
+dtlb_req_store_i           in     N         Store or AMO (else load)
+dtlb_req_hlvx_i            in     N         HLVX load (execute permission)
+dtlb_rsp_*                 out    as ITLB   Same as ITLB
+hart_satp_i                in     N x 64    satp
+hart_vsatp_i               in     N x 64    vsatp
+hart_hgatp_i               in     N x 64    hgatp
+hart_sum_i                 in     N         mstatus.SUM
+hart_mxr_i                 in     N         mstatus.MXR
+hart_vsum_i                in     N         vsstatus.SUM
+hart_vmxr_i                in     N         vsstatus.MXR
+hart_adue_i                in     N         menvcfg.ADUE
+hart_hadue_i               in     N         henvcfg.ADUE
+axi_aw*, axi_w*, axi_b*    both   AXI5      Write channels, section 6
+axi_ar*, axi_r*            both   AXI5      Read channels, section 6
+apb_p*                     both   APB4      Register port, section 7
+xc_tx_*, xc_rx_*           both   64        Inter-cluster links, section 9
+irq_o                      out    1         Error log not empty
+=========================  =====  ========  ===================================
+
+4. Translation ports
+====================
+
+4.1 Requests and responses
+--------------------------
+
+A request is accepted in a cycle where its valid and ready are both high.
+Valid may be raised at any time and need not wait for ready. Each TLB
+accepts at most 8 requests that have not yet been answered, and the tag of
+an accepted request must not be reused until it has been answered. Every
+accepted request is answered exactly once by a one-cycle pulse on the
+response port, with its tag. There is no backpressure on responses.
+
+Responses may come in any order. A request that hits in the TLB is answered
+two cycles after it was accepted, and a TLB accepts one request per cycle
+while it hits. A request that misses the ITLB or DTLB and hits in the hart's
+L2 TLB is answered six cycles after the cycle in which an L1 hit would have
+answered, that is eight cycles after acceptance, when the L2 TLB is otherwise
+idle. Requests that miss wait without blocking later hits.
+
+``itlb_req_ready_o`` and ``dtlb_req_ready_o`` are low during reset, while a
+shootdown holds the hart (section 8.5), while the hart is offline, and in a
+cycle in which the TLB replays a waiting request.
+
+4.2 Context
+-----------
+
+The context inputs of a hart are sampled in the cycle in which a request is
+accepted, and the sampled values apply to that request until it is answered.
+A change of ``satp``, ``vsatp`` or ``hgatp`` therefore never affects a request
+that was already accepted. Software must make a context change visible in
+the usual way of the privileged architecture: a new ASID or VMID needs no
+fence, a reused one needs a shootdown of that ASID or VMID.
+
+The fields used are MODE, ASID (or VMID) and PPN of the three address
+translation registers. MODE values other than Bare, Sv39 and Sv48 (and Sv57
+in the NATIVE build) are taken as Bare. For V=0 the block uses ``satp``,
+mstatus.SUM, mstatus.MXR and menvcfg.ADUE. For V=1 it uses ``vsatp`` with
+vsstatus.SUM, the OR of vsstatus.MXR and mstatus.MXR, and henvcfg.ADUE for
+the VS-stage, and ``hgatp`` with mstatus.MXR and menvcfg.ADUE for the G-stage.
+
+4.3 Translation
+---------------
+
+Translation follows the RISC-V privileged architecture for the supported
+modes. When V=0 and satp is Bare, or when V=1 and both vsatp and hgatp are
+Bare, the physical address equals the low 56 bits of the virtual address and
+no fault is raised.
+
+Svpbmt, Svnapot and the PMP and PMA checks are not implemented. PTE bits 63
+to 54 are reserved and must be zero, otherwise the PTE is invalid. A
+non-leaf PTE with D, A or U set is invalid. The following checks are made,
+each giving a page fault (or a guest-page fault in the G-stage):
+
+* V clear, or W set without R (invalid PTE)
+* a leaf above the last level whose PPN is misaligned for its size
+* no leaf found at the last level
+* a virtual address that is not sign extended from the top bit of the mode,
+  and, for the G-stage, a guest physical address with bits set above bit 40
+  (Sv39x4) or bit 49 (Sv48x4)
+* U page accessed in S mode without SUM, every fetch from a U page in S mode,
+  or a page without U accessed in U mode (G-stage leaves must have U set)
+* missing permission: fetch needs X, load needs R or (X and MXR), an HLVX
+  load needs X, store needs W
+* A clear, or a store with D clear, while the stage's ADUE bit is clear
+
+When the stage's ADUE bit is set and A (or D for a store) is clear, the
+block sets the bits with an AXI AtomicCompare of the 8-byte PTE, comparing
+with the value that it read. When the compare fails the walk restarts from
+the root. A VS-stage PTE update is a guest write and is checked against the
+G-stage as a store.
+
+A PTE read or AtomicCompare that receives SLVERR or DECERR gives an access
+fault. Faults are reported with these codes.
+
+=========  ======  ======  ======
+Fault      Fetch   Load    Store
+=========  ======  ======  ======
+Access     1       5       7
+Page       12      13      15
+Guest      20      21      23
+=========  ======  ======  ======
+
+``tval`` is the virtual address of the request, all 64 bits. ``tval2`` is
+zero except for guest-page faults. For a guest-page fault on the access
+itself, ``tval2`` is the guest physical address of the access (with the
+request's page offset) shifted right by 2, and ``implicit`` is 0. For a
+guest-page fault raised while translating the address of a VS-stage PTE
+(reading it or updating its A and D bits), ``tval2`` is the guest physical
+address of that PTE shifted right by 2, and ``implicit`` is 1. ``paddr`` is
+zero when ``fault`` is set.
+
+4.4 Caching
+-----------
+
+The block caches leaf translations in the L1 and L2 TLBs and non-leaf PTEs in
+the walk caches. Faults are never cached. A translation may be returned from
+a cache after software has changed the page tables, until a shootdown that
+covers it has completed (section 8). Once the completion record of such a
+shootdown is visible in memory, no hart that the request targeted returns
+the old translation, including translations from walks that read their PTEs
+before the request.
+
+A cached entry keeps the permissions and the A and D state that the walk
+saw. A store that hits an entry with D clear, and a guest access whose
+G-stage permission is missing in a cached entry, are walked again, so that
+the fault or the A/D update is made against the current page tables.
+
+5. Walks
+========
+
+One walker serves every hart and keeps up to 8 walks in flight. A two-stage
+walk reads at most 24 PTEs. Misses of one hart to the same 4 KiB page with
+the same context are merged into one walk. With every non-leaf level of both
+stages in the walk caches and A and D already set, a two-stage miss finishes
+within 96 cycles at 40-cycle memory latency, measured from the walk request
+leaving the hart's L2 TLB to the walk result returning to it.
+
+The walk caches are partitioned by VMID as set in the partition registers
+(section 7). A partition limits only where a new walk-cache entry is
+placed. Every lookup searches every entry, so the partitions may be changed
+at any time without a flush.
+
+6. AXI5 manager
+===============
+
+6.1 Transactions
+----------------
+
+The following table lists every transaction that the block issues.
+
+==================  ====  =======  =====  ======  ======  ========================
+Transaction         ID    Size     Len    Cache   QoS     Notes
+==================  ====  =======  =====  ======  ======  ========================
+PTE read            0-7   8 B      1      1111    0       ID is the walk slot
+AtomicCompare       0-7   16 B     1      1111    0       AWATOP 110001
+Payload read        8-9   16 B     1-8    1111    15      INCR burst from base
+Status vector       8     16 B     2      0011    15      base + 128
+Completion record   8     16 B     1      0011    15      base + 160
+==================  ====  =======  =====  ======  ======  ========================
+
+Every transaction uses INCR bursts, AxPROT 3'b001 and AxLOCK 0. A PTE read
+has one transaction per walk slot outstanding. The read data of a PTE sits
+in the 64-bit lane selected by address bit 3.
+
+An AtomicCompare addresses the 8-byte PTE (AWADDR is the PTE address) and
+carries 16 bytes of write data in one beat over the aligned 16-byte window
+that holds the PTE. The compare value sits in the PTE's own 8 bytes and the
+swap value in the other 8 bytes, and WSTRB covers all 16 bytes. The
+subordinate writes the swap value to the PTE only if the PTE equals the
+compare value, and returns the original 8 bytes of the PTE in the PTE's lane
+of one R beat with RID equal to AWID, and a B response with the same ID.
+
+6.2 Credits and order
+---------------------
+
+Ten reads may be outstanding: 8 for the walker and 2 reserved for payload
+reads, so walks never delay a shootdown beyond one arbitration. Payload
+reads win the AR channel over PTE reads. Up to 4 shootdown writes may be
+outstanding on ID 8. The status vector and the completion record of one
+request are issued back to back on ID 8 without waiting for the first B
+response. The port therefore requires the interconnect to provide the AXI5
+Ordered_Write_Observation property: a write that is observed implies that
+every earlier write with the same ID is observed too. Software that sees
+the completion record therefore sees the status vector.
+
+Responses to different IDs may return in any order. Read data of one burst
+must return in order.
+
+7. Registers
+============
+
+7.1 Map
+-------
+
+The APB4 port has 16-bit byte addresses and 32-bit data. An access to the
+global registers completes without wait states. An access to a command page
+may add wait states. An access to an unmapped address, a write to a
+read-only register, or a refused doorbell completes with PSLVERR. PSTRB is
+honoured byte by byte on writes. The following table lists the global
+registers.
+
+=============  ===================  ======  ====================================
+Offset         Name                 Access  Fields
+=============  ===================  ======  ====================================
+0x000          ID                   RO      0x50544C42
+0x004          BUILD                RO      [0] HYP build, [15:8] NUM_HARTS,
+                                            [18:16] cluster number, [31:24] 1
+0x008          ONLINE               RW      bit h: hart h online. Reset: every
+                                            hart present is online
+0x00C          SD_TIMEOUT           RW      shootdown timeout in cycles, 0
+                                            disables it. Reset 0x0001_0000
+0x010          ERR_STATUS           RO      [4:0] log entries, [15:8] lost
+                                            entries (saturating), [16] irq
+0x014          ERR_LO               RO      bits 31:0 of the oldest entry
+0x018          ERR_HI               RO      bits 63:32 of the oldest entry.
+                                            Reading pops the entry
+0x01C          ERR_CLEAR            WO      [0] clears the lost-entry count
+0x040 + 16*i   PART_CTRL[i]         RW      [31] valid, [13:0] VMID. Reset 0
+0x044 + 16*i   PART_VS[i]           RW      VS walk-cache entry mask
+0x048 + 16*i   PART_G[i]            RW      G walk-cache entry mask
+0x04C + 16*i   PART_NEST[i]         RW      [15:0] nested walk-cache mask
+0x080          PART_VS_DEFAULT      RW      Reset 0xFFFF_FFFF
+0x084          PART_G_DEFAULT       RW      Reset 0xFFFF_FFFF
+0x088          PART_NEST_DEFAULT    RW      [15:0], reset 0xFFFF
+0x1000 + 64*h  command page of h    RW      Section 7.2
+=============  ===================  ======  ====================================
+
+There are four partitions (i = 0 to 3). A walk of a VMID that matches a
+valid partition places new walk-cache entries only in the entries that the
+partition's masks select, and any other walk uses the default masks. A
+mask of zero falls back to the default mask. In the NATIVE build PART_G and
+PART_NEST read as zero and ignore writes.
+
+The error log holds 16 entries of 64 bits. An entry that arrives while the
+log is full is dropped and counted as lost. ``irq_o`` is high while the log
+is not empty. The entry format is: bits [63:60] kind, [59:56] hart, [55:0]
+detail.
+
+=====  ===================  ===================================================
+Kind   Event                Detail
+=====  ===================  ===================================================
+1      L1 parity error      [0] DTLB, [15:8] entry
+2      L1 multiple hit      [0] DTLB, [15:8] entry
+3      L2 parity error      [0] superpage array, [15:8] set, [19:16] way
+4      Shootdown timeout    [4:0] slot, [31:16] sequence number, [39:32]
+                            clusters with timed-out targets
+5      Malformed action     [4:0] slot, [31:16] sequence number, [34:32] action
+6      Payload read error   [4:0] slot, [31:16] sequence number
+7      Write error          [4:0] slot, [31:16] sequence number, [32] completion
+                            record (else status vector)
+=====  ===================  ===================================================
+
+7.2 Command pages
+-----------------
+
+Each hart has a command page of nine words. The following table lists them.
+
+======  ============  ======  =================================================
+Offset  Name          Access  Fields
+======  ============  ======  =================================================
+0x00    PAYLOAD_LO    RW      [31:8] payload base bits 31:8
+0x04    PAYLOAD_HI    RW      [23:0] payload base bits 55:32
+0x08    TARGET0       RW      target mask bits 31:0
+0x0C    TARGET1       RW      target mask bits 63:32
+0x10    TARGET2       RW      target mask bits 95:64
+0x14    TARGET3       RW      target mask bits 127:96
+0x18    DOORBELL      WO      [3:0] action count, 1 to 8
+0x1C    STATUS        RO      [15:0] sequence number of the last accepted
+                              doorbell, [18:16] reason the last doorbell was
+                              refused, [19] write error seen
+0x20    WERR          RO      [15:0] sequence number of the last request
+                              whose status or completion write failed, [16]
+                              valid. Reading clears it and STATUS[19]
+======  ============  ======  =================================================
+
+Bit ``16 * c + h`` of the target mask selects hart ``h`` of cluster ``c``.
+A write to DOORBELL takes a snapshot of the page into one of 32 request
+slots shared by the cluster and gives the request the next sequence number
+of the cluster. The first request after reset gets 1, and the number wraps
+from 0xFFFF to 1. Software may rewrite the page, including the payload
+base, as soon as the doorbell write has completed. The doorbell is refused
+with PSLVERR, and nothing else changes, for the reasons in the following
+table.
+
+======  ========================================================
+Reason  Meaning
+======  ========================================================
+1       Every request slot is in use
+2       Action count of 0 or more than 8
+3       A target bit of the own cluster names a hart >= N
+======  ========================================================
+
+8. Shootdown
+============
+
+8.1 Payload
+-----------
+
+The payload is a table of 1 to 8 actions of 16 bytes at the payload base,
+which must be aligned to 256 bytes. Action ``i`` is at base + 16 * i. The
+following table gives the fields of an action, with bits numbered from the
+least significant bit of its first byte.
+
+=========  ===========  ========================================================
+Bits       Field        Meaning
+=========  ===========  ========================================================
+2:0        kind         0 ADDR, 1 ASID, 2 GPA, 3 VMID, 4 ALL
+3          scope_vs     0 scope S (V=0 entries), 1 scope VS (V=1 entries)
+4          use_asid     ADDR only: restrict to the ASID
+5          every        GPA: every VMID. ALL: every entry of every scope
+25:16      pages        ADDR and GPA: number of 4 KiB pages, 1 to 512
+47:32      asid         ASID
+61:48      vmid         VMID (scope VS, GPA, VMID, ALL in scope VS)
+127:64     address      ADDR: virtual address. GPA: guest physical address.
+                        Bits 11:0 are ignored
+=========  ===========  ========================================================
+
+Other bits are ignored. An action with a kind above 4, or an ADDR or GPA
+action with a page count of 0 or above 512, is malformed. In the NATIVE
+build GPA, VMID and every action in scope VS are malformed too. A malformed
+action is executed as ALL with ``every`` set, logged, and flagged in the
+completion record. When the payload read receives an error response, the
+request executes as one ALL action with ``every`` set on every target, is
+logged, and is flagged.
+
+8.2 Coverage
+------------
+
+An action removes every cached entry that it covers, in the L1 and L2 TLBs of
+each targeted hart and in the walk caches. A TLB entry is covered when its
+page, at the size of the leaf PTE that created it, overlaps the action's
+range and the entry matches the action's context. A 4 KiB action therefore
+removes a 2 MiB or 1 GiB entry that contains it, and a range that straddles
+two superpages removes both. The following table gives the context rules.
+
+=====  ========================================================================
+Kind   Covered entries
+=====  ========================================================================
+ADDR   Scope S: V=0 entries. Scope VS: V=1 entries of the VMID. Pages that
+       overlap [address, address + 4 KiB * pages). With ``use_asid``, global
+       entries and entries of other ASIDs are kept.
+ASID   Scope S: non-global V=0 entries of the ASID. Scope VS: non-global V=1
+       entries of the VMID and ASID. Walk-cache entries of that ASID too.
+GPA    V=1 entries whose G-stage page overlaps the guest physical range, of
+       the VMID or of every VMID with ``every``, and nested walk-cache entries
+       of that VMID.
+VMID   Every V=1 entry and walk-cache entry of the VMID.
+ALL    With ``every``: every entry. Scope S: every V=0 entry. Scope VS: every
+       V=1 entry of the VMID. Walk-cache entries of the same scope too.
+=====  ========================================================================
+
+ADDR and GPA actions remove leaf translations only, and keep non-leaf
+walk-cache entries. Software that changes a non-leaf PTE must follow it with
+an ASID, VMID or ALL action, as the privileged architecture requires a
+fence without an address in that case.
+
+The block may also remove whole entries that are not covered (an
+overpurge). This happens for a V=1 entry whose guest page is only
+approximated in the entry (GPA actions), for a combined two-stage entry that
+is smaller than its VS-stage page, and for a leaf larger than 1 GiB held in
+the L2 TLB as 1 GiB pieces (ADDR actions of the same scope). An overpurge
+never leaves part of an entry behind.
+
+8.3 Request life
+----------------
+
+A request is processed in these steps:
+
+1. The doorbell takes a slot and a sequence number.
+2. The payload is read in one burst and decoded.
+3. The request is dispatched. Requests of the cluster are dispatched one at
+   a time in doorbell order. The local targets are the bits of the cluster's
+   own harts in the target mask. A local target that is offline when the
+   request is dispatched is skipped. Targets in other clusters are sent over
+   the inter-cluster link.
+4. Each targeted hart applies the actions and acknowledges. The walker
+   applies the actions of every request that has any local target.
+5. When every target has acknowledged or timed out, and the walker has
+   applied the request, the status vector is written and then the
+   completion record.
+6. The slot is freed when the completion record's write response returns.
+
+The status vector holds 2 bits per target, for target bit ``t`` at bits
+``2t+1:2t`` of the 32 bytes at base + 128. The completion record is 16 bytes
+at base + 160.
+
+=======  =======================================================================
+Value    Target status
+=======  =======================================================================
+0        Not targeted
+1        Done
+2        Skipped, because the hart was offline
+3        Timed out
+=======  =======================================================================
+
+=========  ====================================================================
+Bits       Completion record field
+=========  ====================================================================
+15:0       Sequence number
+16         Valid, always 1
+17         An action was malformed and executed as ALL
+18         The payload read failed
+39:32      Number of targets done
+47:40      Number of targets skipped
+55:48      Number of targets timed out
+=========  ====================================================================
+
+Other bits are zero. A request whose target mask is empty completes with an
+all-zero status vector. Software detects completion by polling the valid bit
+of the completion record, which it must clear before ringing the doorbell.
+
+8.4 Timeouts and errors
+-----------------------
+
+A per-request timer starts at dispatch. When it reaches SD_TIMEOUT, every
+target that has not acknowledged is marked timed out, an error log entry is
+written, and the request completes. A later acknowledgement for that request
+is ignored. In this release the inter-cluster link is not built, so every
+target in another cluster times out.
+
+An error response on the status vector or completion record write is
+logged, raises the interrupt, and is shown in the initiating hart's STATUS
+and WERR words. The slot is freed all the same.
+
+8.5 Effect on the harts
+-----------------------
+
+A targeted hart stops accepting translation requests while it applies a
+request (a quiesce window), then resumes. Requests already accepted are not
+lost. A miss that was outstanding when the window opened is asked again
+afterwards. The hold lasts about 15 cycles for a request with one ADDR
+action, and about 270 cycles for one that needs a sweep of the L2 TLB.
+Requests that arrive while a window is open join it for up to 64 cycles. A
+hart with a miss that a stream of shootdowns has already sent back twice
+opens its next window only after that miss has been answered, which bounds
+the delay of any request by one walk.
+
+8.6 Latency
+-----------
+
+At 40-cycle memory latency, with idle targets, a request with one single-page
+ADDR action to every hart of the cluster issues its completion write within
+40 cycles of the last payload beat, and a request with one ASID action within
+400 cycles. One such single-page request to every hart every 2,000 cycles
+costs at most 3% of the aggregate translation throughput of the cluster. A
+request queued behind others waits for their windows in each hart, up to 64
+cycles for joining plus the hold of each earlier request.
+
+8.7 Offline and online harts
+----------------------------
+
+Clearing a hart's bit in ONLINE takes the hart offline. The hart finishes
+the action it is applying, stops accepting requests, completes every request
+it has accepted, and then clears its TLBs. Requests dispatched to it
+meanwhile are acknowledged as skipped once its TLBs are clear and the walker
+has applied them. From then on the hart is skipped and accepts no request.
+
+Setting the bit again makes the hart a target of later requests. Its ports
+open once the walker has applied every request dispatched before that
+moment, so the hart comes back with empty TLBs and cannot use a walk-cache
+entry that an earlier request covered. A request dispatched while the
+hart's state is changing either includes the hart (status 1) or skips it
+(status 2), and in both cases the hart returns no translation that the
+request covered once its completion is visible.
+
+9. Inter-cluster links
+======================
+
+The links carry 64-bit flits with a virtual channel bit and head and tail
+marks, with one credit return line per virtual channel in each direction. In
+this release the inter-cluster unit is not built. ``xc_tx_valid_o`` and
+``xc_rx_credit_o`` are held low, and the receive inputs are ignored.
+
+10. Ordering and concurrency
+============================
+
+The following table states the outcome wherever requests can meet on one
+address or resource.
+
+========================================  ======================================
+Case                                      Outcome
+========================================  ======================================
+Two requests of one TLB to one page       Merged into one walk. Responses by
+                                          tag, in any order
+A hit and a miss of one TLB               The hit may answer first
+Translation and shootdown of one page     A request answered before the
+                                          completion record is visible may
+                                          return the old or the new
+                                          translation. After it, only the new
+Two doorbells                             Serialized by the APB port, each
+                                          with its own slot and number
+Requests with overlapping targets         Applied by every hart in dispatch
+                                          order. Completion records may be
+                                          written in any order
+A request that targets its initiator      Handled like any other target
+Payload base rewritten after doorbell     No effect on the accepted request
+AtomicCompare and another PTE writer      The compare fails and the walk
+                                          restarts, or the update lands first
+                                          and the other write follows
+ONLINE changed during a request           The hart is done or skipped
+                                          (section 8.7)
+Partition changed during walks            Affects later walk-cache fills only
+Context changed with misses in flight     Misses keep their sampled context
+Error log full                            The entry is dropped and counted
+========================================  ======================================
