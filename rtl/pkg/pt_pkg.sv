@@ -272,6 +272,7 @@ package pt_pkg;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic [DSEQ_W-1:0] dseq;
     logic              skipped;
   } pt_sd_ack_t;
 

@@ -1,0 +1,71 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests and protocol models
+# =============================================================================
+
+PT_ROOT   := $(abspath .)
+BUILD     := $(PT_ROOT)/build
+export PT_ROOT
+
+include $(PT_ROOT)/tools/tools.mk
+
+BUILDS    := hyp native
+FLIST_hyp    := $(PT_ROOT)/rtl/pt_hyp.f
+FLIST_native := $(PT_ROOT)/rtl/pt_native.f
+LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
+
+UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
+SEED      ?= 1
+
+.PHONY: all lint elab test unit top model clean
+
+all: lint elab test
+
+# =============================================================================
+# Lint
+# =============================================================================
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(FLIST_$*) --top-module pt_top
+	slang --quiet -f $(FLIST_$*) --top pt_top
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD)/elab
+	$(call elab_check,pt_top,$(FLIST_$*),$(BUILD)/elab/$*.log)
+	@echo "elab $*: clean"
+
+# =============================================================================
+# Tests
+# =============================================================================
+test: unit top
+
+unit: $(addprefix unit-,$(UNIT_TESTS))
+
+unit-%:
+	mkdir -p $(BUILD)/unit
+	$(call sim_sv,$(FLIST_hyp) $(PT_ROOT)/dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.log)
+	@tail -1 $(BUILD)/unit/$*.log
+
+top:
+	$(MAKE) -f $(PT_ROOT)/dv/tb/tb.mk run
+
+# =============================================================================
+# Protocol models, outside CI
+# =============================================================================
+MODELS := $(basename $(notdir $(wildcard $(PT_ROOT)/dv/murphi/*.m)))
+
+model: $(addprefix model-,$(MODELS))
+
+model-%:
+	mkdir -p $(BUILD)/model
+	rumur $(PT_ROOT)/dv/murphi/$*.m --output $(BUILD)/model/$*.c
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	$(BUILD)/model/$*
+
+clean:
+	rm -rf $(BUILD)

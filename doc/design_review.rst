@@ -1,0 +1,188 @@
+====================
+porthole-tlb review
+====================
+
+1. Findings
+===========
+
+The architecture was reviewed before design work by reading it against the
+requirements and working concrete cases through it. A second set of cases
+was worked on the specification later. The following table lists every
+fault found, its severity, the change made, and the test or run that covers
+it. Tests are named as in the regression list of the top-level testbench
+(``dv/tests/cases/regression.list``), unit testbenches as ``unit-NAME``, and
+protocol models as ``model-NAME``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 10 30 15
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A walk for page P finishes one cycle before or after the agent's probe
+       of P's set. Stale marking came after the probes, so the old
+       translation was written and answered after the ack.
+     - Serious
+     - The walk epoch is bumped when the window opens, before drain and
+       probes. The stale bit is tested where a fill writes the L2 array and
+       the L1 entry.
+     - sd_stale_fill, unit-l2tlb, model-sd_window
+   * - 2
+     - Misses were compared as 4 KiB pages, but a walk can return a 2 MiB
+       leaf. A miss outside the purged 4 KiB page installed the old
+       superpage after the ack.
+     - Serious
+     - The epoch marks every outstanding miss of the hart, with no page
+       compare.
+     - sd_stale_fill, model-sd_messages
+   * - 3
+     - A load and a store merged on one page received the load's
+       permission fault and tval. A fetch behind a load on an execute-only
+       page faulted although legal.
+     - Serious
+     - A walk returns a leaf that each waiter checks on replay, or a fault.
+       Faults that depend on the access go only to waiters of the same
+       access type and privilege, and the others ask again.
+     - merge_access_types, unit-l1tlb
+   * - 4
+     - A request whose only target was offline completed before the walker
+       had purged its walk caches. The hart came online and walked through
+       a stale entry.
+     - Serious
+     - The walker is a completion term of every request with a local
+       target. A hart coming online keeps its ports closed until the walker
+       has applied every earlier request.
+     - sd_offline, model-sd_messages
+   * - 5
+     - A walk for an uncovered page refilled the walk-cache path that an
+       address purge had removed, so later walks read the old leaf.
+     - Serious
+     - Address actions remove leaf translations only. Applying a request
+       withdraws the walk-cache fill right of every walk in flight.
+     - unit-walker, sd_kinds
+   * - 6
+     - A fifth miss held L1 stage 2 with all miss entries busy, so replays
+       and the shootdown drain deadlocked.
+     - Serious
+     - Missing requests leave the pipeline into a wait buffer sized for every
+       accepted request. The drain counts pipeline stages only.
+     - miss_full, unit-l1tlb
+   * - 7
+     - A silent cluster held back every later request, and two busy clusters
+       could deadlock on each other's credits.
+     - Serious
+     - End-to-end flow control with reserved remote contexts and trackers.
+       Local dispatch never waits for the link.
+     - Not built yet (inter-cluster unit)
+   * - 8
+     - A late acknowledgement of a timed-out request was taken for a newer
+       request with the same slot and generation.
+     - Serious
+     - Trackers are freed only by their own acknowledgement. Local
+       acknowledgements carry the dispatch sequence number as well as the
+       slot.
+     - Not built yet (inter-cluster unit), sd_timeout for local acks
+   * - 9
+     - Two reserved credits could not carry the writes of two overlapping
+       requests within 40 cycles.
+     - Serious
+     - Shootdown writes have their own budget of 4 on one ID.
+     - unit-axi, sd_two_initiators
+   * - 10
+     - A single-page request in the window of an ASID sweep waited for the
+       sweep, two ASID actions took two sweeps, and a stream of requests held
+       a hart without bound.
+     - Serious
+     - Each request is acknowledged when its own actions are done. Every
+       context-wide action held at sweep start shares one sweep. A window
+       stops admitting requests after 64 cycles.
+     - sd_asid_latency, unit-l2tlb
+   * - 11
+     - A status or completion write error lost the completion.
+     - Minor
+     - The error is logged, raises the interrupt and shows in the command
+       page.
+     - sd_write_error
+   * - 12
+     - The measuring points of the 6-cycle and 96-cycle figures were not
+       defined.
+     - Minor
+     - Defined in the interface specification, sections 4.1 and 5.
+     - l2_hit_latency, unit-walker
+   * - 13
+     - A fill's RAM write collided with a read on the one-port RAM.
+     - Minor
+     - One bubble in the first L2 stage per fill.
+     - unit-l2tlb
+   * - 14
+     - The superpage way shape fits no macro well.
+     - Minor
+     - The 64-row ways gang narrow macros behind the RAM wrapper.
+     - Not run yet (layout)
+   * - 15
+     - The 4-hart layout is far above 40,000 cells.
+     - Minor
+     - Laid out whole, with the size stated.
+     - Not run yet (layout)
+   * - 16
+     - Payload, status and agent queue storage was not placed.
+     - Minor
+     - Payload RAM 256 x 128, status storage per slot, agent action FIFOs
+       with back-pressure.
+     - sd_all_harts
+   * - 17
+     - A D-bit upgrade left two L1 entries for one page.
+     - Minor
+     - Fills overwrite an entry that holds the page. Stores to clean pages
+       and G-stage permission failures are walked again.
+     - ad_update, unit-l1tlb
+   * - 18
+     - A walk that outlived a shootdown read a page-table page that software
+       had freed after completion, and set A in the new owner's data with an
+       AtomicCompare.
+     - Serious
+     - Applying a request ends every walk in flight of the targeted harts.
+       Such a walk issues no further read or AtomicCompare and its miss asks
+       again from the root.
+     - unit-walker
+   * - 19
+     - A combined two-stage entry smaller than its 2 MiB VS-stage leaf was
+       cached in two 4 KiB sets. A one-page address action removed only one
+       of them.
+     - Serious
+     - Entries smaller than their VS-stage or single-stage leaf carry a
+       fragment mark in flops. Every address action of the scope removes
+       them.
+     - unit-l1tlb, unit-l2tlb
+   * - 20
+     - A hart going offline was skipped by dispatch before it had drained,
+       and its outstanding walk filled an old translation after completion.
+     - Serious
+     - Dispatch uses the agent's effective offline state, which is set only
+       after the hart has drained and flushed.
+     - sd_offline, model-sd_messages
+   * - 21
+     - A one-page guest-physical action needed a 256-set sweep and missed the
+       40-cycle and 3% figures.
+     - Serious
+     - Each V=1 entry keeps a hash of its guest 2 MiB frame and a large-page
+       mark in flops. GPA actions clear matches in one cycle.
+     - sd_kinds, unit-l2tlb
+   * - 22
+     - A hart going offline during a multi-action dispatch filled its action
+       FIFO and deadlocked dispatch, the walker and the agent.
+     - Serious
+     - An agent going offline keeps accepting and discarding actions and
+       acknowledges them as skipped after its flush and the walker.
+     - sd_offline, model-sd_messages
+   * - 23
+     - A stream of shootdowns kept sending a hart's miss back, so it never
+       completed.
+     - Serious
+     - A miss sent back twice holds off the hart's next window until it is
+       answered.
+     - model-sd_messages
