@@ -1,0 +1,39 @@
+# =============================================================================
+# tools.mk : commands of the synthesis tool and the simulator
+# =============================================================================
+
+SYNTH_TOOL    := gatesyn
+SIM_TOOL      := poppy
+
+# -----------------------------------------------------------------------------
+# Elaboration check: no latch, combinational loop, undriven or multiply
+# driven net. Arguments: top, file list, log
+# -----------------------------------------------------------------------------
+define elab_check
+gatesyn lint --top $(1) --rules chip --no-latches -f $(2) > $(3) 2>&1 || { tail -40 $(3); exit 1; }
+endef
+
+# -----------------------------------------------------------------------------
+# SystemVerilog testbench in the four-state simulator, registers starting
+# from random values. Arguments: file lists, top, seed, log
+# -----------------------------------------------------------------------------
+define sim_sv
+poppy sim $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3) -initreg random:$(3) > $(4) 2>&1 || { tail -40 $(4); exit 1; }
+endef
+
+# -----------------------------------------------------------------------------
+# C++ harness build through the simulator's Verilator-compatible front end.
+# Arguments: build folder, options and sources
+# -----------------------------------------------------------------------------
+define sim_cpp_build
+poppy verilate --Mdir $(1) $(2)
+endef
+
+# -----------------------------------------------------------------------------
+# Presence of the tools named above
+# -----------------------------------------------------------------------------
+.PHONY: tools-check
+tools-check:
+	@for tool in gatesyn poppy; do \
+	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
