@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 SEED      ?= 1
 
-.PHONY: all lint elab test unit top model clean
+.PHONY: all lint elab test unit top mutants model clean
 
 all: lint elab test
 
@@ -51,8 +51,19 @@ unit-%:
 	$(call sim_sv,$(FLIST_hyp) $(PT_ROOT)/dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.log)
 	@tail -1 $(BUILD)/unit/$*.log
 
+build-unit-%:
+	$(call sim_sv_check,$(FLIST_hyp) $(PT_ROOT)/dv/unit/$*/tb.f,tb_$*)
+
 top:
 	$(MAKE) -f $(PT_ROOT)/dv/tb/tb.mk run
+
+# =============================================================================
+# Mutants of the units whose own tests pass
+# =============================================================================
+MUTANT_TESTS ?=
+
+mutants:
+	$(PT_ROOT)/dv/mutants/run.sh $(MUTANT_TESTS)
 
 # =============================================================================
 # Protocol models, outside CI

@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : applies each mutant to a copy and runs its test
+# =============================================================================
+# Usage: run.sh TEST...
+# Runs every row of mutants.tsv whose test is named. A mutant is killed when
+# its test fails, the cycle watchdog included. A copy that does not build is
+# reported and fails the run, since its row must leave the table.
+set -uo pipefail
+
+here="$(cd "$(dirname "$0")" && pwd)"
+root="$(cd "$here/../.." && pwd)"
+table="$here/mutants.tsv"
+work="$root/build/mutants"
+mkdir -p "$work"
+
+killed=0
+survived=0
+broken=0
+
+while IFS=$'\t' read -r id kind file line test old new; do
+  [[ "$id" =~ ^[0-9]+$ ]] || continue
+  wanted=0
+  for name in "$@"; do
+    [ "$name" = "$test" ] && wanted=1
+  done
+  [ "$wanted" = 1 ] || continue
+
+  copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$copy/"
+
+  current="$(sed -n "${line}p" "$copy/$file")"
+  if [ "$current" != "$old" ]; then
+    echo "mutant $id: line $file:$line is gone"
+    broken=$((broken + 1))
+    continue
+  fi
+  MUTANT_OLD="$old" MUTANT_NEW="$new" MUTANT_LINE="$line" \
+    perl -i -pe 'if ($. == $ENV{MUTANT_LINE}) { $_ = "$ENV{MUTANT_NEW}\n" }' "$copy/$file"
+
+  if ! make -s -C "$copy" PT_ROOT="$copy" "build-$test" > "$copy/build.log" 2>&1; then
+    echo "mutant $id ($kind, $file:$line): does not build"
+    broken=$((broken + 1))
+    continue
+  fi
+  if make -s -C "$copy" PT_ROOT="$copy" "$test" > "$copy/run.log" 2>&1; then
+    echo "mutant $id ($kind, $file:$line): SURVIVED $test"
+    survived=$((survived + 1))
+  else
+    echo "mutant $id ($kind, $file:$line): killed by $test"
+    killed=$((killed + 1))
+  fi
+  rm -rf "$copy"
+done < "$table"
+
+echo "mutants: $killed killed, $survived survived, $broken broken"
+[ "$survived" = 0 ] && [ "$broken" = 0 ] && [ $((killed + survived + broken)) -gt 0 ]
