@@ -21,6 +21,11 @@ define sim_sv
 poppy sim $(foreach f,$(1),-f $(f)) --top $(2) --seed $(3) -initreg random:$(3) > $(4) 2>&1 || { tail -40 $(4); exit 1; }
 endef
 
+# Compile only, for the mutant runs. Arguments: file lists, top
+define sim_sv_check
+poppy sim --lint-only $(foreach f,$(1),-f $(f)) --top $(2)
+endef
+
 # -----------------------------------------------------------------------------
 # C++ harness build through the simulator's Verilator-compatible front end.
 # Arguments: build folder, options and sources
