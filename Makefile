@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 SEED      ?= 1
 
-.PHONY: all lint elab test unit top mutants model clean
+.PHONY: all lint elab synth test unit top mutants model clean
 
 all: lint elab test
 
@@ -38,6 +38,16 @@ elab-%:
 	mkdir -p $(BUILD)/elab
 	$(call elab_check,pt_top,$(FLIST_$*),$(BUILD)/elab/$*.log)
 	@echo "elab $*: clean"
+
+# =============================================================================
+# Synthesis, outside CI
+# =============================================================================
+SYNTH_HARTS ?= 16
+
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-%:
+	$(call synth,pt_top,$(PT_ROOT)/syn/pt_top.sdc,$(SYNTH_HARTS),$(FLIST_$*),$(BUILD)/synth/$*)
 
 # =============================================================================
 # Tests
