@@ -377,6 +377,7 @@ package pt_pkg;
     logic [3:0] hart;
     logic [3:0] word;
     logic [31:0] wdata;
+    logic [3:0] strb;
   } pt_cmd_req_t;
 
   // ===========================================================================

@@ -1,0 +1,1 @@
+${PT_ROOT}/dv/unit/axi/tb_axi.sv

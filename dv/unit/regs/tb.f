@@ -1,0 +1,1 @@
+${PT_ROOT}/dv/unit/regs/tb_regs.sv

@@ -1,0 +1,620 @@
+// =============================================================================
+// tb_regs.sv : unit testbench of the register block
+// =============================================================================
+
+module tb_regs;
+
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  // verilog_format: off
+  localparam int unsigned NUM_HARTS   = 4;
+  localparam int unsigned NUM_ERR     = ERR_SRCS;
+  localparam logic [2:0]  CLUSTER     = 3'd5;
+  localparam int unsigned PAGE_WORDS  = 9;
+  localparam int unsigned APB_TIMEOUT = 100;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic                            clk;
+  bit                              running;
+
+  // Reset is sampled in the disable clause of every assertion, which lint
+  // reports as a synchronous use of an asynchronous reset.
+  // verilator lint_off SYNCASYNCNET
+  logic                            rst_n;
+  // verilator lint_on SYNCASYNCNET
+
+  logic                            psel;
+  logic                            penable;
+  logic                            pwrite;
+  logic [APB_ADDR_W-1:0]           paddr;
+  logic [APB_DATA_W-1:0]           pwdata;
+  logic [APB_DATA_W/8-1:0]         pstrb;
+  logic                            pready;
+  logic [APB_DATA_W-1:0]           prdata;
+  logic                            pslverr;
+  logic                            cmd_valid;
+  pt_cmd_req_t                     cmd;
+  logic                            cmd_ready;
+  logic [31:0]                     cmd_rdata;
+  logic                            cmd_err;
+  logic [NUM_HARTS-1:0]            online;
+  logic [31:0]                     sd_timeout;
+  pt_part_cfg_t                    part;
+  logic [NUM_ERR-1:0]              err_valid;
+  logic [NUM_ERR-1:0]              err_ready;
+  pt_err_t [NUM_ERR-1:0]           err;
+  logic                            err_lost;
+  logic                            irq;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  pt_regs #(
+    .NUM_HARTS(NUM_HARTS),
+    .NUM_ERR  (NUM_ERR)
+  ) u_dut (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .cluster_id_i(CLUSTER),
+    .psel_i      (psel),
+    .penable_i   (penable),
+    .pwrite_i    (pwrite),
+    .paddr_i     (paddr),
+    .pwdata_i    (pwdata),
+    .pstrb_i     (pstrb),
+    .pprot_i     (3'b001),
+    .pready_o    (pready),
+    .prdata_o    (prdata),
+    .pslverr_o   (pslverr),
+    .cmd_valid_o (cmd_valid),
+    .cmd_o       (cmd),
+    .cmd_ready_i (cmd_ready),
+    .cmd_rdata_i (cmd_rdata),
+    .cmd_err_i   (cmd_err),
+    .online_o    (online),
+    .sd_timeout_o(sd_timeout),
+    .part_o      (part),
+    .err_valid_i (err_valid),
+    .err_ready_o (err_ready),
+    .err_i       (err),
+    .err_lost_i  (err_lost),
+    .irq_o       (irq)
+  );
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  int unsigned phase_errors;
+  int unsigned tests_passed;
+  int unsigned tests_failed;
+
+  function automatic void fail(input string what);
+    phase_errors++;
+    if (phase_errors <= 20) begin
+      $display("[%0t] FAIL %s", $time, what);
+    end
+  endfunction
+
+  task automatic score(input string name);
+    if (phase_errors == 0) begin
+      tests_passed++;
+      $display("PASS %s", name);
+    end else begin
+      tests_failed++;
+      $display("FAIL %s (%0d errors)", name, phase_errors);
+    end
+    phase_errors = 0;
+  endtask
+
+  // ===========================================================================
+  // APB requester
+  // ===========================================================================
+  int unsigned last_wait_states;
+
+  task automatic apb_access(input logic write, input logic [15:0] addr, input logic [31:0] data,
+                            input logic [3:0] strobe, output logic [31:0] rdata,
+                            output logic slverr);
+    int unsigned waited;
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strobe : 4'h0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    waited  = 0;
+    @(posedge clk);
+    while (!pready && waited < APB_TIMEOUT) begin
+      waited++;
+      @(posedge clk);
+    end
+    if (!pready) begin
+      fail($sformatf("APB access to %h never completed (cycle watchdog)", addr));
+    end
+    last_wait_states = waited;
+    rdata            = prdata;
+    slverr           = pslverr;
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    paddr   = 'x;
+    pwdata  = 'x;
+    pwrite  = 1'bx;
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobe, input logic expect_err);
+    logic [31:0] rdata;
+    logic        slverr;
+    apb_access(1'b1, addr, data, strobe, rdata, slverr);
+    if (slverr !== expect_err) begin
+      fail($sformatf("write %h: PSLVERR %b, expected %b", addr, slverr, expect_err));
+    end
+    if (rdata !== '0) begin
+      fail($sformatf("write %h returned read data %h", addr, rdata));
+    end
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] data,
+                          input logic expect_err);
+    logic slverr;
+    apb_access(1'b0, addr, '0, 4'h0, data, slverr);
+    if (slverr !== expect_err) begin
+      fail($sformatf("read %h: PSLVERR %b, expected %b", addr, slverr, expect_err));
+    end
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] value);
+    logic [31:0] data;
+    apb_read(addr, data, 1'b0);
+    if (data !== value) begin
+      fail($sformatf("read %h = %h, expected %h", addr, data, value));
+    end
+    if (addr < 16'h1000 && last_wait_states != 0) begin
+      fail($sformatf("read %h took %0d wait states", addr, last_wait_states));
+    end
+  endtask
+
+  // ===========================================================================
+  // Command port model
+  // ===========================================================================
+  // Answers one cycle after it takes a command, as the initiator does. Words
+  // above the page and writes to STATUS or WERR answer with an error, and a
+  // doorbell of zero is refused.
+  logic [31:0] page[16][16];
+  int unsigned cmd_taken;
+
+  initial begin
+    cmd_taken = 0;
+    forever begin
+      @(posedge clk);
+      command_step();
+    end
+  end
+
+  task automatic command_step();
+    if (!running) begin
+      cmd_ready <= 1'b0;
+    end else begin
+      cmd_ready <= 1'b0;
+      if (cmd_valid && !cmd_ready) begin
+        cmd_taken++;
+        cmd_ready <= 1'b1;
+        cmd_err   <= 32'(cmd.word) >= PAGE_WORDS || (cmd.write && cmd.word inside {4'd7, 4'd8})
+                     || (cmd.write && cmd.word == 4'd6 && cmd.wdata == '0);
+        cmd_rdata <= cmd.write ? '0 : page[cmd.hart][cmd.word];
+        if (cmd.write) begin
+          for (int b = 0; b < 4; b++) begin
+            if (cmd.strb[b]) begin
+              page[cmd.hart][cmd.word][8*b+:8] = cmd.wdata[8*b+:8];
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Error sources
+  // ===========================================================================
+  pt_err_t source_queue[NUM_ERR][$];
+  pt_err_t taken_log[$];
+  bit      hold_sources;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      source_step();
+    end
+  end
+
+  task automatic source_step();
+    if (!running) begin
+      err_valid <= '0;
+    end else begin
+      for (int i = 0; i < NUM_ERR; i++) begin
+        if (err_valid[i] && err_ready[i]) begin
+          taken_log.push_back(err[i]);
+          void'(source_queue[i].pop_front());
+        end
+      end
+      if ($countones(err_valid & err_ready) > 1) begin
+        fail("two error entries taken in one cycle");
+      end
+      for (int i = 0; i < NUM_ERR; i++) begin
+        logic still_pending;
+        still_pending = err_valid[i] && !err_ready[i];
+        if (!still_pending) begin
+          err_valid[i] <= !hold_sources && source_queue[i].size() != 0;
+          if (source_queue[i].size() != 0) begin
+            err[i] <= source_queue[i][0];
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic pt_err_t make_entry(input int source, input int unsigned serial);
+    pt_err_t entry;
+    entry.kind = pt_err_kind_e'(4'(1 + source));
+    entry.hart = 4'(serial);
+    entry.info = {serial, 24'($urandom)};
+    return entry;
+  endfunction
+
+  task automatic wait_sources_empty();
+    int unsigned waited;
+    waited = 0;
+    while (waited < 1000) begin
+      bit empty;
+      empty = 1'b1;
+      for (int i = 0; i < NUM_ERR; i++) begin
+        empty &= source_queue[i].size() == 0;
+      end
+      if (empty && err_valid == '0) begin
+        break;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  task automatic test_reset_values();
+    expect_read(16'h000, 32'h5054_4C42);
+    expect_read(16'h004, {8'd1, 5'd0, CLUSTER, 8'(NUM_HARTS), 7'd0, HYP});
+    expect_read(16'h008, 32'(NUM_HARTS'('1)));
+    expect_read(16'h00C, 32'h0001_0000);
+    expect_read(16'h010, 32'h0);
+    expect_read(16'h014, 32'h0);
+    expect_read(16'h018, 32'h0);
+    expect_read(16'h01C, 32'h0);
+    for (int i = 0; i < PARTITIONS; i++) begin
+      for (int w = 0; w < 4; w++) begin
+        expect_read(16'(32'h040 + 16 * i + 4 * w), 32'h0);
+      end
+    end
+    expect_read(16'h080, 32'hFFFF_FFFF);
+    expect_read(16'h084, 32'hFFFF_FFFF);
+    expect_read(16'h088, 32'h0000_FFFF);
+    if (online != '1 || sd_timeout != 32'h0001_0000 || irq) begin
+      fail("configuration outputs after reset");
+    end
+  endtask
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] mask;
+  } rw_reg_t;
+
+  // Byte-wise writes and read-back of every writable register
+  task automatic test_read_write();
+    rw_reg_t     regs[$];
+    logic [31:0] shadow[logic [15:0]];
+    regs.push_back('{16'h008, 32'(NUM_HARTS'('1))});
+    regs.push_back('{16'h00C, 32'hFFFF_FFFF});
+    for (int i = 0; i < PARTITIONS; i++) begin
+      regs.push_back('{16'(16'h040 + 16 * i), 32'h8000_3FFF});
+      regs.push_back('{16'(16'h044 + 16 * i), 32'hFFFF_FFFF});
+      regs.push_back('{16'(16'h048 + 16 * i), HYP ? 32'hFFFF_FFFF : 32'h0});
+      regs.push_back('{16'(16'h04C + 16 * i), HYP ? 32'h0000_FFFF : 32'h0});
+    end
+    regs.push_back('{16'h080, 32'hFFFF_FFFF});
+    regs.push_back('{16'h084, 32'hFFFF_FFFF});
+    regs.push_back('{16'h088, 32'h0000_FFFF});
+    foreach (regs[r]) begin
+      logic [31:0] data;
+      apb_read(regs[r].addr, data, 1'b0);
+      shadow[regs[r].addr] = data;
+    end
+    repeat (300) begin
+      int          r;
+      logic [31:0] data;
+      logic [3:0]  strobe;
+      logic [31:0] byte_mask;
+      r      = $urandom % regs.size();
+      data   = $urandom;
+      strobe = 4'($urandom);
+      apb_write(regs[r].addr, data, strobe, 1'b0);
+      if (last_wait_states != 0) begin
+        fail($sformatf("write %h took %0d wait states", regs[r].addr, last_wait_states));
+      end
+      byte_mask = {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+      shadow[regs[r].addr] = (shadow[regs[r].addr] & ~(byte_mask & regs[r].mask))
+                             | (data & byte_mask & regs[r].mask);
+      r = $urandom % regs.size();
+      expect_read(regs[r].addr, shadow[regs[r].addr]);
+    end
+    if (online != NUM_HARTS'(shadow[16'h008]) || sd_timeout != shadow[16'h00C]) begin
+      fail("ONLINE or SD_TIMEOUT output differs from the register");
+    end
+  endtask
+
+  // Partition outputs, with the fallback of a zero mask to the default
+  task automatic test_partitions();
+    apb_write(16'h080, 32'h0000_00F0, 4'hF, 1'b0);
+    apb_write(16'h084, 32'h0000_0F00, 4'hF, 1'b0);
+    apb_write(16'h088, 32'h0000_000C, 4'hF, 1'b0);
+    apb_write(16'h040, 32'h8000_1234, 4'hF, 1'b0);
+    apb_write(16'h044, 32'h0000_0000, 4'hF, 1'b0);
+    apb_write(16'h048, 32'h0000_0000, 4'hF, 1'b0);
+    apb_write(16'h04C, 32'h0000_0000, 4'hF, 1'b0);
+    apb_write(16'h050, 32'h0000_0077, 4'hF, 1'b0);
+    apb_write(16'h054, 32'h1111_0000, 4'hF, 1'b0);
+    apb_write(16'h058, 32'h2222_0000, 4'hF, 1'b0);
+    apb_write(16'h05C, 32'h0000_3000, 4'hF, 1'b0);
+    @(posedge clk);
+    if (!part.part[0].valid || part.part[0].vmid != VMID_W'(14'h1234)
+        || part.part[0].vs_mask != 32'h0000_00F0
+        || part.part[0].g_mask != (HYP ? 32'h0000_0F00 : 32'h0000_0F00)
+        || part.part[0].nest_mask != 16'h000C) begin
+      fail("partition 0 with zero masks does not take the defaults");
+    end
+    if (part.part[1].valid || part.part[1].vs_mask != 32'h1111_0000
+        || part.part[1].g_mask != (HYP ? 32'h2222_0000 : 32'h0000_0F00)
+        || part.part[1].nest_mask != (HYP ? 16'h3000 : 16'h000C)) begin
+      fail("partition 1 masks");
+    end
+    if (part.vs_default != 32'h0000_00F0 || part.g_default != 32'h0000_0F00
+        || part.nest_default != 16'h000C) begin
+      fail("default masks");
+    end
+  endtask
+
+  // Unmapped addresses and writes to read-only registers
+  task automatic test_errors();
+    logic [15:0] unmapped[$];
+    logic [31:0] data;
+    unmapped = '{
+        16'h020,
+        16'h03C,
+        16'h08C,
+        16'h090,
+        16'h0FC,
+        16'h800,
+        16'h1000 + 16'h40 * 16'(NUM_HARTS),
+        16'h13FC,
+        16'h1400,
+        16'h2000,
+        16'h8000,
+        16'hFFFC
+    };
+    foreach (unmapped[i]) begin
+      int unsigned taken_before;
+      taken_before = cmd_taken;
+      apb_read(unmapped[i], data, 1'b1);
+      if (data !== '0) begin
+        fail($sformatf("unmapped read %h returned %h", unmapped[i], data));
+      end
+      apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
+      if (cmd_taken != taken_before) begin
+        fail($sformatf("unmapped address %h reached the command port", unmapped[i]));
+      end
+      if (last_wait_states != 0) begin
+        fail($sformatf("unmapped address %h took wait states", unmapped[i]));
+      end
+    end
+    apb_write(16'h000, 32'h0, 4'hF, 1'b1);
+    apb_write(16'h004, 32'h0, 4'hF, 1'b1);
+    apb_write(16'h010, 32'h0, 4'hF, 1'b1);
+    apb_write(16'h014, 32'h0, 4'hF, 1'b1);
+    apb_write(16'h018, 32'h0, 4'hF, 1'b1);
+    expect_read(16'h000, 32'h5054_4C42);
+    expect_read(16'h01C, 32'h0);
+  endtask
+
+  // Command pages: forwarding, strobes, wait states and errors
+  task automatic test_command_pages();
+    logic [31:0] data;
+    logic [31:0] expected[NUM_HARTS][PAGE_WORDS];
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      for (int w = 0; w < 16; w++) begin
+        page[h][w] = 32'hA000_0000 | 32'(16 * h + w);
+      end
+      for (int w = 0; w < PAGE_WORDS; w++) begin
+        expected[h][w] = page[h][w];
+      end
+    end
+    repeat (200) begin
+      int          h;
+      int          w;
+      logic [3:0]  strobe;
+      logic [31:0] value;
+      h      = $urandom % NUM_HARTS;
+      w      = $urandom % 6;
+      strobe = 4'($urandom);
+      value  = $urandom;
+      apb_write(16'(32'h1000 + 32'h40 * h + 4 * w), value, strobe, 1'b0);
+      if (last_wait_states == 0) begin
+        fail("command page write completed without a wait state");
+      end
+      for (int b = 0; b < 4; b++) begin
+        if (strobe[b]) begin
+          expected[h][w][8*b+:8] = value[8*b+:8];
+        end
+      end
+      h = $urandom % NUM_HARTS;
+      w = $urandom % 6;
+      apb_read(16'(32'h1000 + 32'h40 * h + 4 * w), data, 1'b0);
+      if (data !== expected[h][w]) begin
+        fail($sformatf(
+             "command page hart %0d word %0d = %h, expected %h", h, w, data, expected[h][w]));
+      end
+    end
+    apb_write(16'h1000 + 16'h18, 32'h0, 4'hF, 1'b1);
+    apb_write(16'h1040 + 16'h18, 32'h1, 4'hF, 1'b0);
+    apb_write(16'h1000 + 16'h1C, 32'h1, 4'hF, 1'b1);
+    apb_read(16'h1000 + 16'h24, data, 1'b1);
+    apb_read(16'h1000 + 16'h3C, data, 1'b1);
+  endtask
+
+  // Error log order, count, interrupt, overflow and lost-entry count
+  task automatic test_error_log();
+    logic [31:0] data;
+    logic [31:0] low;
+    int unsigned serial;
+    int unsigned expected_lost;
+    pt_err_t     entry;
+
+    // Fill beyond the depth from every source at once
+    serial = 0;
+    hold_sources = 1'b1;
+    for (int i = 0; i < NUM_ERR; i++) begin
+      repeat (6) begin
+        source_queue[i].push_back(make_entry(i, serial));
+        serial++;
+      end
+    end
+    @(posedge clk);
+    hold_sources = 1'b0;
+    wait_sources_empty();
+    if (taken_log.size() != 6 * NUM_ERR) begin
+      fail($sformatf("%0d entries taken, expected %0d", taken_log.size(), 6 * NUM_ERR));
+    end
+    expected_lost = 6 * NUM_ERR - ERRLOG_DEPTH;
+    expect_read(16'h010, {15'd0, 1'b1, 8'(expected_lost), 3'd0, 5'(ERRLOG_DEPTH)});
+    if (!irq) begin
+      fail("interrupt low with a full log");
+    end
+
+    // Pop every stored entry in arrival order
+    for (int n = 0; n < ERRLOG_DEPTH; n++) begin
+      entry = taken_log.pop_front();
+      apb_read(16'h014, low, 1'b0);
+      apb_read(16'h018, data, 1'b0);
+      if ({data, low} !== entry) begin
+        fail($sformatf("log entry %0d = %h, expected %h", n, {data, low}, entry));
+      end
+    end
+    taken_log.delete();
+    expect_read(16'h010, {15'd0, 1'b0, 8'(expected_lost), 3'd0, 5'd0});
+    expect_read(16'h014, 32'h0);
+    expect_read(16'h018, 32'h0);
+    if (irq) begin
+      fail("interrupt high with an empty log");
+    end
+
+    // Lost pulses count, saturate and clear
+    repeat (3) begin
+      @(posedge clk);
+      #1 err_lost = 1'b1;
+      @(posedge clk);
+      #1 err_lost = 1'b0;
+    end
+    expected_lost += 3;
+    expect_read(16'h010, {15'd0, 1'b0, 8'(expected_lost), 3'd0, 5'd0});
+    @(posedge clk);
+    #1 err_lost = 1'b1;
+    repeat (300) @(posedge clk);
+    #1 err_lost = 1'b0;
+    expect_read(16'h010, {15'd0, 1'b0, 8'hFF, 3'd0, 5'd0});
+    apb_write(16'h01C, 32'h0, 4'hF, 1'b0);
+    expect_read(16'h010, {15'd0, 1'b0, 8'hFF, 3'd0, 5'd0});
+    apb_write(16'h01C, 32'h1, 4'hF, 1'b0);
+    expect_read(16'h010, 32'h0);
+
+    // One entry, popped while another arrives
+    source_queue[2].push_back(make_entry(2, 100));
+    wait_sources_empty();
+    expect_read(16'h010, {15'd0, 1'b1, 8'd0, 3'd0, 5'd1});
+    entry = taken_log.pop_front();
+    apb_read(16'h014, low, 1'b0);
+    source_queue[0].push_back(make_entry(0, 101));
+    apb_read(16'h018, data, 1'b0);
+    if ({data, low} !== entry) begin
+      fail("log entry popped while another arrived");
+    end
+    wait_sources_empty();
+    entry = taken_log.pop_front();
+    apb_read(16'h014, low, 1'b0);
+    apb_read(16'h018, data, 1'b0);
+    if ({data, low} !== entry) begin
+      fail("second log entry");
+    end
+    expect_read(16'h010, 32'h0);
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    phase_errors = 0;
+    tests_passed = 0;
+    tests_failed = 0;
+    hold_sources = 1'b0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    err          = '0;
+    err_lost     = 1'b0;
+    cmd_rdata    = '0;
+    cmd_err      = 1'b0;
+
+    rst_n        = 1'b0;
+    running      = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n   = 1'b1;
+    running = 1'b1;
+    repeat (2) @(posedge clk);
+
+    test_reset_values();
+    score("reset_values");
+    test_read_write();
+    score("read_write_strobes");
+    test_partitions();
+    score("partition_fallback");
+    test_errors();
+    score("unmapped_and_read_only");
+    test_command_pages();
+    score("command_pages");
+    test_error_log();
+    score("error_log");
+
+    $display("%0d passed, %0d failed", tests_passed, tests_failed);
+    if (tests_failed != 0) begin
+      $fatal(1, "%0d passed, %0d failed", tests_passed, tests_failed);
+    end
+    $finish(0);
+  end
+
+endmodule
