@@ -229,7 +229,9 @@ Status vector       8     16 B     2      0011    15      base + 128
 Completion record   8     16 B     1      0011    15      base + 160
 ==================  ====  =======  =====  ======  ======  ========================
 
-Every transaction uses INCR bursts, AxPROT 3'b001 and AxLOCK 0. A PTE read
+Every transaction uses AxPROT 3'b001 and AxLOCK 0, and INCR bursts except
+for an AtomicCompare of a PTE in the upper half of its 16-byte window, which
+is a WRAP burst as the AXI5 protocol requires for that alignment. A PTE read
 has one transaction per walk slot outstanding. The read data of a PTE sits
 in the 64-bit lane selected by address bit 3.
 
