@@ -267,7 +267,7 @@ must return in order.
 
 The APB4 port has 16-bit byte addresses and 32-bit data. An access to the
 global registers completes without wait states. An access to a command page
-may add wait states. An access to an unmapped address, a write to a
+takes two wait states. An access to an unmapped address, a write to a
 read-only register, or a refused doorbell completes with PSLVERR. PSTRB is
 honoured byte by byte on writes. The following table lists the global
 registers.
@@ -305,7 +305,9 @@ mask of zero falls back to the default mask. In the NATIVE build PART_G and
 PART_NEST read as zero and ignore writes.
 
 The error log holds 16 entries of 64 bits. An entry that arrives while the
-log is full is dropped and counted as lost. ``irq_o`` is high while the log
+log is full is dropped and counted as lost. ERR_LO and ERR_HI read as zero
+while the log is empty, and a read of ERR_HI pops only an entry that was
+present when the read started. ``irq_o`` is high while the log
 is not empty. The entry format is: bits [63:60] kind, [59:56] hart, [55:0]
 detail.
 
