@@ -1,0 +1,1 @@
+${PT_ROOT}/dv/unit/sd/tb_sd.sv
