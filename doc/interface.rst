@@ -304,6 +304,8 @@ partition's masks select, and any other walk uses the default masks. A
 mask of zero falls back to the default mask. In the NATIVE build PART_G and
 PART_NEST read as zero and ignore writes.
 
+For shootdown entries the hart field holds the initiating hart.
+
 The error log holds 16 entries of 64 bits. An entry that arrives while the
 log is full is dropped and counted as lost. ERR_LO and ERR_HI read as zero
 while the log is empty, and a read of ERR_HI pops only an entry that was
@@ -317,12 +319,11 @@ Kind   Event                Detail
 1      L1 parity error      [0] DTLB, [15:8] entry
 2      L1 multiple hit      [0] DTLB, [15:8] entry
 3      L2 parity error      [0] superpage array, [15:8] set, [19:16] way
-4      Shootdown timeout    [4:0] slot, [31:16] sequence number, [39:32]
+4      Shootdown timeout    [15:0] sequence number, [20:16] slot, [31:24]
                             clusters with timed-out targets
-5      Malformed action     [4:0] slot, [31:16] sequence number, [34:32] action
-6      Payload read error   [4:0] slot, [31:16] sequence number
-7      Write error          [4:0] slot, [31:16] sequence number, [32] completion
-                            record (else status vector)
+5      Malformed action     [15:0] sequence number, [20:16] slot
+6      Payload read error   [15:0] sequence number, [20:16] slot
+7      Write error          [15:0] sequence number, [20:16] slot
 =====  ===================  ===================================================
 
 7.2 Command pages
@@ -489,7 +490,10 @@ of the completion record, which it must clear before ringing the doorbell.
 
 A per-request timer starts at dispatch. When it reaches SD_TIMEOUT, every
 target that has not acknowledged is marked timed out, an error log entry is
-written, and the request completes. A later acknowledgement for that request
+written, and the request completes. The slots are checked in turn, so the
+timeout takes effect between SD_TIMEOUT and SD_TIMEOUT + 35 cycles after
+dispatch. With SD_TIMEOUT at 0, a request with a target in another cluster
+never completes in this release. A later acknowledgement for that request
 is ignored. In this release the inter-cluster link is not built, so every
 target in another cluster times out.
 
