@@ -268,7 +268,9 @@ must return in order.
 The APB4 port has 16-bit byte addresses and 32-bit data. An access to the
 global registers completes without wait states. An access to a command page
 takes two wait states. An access to an unmapped address, a write to a
-read-only register, or a refused doorbell completes with PSLVERR. PSTRB is
+read-only global register, or a refused doorbell completes with PSLVERR.
+Writes to the read-only words of a command page are ignored, and DOORBELL
+reads as zero. PSTRB is
 honoured byte by byte on writes. The following table lists the global
 registers.
 
@@ -365,6 +367,8 @@ Reason  Meaning
 2       Action count of 0 or more than 8
 3       A target bit of the own cluster names a hart >= N
 ======  ========================================================
+
+When several reasons apply, reason 2 is reported before 3, and 3 before 1.
 
 8. Shootdown
 ============
