@@ -7,38 +7,580 @@
 module pt_walker
   import pt_cfg_pkg::*;
   import pt_pkg::*;
+  import pt_walker_pkg::*;
 #(
-  parameter int unsigned NUM_HARTS = 16
+    parameter int unsigned NUM_HARTS = 16
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Walk requests, one port per hart
-  input  logic         [NUM_HARTS-1:0]  walk_valid_i,
-  output logic         [NUM_HARTS-1:0]  walk_ready_o,
-  input  pt_walk_req_t [NUM_HARTS-1:0]  walk_i,
+    // Walk requests, one port per hart
+    input  logic         [NUM_HARTS-1:0] walk_valid_i,
+    output logic         [NUM_HARTS-1:0] walk_ready_o,
+    input  pt_walk_req_t [NUM_HARTS-1:0] walk_i,
 
-  // Walk results, one hart per cycle
-  output logic         [NUM_HARTS-1:0]  walk_rsp_valid_o,
-  input  logic         [NUM_HARTS-1:0]  walk_rsp_ready_i,
-  output pt_fill_t                      walk_rsp_o,
+    // Walk results, one hart per cycle
+    output logic     [NUM_HARTS-1:0] walk_rsp_valid_o,
+    input  logic     [NUM_HARTS-1:0] walk_rsp_ready_i,
+    output pt_fill_t                 walk_rsp_o,
 
-  // Memory
-  output logic                          mem_valid_o,
-  input  logic                          mem_ready_i,
-  output pt_walk_mem_req_t              mem_o,
-  input  logic                          mem_rsp_valid_i,
-  input  pt_walk_mem_rsp_t              mem_rsp_i,
+    // Memory
+    output logic             mem_valid_o,
+    input  logic             mem_ready_i,
+    output pt_walk_mem_req_t mem_o,
+    input  logic             mem_rsp_valid_i,
+    input  pt_walk_mem_rsp_t mem_rsp_i,
 
-  // Purge port, on the dispatch bus
-  input  logic                          purge_valid_i,
-  output logic                          purge_ready_o,
-  input  pt_sd_disp_t                   purge_i,
-  input  logic         [NUM_HARTS-1:0]  purge_targets_i,
-  output logic         [DSEQ_W-1:0]     purge_done_dseq_o,
+    // Purge port, on the dispatch bus
+    input  logic                        purge_valid_i,
+    output logic                        purge_ready_o,
+    // The walker needs the action, its dseq and the last mark only
+    // verilator lint_off UNUSEDSIGNAL
+    input  pt_sd_disp_t                 purge_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [NUM_HARTS-1:0] purge_targets_i,
+    output logic        [   DSEQ_W-1:0] purge_done_dseq_o,
 
-  // Walk-cache partitions
-  input  pt_part_cfg_t                  part_i
+    // Walk-cache partitions
+    input pt_part_cfg_t part_i
 );
+
+  localparam int unsigned HART_W = NUM_HARTS > 1 ? $clog2(NUM_HARTS) : 1;
+  localparam int unsigned NSLOT = WALK_SLOTS;
+
+  // ===========================================================================
+  // Slot state
+  // ===========================================================================
+  pt_wslot_t    [    NSLOT-1:0] slot_q;
+  pt_fill_t     [    NSLOT-1:0] result_q;
+  logic         [   HART_W-1:0] hart_q       [NSLOT];
+  logic         [    NSLOT-1:0] busy_q;
+  logic         [    NSLOT-1:0] pass_q;
+  logic         [    NSLOT-1:0] mem_pend_q;
+  logic         [    NSLOT-1:0] mem_out_q;
+  logic         [    NSLOT-1:0] pipe_q;
+  logic         [    NSLOT-1:0] done_q;
+  logic         [    NSLOT-1:0] ended_q;
+  logic         [    NSLOT-1:0] fill_right_q;
+
+  // ===========================================================================
+  // Acceptance: one walk per cycle, round-robin over the harts
+  // ===========================================================================
+  logic         [NUM_HARTS-1:0] accept_grant;
+  logic         [   HART_W-1:0] accept_hart;
+  logic                         free_any;
+  logic         [SLOT_ID_W-1:0] free_slot;
+  logic                         accept;
+  pt_walk_req_t                 accept_req;
+
+  pt_rr_arb #(
+      .N(NUM_HARTS)
+  ) u_accept_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (walk_valid_i),
+      .advance_i    (accept),
+      .grant_o      (accept_grant),
+      .grant_index_o(accept_hart)
+  );
+
+  always_comb begin
+    free_any  = 1'b0;
+    free_slot = '0;
+    for (int i = NSLOT - 1; i >= 0; i--) begin
+      if (!busy_q[i]) begin
+        free_any  = 1'b1;
+        free_slot = SLOT_ID_W'(i);
+      end
+    end
+  end
+
+  assign walk_ready_o = free_any ? accept_grant : '0;
+  assign accept       = free_any && walk_valid_i != '0;
+
+  always_comb begin
+    accept_req          = walk_i[accept_hart];
+    accept_req.ctx.virt = HYP && walk_i[accept_hart].ctx.virt;
+  end
+
+  // ===========================================================================
+  // Purge port
+  // ===========================================================================
+  logic                 purge_fire;
+  logic                 done_wait_q;
+  logic [   DSEQ_W-1:0] done_dseq_q;
+  logic [   DSEQ_W-1:0] done_out_q;
+  logic [    NSLOT-1:0] targeted;
+  logic                 mem_lock_q;
+  logic [SLOT_ID_W-1:0] mem_lock_slot_q;
+
+  assign purge_ready_o     = !done_wait_q;
+  assign purge_fire        = purge_valid_i && purge_ready_o;
+  assign purge_done_dseq_o = done_out_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      targeted[s] = purge_targets_i[hart_q[s]];
+    end
+  end
+
+  // A request already shown to memory cannot be withdrawn, so the done
+  // number waits until a held request of an ended walk has been taken.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_wait_q <= 1'b0;
+      done_dseq_q <= '0;
+      done_out_q  <= '0;
+    end else begin
+      if (done_wait_q && !(mem_lock_q && ended_q[mem_lock_slot_q])) begin
+        done_wait_q <= 1'b0;
+        done_out_q  <= done_dseq_q;
+      end
+      if (purge_fire && purge_i.last) begin
+        done_wait_q <= 1'b1;
+        done_dseq_q <= purge_i.dseq;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Step pipeline: S1 check and compare, S2 decide and write back
+  // ===========================================================================
+  logic                         s1_valid_q;
+  logic         [SLOT_ID_W-1:0] s1_slot_q;
+  logic                         s1_rsp_q;
+  logic         [     XLEN-1:0] s1_data_q;
+  logic                         s1_err_q;
+  pt_wslot_t                    s1_state;
+  pt_wchk_t                     s1_chk;
+
+  logic                         s2_valid_q;
+  logic         [SLOT_ID_W-1:0] s2_slot_q;
+  logic         [     XLEN-1:0] s2_data_q;
+  pt_wchk_t                     s2_chk_q;
+  pt_wslot_t                    s2_state;
+
+  pt_wslot_t                    step_slot;
+  logic                         step_issue;
+  logic                         step_pass;
+  logic                         step_done;
+  logic                         step_restart;
+  pt_fill_t                     step_result;
+  logic                         step_fill_vs;
+  logic                         step_fill_g;
+  logic                         step_fill_nest;
+  pt_pwc_fill_t                 step_fill;
+  logic                         s2_live;
+  logic                         fill_ok;
+
+  logic         [    NSLOT-1:0] pass_cand;
+  // The arbiters' one-hot grants are unused, their indices select
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [    NSLOT-1:0] pass_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic         [SLOT_ID_W-1:0] pass_slot;
+  logic                         loop_take;
+  logic                         pass_take;
+  logic                         s1_load;
+  logic         [SLOT_ID_W-1:0] s1_load_slot;
+
+  // ---------------------------------------------------------------------------
+  // S1 entry: a memory answer, else the walk that S2 sends round again, else
+  // a waiting pass
+  // ---------------------------------------------------------------------------
+  assign pass_cand = pass_q & ~ended_q & ~pipe_q;
+  assign s2_live   = s2_valid_q && !ended_q[s2_slot_q];
+  assign loop_take = !mem_rsp_valid_i && s2_live && step_pass;
+  assign pass_take = !mem_rsp_valid_i && !loop_take && pass_cand != '0;
+  assign s1_load   = mem_rsp_valid_i || loop_take || pass_take;
+
+  always_comb begin
+    if (mem_rsp_valid_i) begin
+      s1_load_slot = mem_rsp_i.slot;
+    end else if (loop_take) begin
+      s1_load_slot = s2_slot_q;
+    end else begin
+      s1_load_slot = pass_slot;
+    end
+  end
+
+  pt_rr_arb #(
+      .N(NSLOT)
+  ) u_pass_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (pass_cand),
+      .advance_i    (pass_take),
+      .grant_o      (pass_grant),
+      .grant_index_o(pass_slot)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_slot_q  <= '0;
+      s1_rsp_q   <= 1'b0;
+      s1_data_q  <= '0;
+      s1_err_q   <= 1'b0;
+    end else begin
+      s1_valid_q <= s1_load;
+      if (s1_load) begin
+        s1_slot_q <= s1_load_slot;
+        s1_rsp_q  <= mem_rsp_valid_i;
+        s1_data_q <= mem_rsp_i.data;
+        s1_err_q  <= mem_rsp_i.err;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S1: PTE check and walk-cache compare
+  // ---------------------------------------------------------------------------
+  assign s1_state = slot_q[s1_slot_q];
+
+  pt_walker_check u_check (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .slot_i(s1_state),
+      .rsp_i (s1_rsp_q),
+      .data_i(s1_data_q),
+      .err_i (s1_err_q),
+      .chk_o (s1_chk)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_slot_q  <= '0;
+      s2_data_q  <= '0;
+      s2_chk_q   <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_slot_q <= s1_slot_q;
+        s2_data_q <= s1_data_q;
+        s2_chk_q  <= s1_chk;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Walk caches
+  // ---------------------------------------------------------------------------
+  logic              vs_hit;
+  logic [ LVL_W-1:0] vs_level;
+  logic              vs_glb;
+  logic [ PPN_W-1:0] vs_ppn;
+  logic [LEVELS-1:0] vs_level_hit;
+  logic              g_hit;
+  logic [ LVL_W-1:0] g_level;
+  logic [ PPN_W-1:0] g_ppn;
+  logic [LEVELS-1:0] g_level_hit;
+  logic              nest_hit;
+  logic [ LVL_W-1:0] nest_level;
+  logic              nest_glb;
+  logic [ PPN_W-1:0] nest_gppn;
+  logic [ PPN_W-1:0] nest_hppn;
+  logic [LEVELS-1:0] nest_level_hit;
+
+  pt_pwc u_pwc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lookup_i        (s1_valid_q),
+      .key_ctx_i       (s1_state.req.ctx),
+      .key_vpn_i       (s1_state.req.vpn[VPN_W-1:0]),
+      .key_gppn_i      (s1_state.g_gpa[12+:GPPN_W]),
+      .vs_hit_o        (vs_hit),
+      .vs_level_o      (vs_level),
+      .vs_glb_o        (vs_glb),
+      .vs_ppn_o        (vs_ppn),
+      .vs_level_hit_o  (vs_level_hit),
+      .g_hit_o         (g_hit),
+      .g_level_o       (g_level),
+      .g_ppn_o         (g_ppn),
+      .g_level_hit_o   (g_level_hit),
+      .nest_hit_o      (nest_hit),
+      .nest_level_o    (nest_level),
+      .nest_glb_o      (nest_glb),
+      .nest_gppn_o     (nest_gppn),
+      .nest_hppn_o     (nest_hppn),
+      .nest_level_hit_o(nest_level_hit),
+      .fill_vs_i       (fill_ok && step_fill_vs),
+      .fill_g_i        (fill_ok && step_fill_g),
+      .fill_nest_i     (fill_ok && step_fill_nest),
+      .fill_i          (step_fill),
+      .purge_valid_i   (purge_fire),
+      .purge_i         (purge_i.action),
+      .part_i          (part_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // S2: next action
+  // ---------------------------------------------------------------------------
+  assign s2_state = slot_q[s2_slot_q];
+
+  pt_walker_step u_step (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slot_i          (s2_state),
+      .data_i          (s2_data_q),
+      .chk_i           (s2_chk_q),
+      .vs_hit_i        (vs_hit),
+      .vs_level_i      (vs_level),
+      .vs_glb_i        (vs_glb),
+      .vs_ppn_i        (vs_ppn),
+      .vs_level_hit_i  (vs_level_hit),
+      .g_hit_i         (g_hit),
+      .g_level_i       (g_level),
+      .g_ppn_i         (g_ppn),
+      .g_level_hit_i   (g_level_hit),
+      .nest_hit_i      (nest_hit),
+      .nest_level_i    (nest_level),
+      .nest_glb_i      (nest_glb),
+      .nest_gppn_i     (nest_gppn),
+      .nest_hppn_i     (nest_hppn),
+      .nest_level_hit_i(nest_level_hit),
+      .slot_o          (step_slot),
+      .issue_o         (step_issue),
+      .pass_o          (step_pass),
+      .done_o          (step_done),
+      .restart_o       (step_restart),
+      .result_o        (step_result),
+      .fill_vs_o       (step_fill_vs),
+      .fill_g_o        (step_fill_g),
+      .fill_nest_o     (step_fill_nest),
+      .fill_o          (step_fill)
+  );
+
+  // A walk that a purge has met may not fill, and no fill lands with a purge
+  assign fill_ok = s2_live && fill_right_q[s2_slot_q] && !purge_fire;
+
+  // ===========================================================================
+  // Memory requests, one outstanding per slot
+  // ===========================================================================
+  logic      [    NSLOT-1:0] mem_cand;
+  // verilator lint_off UNUSEDSIGNAL
+  logic      [    NSLOT-1:0] mem_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      [SLOT_ID_W-1:0] mem_arb_slot;
+  logic      [SLOT_ID_W-1:0] mem_sel;
+  logic                      mem_fire;
+  // verilator lint_off UNUSEDSIGNAL
+  pt_wslot_t                 mem_state;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign mem_cand    = mem_pend_q & ~ended_q;
+  assign mem_sel     = mem_lock_q ? mem_lock_slot_q : mem_arb_slot;
+  assign mem_valid_o = mem_lock_q || mem_cand != '0;
+  assign mem_fire    = mem_valid_o && mem_ready_i;
+  assign mem_state   = slot_q[mem_sel];
+
+  pt_rr_arb #(
+      .N(NSLOT)
+  ) u_mem_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (mem_cand),
+      .advance_i    (mem_fire && !mem_lock_q),
+      .grant_o      (mem_grant),
+      .grant_index_o(mem_arb_slot)
+  );
+
+  always_comb begin
+    logic dirty;
+    mem_o         = '0;
+    mem_o.slot    = mem_sel;
+    mem_o.addr    = mem_state.vs_pte_pa;
+    mem_o.compare = mem_state.vs_pte;
+    dirty         = mem_state.req.access == ACC_STORE;
+    if (mem_state.phase == PH_G_PTE || mem_state.phase == PH_G_AD) begin
+      mem_o.addr    = mem_state.g_pte_pa;
+      mem_o.compare = mem_state.g_pte;
+      dirty         = mem_state.gpur == GP_VSAD || (mem_state.gpur == GP_LEAF && dirty);
+    end
+    mem_o.atomic = mem_state.phase == PH_VS_AD || mem_state.phase == PH_G_AD;
+    mem_o.swap   = mem_o.compare | pt_ad_bits(dirty);
+    if (!mem_o.atomic) begin
+      mem_o.compare = '0;
+      mem_o.swap    = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_lock_q      <= 1'b0;
+      mem_lock_slot_q <= '0;
+    end else begin
+      mem_lock_q      <= mem_valid_o && !mem_ready_i;
+      mem_lock_slot_q <= mem_sel;
+    end
+  end
+
+  // ===========================================================================
+  // Results, one per cycle
+  // ===========================================================================
+  logic                 rsp_lock_q;
+  logic [SLOT_ID_W-1:0] rsp_lock_slot_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [    NSLOT-1:0] rsp_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SLOT_ID_W-1:0] rsp_arb_slot;
+  logic [SLOT_ID_W-1:0] rsp_sel;
+  logic                 rsp_valid;
+  logic                 rsp_fire;
+
+  pt_rr_arb #(
+      .N(NSLOT)
+  ) u_rsp_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (done_q),
+      .advance_i    (rsp_fire && !rsp_lock_q),
+      .grant_o      (rsp_grant),
+      .grant_index_o(rsp_arb_slot)
+  );
+
+  assign rsp_sel          = rsp_lock_q ? rsp_lock_slot_q : rsp_arb_slot;
+  assign rsp_valid        = rsp_lock_q || done_q != '0;
+  assign rsp_fire         = rsp_valid && walk_rsp_ready_i[hart_q[rsp_sel]];
+  assign walk_rsp_o       = result_q[rsp_sel];
+  assign walk_rsp_valid_o = rsp_valid ? NUM_HARTS'(1) << hart_q[rsp_sel] : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_lock_q      <= 1'b0;
+      rsp_lock_slot_q <= '0;
+    end else begin
+      rsp_lock_q      <= rsp_valid && !rsp_fire;
+      rsp_lock_slot_q <= rsp_sel;
+    end
+  end
+
+  // ===========================================================================
+  // Slot bookkeeping
+  // ===========================================================================
+
+  // An ended walk answers RETRY once nothing of it is in flight
+  logic [NSLOT-1:0] retire;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      retire[s] = ended_q[s] && busy_q[s] && !pipe_q[s] && !mem_out_q[s]
+          && !(mem_valid_o && mem_sel == SLOT_ID_W'(s))
+          && !(rsp_valid && rsp_sel == SLOT_ID_W'(s));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= '0;
+      pass_q       <= '0;
+      mem_pend_q   <= '0;
+      mem_out_q    <= '0;
+      pipe_q       <= '0;
+      done_q       <= '0;
+      ended_q      <= '0;
+      fill_right_q <= '0;
+      slot_q       <= '0;
+      result_q     <= '0;
+      for (int unsigned s = 0; s < NSLOT; s++) begin
+        hart_q[s] <= '0;
+      end
+    end else begin
+
+      // S2 write back
+      if (s2_valid_q) begin
+        slot_q[s2_slot_q] <= step_slot;
+        pipe_q[s2_slot_q] <= 1'b0;
+        if (!ended_q[s2_slot_q]) begin
+          mem_pend_q[s2_slot_q] <= step_issue;
+          pass_q[s2_slot_q]     <= step_pass && !loop_take;
+          done_q[s2_slot_q]     <= step_done;
+          if (step_done) begin
+            result_q[s2_slot_q] <= step_result;
+          end
+        end
+      end
+
+      // Entry to S1
+      if (s1_load) begin
+        pipe_q[s1_load_slot] <= 1'b1;
+        pass_q[s1_load_slot] <= 1'b0;
+      end
+
+      // Memory
+      if (mem_fire) begin
+        mem_pend_q[mem_sel] <= 1'b0;
+        mem_out_q[mem_sel]  <= 1'b1;
+      end
+      if (mem_rsp_valid_i) begin
+        mem_out_q[mem_rsp_i.slot] <= 1'b0;
+      end
+
+      // Ended walks
+      for (int unsigned s = 0; s < NSLOT; s++) begin
+        if (retire[s]) begin
+          pass_q[s]          <= 1'b0;
+          mem_pend_q[s]      <= 1'b0;
+          done_q[s]          <= 1'b1;
+          slot_q[s].phase    <= PH_DONE;
+          result_q[s]        <= '0;
+          result_q[s].id     <= slot_q[s].req.id;
+          result_q[s].result <= RES_RETRY;
+        end
+      end
+
+      // Shootdown: no walk in flight may fill, and walks of targeted harts end
+      if (purge_fire) begin
+        fill_right_q <= '0;
+        ended_q      <= ended_q | (busy_q & targeted);
+      end
+
+      // Result taken
+      if (rsp_fire) begin
+        busy_q[rsp_sel]  <= 1'b0;
+        done_q[rsp_sel]  <= 1'b0;
+        ended_q[rsp_sel] <= 1'b0;
+      end
+
+      // New walk
+      if (accept) begin
+        busy_q[free_slot]       <= 1'b1;
+        pass_q[free_slot]       <= 1'b1;
+        done_q[free_slot]       <= 1'b0;
+        ended_q[free_slot]      <= purge_fire && purge_targets_i[accept_hart];
+        fill_right_q[free_slot] <= !purge_fire;
+        hart_q[free_slot]       <= accept_hart;
+        slot_q[free_slot]       <= '0;
+        slot_q[free_slot].req   <= accept_req;
+        slot_q[free_slot].phase <= PH_LOOK;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PT_ASSERT_ONEHOT0(walk_ready_onehot, walk_ready_o)
+  `PT_ASSERT_ONEHOT0(walk_rsp_onehot, walk_rsp_valid_o)
+  `PT_ASSERT(walk_accept_into_free, accept |-> !busy_q[free_slot])
+  `PT_ASSERT(walk_answer_once, rsp_fire |-> busy_q[rsp_sel] && done_q[rsp_sel])
+  `PT_ASSERT(mem_one_outstanding, mem_valid_o |-> !mem_out_q[mem_sel] && mem_pend_q[mem_sel])
+  `PT_ASSERT(mem_rsp_expected, mem_rsp_valid_i |-> mem_out_q[mem_rsp_i.slot])
+  `PT_ASSERT(slot_flags_need_busy,
+             ((pass_q | mem_pend_q | mem_out_q | pipe_q | done_q | ended_q) & ~busy_q) == '0)
+  `PT_ASSERT(slot_done_alone, (done_q & (pass_q | mem_pend_q | mem_out_q | pipe_q)) == '0)
+  `PT_ASSERT(slot_pend_or_out, (mem_pend_q & mem_out_q) == '0)
+  `PT_ASSERT(step_slot_in_pipe, s2_valid_q |-> pipe_q[s2_slot_q])
+  `PT_ASSERT(
+      pwc_fill_right,
+      (u_pwc.fill_vs_i || u_pwc.fill_g_i || u_pwc.fill_nest_i) |-> fill_right_q[s2_slot_q] && !ended_q[s2_slot_q])
+  `PT_ASSERT(ended_no_issue, mem_valid_o && !mem_lock_q |-> !ended_q[mem_sel])
+  `PT_COVER(walk_restarted, s2_live && step_restart)
+  `PT_COVER(walk_ended_in_flight, purge_fire && (busy_q & targeted & mem_out_q) != '0)
+  `PT_ASSERT_STABLE(mem_req_stable, mem_valid_o, mem_ready_i, mem_o)
+  `PT_ASSERT_STABLE(walk_rsp_stable, rsp_valid, rsp_fire, {walk_rsp_valid_o, walk_rsp_o})
+  `PT_ASSERT_KNOWN(walk_rsp_known, rsp_valid ? walk_rsp_o : '0)
+  `PT_ASSERT_KNOWN(mem_req_known, mem_valid_o ? mem_o : '0)
 
 endmodule

@@ -1,0 +1,513 @@
+// =============================================================================
+// tb_walker.sv : unit testbench of the walker and walk caches
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_walker
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+  import tb_walker_ref_pkg::*;
+;
+
+  localparam int unsigned NUM_HARTS = 16;
+  localparam longint MAX_CYCLES = 3_000_000;
+  localparam longint WALK_LIMIT = 20_000;
+  localparam int unsigned BUDGET = 96;
+
+  // ===========================================================================
+  // DUT
+  // ===========================================================================
+  logic                             clk;
+  logic                             rst_n;
+  logic             [NUM_HARTS-1:0] walk_valid;
+  logic             [NUM_HARTS-1:0] walk_ready;
+  pt_walk_req_t     [NUM_HARTS-1:0] walk_req;
+  logic             [NUM_HARTS-1:0] rsp_valid;
+  logic             [NUM_HARTS-1:0] rsp_ready;
+  pt_fill_t                         rsp;
+  logic                             mem_valid;
+  logic                             mem_ready;
+  pt_walk_mem_req_t                 mem_req;
+  logic                             mem_rsp_valid;
+  pt_walk_mem_rsp_t                 mem_rsp;
+  logic                             purge_valid;
+  logic                             purge_ready;
+  pt_sd_disp_t                      purge;
+  logic             [NUM_HARTS-1:0] purge_targets;
+  logic             [   DSEQ_W-1:0] done_dseq;
+  pt_part_cfg_t                     part_cfg;
+
+  pt_walker #(
+      .NUM_HARTS(NUM_HARTS)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .walk_valid_i     (walk_valid),
+      .walk_ready_o     (walk_ready),
+      .walk_i           (walk_req),
+      .walk_rsp_valid_o (rsp_valid),
+      .walk_rsp_ready_i (rsp_ready),
+      .walk_rsp_o       (rsp),
+      .mem_valid_o      (mem_valid),
+      .mem_ready_i      (mem_ready),
+      .mem_o            (mem_req),
+      .mem_rsp_valid_i  (mem_rsp_valid),
+      .mem_rsp_i        (mem_rsp),
+      .purge_valid_i    (purge_valid),
+      .purge_ready_o    (purge_ready),
+      .purge_i          (purge),
+      .purge_targets_i  (purge_targets),
+      .purge_done_dseq_o(done_dseq),
+      .part_i           (part_cfg)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ===========================================================================
+  // Testbench state
+  // ===========================================================================
+  longint      cycle;
+  int unsigned errors;
+  int unsigned passed;
+  int unsigned failed;
+
+  // Memory model settings and counters
+  int unsigned lat_min;
+  int unsigned lat_max;
+  int unsigned mem_ready_pct;
+  int unsigned rsp_ready_pct;
+  int unsigned reads;
+  int unsigned atomics;
+  int unsigned in_flight;
+  int unsigned max_in_flight;
+
+  typedef struct {
+    logic [SLOT_ID_W-1:0] slot;
+    addr_t                addr;
+    bit                   atomic;
+    logic [63:0]          compare;
+    logic [63:0]          swap;
+    longint               due;
+  } mem_op_t;
+
+  mem_op_t                      mem_ops         [        $];
+
+  // Requests per hart, one walk outstanding per hart
+  pt_walk_req_t                 queue           [NUM_HARTS] [$];
+  bit                           busy            [NUM_HARTS];
+  pt_walk_req_t                 busy_req        [NUM_HARTS];
+  longint                       busy_since      [NUM_HARTS];
+  bit                           must_retry      [NUM_HARTS];
+  bit                           may_leaf        [NUM_HARTS];
+  int unsigned                  answered;
+  int unsigned                  retries;
+  longint                       last_latency;
+  pt_fill_t                     last_rsp        [NUM_HARTS];
+  bit                           check_ref;
+  int unsigned                  kinds           [string];
+
+  // Purge requests
+  pt_sd_disp_t                  purge_q         [        $];
+  logic         [NUM_HARTS-1:0] purge_tq        [        $];
+  logic         [   DSEQ_W-1:0] last_fired_dseq;
+  logic         [   DSEQ_W-1:0] prev_done;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("[%0d] ERROR %s", cycle, msg);
+  endfunction
+
+  // ===========================================================================
+  // Response check against the reference walk
+  // ===========================================================================
+  function automatic void check_result(input int h, input pt_walk_req_t req, input pt_fill_t got);
+    expect_t x;
+    if (got.id != req.id) begin
+      fail($sformatf("hart %0d id %0d, expected %0d", h, got.id, req.id));
+    end
+    if (got.result == RES_RETRY) begin
+      retries++;
+      if (!must_retry[h]) begin
+        fail($sformatf("hart %0d RETRY without a purge", h));
+      end
+      return;
+    end
+    if (must_retry[h] && !may_leaf[h]) begin
+      fail($sformatf("hart %0d answered %s after a purge ended its walk", h, got.result.name()));
+    end
+    if (!check_ref) begin
+      return;
+    end
+    x = ref_walk(req);
+    kinds[x.result==RES_LEAF?"leaf" : $sformatf(
+        "%s dep %0d imp %0d", x.kind.name(), x.dep, x.implicit
+    )]++;
+    if (x.ad_missing) begin
+      fail($sformatf("hart %0d va %h: A/D not set in memory", h, {req.vpn, 12'h0}));
+    end
+    if (got.result != x.result) begin
+      fail($sformatf(
+           "hart %0d va %h: result %s, expected %s (kind %s)",
+           h,
+           {
+             req.vpn, 12'h0
+           },
+           got.result.name(),
+           x.result.name(),
+           x.kind.name()
+           ));
+      return;
+    end
+    if (x.result == RES_FAULT) begin
+      if (got.fault.kind != x.kind || got.fault.dep != x.dep || got.fault.implicit != x.implicit
+          || (x.kind == FLT_GUEST && got.fault.gpa != GPA_W'(x.gpa))
+          || got.fault.access != req.access || got.fault.priv_u != req.priv_u
+          || got.fault.hlvx != req.hlvx) begin
+        fail($sformatf(
+             "hart %0d va %h: fault %s dep %0d imp %0d gpa %h, expected %s dep %0d imp %0d gpa %h",
+             h,
+             {
+               req.vpn, 12'h0
+             },
+             got.fault.kind.name(),
+             got.fault.dep,
+             got.fault.implicit,
+             got.fault.gpa,
+             x.kind.name(),
+             x.dep,
+             x.implicit,
+             GPA_W'(x.gpa)
+             ));
+      end
+      return;
+    end
+    if (got.entry.size != x.size || got.entry.ppn != x.ppn || got.entry.vpn != x.vpn
+        || got.entry.perm != x.perm || got.entry.gperm != x.gperm || got.entry.glb != x.glb
+        || got.entry.frag != x.frag || got.entry.gbig != x.gbig || got.entry.ghash != x.ghash
+        || got.entry.asid != req.ctx.asid || got.entry.vmid != req.ctx.vmid
+        || got.entry.virt != req.ctx.virt) begin
+      fail($sformatf(
+           "hart %0d va %h: leaf size %s ppn %h vpn %h perm %b gperm %b g %0d frag %0d gbig %0d ghash %h, expected %s ppn %h vpn %h perm %b gperm %b g %0d frag %0d gbig %0d ghash %h",
+           h,
+           {
+             req.vpn, 12'h0
+           },
+           got.entry.size.name(),
+           got.entry.ppn,
+           got.entry.vpn,
+           got.entry.perm,
+           got.entry.gperm,
+           got.entry.glb,
+           got.entry.frag,
+           got.entry.gbig,
+           got.entry.ghash,
+           x.size.name(),
+           x.ppn,
+           x.vpn,
+           x.perm,
+           x.gperm,
+           x.glb,
+           x.frag,
+           x.gbig,
+           x.ghash
+           ));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Clocked models: request drivers, result sink, memory, purge port
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_ready     <= '0;
+      mem_ready     <= 1'b0;
+      mem_rsp_valid <= 1'b0;
+      mem_rsp       <= '0;
+      purge_valid   <= 1'b0;
+      purge         <= '0;
+      purge_targets <= '0;
+      mem_ops.delete();
+      in_flight = 0;
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        busy[h] = 0;
+        walk_valid[h] <= queue[h].size() != 0;
+        if (queue[h].size() != 0) begin
+          walk_req[h] <= queue[h][0];
+        end
+      end
+    end else begin
+      cycle++;
+
+      // Walk requests
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        if (walk_valid[h] && walk_ready[h]) begin
+          busy[h]       = 1;
+          busy_req[h]   = walk_req[h];
+          busy_since[h] = cycle;
+          must_retry[h] = 0;
+          may_leaf[h]   = 0;
+          void'(queue[h].pop_front());
+        end
+        if (!busy[h] && queue[h].size() != 0) begin
+          walk_valid[h] <= 1'b1;
+          walk_req[h]   <= queue[h][0];
+        end else begin
+          walk_valid[h] <= 1'b0;
+        end
+        if (busy[h] && cycle - busy_since[h] > WALK_LIMIT) begin
+          fail($sformatf("watchdog: hart %0d walk unanswered for %0d cycles", h, WALK_LIMIT));
+          busy[h] = 0;
+        end
+      end
+
+      // Results
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        if (rsp_valid[h] && rsp_ready[h]) begin
+          if (!busy[h]) begin
+            fail($sformatf("result for idle hart %0d", h));
+          end else begin
+            last_latency = cycle - busy_since[h];
+            last_rsp[h]  = rsp;
+            check_result(h, busy_req[h], rsp);
+            busy[h] = 0;
+            answered++;
+          end
+        end
+        rsp_ready[h] <= $urandom_range(99) < rsp_ready_pct;
+      end
+
+      // Memory requests
+      if (mem_valid && mem_ready) begin
+        mem_op_t op;
+        op.slot    = mem_req.slot;
+        op.addr    = mem_req.addr;
+        op.atomic  = mem_req.atomic;
+        op.compare = mem_req.compare;
+        op.swap    = mem_req.swap;
+        op.due     = cycle + longint'($urandom_range(lat_max, lat_min)) - 1;
+        foreach (mem_ops[i]) begin
+          if (mem_ops[i].slot == op.slot) begin
+            fail($sformatf("slot %0d has two memory requests outstanding", op.slot));
+          end
+        end
+        if (op.addr[2:0] != 3'b000) begin
+          fail($sformatf("misaligned PTE address %h", op.addr));
+        end
+        mem_ops.push_back(op);
+        if (op.atomic) begin
+          atomics++;
+        end else begin
+          reads++;
+        end
+        in_flight++;
+        if (in_flight > max_in_flight) begin
+          max_in_flight = in_flight;
+        end
+      end
+      mem_ready <= $urandom_range(99) < mem_ready_pct;
+
+      // Memory answers, one per cycle, any due one
+      mem_rsp_valid <= 1'b0;
+      begin
+        int pick;
+        int due_count;
+        pick      = -1;
+        due_count = 0;
+        foreach (mem_ops[i]) begin
+          if (mem_ops[i].due <= cycle) begin
+            due_count++;
+            if ($urandom_range(due_count - 1) == 0) begin
+              pick = i;
+            end
+          end
+        end
+        if (pick >= 0) begin
+          mem_op_t        op;
+          logic    [63:0] old;
+          op = mem_ops[pick];
+          mem_ops.delete(pick);
+          in_flight--;
+          old = rd(op.addr);
+          if (op.atomic && race_word.exists(word(op.addr))) begin
+            // Another agent changed the PTE between the read and the update
+            race_word.delete(word(op.addr));
+            old = old | 64'h100;
+            wr(op.addr, old);
+          end
+          if (op.atomic && old == op.compare && !err_word.exists(word(op.addr))) begin
+            wr(op.addr, op.swap);
+          end
+          mem_rsp_valid <= 1'b1;
+          mem_rsp.slot  <= op.slot;
+          mem_rsp.data  <= old;
+          mem_rsp.err   <= err_word.exists(word(op.addr));
+        end
+      end
+
+      // Purge port
+      if (purge_valid && purge_ready) begin
+        for (int h = 0; h < NUM_HARTS; h++) begin
+          if (purge_targets[h] && busy[h]) begin
+            if (!must_retry[h]) begin
+              may_leaf[h] = rsp_valid[h];
+            end
+            must_retry[h] = 1;
+          end
+        end
+        if (purge.last) begin
+          last_fired_dseq = purge.dseq;
+        end
+        void'(purge_q.pop_front());
+        void'(purge_tq.pop_front());
+      end
+      if (purge_q.size() != 0) begin
+        purge_valid   <= 1'b1;
+        purge         <= purge_q[0];
+        purge_targets <= purge_tq[0];
+      end else begin
+        purge_valid <= 1'b0;
+      end
+
+      // Done number moves forward only, and never past a request not applied
+      if (done_dseq != prev_done) begin
+        if (!pt_dseq_le(prev_done, done_dseq) || !pt_dseq_le(done_dseq, last_fired_dseq)) begin
+          fail($sformatf(
+               "purge done %0d after %0d, last sent %0d", done_dseq, prev_done, last_fired_dseq));
+        end
+        prev_done = done_dseq;
+      end
+
+      // An ended walk issues nothing more
+      if (mem_valid && mem_ready && !dut.mem_lock_q && dut.ended_q[mem_req.slot]) begin
+        fail($sformatf("ended walk in slot %0d issued a memory request", mem_req.slot));
+      end
+
+      if (cycle > MAX_CYCLES) begin
+        $display("[%0d] ERROR watchdog: testbench cycle limit", cycle);
+        $display("%0d passed, %0d failed", passed, failed + 1);
+        $fatal(1, "testbench cycle limit");
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  task automatic do_reset();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.2 rst_n = 1'b1;
+    prev_done       = '0;
+    last_fired_dseq = '0;
+  endtask
+
+  task automatic wait_idle(input longint limit = 200_000);
+    longint start;
+    bit     idle;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      idle = mem_ops.size() == 0 && purge_q.size() == 0;
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        idle &= !busy[h] && queue[h].size() == 0 && !walk_valid[h];
+      end
+    end while (!idle && cycle - start < limit);
+    if (!idle) begin
+      fail("timed out waiting for the walker to go idle");
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic pt_wctx_t make_ctx(
+      input logic virt, input pt_mode_e s_mode, input logic [ASID_W-1:0] asid,
+      input logic [PPN_W-1:0] s_root, input pt_mode_e g_mode, input logic [VMID_W-1:0] vmid,
+      input logic [PPN_W-1:0] g_root);
+    pt_wctx_t c;
+    c        = '0;
+    c.virt   = virt;
+    c.s_mode = s_mode;
+    c.asid   = asid;
+    c.s_root = s_root;
+    c.g_mode = g_mode;
+    c.vmid   = virt ? vmid : '0;
+    c.g_root = g_root;
+    return c;
+  endfunction
+
+  function automatic pt_walk_req_t make_req(input pt_wctx_t c, input logic [63:0] va,
+                                            input pt_access_e access, input logic priv_u,
+                                            input logic [MSHR_ID_W-1:0] id);
+    pt_walk_req_t r;
+    r        = '0;
+    r.id     = id;
+    r.vpn    = va[63:12];
+    r.access = access;
+    r.priv_u = priv_u;
+    r.ctx    = c;
+    return r;
+  endfunction
+
+  // Send one walk and wait for its answer
+  task automatic walk_one(input int h, input pt_walk_req_t r, output pt_fill_t got);
+    queue[h].push_back(r);
+    wait_idle();
+    got = last_rsp[h];
+  endtask
+
+  task automatic begin_test(input string name, output int unsigned mark);
+    $display("[%0d] test %s", cycle, name);
+    mark = errors;
+  endtask
+
+  task automatic end_test(input string name, input int unsigned mark);
+    if (errors == mark) begin
+      passed++;
+      $display("[%0d] PASS %s", cycle, name);
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s", cycle, name);
+    end
+  endtask
+
+  function automatic void expect_fault(input string what, input pt_fill_t got,
+                                       input pt_fault_e kind, input bit dep, input bit implicit);
+    if (got.result != RES_FAULT || got.fault.kind != kind || got.fault.dep != dep
+        || got.fault.implicit != implicit) begin
+      fail($sformatf(
+           "%s: got %s %s dep %0d imp %0d, expected FAULT %s dep %0d imp %0d",
+           what,
+           got.result.name(),
+           got.fault.kind.name(),
+           got.fault.dep,
+           got.fault.implicit,
+           kind.name(),
+           dep,
+           implicit
+           ));
+    end
+  endfunction
+
+  function automatic void expect_leaf(input string what, input pt_fill_t got,
+                                      input pt_pgsize_e size);
+    if (got.result != RES_LEAF || got.entry.size != size) begin
+      fail($sformatf(
+           "%s: got %s size %s, expected LEAF %s",
+           what,
+           got.result.name(),
+           got.entry.size.name(),
+           size.name()
+           ));
+    end
+  endfunction
+
+  function automatic int unsigned count_ones(input logic [63:0] v);
+    return $countones(v);
+  endfunction
+
+  `include "tb_walker_tests.svh"
+
+endmodule

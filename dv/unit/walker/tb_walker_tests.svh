@@ -1,0 +1,1069 @@
+// =============================================================================
+// tb_walker_tests.svh : directed and random tests of tb_walker
+// =============================================================================
+
+// ===========================================================================
+// Contexts and mappings
+// ===========================================================================
+function automatic pt_wctx_t single_ctx(input pt_mode_e mode, input logic [ASID_W-1:0] asid);
+  return make_ctx(1'b0, mode, asid, alloc_host(1, 1), MODE_BARE, '0, '0);
+endfunction
+
+function automatic pt_wctx_t two_stage_ctx(input pt_mode_e s_mode, input pt_mode_e g_mode,
+                                           input logic [ASID_W-1:0] asid, input int unsigned vmid);
+  logic [PPN_W-1:0] g_root;
+  logic [PPN_W-1:0] s_root;
+  // The NATIVE build walks these as single-stage contexts, each with its
+  // own ASID because the tables differ
+  if (!HYP) begin
+    return single_ctx(s_mode == MODE_BARE ? MODE_SV39 : s_mode, asid ^ ASID_W'(vmid << 8));
+  end
+  g_root = g_mode == MODE_BARE ? '0 : alloc_host(4, 4);
+  s_root = s_mode == MODE_BARE ? '0 : alloc_guest(g_root, g_mode);
+  return make_ctx(1'b1, s_mode, asid, s_root, g_mode, VMID_W'(vmid), g_root);
+endfunction
+
+function automatic logic [PPN_W-1:0] random_ppn(input int level);
+  logic [PPN_W-1:0] ppn;
+  ppn = {$urandom, $urandom};
+  ppn[PPN_W-1] = 1'b0;
+  return ppn & ~((PPN_W'(1) << (9 * level)) - 1);
+endfunction
+
+function automatic logic [63:0] random_flags(input bit guest_stage);
+  logic [63:0] f;
+  f = V;
+  if ($urandom_range(99) < 4) f = '0;
+  if ($urandom_range(99) < 75) f |= R;
+  if ($urandom_range(99) < 50) f |= W;
+  if ($urandom_range(99) < 40) f |= X;
+  if (!(f & (R | X))) f |= R;
+  if ($urandom_range(99) < 5) f = (f & ~R) | W;
+  if ($urandom_range(99) < (guest_stage ? 92 : 40)) f |= U;
+  if ($urandom_range(99) < 15) f |= G;
+  if ($urandom_range(99) < 70) f |= A;
+  if ($urandom_range(99) < 50) f |= D;
+  if ($urandom_range(99) < 3) f |= 64'h1 << $urandom_range(63, 54);
+  return f;
+endfunction
+
+function automatic pt_access_e random_access();
+  int unsigned r;
+  r = $urandom_range(2);
+  return r == 0 ? ACC_FETCH : r == 1 ? ACC_LOAD : ACC_STORE;
+endfunction
+
+function automatic void random_ctx_bits(inout pt_wctx_t c);
+  c.sum    = $urandom_range(1);
+  c.mxr    = $urandom_range(1);
+  c.g_mxr  = $urandom_range(1);
+  c.adue   = $urandom_range(99) < 60;
+  c.g_adue = $urandom_range(99) < 60;
+endfunction
+
+function automatic logic [63:0] canonical(input logic [63:0] va, input pt_mode_e mode);
+  int top_bit;
+  top_bit = 12 + 9 * top_of(mode) + 8;
+  return va[top_bit] ? va | ~((64'h1 << top_bit) - 1) : va & ((64'h1 << top_bit) - 1);
+endfunction
+
+// Map a guest page: VS leaf at vs_level, G leaf at g_level. Returns the GPA
+// of the page of va.
+function automatic addr_t map_guest(input pt_wctx_t c, input logic [63:0] va, input int vs_level,
+                                    input logic [63:0] vs_flags, input int g_level,
+                                    input logic [63:0] g_flags);
+  addr_t region;
+  addr_t gpa;
+  addr_t leaf_gpa;
+  region          = guest_data_next;
+  guest_data_next = guest_data_next + 56'h4000_0000;
+  if (c.s_mode == MODE_BARE) begin
+    gpa = addr_t'({va[63:12], 12'h000});
+  end else begin
+    leaf_gpa = region & ~((addr_t'(1) << (12 + 9 * vs_level)) - 1);
+    gpa = leaf_gpa | (addr_t'(va) & ((addr_t'(1) << (12 + 9 * vs_level)) - 1) & ~addr_t'(12'hfff));
+    map_s(c.s_root, c.s_mode, 1'b1, c.g_root, c.g_mode, va, PPN_W'(leaf_gpa >> 12), vs_level,
+          vs_flags, '0);
+  end
+  if (c.g_mode != MODE_BARE) begin
+    map_g(c.g_root, c.g_mode, gpa, random_ppn(g_level), g_level, g_flags);
+  end
+  return gpa;
+endfunction
+
+// ===========================================================================
+// Walk-cache views
+// ===========================================================================
+function automatic int unsigned vs_entries(input int virt, input int vmid, input int asid);
+  int unsigned n;
+  n = 0;
+  for (int i = 0; i < PWC_VS; i++) begin
+    if (dut.u_pwc.u_vs.valid_q[i]
+          && (virt < 0 || dut.u_pwc.u_vs.entry_q[i].virt == 1'(virt))
+          && (vmid < 0 || dut.u_pwc.u_vs.entry_q[i].vmid == VMID_W'(vmid))
+          && (asid < 0 || dut.u_pwc.u_vs.entry_q[i].asid == ASID_W'(asid))) begin
+      n++;
+    end
+  end
+  return n;
+endfunction
+
+`ifndef PT_NATIVE
+function automatic int unsigned g_entries(input int vmid);
+  int unsigned n;
+  n = 0;
+  for (int i = 0; i < PWC_G; i++) begin
+    if (dut.u_pwc.g_hyp.u_g.valid_q[i]
+          && (vmid < 0 || dut.u_pwc.g_hyp.u_g.entry_q[i].vmid == VMID_W'(vmid))) begin
+      n++;
+    end
+  end
+  return n;
+endfunction
+
+function automatic int unsigned nest_entries(input int vmid);
+  int unsigned n;
+  n = 0;
+  for (int i = 0; i < PWC_NEST; i++) begin
+    if (dut.u_pwc.g_hyp.u_nest.valid_q[i]
+          && (vmid < 0 || dut.u_pwc.g_hyp.u_nest.entry_q[i].vmid == VMID_W'(vmid))) begin
+      n++;
+    end
+  end
+  return n;
+endfunction
+`else
+function automatic int unsigned g_entries(input int vmid);
+  return 0;
+endfunction
+
+function automatic int unsigned nest_entries(input int vmid);
+  return 0;
+endfunction
+`endif
+
+// ===========================================================================
+// Purge requests
+// ===========================================================================
+function automatic pt_action_t action(input pt_sd_kind_e kind, input logic scope_vs,
+                                      input logic every, input int asid, input int vmid);
+  pt_action_t a;
+  a          = '0;
+  a.kind     = kind;
+  a.scope_vs = scope_vs;
+  a.every    = every;
+  a.use_asid = kind == SD_ASID;
+  a.asid     = ASID_W'(asid);
+  a.vmid     = VMID_W'(vmid);
+  a.pages    = 10'd1;
+  return a;
+endfunction
+
+task automatic send_purge(input logic [DSEQ_W-1:0] dseq, input pt_action_t acts[$],
+                          input logic [NUM_HARTS-1:0] targets);
+  foreach (acts[i]) begin
+    pt_sd_disp_t d;
+    d        = '0;
+    d.dseq   = dseq;
+    d.slot   = SLOT_W'(dseq);
+    d.action = acts[i];
+    d.first  = i == 0;
+    d.last   = i == acts.size() - 1;
+    purge_q.push_back(d);
+    purge_tq.push_back(targets);
+  end
+endtask
+
+task automatic wait_done(input logic [DSEQ_W-1:0] dseq, input int limit);
+  int n;
+  n = 0;
+  while (done_dseq != dseq && n < limit) begin
+    @(posedge clk);
+    n++;
+  end
+  if (done_dseq != dseq) begin
+    fail($sformatf("purge done stays %0d, expected %0d within %0d cycles", done_dseq, dseq, limit));
+  end
+endtask
+
+// ===========================================================================
+// Tests
+// ===========================================================================
+task automatic test_sizes();
+  int unsigned mark;
+  pt_wctx_t    c39;
+  pt_wctx_t    c48;
+  pt_fill_t    got;
+  logic [63:0] va;
+  begin_test("page sizes, Sv39 and Sv48", mark);
+  c39 = single_ctx(MODE_SV39, 16'h11);
+  c48 = single_ctx(MODE_SV48, 16'h12);
+  for (int level = 0; level < 3; level++) begin
+    va = 64'h4000_0000 * (level + 1) + (64'h1000 << (9 * level));
+    map_s(c39.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(level), level,
+          V | R | W | X | A | D, '0);
+    walk_one(level, make_req(c39, va, ACC_LOAD, 1'b0, 3'(level)), got);
+    expect_leaf($sformatf("Sv39 level %0d", level), got, pt_pgsize_e'(level));
+  end
+  for (int level = 0; level < 4; level++) begin
+    va = level == 3 ? 64'h0000_0180_0000_0000 : 64'h4000_0000 * (level + 1) + 64'h20_0000;
+    map_s(c48.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(level), level,
+          V | R | X | U | A | D, '0);
+    walk_one(level + 4, make_req(c48, va, ACC_FETCH, 1'b1, 3'(level)), got);
+    expect_leaf($sformatf("Sv48 level %0d", level), got, pt_pgsize_e'(level));
+  end
+  // Sv57 in the NATIVE build, up to the 256 TiB leaf
+  if (!HYP) begin
+    pt_wctx_t c57;
+    c57 = single_ctx(MODE_SV57, 16'h13);
+    for (int level = 0; level < 5; level++) begin
+      va = 64'h0001_0000_0000_0000 * (level + 1) + 64'h4000_0000 * level;
+      map_s(c57.s_root, MODE_SV57, 1'b0, '0, MODE_BARE, va, random_ppn(level), level,
+            V | R | W | A | D, '0);
+      walk_one(level, make_req(c57, va, ACC_STORE, 1'b0, 3'(level)), got);
+      expect_leaf($sformatf("Sv57 level %0d", level), got, pt_pgsize_e'(level));
+    end
+  end
+
+  // Upper half of the address space
+  va = canonical(64'hffff_ffff_c000_3000, MODE_SV39);
+  map_s(c39.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A | G, '0);
+  walk_one(9, make_req(c39, va, ACC_LOAD, 1'b0, 3'd1), got);
+  expect_leaf("Sv39 upper half", got, PG_4K);
+  if (got.entry.glb != 1'b1) fail("global leaf not marked");
+  end_test("page sizes, Sv39 and Sv48", mark);
+endtask
+
+task automatic test_single_faults();
+  int unsigned mark;
+  pt_wctx_t    c;
+  pt_fill_t    got;
+  logic [63:0] va;
+  begin_test("single-stage faults", mark);
+  c  = single_ctx(MODE_SV39, 16'h21);
+
+  // Access-independent page faults
+  va = 64'h1000_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, R | A, '0);
+  walk_one(0, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_fault("V clear", got, FLT_PAGE, 0, 0);
+
+  va = 64'h1000_1000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | W | A | D, '0);
+  walk_one(0, make_req(c, va, ACC_STORE, 1'b0, 0), got);
+  expect_fault("W without R", got, FLT_PAGE, 0, 0);
+
+  for (int b = 54; b < 64; b += 3) begin
+    va = 64'h1000_2000 + 64'h1000 * b;
+    map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A | (64'h1 << b),
+          '0);
+    walk_one(1, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+    expect_fault($sformatf("reserved bit %0d", b), got, FLT_PAGE, 0, 0);
+  end
+
+  va = 64'h2000_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, A);
+  walk_one(2, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_fault("non-leaf with A", got, FLT_PAGE, 0, 0);
+
+  va = 64'h3000_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V, '0);
+  walk_one(2, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_fault("pointer at level 0", got, FLT_PAGE, 0, 0);
+
+  va = 64'h4020_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(1) | 44'h1, 1, V | R | A, '0);
+  walk_one(3, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_fault("misaligned superpage", got, FLT_PAGE, 0, 0);
+
+  walk_one(3, make_req(c, 64'h0000_0040_0000_0000, ACC_LOAD, 1'b0, 0), got);
+  expect_fault("non-canonical address", got, FLT_PAGE, 0, 0);
+
+  // Access-dependent page faults
+  va = 64'h5000_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | U | A, '0);
+  walk_one(4, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_fault("S load of U page without SUM", got, FLT_PAGE, 1, 0);
+  c.sum = 1'b1;
+  walk_one(4, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_leaf("S load of U page with SUM", got, PG_4K);
+  c.sum = 1'b0;
+
+  va = 64'h5000_1000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | X | U | A, '0);
+  c.sum = 1'b1;
+  walk_one(4, make_req(c, va, ACC_FETCH, 1'b0, 0), got);
+  expect_fault("S fetch of U page", got, FLT_PAGE, 1, 0);
+  c.sum = 1'b0;
+
+  va = 64'h5000_2000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  walk_one(5, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("U load of S page", got, FLT_PAGE, 1, 0);
+
+  va = 64'h5000_3000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | X | A, '0);
+  walk_one(5, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_fault("load of execute-only page", got, FLT_PAGE, 1, 0);
+  c.mxr = 1'b1;
+  walk_one(5, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_leaf("load of execute-only page with MXR", got, PG_4K);
+  c.mxr = 1'b0;
+
+  va = 64'h5000_4000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  walk_one(6, make_req(c, va, ACC_STORE, 1'b0, 0), got);
+  expect_fault("store to read-only page", got, FLT_PAGE, 1, 0);
+  walk_one(6, make_req(c, va, ACC_FETCH, 1'b0, 0), got);
+  expect_fault("fetch from non-executable page", got, FLT_PAGE, 1, 0);
+
+  // Access fault
+  va = 64'h6000_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  err_word[word(find_s(c.s_root, MODE_SV39, 1'b0, MODE_BARE, va, 0))] = 1;
+  walk_one(7, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_fault("error on the leaf read", got, FLT_ACCESS, 0, 0);
+  va = 64'h6020_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  err_word[word(find_s(c.s_root, MODE_SV39, 1'b0, MODE_BARE, va, 1))] = 1;
+  walk_one(7, make_req(c, va, ACC_STORE, 1'b0, 0), got);
+  expect_fault("error on a pointer read", got, FLT_ACCESS, 0, 0);
+  va = 64'h8040_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | X | A, '0);
+  err_word[word(find_s(c.s_root, MODE_SV39, 1'b0, MODE_BARE, va, 2))] = 1;
+  walk_one(7, make_req(c, va, ACC_FETCH, 1'b0, 0), got);
+  expect_fault("error on the root read of a fetch", got, FLT_ACCESS, 0, 0);
+  end_test("single-stage faults", mark);
+endtask
+
+task automatic test_ad_update();
+  int unsigned        mark;
+  pt_wctx_t           c;
+  pt_fill_t           got;
+  logic        [63:0] va;
+  addr_t              leaf;
+  int unsigned        prior;
+  begin_test("A/D update and restart", mark);
+  c  = single_ctx(MODE_SV48, 16'h31);
+
+  va = 64'h7000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | W, '0);
+  walk_one(0, make_req(c, va, ACC_STORE, 1'b0, 0), got);
+  expect_fault("store, A clear, ADUE clear", got, FLT_PAGE, 1, 0);
+
+  c.adue = 1'b1;
+  leaf   = find_s(c.s_root, MODE_SV48, 1'b0, MODE_BARE, va, 0);
+  prior  = atomics;
+  walk_one(0, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  expect_leaf("load sets A", got, PG_4K);
+  if ((rd(leaf) & (A | D)) != A) fail($sformatf("after load PTE %h", rd(leaf)));
+  if (got.entry.perm.d) fail("load of a clean page reports D");
+  walk_one(0, make_req(c, va, ACC_STORE, 1'b0, 0), got);
+  expect_leaf("store sets D", got, PG_4K);
+  if ((rd(leaf) & (A | D)) != (A | D)) fail($sformatf("after store PTE %h", rd(leaf)));
+  if (atomics - prior != 2) fail($sformatf("%0d AtomicCompares, expected 2", atomics - prior));
+
+  // The PTE changes between the read and the update
+  va = 64'h7000_1000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | W, '0);
+  leaf = find_s(c.s_root, MODE_SV48, 1'b0, MODE_BARE, va, 0);
+  race_word[word(leaf)] = 1;
+  prior = atomics;
+  walk_one(1, make_req(c, va, ACC_STORE, 1'b0, 0), got);
+  expect_leaf("compare failure restarts", got, PG_4K);
+  if (atomics - prior != 2)
+    fail($sformatf("%0d AtomicCompares after a race, expected 2", atomics - prior));
+  if ((rd(leaf) & (A | D | 64'h100)) != (A | D | 64'h100))
+    fail($sformatf("after race PTE %h", rd(leaf)));
+
+  // Error answer to the AtomicCompare
+  va = 64'h7000_2000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | W | A, '0);
+  leaf = find_s(c.s_root, MODE_SV48, 1'b0, MODE_BARE, va, 0);
+  walk_one(2, make_req(c, va, ACC_STORE, 1'b0, 0), got);
+  expect_leaf("store on A page", got, PG_4K);
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000, random_ppn(0), 0, V | R | W | A,
+        '0);
+  leaf = find_s(c.s_root, MODE_SV48, 1'b0, MODE_BARE, va + 64'h1000, 0);
+  check_ref = 1'b0;
+  race_word[word(leaf)] = 1;
+  err_word[word(leaf)] = 1;
+  walk_one(2, make_req(c, va + 64'h1000, ACC_STORE, 1'b0, 0), got);
+  check_ref = 1'b1;
+  expect_fault("error on the leaf read prior the update", got, FLT_ACCESS, 0, 0);
+  end_test("A/D update and restart", mark);
+endtask
+
+task automatic test_two_stage_faults();
+  int unsigned        mark;
+  pt_wctx_t           c;
+  pt_wctx_t           c39;
+  pt_fill_t           got;
+  logic        [63:0] va;
+  addr_t              gpa;
+  addr_t              table_gpa;
+  int unsigned        prior;
+  begin_test("two-stage faults, guest addresses, implicit flag", mark);
+  c   = two_stage_ctx(MODE_SV48, MODE_SV48, 16'h41, 14'h5);
+  c39 = two_stage_ctx(MODE_SV39, MODE_SV39, 16'h42, 14'h6);
+
+  // Leaf of every size, both stages
+  for (int vl = 0; vl < 3; vl++) begin
+    for (int gl = 0; gl < 3; gl++) begin
+      va = 64'h4000_0000 * (1 + vl * 3 + gl) + 64'h3000;
+      void'(map_guest(c, va, vl, V | R | W | X | U | A | D, gl, V | R | W | X | U | A | D));
+      walk_one(vl * 3 + gl, make_req(c, va, ACC_LOAD, 1'b1, 3'(gl)), got);
+      expect_leaf($sformatf("VS level %0d over G level %0d", vl, gl), got,
+                  pt_pgsize_e'(vl < gl ? vl : gl));
+    end
+  end
+
+  // G-stage faults of the data page: 20, 21, 23
+  va  = 64'h10_0000_0000;
+  gpa = map_guest(c, va, 0, V | R | W | X | U | A | D, 0, V | R | U | A | D);
+  walk_one(0, make_req(c, va, ACC_STORE, 1'b1, 0), got);
+  expect_fault("guest store to read-only G page", got, FLT_GUEST, 1, 0);
+  if (got.fault.gpa != GPA_W'(gpa)) fail($sformatf("gpa %h, expected %h", got.fault.gpa, gpa));
+  walk_one(0, make_req(c, va, ACC_FETCH, 1'b1, 0), got);
+  expect_fault("guest fetch from non-executable G page", got, FLT_GUEST, 1, 0);
+  va  = 64'h10_4000_0000;
+  gpa = map_guest(c, va, 0, V | R | W | X | U | A | D, 0, V | R | W | X | A | D);
+  walk_one(1, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("G leaf without U", got, FLT_GUEST, 0, 0);
+  va  = 64'h10_8000_0000;
+  gpa = map_guest(c, va, 0, V | R | W | X | U | A | D, 0, '0);
+  walk_one(1, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("G leaf invalid", got, FLT_GUEST, 0, 0);
+  if (got.fault.gpa != GPA_W'(gpa)) fail($sformatf("gpa %h, expected %h", got.fault.gpa, gpa));
+
+  // VS-stage faults: 12, 13, 15
+  va = 64'h10_c000_0000;
+  void'(map_guest(c, va, 0, V | R | A, 0, V | R | W | X | U | A | D));
+  walk_one(2, make_req(c, va, ACC_STORE, 1'b0, 0), got);
+  expect_fault("VS store to read-only page", got, FLT_PAGE, 1, 0);
+  walk_one(2, make_req(c, va, ACC_FETCH, 1'b0, 0), got);
+  expect_fault("VS fetch from non-executable page", got, FLT_PAGE, 1, 0);
+
+  // HLVX needs X in both stages
+  va = 64'h11_0000_0000;
+  void'(map_guest(c, va, 0, V | R | A, 0, V | R | W | X | U | A | D));
+  begin
+    pt_walk_req_t r;
+    r      = make_req(c, va, ACC_LOAD, 1'b1, 0);
+    r.hlvx = 1'b1;
+    walk_one(2, r, got);
+    expect_fault("HLVX of a page without X", got, FLT_PAGE, 1, 0);
+    if (!got.fault.hlvx) fail("fault lost the HLVX flag");
+  end
+
+  // Implicit fault: the G-stage does not map a VS table page
+  va        = 64'h20_0000_0000;
+  gpa       = map_guest(c, va, 0, V | R | U | A, 0, V | R | W | X | U | A | D);
+  table_gpa = addr_t'(rd(find_s(c.s_root, MODE_SV48, 1'b1, c.g_mode, va, 1)) >> 10) << 12;
+  map_g(c.g_root, c.g_mode, table_gpa, '0, 0, '0);
+  walk_one(3, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("VS table page unmapped in G", got, FLT_GUEST, 0, 1);
+  if (got.fault.gpa != GPA_W'(table_gpa + addr_t'(((va >> 12) & 64'h1ff) * 8))) begin
+    fail($sformatf("implicit gpa %h, table %h", got.fault.gpa, table_gpa));
+  end
+
+  // GPA wider than the x4 root
+  va = 64'h4000_0000;
+  map_s(c39.s_root, MODE_SV39, 1'b1, c39.g_root, c39.g_mode, va, 44'h2000_0000, 0, V | R | A, '0);
+  walk_one(4, make_req(c39, va, ACC_LOAD, 1'b0, 0), got);
+  expect_fault("GPA above 41 bits", got, FLT_GUEST, 0, 0);
+  if (got.fault.gpa != GPA_W'(56'h200_0000_0000)) fail($sformatf("gpa %h", got.fault.gpa));
+
+  // Access fault on a G-stage PTE
+  va  = 64'h21_0000_0000;
+  gpa = map_guest(c, va, 0, V | R | U | A, 0, V | R | U | A);
+  begin
+    addr_t        slot_pa;
+    logic  [63:0] e;
+    slot_pa = addr_t'(c.g_root) << 12;
+    for (int i = 3; i > 0; i--) begin
+      e       = rd(slot_pa + addr_t'(((gpa >> (12 + 9 * i)) & (i == 3 ? 56'h7ff : 56'h1ff)) * 8));
+      slot_pa = addr_t'(e[53:10]) << 12;
+    end
+    err_word[word(slot_pa+addr_t'(((gpa>>12)&56'h1ff)*8))] = 1;
+  end
+  walk_one(5, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("error on the G leaf read", got, FLT_ACCESS, 0, 0);
+
+  // VS A/D update: a guest write that sets the G-stage D bit of the table page
+  c.adue    = 1'b1;
+  c.g_adue  = 1'b1;
+  va        = 64'h22_0000_0000;
+  gpa       = map_guest(c, va, 0, V | R | W | U, 0, V | R | W | U | A | D);
+  table_gpa = addr_t'(rd(find_s(c.s_root, MODE_SV48, 1'b1, c.g_mode, va, 1)) >> 10) << 12;
+  map_g(c.g_root, c.g_mode, table_gpa, PPN_W'((table_gpa + GUEST_TABLE_OFS) >> 12), 0,
+        V | R | W | U | A);
+  prior = atomics;
+  walk_one(6, make_req(c, va, ACC_STORE, 1'b1, 0), got);
+  expect_leaf("VS A/D through the G-stage", got, PG_4K);
+  if ((rd(find_s(c.s_root, MODE_SV48, 1'b1, c.g_mode, va, 0)) & (A | D)) != (A | D)) begin
+    fail("VS leaf A/D not set");
+  end
+  if (atomics - prior != 2) fail($sformatf("%0d AtomicCompares, expected 2", atomics - prior));
+
+  // The same update with the table page read-only in the G-stage
+  va        = 64'h23_0000_0000;
+  gpa       = map_guest(c, va, 0, V | R | W | U, 0, V | R | W | U | A | D);
+  table_gpa = addr_t'(rd(find_s(c.s_root, MODE_SV48, 1'b1, c.g_mode, va, 1)) >> 10) << 12;
+  map_g(c.g_root, c.g_mode, table_gpa, PPN_W'((table_gpa + GUEST_TABLE_OFS) >> 12), 0,
+        V | R | U | A | D);
+  walk_one(7, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("VS A update to a read-only table page", got, FLT_GUEST, 1, 1);
+
+  // G-stage A/D clear without G ADUE
+  c.g_adue = 1'b0;
+  va       = 64'h24_0000_0000;
+  void'(map_guest(c, va, 0, V | R | W | U | A | D, 0, V | R | W | U));
+  walk_one(8, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("G leaf A clear", got, FLT_GUEST, 1, 0);
+
+  // Bare stages
+  begin
+    pt_wctx_t cb;
+    cb = two_stage_ctx(MODE_BARE, MODE_SV48, 16'h43, 14'h7);
+    va = 64'h99_0000_0000;
+    void'(map_guest(cb, va, 0, '0, 1, V | R | W | U | A | D));
+    walk_one(9, make_req(cb, va, ACC_LOAD, 1'b1, 0), got);
+    expect_leaf("VS Bare", got, PG_2M);
+    if (!got.entry.glb) fail("VS Bare leaf not global");
+    cb = two_stage_ctx(MODE_SV39, MODE_BARE, 16'h44, 14'h8);
+    va = 64'h4000_0000;
+    map_s(cb.s_root, MODE_SV39, 1'b1, '0, MODE_BARE, va, random_ppn(1), 1, V | R | A | D | U, '0);
+    walk_one(9, make_req(cb, va, ACC_LOAD, 1'b1, 0), got);
+    expect_leaf("G Bare", got, PG_2M);
+    if (!got.entry.gbig) fail("G Bare leaf without gbig");
+  end
+  end_test("two-stage faults, guest addresses, implicit flag", mark);
+endtask
+
+task automatic test_in_flight();
+  int unsigned mark;
+  pt_wctx_t    c;
+  begin_test("eight walks in flight", mark);
+  c             = single_ctx(MODE_SV48, 16'h51);
+  lat_min       = 100;
+  lat_max       = 140;
+  max_in_flight = 0;
+  for (int h = 0; h < NUM_HARTS; h++) begin
+    logic [63:0] va;
+    va = 64'h4000_0000 * (h + 1);
+    map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[h].push_back(make_req(c, va, ACC_LOAD, 1'b0, 3'(h)));
+  end
+  wait_idle();
+  if (max_in_flight != WALK_SLOTS) begin
+    fail($sformatf("%0d memory requests in flight at most, expected %0d", max_in_flight, WALK_SLOTS
+         ));
+  end
+  lat_min = 5;
+  lat_max = 60;
+  end_test("eight walks in flight", mark);
+endtask
+
+task automatic test_budget();
+  int unsigned        mark;
+  pt_wctx_t           c;
+  pt_fill_t           got;
+  logic        [63:0] va;
+  addr_t              gpa;
+  int unsigned        prior;
+  begin_test("warm two-stage walk within 96 cycles", mark);
+  lat_min       = 40;
+  lat_max       = 40;
+  mem_ready_pct = 100;
+  rsp_ready_pct = 100;
+  c             = two_stage_ctx(MODE_SV48, MODE_SV48, 16'h61, 14'h9);
+  va            = 64'h12_3456_7000;
+  gpa           = map_guest(c, va, 0, V | R | W | U | A | D, 0, V | R | W | U | A | D);
+  map_s(c.s_root, MODE_SV48, 1'b1, c.g_root, c.g_mode, va + 64'h1000, PPN_W'((gpa >> 12) + 1), 0,
+        V | R | W | U | A | D, '0);
+  map_g(c.g_root, c.g_mode, gpa + 56'h1000, random_ppn(0), 0, V | R | W | U | A | D);
+  walk_one(0, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("cold walk", got, PG_4K);
+  $display("[%0d] cold two-stage walk: %0d cycles, %0d reads", cycle, last_latency, reads);
+  prior = reads;
+  walk_one(1, make_req(c, va + 64'h1000, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("warm walk", got, PG_4K);
+  $display("[%0d] warm two-stage walk: %0d cycles, %0d PTE reads", cycle, last_latency,
+           reads - prior);
+  if (reads - prior != 2) fail($sformatf("warm walk read %0d PTEs, expected 2", reads - prior));
+  if (last_latency > BUDGET)
+    fail($sformatf("warm walk took %0d cycles, budget %0d", last_latency, BUDGET));
+
+  // Single stage, warm: one read
+  c  = single_ctx(MODE_SV48, 16'h62);
+  va = 64'h55_0000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000, random_ppn(0), 0, V | R | A, '0);
+  walk_one(2, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+  prior = reads;
+  walk_one(2, make_req(c, va + 64'h1000, ACC_LOAD, 1'b0, 0), got);
+  $display("[%0d] warm single-stage walk: %0d cycles, %0d PTE reads", cycle, last_latency,
+           reads - prior);
+  if (reads - prior != 1) fail($sformatf("warm single-stage walk read %0d PTEs", reads - prior));
+  lat_min       = 5;
+  lat_max       = 60;
+  mem_ready_pct = 80;
+  rsp_ready_pct = 80;
+  end_test("warm two-stage walk within 96 cycles", mark);
+endtask
+
+task automatic test_partitions();
+  int unsigned mark;
+  pt_wctx_t    c5;
+  pt_wctx_t    c6;
+  begin_test("walk-cache partitions", mark);
+  do_reset();
+  part_cfg                   = '0;
+  part_cfg.part[1].valid     = 1'b1;
+  part_cfg.part[1].vmid      = 14'h5;
+  part_cfg.part[1].vs_mask   = 32'h0000_000f;
+  part_cfg.part[1].g_mask    = 32'h0000_000f;
+  part_cfg.part[1].nest_mask = 16'h0003;
+  part_cfg.vs_default        = 32'hffff_fff0;
+  part_cfg.g_default         = 32'hffff_fff0;
+  part_cfg.nest_default      = 16'hfffc;
+  c5                         = two_stage_ctx(MODE_SV48, MODE_SV48, 16'h71, 14'h5);
+  c6                         = two_stage_ctx(MODE_SV48, MODE_SV48, 16'h72, 14'h6);
+  for (int k = 0; k < 24; k++) begin
+    logic [63:0] va;
+    va = 64'h80_0000_0000 * (k % 6) + 64'h4000_0000 * k;
+    void'(map_guest(c5, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+    queue[k%NUM_HARTS].push_back(make_req(c5, va, ACC_LOAD, 1'b1, 0));
+    void'(map_guest(c6, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+    queue[(k+3)%NUM_HARTS].push_back(make_req(c6, va, ACC_LOAD, 1'b1, 0));
+  end
+  wait_idle();
+  for (int i = 0; i < PWC_VS; i++) begin
+    if (dut.u_pwc.u_vs.valid_q[i] && (dut.u_pwc.u_vs.entry_q[i].vmid == 14'h5) != (i < 4)) begin
+      fail($sformatf(
+           "VS entry %0d of VMID %0d outside its partition", i, dut.u_pwc.u_vs.entry_q[i].vmid));
+    end
+  end
+`ifndef PT_NATIVE
+  for (int i = 0; i < PWC_G; i++) begin
+    if (dut.u_pwc.g_hyp.u_g.valid_q[i] && (dut.u_pwc.g_hyp.u_g.entry_q[i].vmid == 14'h5) != (i < 4)) begin
+      fail($sformatf("G entry %0d outside its partition", i));
+    end
+  end
+  for (int i = 0; i < PWC_NEST; i++) begin
+    if (dut.u_pwc.g_hyp.u_nest.valid_q[i] && (dut.u_pwc.g_hyp.u_nest.entry_q[i].vmid == 14'h5) != (i < 2)) begin
+      fail($sformatf("nested entry %0d outside its partition", i));
+    end
+  end
+`endif
+  if (vs_entries(1, 5, -1) == 0 || g_entries(5) == 0 || nest_entries(5) == 0) begin
+    fail("partitioned VMID holds no walk-cache entries");
+  end
+
+  // Reprogramming needs no flush: lookups still hit entries outside the new mask
+  part_cfg.part[1].valid = 1'b0;
+  begin
+    pt_fill_t    got;
+    int unsigned prior;
+    logic [63:0] va;
+    va = 64'h4000_0000 * 23 + 64'h80_0000_0000 * 5 + 64'h1000;
+    void'(map_guest(c5, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+    prior = reads;
+    walk_one(0, make_req(c5, va, ACC_LOAD, 1'b1, 0), got);
+    expect_leaf("walk after reprogramming", got, PG_4K);
+  end
+  part_cfg              = '0;
+  part_cfg.vs_default   = '1;
+  part_cfg.g_default    = '1;
+  part_cfg.nest_default = '1;
+  end_test("walk-cache partitions", mark);
+endtask
+
+task automatic warm_caches(output pt_wctx_t s1, output pt_wctx_t s2, output pt_wctx_t v5,
+                           output pt_wctx_t v6);
+  s1 = single_ctx(MODE_SV48, 16'h1);
+  s2 = single_ctx(MODE_SV48, 16'h2);
+  v5 = two_stage_ctx(MODE_SV48, MODE_SV48, 16'h1, 14'h5);
+  v6 = two_stage_ctx(MODE_SV48, MODE_SV48, 16'h1, 14'h6);
+  for (int k = 0; k < 3; k++) begin
+    logic [63:0] va;
+    va = 64'h80_0000_0000 * k + 64'h4000_0000;
+    map_s(s1.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A,
+          k == 0 ? G : '0);
+    if (k == 0) begin
+      // Make the path of the first page global
+      addr_t top_slot;
+      top_slot = find_s(s1.s_root, MODE_SV48, 1'b0, MODE_BARE, va, 3);
+      wr(top_slot, rd(top_slot) | G);
+    end
+    queue[0].push_back(make_req(s1, va, ACC_LOAD, 1'b0, 0));
+    map_s(s2.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[1].push_back(make_req(s2, va, ACC_LOAD, 1'b0, 0));
+    void'(map_guest(v5, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+    queue[2].push_back(make_req(v5, va, ACC_LOAD, 1'b1, 0));
+    void'(map_guest(v6, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+    queue[3].push_back(make_req(v6, va, ACC_LOAD, 1'b1, 0));
+  end
+  wait_idle();
+endtask
+
+task automatic test_purge_caches();
+  int unsigned mark;
+  pt_wctx_t    s1;
+  pt_wctx_t    s2;
+  pt_wctx_t    v5;
+  pt_wctx_t    v6;
+  pt_action_t  acts[$];
+  int unsigned n;
+  logic [DSEQ_W-1:0] dseq;
+  begin_test("purge of walk-cache entries per action kind", mark);
+  do_reset();
+  dseq = '0;
+  warm_caches(s1, s2, v5, v6);
+
+  // ADDR keeps every non-leaf entry
+  n = vs_entries(-1, -1, -1) + g_entries(-1) + nest_entries(-1);
+  acts = '{action(SD_ADDR, 1'b0, 1'b0, 1, 0)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (vs_entries(-1, -1, -1) + g_entries(-1) + nest_entries(-1) != n)
+    fail("ADDR removed walk-cache entries");
+
+  // ASID in scope S keeps the global path and other ASIDs
+  acts = '{action(SD_ASID, 1'b0, 1'b0, 1, 0)};
+  dseq++;
+  send_purge(dseq, acts, 16'h1);
+  wait_done(dseq, 40);
+  for (int i = 0; i < PWC_VS; i++) begin
+    if (dut.u_pwc.u_vs.valid_q[i] && !dut.u_pwc.u_vs.entry_q[i].virt
+          && dut.u_pwc.u_vs.entry_q[i].asid == 16'h1 && !dut.u_pwc.u_vs.entry_q[i].glb) begin
+      fail($sformatf("ASID 1 entry %0d survived", i));
+    end
+  end
+  if (vs_entries(0, -1, 2) == 0) fail("ASID purge removed another ASID");
+  begin
+    int unsigned globals;
+    globals = 0;
+    for (int i = 0; i < PWC_VS; i++) begin
+      globals += dut.u_pwc.u_vs.valid_q[i] && !dut.u_pwc.u_vs.entry_q[i].virt
+            && dut.u_pwc.u_vs.entry_q[i].asid == 16'h1 && dut.u_pwc.u_vs.entry_q[i].glb;
+    end
+    if (globals == 0) fail("ASID purge removed the global path");
+  end
+  if (HYP && vs_entries(1, -1, 1) == 0) fail("scope S ASID purge removed V=1 entries");
+
+  // GPA of VMID 6 removes its nested entries only
+  n = vs_entries(1, 6, -1);
+  acts = '{action(SD_GPA, 1'b1, 1'b0, 0, 6)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (HYP && (nest_entries(6) != 0 || nest_entries(5) == 0 || g_entries(6) == 0)) fail("GPA purge");
+  if (vs_entries(1, 6, -1) != n) fail("GPA purge removed VS entries");
+
+  // VMID 5 with two actions: every cache of the VMID
+  acts = '{action(SD_ADDR, 1'b1, 1'b0, 0, 5), action(SD_VMID, 1'b1, 1'b0, 0, 5)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (vs_entries(1, 5, -1) != 0 || g_entries(5) != 0 || nest_entries(5) != 0)
+    fail("VMID purge left entries");
+  if (HYP && (vs_entries(1, 6, -1) == 0 || g_entries(6) == 0)) fail("VMID purge removed VMID 6");
+  if (vs_entries(0, -1, -1) == 0) fail("VMID purge removed V=0 entries");
+
+  // ALL in scope S, then everything
+  acts = '{action(SD_ALL, 1'b0, 1'b0, 0, 0)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (vs_entries(0, -1, -1) != 0) fail("ALL scope S left V=0 entries");
+  if (HYP && vs_entries(1, 6, -1) == 0) fail("ALL scope S removed V=1 entries");
+  acts = '{action(SD_ALL, 1'b0, 1'b1, 0, 0)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (vs_entries(-1, -1, -1) + g_entries(-1) + nest_entries(-1) != 0)
+    fail("ALL every left entries");
+  end_test("purge of walk-cache entries per action kind", mark);
+endtask
+
+task automatic test_purge_walks();
+  int unsigned mark;
+  pt_wctx_t    c;
+  pt_wctx_t    v;
+  pt_action_t  acts  [$];
+  int unsigned prior;
+  longint      fired;
+  begin_test("purge with walks in flight", mark);
+  do_reset();
+  c = single_ctx(MODE_SV48, 16'h81);
+  v = two_stage_ctx(MODE_SV48, MODE_SV48, 16'h82, 14'ha);
+  lat_min = 150;
+  lat_max = 250;
+  for (int h = 0; h < 8; h++) begin
+    logic [63:0] va;
+    va = 64'h4000_0000 * (h + 1);
+    if (h % 2 == 0) begin
+      map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+      queue[h].push_back(make_req(c, va, ACC_LOAD, 1'b0, 3'(h)));
+    end else begin
+      void'(map_guest(v, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+      queue[h].push_back(make_req(v, va, ACC_LOAD, 1'b1, 3'(h)));
+    end
+  end
+  repeat (60) @(posedge clk);
+  prior = retries;
+  acts  = '{action(SD_ASID, 1'b0, 1'b0, 7, 0), action(SD_ALL, 1'b1, 1'b0, 0, 3)};
+  send_purge(8'd1, acts, 16'h000f);
+  fired = cycle;
+  // The done number must not wait for the ended walks' reads
+  wait_done(8'd1, 12);
+  acts = '{action(SD_VMID, 1'b1, 1'b0, 0, 11)};
+  send_purge(8'd2, acts, 16'h0000);
+  acts = '{action(SD_ALL, 1'b0, 1'b1, 0, 0)};
+  send_purge(8'd3, acts, 16'h0100);
+  wait_done(8'd3, 20);
+  wait_idle();
+  if (retries - prior != 4)
+    fail($sformatf("%0d walks answered RETRY, expected 4", retries - prior));
+  // Walks that outlived the purge filled nothing
+  if (vs_entries(-1, -1, -1) + g_entries(-1) + nest_entries(-1) != 0) begin
+    fail("walks in flight at the purge filled the walk caches");
+  end
+  lat_min = 5;
+  lat_max = 60;
+  end_test("purge with walks in flight", mark);
+endtask
+
+task automatic test_purge_random();
+  int unsigned mark;
+  pt_wctx_t    c;
+  logic [DSEQ_W-1:0] dseq;
+  begin_test("random purges against random walks", mark);
+  c    = single_ctx(MODE_SV39, 16'h91);
+  dseq = done_dseq;
+  for (int k = 0; k < 200; k++) begin
+    logic [63:0] va;
+    va = 64'h4000_0000 * (k % 250 + 1) + 64'h1000 * k;
+    map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | W | A | D, '0);
+    queue[$urandom_range(NUM_HARTS-1)].push_back(make_req(c, va, random_access(), 1'b0, 0));
+    if ($urandom_range(9) == 0) begin
+      pt_action_t  acts  [$];
+      int unsigned count;
+      count = $urandom_range(1, 4);
+      acts  = {};
+      for (int i = 0; i < count; i++) begin
+        acts.push_back(action(
+                       pt_sd_kind_e'($urandom_range(
+                           4
+                       )),
+                       1'($urandom_range(
+                           1
+                       )),
+                       1'($urandom_range(
+                           1
+                       )),
+                       16'h91,
+                       0
+                       ));
+      end
+      dseq++;
+      send_purge(dseq, acts, NUM_HARTS'({$urandom, $urandom}));
+    end
+    if ($urandom_range(3) == 0) begin
+      @(posedge clk);
+    end
+  end
+  wait_idle();
+  if (done_dseq != dseq) fail($sformatf("purge done %0d, expected %0d", done_dseq, dseq));
+  end_test("random purges against random walks", mark);
+endtask
+
+task automatic test_reset();
+  int unsigned mark;
+  pt_wctx_t    c;
+  pt_fill_t    got;
+  logic [63:0] va;
+  begin_test("reset in mid-walk and a request in the first cycle", mark);
+  c = single_ctx(MODE_SV48, 16'ha1);
+  for (int h = 0; h < 8; h++) begin
+    va = 64'h4000_0000 * (h + 1);
+    map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[h].push_back(make_req(c, va, ACC_LOAD, 1'b0, 3'(h)));
+  end
+  repeat (70) @(posedge clk);
+  rst_n = 1'b0;
+  for (int h = 0; h < NUM_HARTS; h++) begin
+    queue[h].delete();
+  end
+  va = 64'h4000_0000 * 3;
+  queue[5].push_back(make_req(c, va, ACC_LOAD, 1'b0, 3'd2));
+  repeat (3) @(posedge clk);
+  #0.2 rst_n = 1'b1;
+  prev_done       = '0;
+  last_fired_dseq = '0;
+  @(posedge clk);
+  if (!(walk_valid[5] && walk_ready[5])) begin
+    fail("request not taken in the first cycle after reset");
+  end
+  wait_idle();
+  got = last_rsp[5];
+  expect_leaf("walk after reset", got, PG_4K);
+  if (done_dseq != '0) fail("purge done not zero after reset");
+  end_test("reset in mid-walk and a request in the first cycle", mark);
+endtask
+
+task automatic test_random_single(input pt_mode_e mode, input int count);
+  int unsigned mark;
+  pt_wctx_t    c;
+  string       name;
+  name = $sformatf("random single-stage %s", mode.name());
+  begin_test(name, mark);
+  c = single_ctx(mode, ASID_W'($urandom));
+  for (int k = 0; k < count; k++) begin
+    logic         [63:0] va;
+    pt_wctx_t            rc;
+    pt_walk_req_t        r;
+    int                  level;
+    int unsigned         pick;
+    level = $urandom_range(2);
+    va = 64'h4000_0000 * (k % 250 + 1) + (64'($urandom) & 64'h3fff_f000);
+    va    = va & ~((64'h1 << (12 + 9 * level)) - 1) | (64'($urandom) & ((64'h1 << (12 + 9 * level)) - 1) & ~64'hfff);
+    pick = $urandom_range(99);
+    if (pick < 4) begin
+      va[40+$urandom_range(20)] ^= 1'b1;
+    end else if (pick >= 8) begin
+      logic [PPN_W-1:0] ppn;
+      ppn = random_ppn(level);
+      if (level != 0 && $urandom_range(99) < 5) ppn[0] = 1'b1;
+      map_s(c.s_root, mode, 1'b0, '0, MODE_BARE, va, ppn, level, random_flags(1'b0), $urandom_range(
+            99) < 3 ? A : ($urandom_range(99) < 10 ? G : '0));
+      if ($urandom_range(99) < 3)
+        err_word[word(find_s(c.s_root, mode, 1'b0, MODE_BARE, va, level))] = 1;
+      if ($urandom_range(99) < 5)
+        race_word[word(find_s(c.s_root, mode, 1'b0, MODE_BARE, va, level))] = 1;
+    end
+    rc = c;
+    random_ctx_bits(rc);
+    r = make_req(rc, va, random_access(), 1'($urandom_range(1)), MSHR_ID_W'(k));
+    r.hlvx = r.access == ACC_LOAD && $urandom_range(9) == 0;
+    queue[$urandom_range(NUM_HARTS-1)].push_back(r);
+  end
+  wait_idle(2_000_000);
+  end_test(name, mark);
+endtask
+
+task automatic test_random_two_stage(input int count);
+  int unsigned mark;
+  pt_wctx_t    ctxs[6];
+  begin_test("random two-stage", mark);
+  ctxs[0] = two_stage_ctx(MODE_SV39, MODE_SV39, 16'hb1, 14'h11);
+  ctxs[1] = two_stage_ctx(MODE_SV48, MODE_SV48, 16'hb2, 14'h12);
+  ctxs[2] = two_stage_ctx(MODE_SV39, MODE_SV48, 16'hb3, 14'h13);
+  ctxs[3] = two_stage_ctx(MODE_SV48, MODE_SV39, 16'hb4, 14'h14);
+  ctxs[4] = two_stage_ctx(MODE_BARE, MODE_SV48, 16'hb5, 14'h15);
+  ctxs[5] = two_stage_ctx(MODE_SV48, MODE_BARE, 16'hb6, 14'h16);
+  for (int k = 0; k < count; k++) begin
+    logic         [63:0] va;
+    pt_wctx_t            rc;
+    pt_walk_req_t        r;
+    int                  vs_level;
+    int                  g_level;
+    int unsigned         ci;
+    ci       = $urandom_range(5);
+    rc       = ctxs[ci];
+    vs_level = $urandom_range(2);
+    g_level  = $urandom_range(2);
+    va       = 64'h4000_0000 * (k % 250 + 1) + (64'($urandom) & 64'h3fff_f000);
+    if (rc.s_mode == MODE_BARE) begin
+      va = guest_data_next + (64'($urandom) & 64'h3fff_f000);
+    end
+    if ($urandom_range(99) < 4) begin
+      // Nothing mapped
+    end else if (rc.s_mode == MODE_SV39 && rc.g_mode == MODE_SV39 && $urandom_range(99) < 4) begin
+      map_s(rc.s_root, rc.s_mode, 1'b1, rc.g_root, rc.g_mode, va, random_ppn(0) | (PPN_W'(1) << 29),
+            0, V | R | W | X | U | A | D, '0);
+    end else begin
+      logic [63:0] gf;
+      gf = random_flags(1'b1);
+      if (rc.s_mode == MODE_BARE) begin
+        map_g(rc.g_root, rc.g_mode, addr_t'({va[63:12], 12'h000}), random_ppn(g_level), g_level,
+              gf);
+        guest_data_next = guest_data_next + 56'h4000_0000;
+      end else begin
+        addr_t gpa;
+        gpa = map_guest(rc, va, vs_level, random_flags(1'b0), g_level, gf);
+        if ($urandom_range(99) < 3)
+          err_word[word(find_s(rc.s_root, rc.s_mode, 1'b1, rc.g_mode, va, vs_level))] = 1;
+        if ($urandom_range(99) < 5)
+          race_word[word(find_s(rc.s_root, rc.s_mode, 1'b1, rc.g_mode, va, vs_level))] = 1;
+      end
+    end
+    random_ctx_bits(rc);
+    r = make_req(rc, va, random_access(), 1'($urandom_range(1)), MSHR_ID_W'(k));
+    r.hlvx = r.access == ACC_LOAD && $urandom_range(9) == 0;
+    queue[$urandom_range(NUM_HARTS-1)].push_back(r);
+  end
+  wait_idle(2_000_000);
+  end_test("random two-stage", mark);
+endtask
+
+// ===========================================================================
+// Sequence
+// ===========================================================================
+initial begin
+  cycle                 = 0;
+  errors                = 0;
+  passed                = 0;
+  failed                = 0;
+  lat_min               = 5;
+  lat_max               = 60;
+  mem_ready_pct         = 80;
+  rsp_ready_pct         = 80;
+  reads                 = 0;
+  atomics               = 0;
+  answered              = 0;
+  retries               = 0;
+  check_ref             = 1'b1;
+  part_cfg              = '0;
+  part_cfg.vs_default   = '1;
+  part_cfg.g_default    = '1;
+  part_cfg.nest_default = '1;
+  for (int h = 0; h < NUM_HARTS; h++) begin
+    walk_req[h] = '0;
+  end
+  mem_reset();
+  do_reset();
+
+  test_reset();
+  test_sizes();
+  test_single_faults();
+  test_ad_update();
+  test_in_flight();
+  test_random_single(MODE_SV39, 300);
+  test_random_single(MODE_SV48, 300);
+  if (!HYP) begin
+    test_random_single(MODE_SV57, 300);
+  end
+  test_purge_caches();
+  test_purge_walks();
+  test_purge_random();
+  if (HYP) begin
+    test_two_stage_faults();
+    test_budget();
+    test_partitions();
+    test_random_two_stage(400);
+  end
+
+  foreach (kinds[k]) begin
+    $display("results checked against the reference: %0d %s", kinds[k], k);
+  end
+  $display("%0d walks answered, %0d PTE reads, %0d AtomicCompares", answered, reads, atomics);
+  $display("%0d passed, %0d failed", passed, failed);
+  if (failed != 0) begin
+    $fatal(1, "%0d walker tests failed", failed);
+  end
+  $finish;
+end

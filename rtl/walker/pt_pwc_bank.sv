@@ -1,0 +1,243 @@
+// =============================================================================
+// pt_pwc_bank.sv : one fully associative non-leaf walk cache
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_pwc_bank
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+  import pt_walker_pkg::*;
+#(
+    parameter int unsigned ENTRIES  = 32,
+    parameter int unsigned PREFIX_W = VPN_W,
+    parameter int unsigned DATA_W   = PPN_W,
+    parameter bit          USE_ASID = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookup key, compared in S1
+    input logic                lookup_i,
+    input logic                key_virt_i,
+    input logic [         3:0] key_mode_i,
+    input logic [  VMID_W-1:0] key_vmid_i,
+    input logic [  ASID_W-1:0] key_asid_i,
+    input logic [PREFIX_W-1:0] key_prefix_i,
+
+    // Deepest hit, selected in S2
+    output logic              hit_o,
+    output logic [ LVL_W-1:0] hit_level_o,
+    output logic              hit_glb_o,
+    output logic [DATA_W-1:0] hit_data_o,
+    output logic [LEVELS-1:0] level_hit_o,
+
+    // Fill
+    input logic                fill_valid_i,
+    input logic [ ENTRIES-1:0] fill_mask_i,
+    input logic                fill_virt_i,
+    input logic [         3:0] fill_mode_i,
+    input logic [  VMID_W-1:0] fill_vmid_i,
+    input logic [  ASID_W-1:0] fill_asid_i,
+    input logic                fill_glb_i,
+    input logic [   LVL_W-1:0] fill_level_i,
+    input logic [PREFIX_W-1:0] fill_prefix_i,
+    input logic [  DATA_W-1:0] fill_data_i,
+
+    // Invalidation
+    input logic              purge_valid_i,
+    input logic              purge_all_i,
+    input logic              purge_virt_care_i,
+    input logic              purge_virt_i,
+    input logic              purge_vmid_care_i,
+    input logic [VMID_W-1:0] purge_vmid_i,
+    input logic              purge_asid_care_i,
+    input logic [ASID_W-1:0] purge_asid_i
+);
+
+  localparam int unsigned IX_W = $clog2(ENTRIES);
+
+  typedef struct packed {
+    logic                virt;
+    logic [3:0]          mode;
+    logic [VMID_W-1:0]   vmid;
+    logic [ASID_W-1:0]   asid;
+    logic                glb;
+    logic [LVL_W-1:0]    level;
+    logic [PREFIX_W-1:0] prefix;
+    logic [DATA_W-1:0]   data;
+  } entry_t;
+
+  logic   [ENTRIES-1:0] valid_q;
+  entry_t [ENTRIES-1:0] entry_q;
+  logic   [ENTRIES-1:0] match;
+  logic   [ENTRIES-1:0] match_q;
+  logic   [ENTRIES-1:0] written_q;
+  logic   [ENTRIES-1:0] live;
+  logic   [ENTRIES-1:0] deepest;
+  logic   [ENTRIES-1:0] kill;
+  logic   [ENTRIES-1:0] victim;
+  logic   [ENTRIES-1:0] free_in_mask;
+  logic   [ENTRIES-1:0] rr_grant;
+  // The victim is taken from the one-hot grant
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [   IX_W-1:0] rr_index;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [   IX_W-1:0] victim_index;
+  logic                 fill_write;
+
+  function automatic logic [PREFIX_W-1:0] prefix_mask(input logic [LVL_W-1:0] level);
+    logic [PREFIX_W-1:0] mask;
+    for (int unsigned i = 0; i < PREFIX_W; i++) begin
+      mask[i] = i >= 9 * int'(level);
+    end
+    return mask;
+  endfunction
+
+  // ===========================================================================
+  // S1 compare
+  // ===========================================================================
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      match[i] = valid_q[i]
+          && entry_q[i].virt == key_virt_i
+          && entry_q[i].mode == key_mode_i
+          && entry_q[i].vmid == key_vmid_i
+          && (!USE_ASID || entry_q[i].glb || entry_q[i].asid == key_asid_i)
+          && (key_prefix_i & prefix_mask(entry_q[i].level)) == entry_q[i].prefix;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q <= '0;
+    end else if (lookup_i) begin
+      match_q <= match;
+    end
+  end
+
+  // ===========================================================================
+  // S2 deepest-hit select
+  // ===========================================================================
+
+  // An entry rewritten or cleared since the compare no longer counts
+  assign live = match_q & valid_q & ~written_q;
+
+  always_comb begin
+    level_hit_o = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (live[i]) begin
+        level_hit_o[entry_q[i].level] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    hit_level_o = '0;
+    for (int i = LEVELS - 1; i >= 0; i--) begin
+      if (level_hit_o[i]) begin
+        hit_level_o = LVL_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      deepest[i] = live[i] && entry_q[i].level == hit_level_o;
+    end
+  end
+
+  // Duplicates are possible after a fill race, so the lowest index wins
+  always_comb begin
+    hit_o      = 1'b0;
+    hit_glb_o  = 1'b0;
+    hit_data_o = '0;
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
+      if (deepest[i]) begin
+        hit_o      = 1'b1;
+        hit_glb_o  = entry_q[i].glb;
+        hit_data_o = entry_q[i].data;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Victim: first free entry of the mask, else round-robin inside it
+  // ===========================================================================
+  assign free_in_mask = fill_mask_i & ~valid_q;
+
+  pt_rr_arb #(
+      .N(ENTRIES)
+  ) u_victim_rr (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (fill_mask_i),
+      .advance_i    (fill_write && free_in_mask == '0),
+      .grant_o      (rr_grant),
+      .grant_index_o(rr_index)
+  );
+
+  always_comb begin
+    victim       = free_in_mask != '0 ? free_in_mask & (~free_in_mask + 1'b1) : rr_grant;
+    victim_index = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (victim[i]) begin
+        victim_index = IX_W'(i);
+      end
+    end
+  end
+
+  assign fill_write = fill_valid_i && fill_mask_i != '0;
+
+  // ===========================================================================
+  // Invalidation
+  // ===========================================================================
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      kill[i] = purge_valid_i && valid_q[i] && (purge_all_i
+          || ((!purge_virt_care_i || entry_q[i].virt == purge_virt_i)
+          && (!purge_vmid_care_i || entry_q[i].vmid == purge_vmid_i)
+          && (!purge_asid_care_i || (!entry_q[i].glb && entry_q[i].asid == purge_asid_i))));
+    end
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      written_q <= '0;
+    end else begin
+      valid_q   <= valid_q & ~kill;
+      written_q <= '0;
+      if (fill_write) begin
+        valid_q[victim_index]   <= 1'b1;
+        written_q[victim_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_write) begin
+      entry_q[victim_index].virt   <= fill_virt_i;
+      entry_q[victim_index].mode   <= fill_mode_i;
+      entry_q[victim_index].vmid   <= fill_vmid_i;
+      entry_q[victim_index].asid   <= fill_asid_i;
+      entry_q[victim_index].glb    <= fill_glb_i;
+      entry_q[victim_index].level  <= fill_level_i;
+      entry_q[victim_index].prefix <= fill_prefix_i & prefix_mask(fill_level_i);
+      entry_q[victim_index].data   <= fill_data_i;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PT_ASSERT(pwc_no_fill_during_purge, !(fill_valid_i && purge_valid_i))
+  `PT_ASSERT(pwc_fill_level_nonleaf, fill_valid_i |-> fill_level_i != '0)
+  `PT_ASSERT_ONEHOT0(pwc_victim_onehot, victim)
+  `PT_ASSERT(pwc_victim_in_mask, fill_write |-> (victim & ~fill_mask_i) == '0)
+  `PT_ASSERT_KNOWN(pwc_match_known, match_q)
+
+endmodule

@@ -1,0 +1,174 @@
+// =============================================================================
+// pt_walker_pkg.sv : walker slot state, check results and helpers
+// =============================================================================
+
+package pt_walker_pkg;
+
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LVL_W = 3;
+  localparam int unsigned LEVELS = 1 << LVL_W;
+  localparam int unsigned GPPN_W = HYP ? GPA_W - 12 : 1;
+  localparam int unsigned IDX_W = 9;
+  localparam int unsigned ROOT_X_W = 11;
+
+  // PTE fields
+  localparam int unsigned PTE_V = 0;
+  localparam int unsigned PTE_R = 1;
+  localparam int unsigned PTE_W = 2;
+  localparam int unsigned PTE_X = 3;
+  localparam int unsigned PTE_U = 4;
+  localparam int unsigned PTE_G = 5;
+  localparam int unsigned PTE_A = 6;
+  localparam int unsigned PTE_D = 7;
+  localparam int unsigned PTE_PPN = 10;
+
+  // ---------------------------------------------------------------------------
+  // Slot state
+  // ---------------------------------------------------------------------------
+
+  // What the next pass or memory answer of a slot means
+  typedef enum logic [2:0] {
+    PH_LOOK   = 3'd0,
+    PH_GLOOK  = 3'd1,
+    PH_VS_PTE = 3'd2,
+    PH_G_PTE  = 3'd3,
+    PH_VS_AD  = 3'd4,
+    PH_G_AD   = 3'd5,
+    PH_DONE   = 3'd6
+  } pt_wphase_e;
+
+  // Why a guest physical address is being translated
+  typedef enum logic [1:0] {
+    GP_TABLE = 2'd0,
+    GP_LEAF  = 2'd1,
+    GP_VSAD  = 2'd2
+  } pt_gpur_e;
+
+  typedef struct packed {
+    pt_walk_req_t     req;
+    pt_wphase_e       phase;
+    pt_gpur_e         gpur;
+    logic [LVL_W-1:0] vs_level;
+    logic [PPN_W-1:0] vs_ppn;
+    logic [PA_W-1:0]  vs_pte_pa;
+    logic             glb;
+    logic [XLEN-1:0]  vs_pte;
+    logic [PA_W-1:0]  g_gpa;
+    logic [LVL_W-1:0] g_level;
+    logic [PA_W-1:0]  g_pte_pa;
+    logic [XLEN-1:0]  g_pte;
+  } pt_wslot_t;
+
+  // PTE check of one pass
+  typedef struct packed {
+    logic             fault;
+    pt_fault_e        kind;
+    logic             dep;
+    logic             implicit;
+    logic [GPA_W-1:0] gpa;
+    logic             leaf;
+    logic             need_ad;
+    logic             cmp_ok;
+  } pt_wchk_t;
+
+  // One walk-cache fill
+  typedef struct packed {
+    logic              virt;
+    pt_mode_e          s_mode;
+    pt_mode_e          g_mode;
+    logic [VMID_W-1:0] vmid;
+    logic [ASID_W-1:0] asid;
+    logic              glb;
+    logic [LVL_W-1:0]  level;
+    logic [VPN_W-1:0]  vpn;
+    logic [GPPN_W-1:0] gppn;
+    logic [PPN_W-1:0]  ppn;
+    logic [PPN_W-1:0]  hppn;
+  } pt_pwc_fill_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  // Level of the root table
+  function automatic logic [LVL_W-1:0] pt_top_level(input pt_mode_e mode);
+    unique case (mode)
+      MODE_SV48: return LVL_W'(3);
+      MODE_SV57: return LVL_W'(4);
+      default:   return LVL_W'(2);
+    endcase
+  endfunction
+
+  // PPN bits below the page of a leaf at this level
+  function automatic logic [PPN_W-1:0] pt_low_mask(input logic [LVL_W-1:0] level);
+    logic [PPN_W-1:0] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < PPN_W; i++) begin
+      mask[i] = i < 9 * int'(level);
+    end
+    return mask;
+  endfunction
+
+  function automatic pt_pgsize_e pt_level_size(input logic [LVL_W-1:0] level);
+    unique case (level)
+      3'd0:    return PG_4K;
+      3'd1:    return PG_2M;
+      3'd2:    return PG_1G;
+      3'd3:    return PG_512G;
+      default: return PG_256T;
+    endcase
+  endfunction
+
+  // Table index of a first-stage walk. The indices use only the bits of the
+  // table levels.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [ROOT_X_W-1:0] pt_vs_index(input logic [FULL_VPN_W-1:0] vpn,
+                                                      input logic [LVL_W-1:0] level);
+    unique case (level)
+      3'd0:    return ROOT_X_W'(vpn[8:0]);
+      3'd1:    return ROOT_X_W'(vpn[17:9]);
+      3'd2:    return ROOT_X_W'(vpn[26:18]);
+      3'd3:    return ROOT_X_W'(vpn[35:27]);
+      default: return ROOT_X_W'(vpn[44:36]);
+    endcase
+  endfunction
+
+  // Table index of a G-stage walk, two bits wider at the x4 root
+  function automatic logic [ROOT_X_W-1:0] pt_g_index(
+      input logic [PA_W-1:0] gpa, input logic [LVL_W-1:0] level, input logic root);
+    logic [ROOT_X_W-1:0] index;
+    unique case (level)
+      3'd0:    index = gpa[22:12];
+      3'd1:    index = gpa[31:21];
+      3'd2:    index = gpa[40:30];
+      default: index = gpa[49:39];
+    endcase
+    if (!root) begin
+      index[ROOT_X_W-1:IDX_W] = '0;
+    end
+    return index;
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  // The x4 root is 16 KiB aligned, so the index is ORed in
+  function automatic logic [PA_W-1:0] pt_pte_addr(input logic [PPN_W-1:0] ppn,
+                                                  input logic [ROOT_X_W-1:0] index);
+    return {ppn, 12'h000} | PA_W'({index, 3'b000});
+  endfunction
+
+  // Bits set by an A/D update
+  function automatic logic [XLEN-1:0] pt_ad_bits(input logic dirty);
+    logic [XLEN-1:0] bits;
+    bits        = '0;
+    bits[PTE_A] = 1'b1;
+    bits[PTE_D] = dirty;
+    return bits;
+  endfunction
+
+endpackage
