@@ -1,0 +1,1734 @@
+// =============================================================================
+// tb_l2tlb.sv : unit testbench of the L2 TLB slice
+// =============================================================================
+
+module tb_l2tlb;
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+
+  localparam int unsigned MAX_CYCLES = 400_000;
+  localparam int unsigned WAIT_LIMIT = 4_000;
+  localparam int unsigned HIT_CYCLES = 4;
+
+  // Page regions, selected by VPN[32:30]
+  localparam int unsigned REGION_LSB = 30;
+  localparam int unsigned REG_4K = 0;
+  localparam int unsigned REG_2M = 1;
+  localparam int unsigned REG_1G = 2;
+  localparam int unsigned REG_512G = 3;
+  localparam int unsigned REG_GLOBAL = 4;
+  localparam int unsigned REG_FAULT = 5;
+  localparam int unsigned REG_FAULT_AD = 6;
+  localparam int unsigned REG_GBIG = 7;
+
+  typedef logic [FULL_VPN_W-1:0] vpn_t;
+
+  typedef struct {
+    int unsigned        port;
+    int unsigned        id;
+    vpn_t               vpn;
+    pt_access_e access;
+    logic               priv_u;
+    logic               hlvx;
+    logic               must_walk;
+    pt_wctx_t           ctx;
+  } req_t;
+
+  typedef struct {
+    int unsigned        id;
+    vpn_t               vpn;
+    pt_access_e access;
+    logic               priv_u;
+    logic               hlvx;
+    pt_wctx_t           ctx;
+    longint             due;
+  } walk_t;
+
+  // ===========================================================================
+  // Clock, reset and cycle count
+  // ===========================================================================
+  logic   clk;
+  logic   rst_n;
+  longint cycle;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  logic                          imiss_valid;
+  logic                          imiss_ready;
+  pt_miss_req_t                  imiss;
+  logic                          ifill_valid;
+  pt_fill_t                      ifill;
+  logic                          dmiss_valid;
+  logic                          dmiss_ready;
+  pt_miss_req_t                  dmiss;
+  logic                          dfill_valid;
+  pt_fill_t                      dfill;
+  logic                          walk_valid;
+  logic                          walk_ready;
+  pt_walk_req_t                  walk_req;
+  logic                          walk_rsp_valid;
+  logic                          walk_rsp_ready;
+  pt_fill_t                      walk_rsp;
+  logic                          hold;
+  logic                          epoch_bump;
+  logic                          flush;
+  logic                          drained;
+  logic                          busy;
+  logic                          starving;
+  logic                          purge_valid;
+  logic                          purge_ready;
+  pt_purge_t                     purge;
+  logic         [AGENT_FIFO-1:0] purge_done;
+  logic                          err_valid;
+  pt_err_t                       err;
+
+  pt_l2tlb dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .imiss_valid_i   (imiss_valid),
+      .imiss_ready_o   (imiss_ready),
+      .imiss_i         (imiss),
+      .ifill_valid_o   (ifill_valid),
+      .ifill_o         (ifill),
+      .dmiss_valid_i   (dmiss_valid),
+      .dmiss_ready_o   (dmiss_ready),
+      .dmiss_i         (dmiss),
+      .dfill_valid_o   (dfill_valid),
+      .dfill_o         (dfill),
+      .walk_valid_o    (walk_valid),
+      .walk_ready_i    (walk_ready),
+      .walk_o          (walk_req),
+      .walk_rsp_valid_i(walk_rsp_valid),
+      .walk_rsp_ready_o(walk_rsp_ready),
+      .walk_rsp_i      (walk_rsp),
+      .hold_i          (hold),
+      .epoch_bump_i    (epoch_bump),
+      .flush_i         (flush),
+      .drained_o       (drained),
+      .busy_o          (busy),
+      .starving_o      (starving),
+      .purge_valid_i   (purge_valid),
+      .purge_ready_o   (purge_ready),
+      .purge_i         (purge),
+      .purge_done_o    (purge_done),
+      .err_valid_o     (err_valid),
+      .err_o           (err)
+  );
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned errors;
+  string       test_name;
+
+  // Failures are counted and the run goes on; the summary decides the exit
+  function automatic void fail(input string text);
+    errors++;
+    $display("ERROR [%0d] %s: %s", cycle, test_name, text);
+  endfunction
+
+  task automatic begin_test(input string name);
+    test_name = name;
+    errors    = 0;
+  endtask
+
+  task automatic end_test();
+    if (errors == 0) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", test_name, errors);
+    end
+  endtask
+
+  // ===========================================================================
+  // Translation model
+  // ===========================================================================
+  bit dirty[vpn_t];
+
+  function automatic int unsigned region_of(input vpn_t vpn);
+    return int'(vpn[REGION_LSB+:3]);
+  endfunction
+
+  function automatic pt_pgsize_e size_of(input vpn_t vpn);
+    unique case (region_of(
+        vpn
+    ))
+      REG_2M:   return PG_2M;
+      REG_1G:   return PG_1G;
+      REG_512G: return PG_512G;
+      default:  return PG_4K;
+    endcase
+  endfunction
+
+  function automatic vpn_t base_of(input vpn_t vpn);
+    return vpn & ~((vpn_t'(1) << pt_size_shift(size_of(vpn))) - 1);
+  endfunction
+
+  function automatic logic is_fault(input vpn_t vpn);
+    return region_of(vpn) == REG_FAULT || region_of(vpn) == REG_FAULT_AD;
+  endfunction
+
+  // Guest frame of a V=1 page; a few low VPN bits pick its hash
+  function automatic vpn_t guest_page(input vpn_t vpn);
+    return vpn_t'(64'h40_0000) + (vpn_t'(vpn[3:0]) << 9);
+  endfunction
+
+  function automatic pt_tlb_entry_t model_leaf(input vpn_t vpn, input pt_wctx_t ctx);
+    pt_tlb_entry_t        entry;
+    vpn_t                 base;
+    logic          [63:0] mix;
+    base = base_of(vpn);
+    mix  = 64'(base) * 64'h9e37_79b9_7f4a_7c15 ^ 64'(ctx.virt) << 40;
+    if (region_of(vpn) != REG_GLOBAL) begin
+      mix ^= 64'(ctx.asid) << 20;
+    end
+    entry       = '0;
+    entry.vpn   = base[VPN_W-1:0];
+    entry.size  = size_of(vpn);
+    entry.asid  = ctx.asid;
+    entry.vmid  = ctx.virt ? ctx.vmid : '0;
+    entry.glb   = region_of(vpn) == REG_GLOBAL;
+    entry.virt  = ctx.virt;
+    entry.ppn   = PPN_W'(mix[63:20]) & ~((PPN_W'(1) << pt_size_shift(entry.size)) - 1);
+    entry.perm  = '{r: 1'b1, w: 1'b1, x: mix[3], u: mix[4], d: dirty.exists(base)};
+    entry.gperm = '1;
+    entry.gbig  = ctx.virt && region_of(vpn) == REG_GBIG;
+    entry.ghash = ctx.virt ? pt_ghash(guest_page(base)) : '0;
+    return entry;
+  endfunction
+
+  function automatic pt_wctx_t make_ctx(input logic virt, input int unsigned asid,
+                                        input int unsigned vmid);
+    pt_wctx_t ctx;
+    ctx        = '0;
+    ctx.virt   = virt;
+    ctx.s_mode = MODE_SV48;
+    ctx.asid   = ASID_W'(asid);
+    ctx.s_root = PPN_W'(32'h1000 + asid);
+    if (virt) begin
+      ctx.g_mode = MODE_SV48;
+      ctx.vmid   = VMID_W'(vmid);
+      ctx.g_root = PPN_W'(32'h8000 + vmid * 4);
+    end
+    return ctx;
+  endfunction
+
+  function automatic vpn_t page(input int unsigned region, input longint offset);
+    return (vpn_t'(region) << REGION_LSB) + vpn_t'(offset);
+  endfunction
+
+  // ===========================================================================
+  // L1 ports
+  // ===========================================================================
+  req_t        send_q        [2] [        $];
+  req_t        drive_req     [2];
+  bit          drive_valid   [2];
+  bit          taken         [2];
+  bit          open_id       [2] [L1_MISSES];
+  req_t        open_req      [2] [L1_MISSES];
+  longint      accept_cycle  [2] [L1_MISSES];
+  bit          answered      [2] [L1_MISSES];
+  bit          in_use        [2] [L1_MISSES];
+  pt_fill_t    answer        [2] [L1_MISSES];
+  longint      answer_cycle  [2] [L1_MISSES];
+  int unsigned retries;
+  int unsigned random_cycles;
+  int unsigned answers;
+  bit          debug;
+
+  function automatic pt_miss_req_t to_miss(input req_t req);
+    pt_miss_req_t miss;
+    miss           = '0;
+    miss.id        = MISS_ID_W'(req.id);
+    miss.vpn       = req.vpn;
+    miss.access    = req.access;
+    miss.priv_u    = req.priv_u;
+    miss.hlvx      = req.hlvx;
+    miss.must_walk = req.must_walk;
+    miss.ctx       = req.ctx;
+    return miss;
+  endfunction
+
+  // Expected answer, checked against the model and never the design
+  function automatic void check_answer(input int unsigned port, input pt_fill_t fill);
+    req_t          req;
+    pt_tlb_entry_t expect_entry;
+    int unsigned   id;
+    int unsigned   shift;
+    id = int'(fill.id);
+    if (!open_id[port][id]) begin
+      fail($sformatf("port %0d answer for id %0d that is not open", port, id));
+      return;
+    end
+    req = open_req[port][id];
+    answers++;
+    unique case (fill.result)
+      RES_LEAF: begin
+        expect_entry = model_leaf(req.vpn, req.ctx);
+        if (is_fault(req.vpn)) begin
+          fail($sformatf("leaf for faulting page %h", req.vpn));
+        end
+        if (expect_entry.size > PG_1G) begin
+          shift = pt_size_shift(expect_entry.size);
+          expect_entry.ppn |= PPN_W'(req.vpn) & ~((PPN_W'(1) << 18) - 1) & ((PPN_W'(1) << shift) - 1);
+          expect_entry.size = PG_1G;
+          expect_entry.frag = 1'b1;
+        end
+        if (fill.entry.size != expect_entry.size || fill.entry.ppn != expect_entry.ppn
+            || fill.entry.frag != expect_entry.frag || fill.entry.glb != expect_entry.glb
+            || fill.entry.virt != expect_entry.virt || fill.entry.vmid != expect_entry.vmid
+            || (!expect_entry.glb && fill.entry.asid != expect_entry.asid)
+            || fill.entry.gbig != expect_entry.gbig || fill.entry.ghash != expect_entry.ghash
+            || fill.entry.perm.x != expect_entry.perm.x
+            || fill.entry.perm.u != expect_entry.perm.u
+            || (fill.entry.perm.d && !expect_entry.perm.d)) begin
+          fail($sformatf("leaf for %h is %p", req.vpn, fill.entry));
+          fail($sformatf("model expects %p", expect_entry));
+        end
+        shift = pt_size_shift(fill.entry.size);
+        if (fill.entry.vpn >> shift != req.vpn[VPN_W-1:0] >> shift) begin
+          fail($sformatf("leaf for vpn %h names vpn %h", req.vpn, fill.entry.vpn));
+        end
+      end
+      RES_FAULT: begin
+        if (!is_fault(req.vpn)) begin
+          fail($sformatf("fault for mapped page %h", req.vpn));
+        end else if (fill.fault.dep != (region_of(req.vpn) == REG_FAULT_AD)) begin
+          fail("fault dependence flag");
+        end else if (fill.fault.dep && (fill.fault.access != req.access
+                                        || fill.fault.priv_u != req.priv_u
+                                        || fill.fault.hlvx != req.hlvx)) begin
+          fail($sformatf("access-dependent fault given to another access on %h", req.vpn));
+        end
+      end
+      RES_RETRY: retries++;
+      default:   fail("unknown result");
+    endcase
+    open_id[port][id]      = 1'b0;
+    in_use[port][id]       = 1'b0;
+    answered[port][id]     = 1'b1;
+    answer[port][id]       = fill;
+    answer_cycle[port][id] = cycle;
+  endfunction
+
+  // ===========================================================================
+  // Walker model
+  // ===========================================================================
+  walk_t       walk_q           [$];
+  bit          walker_auto;
+  int          walker_min_delay;
+  int          walker_max_delay;
+  int          walker_retry_pct;
+  int          walker_ready_pct;
+  int          release_index;
+  bit          rsp_driving;
+  bit          rsp_taken;
+  longint      rsp_taken_cycle;
+  int unsigned rsp_count;
+  int unsigned walks;
+  walk_t       last_walk;
+
+  function automatic pt_fill_t walk_answer(input walk_t walk, input bit allow_retry);
+    pt_fill_t rsp;
+    rsp    = '0;
+    rsp.id = FILL_ID_W'(walk.id);
+    if (allow_retry && $urandom_range(99) < walker_retry_pct) begin
+      rsp.result = RES_RETRY;
+    end else if (is_fault(walk.vpn)) begin
+      rsp.result       = RES_FAULT;
+      rsp.fault.kind   = FLT_PAGE;
+      rsp.fault.dep    = region_of(walk.vpn) == REG_FAULT_AD;
+      rsp.fault.access = walk.access;
+      rsp.fault.priv_u = walk.priv_u;
+      rsp.fault.hlvx   = walk.hlvx;
+    end else begin
+      if (walk.access == ACC_STORE) begin
+        dirty[base_of(walk.vpn)] = 1'b1;
+      end
+      rsp.result = RES_LEAF;
+      rsp.entry  = model_leaf(walk.vpn, walk.ctx);
+    end
+    return rsp;
+  endfunction
+
+  // ===========================================================================
+  // Sampling at the clock edge
+  // ===========================================================================
+  logic        [AGENT_FIFO-1:0] done_seen;
+  longint                       done_cycle         [AGENT_FIFO];
+  int unsigned                  err_count;
+  pt_err_t                      last_err;
+  bit                           purge_taken;
+  longint                       purge_accept_cycle;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n && (imiss_ready || dmiss_ready || walk_rsp_ready || purge_ready)) begin
+      fail("a port is ready in reset");
+    end
+    if (rst_n) begin
+      if (drive_valid[0] && imiss_ready) begin
+        taken[0] = 1'b1;
+      end
+      if (drive_valid[1] && dmiss_ready) begin
+        taken[1] = 1'b1;
+      end
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (taken[port] && drive_valid[port]) begin
+          int unsigned id;
+          id = drive_req[port].id;
+          if (open_id[port][id]) begin
+            fail($sformatf("port %0d id %0d sent twice", port, id));
+          end
+          if (debug) begin
+            $display("[%0d] miss port %0d id %0d vpn %h", cycle, port, id, drive_req[port].vpn);
+          end
+          open_id[port][id]      = 1'b1;
+          open_req[port][id]     = drive_req[port];
+          accept_cycle[port][id] = cycle;
+          answered[port][id]     = 1'b0;
+          drive_valid[port]      = 1'b0;
+        end
+      end
+      if (debug && ifill_valid) begin
+        $display("[%0d] answer port 0 id %0d result %0d", cycle, ifill.id, ifill.result);
+      end
+      if (debug && dfill_valid) begin
+        $display("[%0d] answer port 1 id %0d result %0d", cycle, dfill.id, dfill.result);
+      end
+      if (ifill_valid) begin
+        check_answer(0, ifill);
+      end
+      if (dfill_valid) begin
+        check_answer(1, dfill);
+      end
+      if (walk_valid && walk_ready) begin
+        walk_t walk;
+        walk.id     = int'(walk_req.id);
+        walk.vpn    = walk_req.vpn;
+        walk.access = walk_req.access;
+        walk.priv_u = walk_req.priv_u;
+        walk.hlvx   = walk_req.hlvx;
+        walk.ctx    = walk_req.ctx;
+        walk.due    = cycle + longint'($urandom_range(walker_max_delay, walker_min_delay));
+        walk_q.push_back(walk);
+        last_walk = walk;
+        walks++;
+        if (debug) begin
+          $display("[%0d] walk id %0d vpn %h", cycle, walk.id, walk.vpn);
+        end
+      end
+      if (walk_rsp_valid && walk_rsp_ready) begin
+        if (debug) begin
+          $display("[%0d] walk answer id %0d result %0d", cycle, walk_rsp.id, walk_rsp.result);
+        end
+        rsp_taken       = 1'b1;
+        rsp_taken_cycle = cycle;
+        rsp_count++;
+      end
+      if (purge_valid && purge_ready) begin
+        purge_taken        = 1'b1;
+        purge_accept_cycle = cycle;
+      end
+      for (int unsigned tag = 0; tag < AGENT_FIFO; tag++) begin
+        if (purge_done[tag]) begin
+          done_seen[tag]  = 1'b1;
+          done_cycle[tag] = cycle;
+        end
+      end
+      if (err_valid) begin
+        err_count++;
+        last_err = err;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Driving at the falling edge
+  // ===========================================================================
+  always @(negedge clk) begin
+    for (int unsigned port = 0; port < 2; port++) begin
+      if (!drive_valid[port] && send_q[port].size() != 0) begin
+        drive_req[port]   = send_q[port].pop_front();
+        drive_valid[port] = 1'b1;
+        taken[port]       = 1'b0;
+      end
+    end
+    imiss_valid = drive_valid[0];
+    imiss       = drive_valid[0] ? to_miss(drive_req[0]) : '0;
+    dmiss_valid = drive_valid[1];
+    dmiss       = drive_valid[1] ? to_miss(drive_req[1]) : '0;
+
+    if (rsp_driving && rsp_taken) begin
+      rsp_driving    = 1'b0;
+      walk_rsp_valid = 1'b0;
+    end
+    if (!rsp_driving && walk_q.size() != 0) begin
+      int pick;
+      pick = -1;
+      if (walker_auto) begin
+        for (int i = 0; i < walk_q.size(); i++) begin
+          if (pick < 0 && walk_q[i].due <= cycle) begin
+            pick = i;
+          end
+        end
+      end else if (release_index >= 0 && release_index < walk_q.size()) begin
+        pick          = release_index;
+        release_index = -1;
+      end
+      if (pick >= 0) begin
+        walk_rsp = walk_answer(walk_q[pick], walker_auto);
+        walk_q.delete(pick);
+        walk_rsp_valid = 1'b1;
+        rsp_driving    = 1'b1;
+        rsp_taken      = 1'b0;
+      end
+    end
+    walk_ready = $urandom_range(99) < walker_ready_pct;
+  end
+
+  // ===========================================================================
+  // Test helpers
+  // ===========================================================================
+  task automatic tick(input int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic req_t make_req(input int unsigned port, input int unsigned id, input vpn_t vpn,
+                                    input pt_access_e access, input logic must_walk,
+                                    input pt_wctx_t ctx);
+    req_t req;
+    req.port      = port;
+    req.id        = id;
+    req.vpn       = vpn;
+    req.access    = access;
+    req.priv_u    = 1'b0;
+    req.hlvx      = 1'b0;
+    req.must_walk = must_walk;
+    req.ctx       = ctx;
+    return req;
+  endfunction
+
+  task automatic send(input req_t req);
+    answered[req.port][req.id] = 1'b0;
+    in_use[req.port][req.id]   = 1'b1;
+    send_q[req.port].push_back(req);
+  endtask
+
+  task automatic wait_answer(input int unsigned port, input int unsigned id);
+    int unsigned waited;
+    waited = 0;
+    while (!answered[port][id] && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    if (!answered[port][id]) begin
+      fail($sformatf("no answer on port %0d id %0d", port, id));
+    end
+  endtask
+
+  // One miss and its answer; returns the result and the cycles from acceptance
+  task automatic lookup(input int unsigned port, input int unsigned id, input vpn_t vpn,
+                        input pt_access_e access, input logic must_walk, input pt_wctx_t ctx,
+                        output pt_result_e result, output int latency);
+    send(make_req(port, id, vpn, access, must_walk, ctx));
+    wait_answer(port, id);
+    result  = answer[port][id].result;
+    latency = int'(answer_cycle[port][id] - accept_cycle[port][id]);
+  endtask
+
+  // Expects a hit (answer at the hit latency, no walk) or a miss (one walk)
+  task automatic expect_lookup(input vpn_t vpn, input pt_wctx_t ctx, input bit hit,
+                               input string what);
+    pt_result_e  result;
+    int          latency;
+    int unsigned walks_before;
+    walks_before = walks;
+    lookup(1, 0, vpn, ACC_LOAD, 1'b0, ctx, result, latency);
+    if (hit && (latency != HIT_CYCLES || walks != walks_before || result != RES_LEAF)) begin
+      fail($sformatf("%s: no hit (%0d cycles)", what, latency));
+    end
+    if (!hit && walks == walks_before) begin
+      fail($sformatf("%s: expected a walk", what));
+    end
+  endtask
+
+  task automatic fill_page(input vpn_t vpn, input pt_wctx_t ctx);
+    pt_result_e result;
+    int         latency;
+    lookup(1, 0, vpn, ACC_LOAD, 1'b0, ctx, result, latency);
+    if (result != RES_LEAF) begin
+      fail($sformatf("fill of %h answered %0d", vpn, result));
+    end
+  endtask
+
+  task automatic wait_walks(input int unsigned count);
+    int unsigned waited;
+    waited = 0;
+    while (walk_q.size() < count && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    if (walk_q.size() < count) begin
+      fail($sformatf("%0d walks pending, expected %0d", walk_q.size(), count));
+    end
+  endtask
+
+  // Releases one held walk; returns the cycle its answer entered the slice
+  task automatic release_walk(input int index, output longint taken_cycle);
+    int unsigned waited;
+    int unsigned count_before;
+    while (rsp_driving) begin
+      tick();
+    end
+    count_before  = rsp_count;
+    release_index = index;
+    tick();
+    waited = 0;
+    while (rsp_count == count_before && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    taken_cycle = rsp_taken_cycle;
+  endtask
+
+  task automatic do_purge(input pt_action_t action, input int unsigned tag, output int latency);
+    int unsigned waited;
+    done_seen[tag] = 1'b0;
+    purge_taken    = 1'b0;
+    purge.tag      = PTAG_W'(tag);
+    purge.action   = action;
+    purge_valid    = 1'b1;
+    tick();
+    while (!purge_taken) begin
+      tick();
+    end
+    purge_valid = 1'b0;
+    waited      = 0;
+    while (!done_seen[tag] && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    if (!done_seen[tag]) begin
+      fail($sformatf("purge tag %0d never done", tag));
+    end
+    latency = int'(done_cycle[tag] - purge_accept_cycle);
+  endtask
+
+  function automatic pt_action_t make_action(
+      input pt_sd_kind_e kind, input vpn_t vpn, input int unsigned pages, input logic scope_vs,
+      input logic use_asid, input int unsigned asid, input int unsigned vmid, input logic every);
+    pt_action_t action;
+    action          = '0;
+    action.kind     = kind;
+    action.vpn      = vpn;
+    action.pages    = 10'(pages);
+    action.scope_vs = scope_vs;
+    action.use_asid = use_asid;
+    action.asid     = ASID_W'(asid);
+    action.vmid     = VMID_W'(vmid);
+    action.every    = every;
+    return action;
+  endfunction
+
+  task automatic pulse_flush();
+    flush = 1'b1;
+    tick();
+    flush = 1'b0;
+  endtask
+
+  task automatic settle();
+    int unsigned waited;
+    waited = 0;
+    while ((busy || walk_q.size() != 0 || rsp_driving) && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    if (busy) begin
+      fail("slice still busy");
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    walk_q.delete();
+    for (int unsigned port = 0; port < 2; port++) begin
+      send_q[port].delete();
+      drive_valid[port] = 1'b0;
+      for (int unsigned id = 0; id < L1_MISSES; id++) begin
+        open_id[port][id]  = 1'b0;
+        in_use[port][id]   = 1'b0;
+        answered[port][id] = 1'b0;
+      end
+    end
+    rsp_driving    = 1'b0;
+    walk_rsp_valid = 1'b0;
+    imiss_valid    = 1'b0;
+    dmiss_valid    = 1'b0;
+    tick(3);
+  endtask
+
+  // Flips the parity bit of every superpage way of one set in the RAM models
+  task automatic corrupt_sp_set(input int unsigned set);
+    dut.u_array.g_sp_ram[0].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_sp_ram[1].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_sp_ram[2].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_sp_ram[3].u_ram.storage_q[set][0] ^= 1'b1;
+  endtask
+
+  // Flips the parity bit of every 4 KiB way of one set in the RAM models
+  task automatic corrupt_set(input int unsigned set);
+    dut.u_array.g_small_ram[0].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_small_ram[1].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_small_ram[2].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_small_ram[3].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_small_ram[4].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_small_ram[5].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_small_ram[6].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_small_ram[7].u_ram.storage_q[set][0] ^= 1'b1;
+  endtask
+
+  pt_wctx_t ctx_a;
+  pt_wctx_t ctx_b;
+  pt_wctx_t ctx_c;
+  pt_wctx_t ctx_v;
+  pt_wctx_t ctx_w;
+
+  // ===========================================================================
+  // Hit latency and rate
+  // ===========================================================================
+  task automatic test_hit_latency();
+    vpn_t        vpn;
+    int unsigned walks_before;
+    longint      first;
+    longint      last;
+    begin_test("hit_latency");
+    vpn = page(REG_4K, 'h1_2345);
+    fill_page(vpn, ctx_a);
+    walks_before = walks;
+    for (int unsigned id = 0; id < L1_MISSES; id++) begin
+      send(make_req(1, id, vpn, ACC_LOAD, 1'b0, ctx_a));
+      send(make_req(0, id, vpn, ACC_FETCH, 1'b0, ctx_a));
+    end
+    for (int unsigned id = 0; id < L1_MISSES; id++) begin
+      wait_answer(0, id);
+      wait_answer(1, id);
+    end
+    first = accept_cycle[0][0];
+    last  = accept_cycle[0][0];
+    for (int unsigned port = 0; port < 2; port++) begin
+      for (int unsigned id = 0; id < L1_MISSES; id++) begin
+        if (answer_cycle[port][id] - accept_cycle[port][id] != longint'(HIT_CYCLES)) begin
+          fail($sformatf("port %0d id %0d answered late", port, id));
+        end
+        first = accept_cycle[port][id] < first ? accept_cycle[port][id] : first;
+        last  = accept_cycle[port][id] > last ? accept_cycle[port][id] : last;
+      end
+    end
+    if (last - first != 2 * L1_MISSES - 1) begin
+      fail($sformatf("8 lookups took %0d cycles", last - first + 1));
+    end
+    if (walks != walks_before) begin
+      fail("hits walked");
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Page sizes, including a 512 GiB leaf kept as 1 GiB pieces
+  // ===========================================================================
+  task automatic test_page_sizes();
+    begin_test("page_sizes");
+    expect_lookup(page(REG_4K, 'h2_0101), ctx_a, 1'b0, "4K fill");
+    expect_lookup(page(REG_4K, 'h2_0101), ctx_a, 1'b1, "4K hit");
+    expect_lookup(page(REG_2M, 'h4_0203), ctx_a, 1'b0, "2M fill");
+    expect_lookup(page(REG_2M, 'h4_03ff), ctx_a, 1'b1, "2M hit elsewhere in page");
+    expect_lookup(page(REG_1G, 'h8_0305), ctx_a, 1'b0, "1G fill");
+    expect_lookup(page(REG_1G, 'hb_ffff), ctx_a, 1'b1, "1G hit elsewhere in page");
+    expect_lookup(page(REG_512G, 'h12_3456), ctx_a, 1'b0, "512G fill");
+    expect_lookup(page(REG_512G, 'h13_0000), ctx_a, 1'b1, "512G hit in the same piece");
+    expect_lookup(page(REG_512G, 'h52_3456), ctx_a, 1'b0, "512G other piece walks");
+    expect_lookup(page(REG_512G, 'h52_0000), ctx_a, 1'b1, "512G other piece hit");
+    expect_lookup(page(REG_4K, 'h2_0101), ctx_b, 1'b0, "other ASID walks");
+    expect_lookup(page(REG_GLOBAL, 'h77), ctx_a, 1'b0, "global fill");
+    expect_lookup(page(REG_GLOBAL, 'h77), ctx_b, 1'b1, "global hit from another ASID");
+    expect_lookup(page(REG_4K, 'h2_0101), ctx_v, 1'b0, "guest entry walks");
+    expect_lookup(page(REG_4K, 'h2_0101), ctx_v, 1'b1, "guest entry hit");
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Merging and must-walk
+  // ===========================================================================
+  task automatic test_merge();
+    vpn_t        vpn;
+    int unsigned walks_before;
+    longint      taken_cycle;
+    begin_test("merge");
+    vpn          = page(REG_4K, 'h3_0777);
+    walks_before = walks;
+    walker_auto  = 1'b0;
+    send(make_req(0, 0, vpn, ACC_FETCH, 1'b0, ctx_a));
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    send(make_req(1, 1, vpn, ACC_STORE, 1'b0, ctx_a));
+    send(make_req(1, 2, vpn, ACC_LOAD, 1'b0, ctx_b));
+    wait_walks(2);
+    tick(10);
+    if (walks - walks_before != 2) begin
+      fail($sformatf("%0d walks for two contexts", walks - walks_before));
+    end
+    release_walk(0, taken_cycle);
+    release_walk(0, taken_cycle);
+    walker_auto = 1'b1;
+    wait_answer(0, 0);
+    wait_answer(1, 0);
+    wait_answer(1, 1);
+    wait_answer(1, 2);
+    if (answer[0][0].result != RES_LEAF || answer[1][0].result != RES_LEAF
+          || answer[1][1].result != RES_LEAF || answer[1][2].result != RES_LEAF) begin
+      fail("merged waiters not all given the leaf");
+    end
+    end_test();
+  endtask
+
+  task automatic test_must_walk();
+    vpn_t        vpn;
+    int unsigned walks_before;
+    pt_result_e  result;
+    int          latency;
+    longint      taken_cycle;
+    begin_test("must_walk");
+    vpn = page(REG_4K, 'h3_1234);
+    fill_page(vpn, ctx_a);
+    walks_before = walks;
+    lookup(1, 0, vpn, ACC_LOAD, 1'b1, ctx_a, result, latency);
+    if (walks != walks_before + 1 || result != RES_LEAF) begin
+      fail("must-walk miss answered from the array");
+    end
+    walks_before = walks;
+    walker_auto  = 1'b0;
+    send(make_req(1, 0, vpn, ACC_STORE, 1'b1, ctx_a));
+    send(make_req(1, 1, vpn, ACC_STORE, 1'b1, ctx_a));
+    send(make_req(1, 2, vpn, ACC_LOAD, 1'b1, ctx_a));
+    send(make_req(0, 0, vpn, ACC_FETCH, 1'b0, ctx_a));
+    wait_walks(2);
+    tick(10);
+    if (walks - walks_before != 2) begin
+      fail($sformatf("must-walk merge: %0d walks, expected 2", walks - walks_before));
+    end
+    wait_answer(0, 0);
+    if (answer_cycle[0][0] - accept_cycle[0][0] != longint'(HIT_CYCLES)) begin
+      fail("plain miss beside must-walk misses was not a hit");
+    end
+    release_walk(0, taken_cycle);
+    release_walk(0, taken_cycle);
+    walker_auto = 1'b1;
+    for (int unsigned id = 0; id < 3; id++) begin
+      wait_answer(1, id);
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Every MSHR busy
+  // ===========================================================================
+  task automatic test_full_mshrs();
+    longint taken_cycle;
+    begin_test("full_mshrs");
+    walker_auto = 1'b0;
+    for (int unsigned id = 0; id < L1_MISSES; id++) begin
+      send(make_req(0, id, page(REG_4K, 'h4_1000 + longint'(id)), ACC_FETCH, 1'b0, ctx_a));
+      send(make_req(1, id, page(REG_4K, 'h4_2000 + longint'(id)), ACC_LOAD, 1'b0, ctx_a));
+    end
+    wait_walks(L2_MSHRS);
+    tick(20);
+    if (walk_q.size() != L2_MSHRS) begin
+      fail($sformatf("%0d walks with 8 misses", walk_q.size()));
+    end
+    while (walk_q.size() != 0) begin
+      release_walk($urandom_range(walk_q.size() - 1), taken_cycle);
+    end
+    walker_auto = 1'b1;
+    for (int unsigned id = 0; id < L1_MISSES; id++) begin
+      wait_answer(0, id);
+      wait_answer(1, id);
+    end
+    settle();
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // A lookup right behind a fill of the same set
+  // ===========================================================================
+  task automatic test_fill_then_lookup();
+    vpn_t        neighbour;
+    int unsigned walks_before;
+    begin_test("fill_then_lookup");
+    neighbour = page(REG_4K, 'h4_f0_42);
+    fill_page(neighbour, ctx_a);
+    for (longint delay = -1; delay <= 5; delay++) begin
+      vpn_t vpn;
+      vpn         = page(REG_4K, 'h5_00_42 + 'h100 * (delay + 2));
+      walker_auto = 1'b0;
+      send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+      wait_walks(1);
+      walks_before = walks;
+      if (delay < 0) begin
+        send(make_req(0, 0, vpn, ACC_FETCH, 1'b0, ctx_a));
+        tick();
+        release_index = 0;
+      end else begin
+        release_index = 0;
+        tick(int'(delay));
+        send(make_req(0, 0, vpn, ACC_FETCH, 1'b0, ctx_a));
+      end
+      send(make_req(1, 1, neighbour, ACC_LOAD, 1'b0, ctx_a));
+      wait_answer(1, 0);
+      wait_answer(0, 0);
+      wait_answer(1, 1);
+      walker_auto = 1'b1;
+      if (walks != walks_before) begin
+        fail($sformatf("lookup %0d cycles behind the fill walked again", delay));
+      end
+      if (answer[0][0].result != RES_LEAF || answer[1][1].result != RES_LEAF) begin
+        fail($sformatf("lookup %0d cycles behind the fill not given the leaf", delay));
+      end
+      if (answer_cycle[1][1] - accept_cycle[1][1] != longint'(HIT_CYCLES)) begin
+        fail("neighbour in the filled set missed");
+      end
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // D-bit upgrade overwrites the entry in place
+  // ===========================================================================
+  task automatic test_dirty_upgrade();
+    vpn_t       vpn;
+    pt_result_e result;
+    int         latency;
+    begin_test("dirty_upgrade");
+    vpn = page(REG_4K, 'h6_9abc);
+    fill_page(vpn, ctx_a);
+    if (answer[1][0].entry.perm.d) begin
+      fail("clean page filled dirty");
+    end
+    lookup(1, 0, vpn, ACC_STORE, 1'b1, ctx_a, result, latency);
+    if (result != RES_LEAF || !answer[1][0].entry.perm.d) begin
+      fail("store walk did not return a dirty leaf");
+    end
+    expect_lookup(vpn, ctx_a, 1'b1, "lookup after the upgrade");
+    if (!answer[1][0].entry.perm.d) begin
+      fail("hit after the upgrade is clean");
+    end
+    tick(4);
+    if (err_valid) begin
+      fail("error after the upgrade");
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Walk epoch
+  // ===========================================================================
+  task automatic test_stale();
+    vpn_t        vpn;
+    longint      taken_cycle;
+    int unsigned walks_before;
+    begin_test("stale_fill");
+
+    // Fill accepted one cycle before the bump
+    vpn         = page(REG_4K, 'h7_0001);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    release_walk(0, taken_cycle);
+    epoch_bump = 1'b1;
+    tick();
+    epoch_bump = 1'b0;
+    wait_answer(1, 0);
+    walker_auto = 1'b1;
+    if (answer[1][0].result != RES_RETRY) begin
+      fail("fill in the pipeline at the bump was not dropped");
+    end
+    expect_lookup(vpn, ctx_a, 1'b0, "dropped fill was written");
+
+    // Fill accepted one cycle after the bump
+    vpn         = page(REG_4K, 'h7_0002);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    epoch_bump = 1'b1;
+    tick();
+    epoch_bump    = 1'b0;
+    release_index = 0;
+    wait_answer(1, 0);
+    walker_auto = 1'b1;
+    if (answer[1][0].result != RES_RETRY) begin
+      fail("fill after the bump was not dropped");
+    end
+    expect_lookup(vpn, ctx_a, 1'b0, "stale fill was written");
+
+    // Fill written before the bump is kept
+    vpn         = page(REG_4K, 'h7_0003);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    release_walk(0, taken_cycle);
+    tick(3);
+    epoch_bump = 1'b1;
+    tick();
+    epoch_bump = 1'b0;
+    wait_answer(1, 0);
+    walker_auto = 1'b1;
+    if (answer[1][0].result != RES_LEAF) begin
+      fail("fill written before the bump was dropped");
+    end
+    expect_lookup(vpn, ctx_a, 1'b1, "fill before the bump");
+
+    // Bump in the cycle the fill reaches S4
+    vpn         = page(REG_4K, 'h7_0005);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    release_walk(0, taken_cycle);
+    tick(2);
+    epoch_bump = 1'b1;
+    tick();
+    epoch_bump = 1'b0;
+    wait_answer(1, 0);
+    walker_auto = 1'b1;
+    if (answer[1][0].result != RES_RETRY) begin
+      fail("fill writing in the cycle of the bump was not dropped");
+    end
+    expect_lookup(vpn, ctx_a, 1'b0, "fill dropped at the bump was written");
+
+    // A miss whose walk was not yet asked for is answered retry without a walk
+    vpn          = page(REG_4K, 'h7_0006);
+    walks_before = walks;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    while (!open_id[1][0]) begin
+      tick();
+    end
+    hold = 1'b1;
+    tick(6);
+    epoch_bump = 1'b1;
+    tick();
+    epoch_bump = 1'b0;
+    wait_answer(1, 0);
+    if (answer[1][0].result != RES_RETRY) begin
+      fail("stale miss that never walked was not answered retry");
+    end
+    hold = 1'b0;
+    tick(10);
+    if (walks != walks_before) begin
+      fail("stale miss walked");
+    end
+
+    // Two bumps on one walk raise starving
+    vpn         = page(REG_4K, 'h7_0004);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    repeat (STALE_LIMIT) begin
+      epoch_bump = 1'b1;
+      tick();
+      epoch_bump = 1'b0;
+      tick();
+    end
+    if (!starving) begin
+      fail("starving not raised");
+    end
+    release_walk(0, taken_cycle);
+    walker_auto = 1'b1;
+    wait_answer(1, 0);
+    tick(2);
+    if (starving) begin
+      fail("starving held after the walk ended");
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // ADDR probes
+  // ===========================================================================
+  task automatic test_addr_probe();
+    vpn_t p1;
+    vpn_t q;
+    vpn_t r1;
+    vpn_t r2;
+    vpn_t g;
+    vpn_t f;
+    vpn_t pv;
+    vpn_t x;
+    int   latency;
+    begin_test("addr_probe");
+    pulse_flush();
+    p1 = page(REG_4K, 'h3_0010);
+    q  = page(REG_2M, 'h40 << 9) + 7;
+    r1 = page(REG_2M, 'h81 << 9) + 3;
+    r2 = page(REG_2M, 'h82 << 9) + 5;
+    g  = page(REG_GLOBAL, 'h55);
+    f  = page(REG_512G, 'h1_2345);
+    pv = page(REG_4K, 'h3_0020);
+    fill_page(p1, ctx_a);
+    fill_page(p1 + 1, ctx_a);
+    fill_page(q, ctx_a);
+    fill_page(r1, ctx_a);
+    fill_page(r2, ctx_a);
+    fill_page(g, ctx_a);
+    fill_page(f, ctx_a);
+    fill_page(pv, ctx_v);
+
+    do_purge(make_action(SD_ADDR, p1, 1, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
+    if (latency > 8) begin
+      fail($sformatf("one-page ADDR took %0d cycles", latency));
+    end
+    expect_lookup(p1 + 1, ctx_a, 1'b1, "page beside the range");
+    expect_lookup(q, ctx_a, 1'b1, "2M page outside the range");
+    expect_lookup(r1, ctx_a, 1'b1, "2M page outside the range");
+    expect_lookup(pv, ctx_v, 1'b1, "guest page under an S-scope action");
+    expect_lookup(p1, ctx_a, 1'b0, "purged page");
+    expect_lookup(f, ctx_a, 1'b0, "fragment of its scope");
+
+    do_purge(make_action(SD_ADDR, q + 100, 1, 1'b0, 1'b0, 0, 0, 1'b0), 2, latency);
+    expect_lookup(q, ctx_a, 1'b0, "2M page holding the 4K range");
+
+    do_purge(make_action(SD_ADDR, page(REG_2M, ('h82 << 9) - 1), 2, 1'b0, 1'b0, 0, 0, 1'b0), 3,
+             latency);
+    expect_lookup(r1, ctx_a, 1'b0, "first 2M page of a straddle");
+    expect_lookup(r2, ctx_a, 1'b0, "second 2M page of a straddle");
+
+    do_purge(make_action(SD_ADDR, g, 1, 1'b0, 1'b1, 32'(ctx_a.asid), 0, 1'b0), 4, latency);
+    expect_lookup(g, ctx_a, 1'b1, "global page under an ASID-qualified ADDR");
+    do_purge(make_action(SD_ADDR, p1 + 1, 1, 1'b0, 1'b1, 32'(ctx_b.asid), 0, 1'b0), 4, latency);
+    expect_lookup(p1 + 1, ctx_a, 1'b1, "page of another ASID");
+    do_purge(make_action(SD_ADDR, p1 + 1, 1, 1'b0, 1'b1, 32'(ctx_a.asid), 0, 1'b0), 4, latency);
+    expect_lookup(p1 + 1, ctx_a, 1'b0, "page of the action's ASID");
+
+    do_purge(make_action(SD_ADDR, pv, 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 5, latency);
+    expect_lookup(pv, ctx_v, 1'b0, "guest page under a VS-scope action");
+
+    x = page(REG_4K, 'h7_0000);
+    fill_page(x, ctx_a);
+    fill_page(x + 100, ctx_a);
+    fill_page(x + 256, ctx_a);
+    fill_page(x + 299, ctx_a);
+    fill_page(x + 300, ctx_a);
+    do_purge(make_action(SD_ADDR, x, 300, 1'b0, 1'b0, 0, 0, 1'b0), 6, latency);
+    if (latency > 256 + 10) begin
+      fail($sformatf("300-page ADDR took %0d cycles", latency));
+    end
+    expect_lookup(x + 300, ctx_a, 1'b1, "page after a long range");
+    expect_lookup(x, ctx_a, 1'b0, "first page of a long range");
+    expect_lookup(x + 100, ctx_a, 1'b0, "page in a long range");
+    expect_lookup(x + 256, ctx_a, 1'b0, "second page of a set in a long range");
+    expect_lookup(x + 299, ctx_a, 1'b0, "last page of a long range");
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Context-wide actions share one sweep
+  // ===========================================================================
+  task automatic push_purge(input pt_action_t action, input int unsigned tag,
+                            output longint accepted);
+    done_seen[tag] = 1'b0;
+    purge_taken    = 1'b0;
+    purge.tag      = PTAG_W'(tag);
+    purge.action   = action;
+    purge_valid    = 1'b1;
+    tick();
+    while (!purge_taken) begin
+      tick();
+    end
+    purge_valid = 1'b0;
+    accepted    = purge_accept_cycle;
+  endtask
+
+  task automatic test_sweep();
+    vpn_t   a1;
+    vpn_t   a2;
+    vpn_t   a3;
+    vpn_t   gl;
+    vpn_t   sp;
+    vpn_t   v5;
+    vpn_t   v6;
+    longint accepted[3];
+    int     waited;
+    int     latency;
+    begin_test("sweep");
+    pulse_flush();
+    a1 = page(REG_4K, 'h1_0013);
+    a2 = page(REG_4K, 'h2_00a7);
+    a3 = page(REG_4K, 'h3_00f1);
+    gl = page(REG_GLOBAL, 'h4_0052);
+    sp = page(REG_2M, 'h3f << 9);
+    v5 = page(REG_4K, 'h5_00ce);
+    v6 = page(REG_4K, 'h6_00ff);
+    fill_page(a1, ctx_a);
+    fill_page(a2, ctx_b);
+    fill_page(a3, ctx_c);
+    fill_page(gl, ctx_a);
+    fill_page(sp, ctx_b);
+    fill_page(v5, ctx_v);
+    fill_page(v6, ctx_w);
+
+    push_purge(make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 32'(ctx_a.asid), 0, 1'b0), 2, accepted[0]);
+    push_purge(make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 32'(ctx_b.asid), 0, 1'b0), 3, accepted[1]);
+    push_purge(make_action(SD_VMID, '0, 0, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 4, accepted[2]);
+    waited = 0;
+    while (!(done_seen[2] && done_seen[3] && done_seen[4]) && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      if (!done_seen[i+2]) begin
+        fail($sformatf("sweep action %0d never done", i));
+      end else if (done_cycle[i+2] - accepted[i] > 256 + 12) begin
+        fail($sformatf("sweep action %0d took %0d cycles", i, done_cycle[i+2] - accepted[i]));
+      end
+    end
+    expect_lookup(a3, ctx_c, 1'b1, "ASID not named");
+    expect_lookup(gl, ctx_a, 1'b1, "global page under an ASID action");
+    expect_lookup(v6, ctx_w, 1'b1, "VMID not named");
+    expect_lookup(a1, ctx_a, 1'b0, "first ASID");
+    expect_lookup(a2, ctx_b, 1'b0, "second ASID");
+    expect_lookup(sp, ctx_b, 1'b0, "superpage of the second ASID");
+    expect_lookup(v5, ctx_v, 1'b0, "VMID named");
+
+    do_purge(make_action(SD_ALL, '0, 0, 1'b1, 1'b0, 0, 32'(ctx_w.vmid), 1'b0), 5, latency);
+    expect_lookup(a3, ctx_c, 1'b1, "S entry under a VS-scope ALL");
+    expect_lookup(v6, ctx_w, 1'b0, "VS-scope ALL of the VMID");
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // ADDR actions back to back
+  // ===========================================================================
+  task automatic test_addr_burst();
+    vpn_t   pages   [4];
+    longint accepted[4];
+    int     waited;
+    begin_test("addr_burst");
+    pulse_flush();
+    pages[0] = page(REG_4K, 'ha_0011);
+    pages[1] = page(REG_4K, 'ha_0122);
+    pages[2] = page(REG_2M, 'h55 << 9);
+    pages[3] = page(REG_4K, 'ha_0233);
+    foreach (pages[i]) begin
+      fill_page(pages[i], ctx_a);
+    end
+    fill_page(pages[3] + 1, ctx_a);
+    foreach (pages[i]) begin
+      push_purge(make_action(SD_ADDR, pages[i] + 3 * (i == 2), 1, 1'b0, 1'b0, 0, 0, 1'b0), i,
+                 accepted[i]);
+    end
+    waited = 0;
+    while (!(done_seen[0] && done_seen[1] && done_seen[2] && done_seen[3]) && waited < 100) begin
+      tick();
+      waited++;
+    end
+    foreach (pages[i]) begin
+      if (!done_seen[i]) begin
+        fail($sformatf("action %0d never done", i));
+      end else if (done_cycle[i] - accepted[i] > 8) begin
+        fail($sformatf("action %0d took %0d cycles", i, done_cycle[i] - accepted[i]));
+      end
+    end
+    $display("addr_burst: four actions done %0d cycles after the first was taken",
+             done_cycle[3] - accepted[0]);
+    if (done_cycle[3] - accepted[0] > 16) begin
+      fail($sformatf("four ADDR actions took %0d cycles", done_cycle[3] - accepted[0]));
+    end
+    expect_lookup(pages[3] + 1, ctx_a, 1'b1, "page beside the last range");
+    foreach (pages[i]) begin
+      expect_lookup(pages[i], ctx_a, 1'b0, "page of a back-to-back action");
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // GPA hash clear
+  // ===========================================================================
+  task automatic test_gpa();
+    vpn_t ga;
+    vpn_t gb;
+    vpn_t gc;
+    vpn_t gd;
+    vpn_t big;
+    vpn_t host;
+    int   latency;
+    begin_test("gpa");
+    pulse_flush();
+    ga   = page(REG_4K, 'h11);
+    gb   = page(REG_4K, 'h22);
+    gc   = page(REG_4K, 'h33);
+    gd   = page(REG_4K, 'h45);
+    big  = page(REG_GBIG, 'h18);
+    host = page(REG_4K, 'h11);
+    fill_page(ga, ctx_v);
+    fill_page(gb, ctx_v);
+    fill_page(gc, ctx_v);
+    fill_page(gd, ctx_v);
+    fill_page(big, ctx_v);
+    fill_page(host, ctx_a);
+
+    do_purge(make_action(SD_GPA, guest_page(ga) + 7, 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 1,
+             latency);
+    if (latency > 8) begin
+      fail($sformatf("GPA action took %0d cycles", latency));
+    end
+    expect_lookup(gb, ctx_v, 1'b1, "guest page of another frame");
+    expect_lookup(host, ctx_a, 1'b1, "V=0 page under a GPA action");
+    expect_lookup(ga, ctx_v, 1'b0, "guest page of the frame");
+    expect_lookup(big, ctx_v, 1'b0, "guest page with a large G-stage leaf");
+
+    do_purge(make_action(SD_GPA, guest_page(gb) + 510, 4, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 1,
+             latency);
+    expect_lookup(gd, ctx_v, 1'b1, "guest page of an untouched frame");
+    expect_lookup(gb, ctx_v, 1'b0, "first frame of a two-frame range");
+    expect_lookup(gc, ctx_v, 1'b0, "second frame of a two-frame range");
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Flush and ALL
+  // ===========================================================================
+  task automatic test_flush();
+    vpn_t s_page;
+    vpn_t v_page;
+    int   latency;
+    begin_test("flush_all");
+    s_page = page(REG_4K, 'h9_0001);
+    v_page = page(REG_2M, 'h9_0000);
+    fill_page(s_page, ctx_a);
+    fill_page(v_page, ctx_v);
+    do_purge(make_action(SD_ALL, '0, 0, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
+    if (latency > 4) begin
+      fail($sformatf("S-scope ALL took %0d cycles", latency));
+    end
+    expect_lookup(v_page, ctx_v, 1'b1, "V=1 entry under an S-scope ALL");
+    expect_lookup(s_page, ctx_a, 1'b0, "V=0 entry under an S-scope ALL");
+    do_purge(make_action(SD_ALL, '0, 0, 1'b0, 1'b0, 0, 0, 1'b1), 1, latency);
+    expect_lookup(v_page, ctx_v, 1'b0, "entry under ALL with every");
+    fill_page(s_page, ctx_a);
+    pulse_flush();
+    expect_lookup(v_page, ctx_v, 1'b0, "entry after a flush");
+    expect_lookup(s_page, ctx_a, 1'b0, "entry after a flush");
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Parity
+  // ===========================================================================
+  task automatic test_parity();
+    vpn_t        vpn;
+    int unsigned errors_before;
+    begin_test("parity");
+    vpn = page(REG_4K, 'h6_00ab);
+    fill_page(vpn, ctx_a);
+    errors_before = err_count;
+    corrupt_set(int'(vpn[7:0]));
+    expect_lookup(vpn, ctx_a, 1'b0, "lookup of a corrupted entry");
+    if (err_count == errors_before) begin
+      fail("no parity error reported");
+    end else if (last_err.kind != ERR_L2_PARITY || last_err.info[0] != 1'b0
+                 || last_err.info[15:8] != vpn[7:0] || last_err.info[19:16] > 4'd7) begin
+      fail($sformatf("parity report %0d info %h", last_err.kind, last_err.info));
+    end
+    expect_lookup(vpn, ctx_a, 1'b1, "refilled entry");
+
+    vpn = page(REG_2M, 'h2d << 9);
+    fill_page(vpn, ctx_a);
+    errors_before = err_count;
+    corrupt_sp_set('h2d);
+    expect_lookup(vpn, ctx_a, 1'b0, "lookup of a corrupted 2M entry");
+    if (err_count == errors_before) begin
+      fail("no parity error reported for a 2M entry");
+    end else if (last_err.info[0] != 1'b1 || last_err.info[15:8] != 8'h2d
+                 || last_err.info[19:16] > 4'd2) begin
+      fail($sformatf("2M parity report info %h", last_err.info));
+    end
+    expect_lookup(vpn, ctx_a, 1'b1, "refilled 2M entry");
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Faults reach the waiters they concern
+  // ===========================================================================
+  task automatic test_faults();
+    vpn_t   vpn;
+    longint taken_cycle;
+    begin_test("faults");
+    vpn         = page(REG_FAULT_AD, 'h10);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    send(make_req(0, 0, vpn, ACC_FETCH, 1'b0, ctx_a));
+    send(make_req(1, 1, vpn, ACC_LOAD, 1'b0, ctx_a));
+    tick(8);
+    release_walk(0, taken_cycle);
+    wait_answer(1, 0);
+    wait_answer(1, 1);
+    wait_answer(0, 0);
+    if (answer[1][0].result != RES_FAULT || answer[1][1].result != RES_FAULT) begin
+      fail("access-dependent fault not given to the loads");
+    end
+    if (answer[0][0].result != RES_RETRY) begin
+      fail("access-dependent fault of a load not turned into a retry for a fetch");
+    end
+
+    vpn = page(REG_FAULT, 'h20);
+    send(make_req(1, 0, vpn, ACC_STORE, 1'b0, ctx_a));
+    wait_walks(1);
+    send(make_req(0, 0, vpn, ACC_FETCH, 1'b0, ctx_a));
+    tick(8);
+    release_walk(0, taken_cycle);
+    wait_answer(1, 0);
+    wait_answer(0, 0);
+    if (answer[1][0].result != RES_FAULT || answer[0][0].result != RES_FAULT) begin
+      fail("access-independent fault not given to every waiter");
+    end
+
+    vpn = page(REG_4K, 'h30);
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    send(make_req(0, 0, vpn, ACC_FETCH, 1'b0, ctx_a));
+    wait_walks(1);
+    tick(8);
+    walker_retry_pct = 100;
+    walker_auto      = 1'b1;
+    wait_answer(1, 0);
+    wait_answer(0, 0);
+    walker_retry_pct = 0;
+    if (answer[1][0].result != RES_RETRY || answer[0][0].result != RES_RETRY) begin
+      fail("walker retry not given to every waiter");
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Hold, drained and busy
+  // ===========================================================================
+  task automatic test_hold();
+    vpn_t   first;
+    vpn_t   second;
+    longint taken_cycle;
+    begin_test("hold");
+    first       = page(REG_4K, 'hd_0001);
+    second      = page(REG_4K, 'hd_0002);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, first, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    tick(2);
+    if (!drained || !busy) begin
+      fail("a miss waiting on its walk must be drained and busy");
+    end
+    hold = 1'b1;
+    send(make_req(1, 1, second, ACC_LOAD, 1'b0, ctx_a));
+    tick(20);
+    if (open_id[1][1]) begin
+      fail("miss accepted under hold");
+    end
+    release_walk(0, taken_cycle);
+    wait_answer(1, 0);
+    if (answer[1][0].result != RES_LEAF) begin
+      fail("fill under hold not answered");
+    end
+    tick(4);
+    if (walk_q.size() != 0) begin
+      fail("walk asked for under hold");
+    end
+    hold = 1'b0;
+    wait_walks(1);
+    release_walk(0, taken_cycle);
+    wait_answer(1, 1);
+    walker_auto = 1'b1;
+    tick(4);
+    if (busy || !drained) begin
+      fail("idle slice busy or not drained");
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Random traffic
+  // ===========================================================================
+  vpn_t pool[$];
+
+  task automatic build_pool();
+    pool.delete();
+    for (int unsigned i = 0; i < 12; i++) begin
+      pool.push_back(page(REG_4K, 'h8_0000 + i * 'h101));
+    end
+    pool.push_back(page(REG_4K, 'h8_0000 + 'h100));
+    pool.push_back(page(REG_2M, 'h8_0000));
+    pool.push_back(page(REG_2M, 'h8_0200));
+    pool.push_back(page(REG_1G, 'h4_0000));
+    pool.push_back(page(REG_512G, 'h8_0000));
+    pool.push_back(page(REG_512G, 'h8_4000));
+    pool.push_back(page(REG_GLOBAL, 'h8_0011));
+    pool.push_back(page(REG_FAULT, 'h8_0000));
+    pool.push_back(page(REG_FAULT_AD, 'h8_0000));
+    pool.push_back(page(REG_GBIG, 'h8_0000));
+  endtask
+
+  function automatic vpn_t pick_page();
+    return pool[$urandom_range(pool.size()-1)] + vpn_t'($urandom_range(3));
+  endfunction
+
+  function automatic pt_wctx_t random_ctx();
+    unique case ($urandom_range(
+        3
+    ))
+      0:       return ctx_a;
+      1:       return ctx_b;
+      2:       return ctx_v;
+      default: return ctx_w;
+    endcase
+  endfunction
+
+  task automatic random_traffic(input int unsigned cycles, input int unsigned rate);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      for (int unsigned port = 0; port < 2; port++) begin
+        for (int unsigned id = 0; id < L1_MISSES; id++) begin
+          if (!in_use[port][id] && $urandom_range(99) < rate) begin
+            req_t       req;
+            pt_access_e access;
+            access = port == 0 ? ACC_FETCH : pt_access_e'($urandom_range(2, 1));
+            req    = make_req(port, id, pick_page(), access, 1'b0, random_ctx());
+            req.must_walk = $urandom_range(19) == 0;
+            req.priv_u = 1'($urandom_range(1));
+            req.hlvx = port == 1 && $urandom_range(7) == 0;
+            send(req);
+          end
+        end
+      end
+      tick();
+    end
+  endtask
+
+  // A quiesce window as the agent runs it: hold, bump, drain, purge, release
+  task automatic random_windows(input int unsigned cycles);
+    int unsigned elapsed;
+    int          latency;
+    elapsed = 0;
+    while (elapsed < cycles) begin
+      int unsigned gap;
+      int unsigned waited;
+      int unsigned choice;
+      pt_action_t  action;
+      gap = $urandom_range(600, 100);
+      tick(gap);
+      elapsed += gap;
+      hold = 1'b1;
+      tick();
+      epoch_bump = 1'b1;
+      tick();
+      epoch_bump = 1'b0;
+      waited     = 0;
+      while (!drained && waited < WAIT_LIMIT) begin
+        tick();
+        waited++;
+      end
+      action = make_action(SD_ALL, '0, 0, 1'b0, 1'b0, 0, 0, 1'b0);
+      choice = $urandom_range(7);
+      unique case (choice)
+        0, 1, 2: begin
+          action       = make_action(SD_ADDR, pick_page(), 1, 1'b0, 1'b0, 0, 0, 1'b0);
+          action.pages = 10'($urandom_range(8, 1));
+        end
+        3:       action = make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 32'(ctx_a.asid), 0, 1'b0);
+        4: begin
+          action      = make_action(SD_GPA, guest_page(pool[0]), 1, 1'b1, 1'b0, 0, 0, 1'b0);
+          action.vmid = ctx_v.vmid;
+        end
+        5:       action = make_action(SD_VMID, '0, 0, 1'b1, 1'b0, 0, 32'(ctx_w.vmid), 1'b0);
+        default: ;
+      endcase
+      if (choice == 7) begin
+        pulse_flush();
+      end else begin
+        do_purge(action, choice, latency);
+      end
+      hold = 1'b0;
+      elapsed += waited + 4;
+    end
+  endtask
+
+  task automatic test_random(input int unsigned cycles);
+    int unsigned walks_before;
+    int unsigned answers_before;
+    int unsigned retries_before;
+    begin_test("random");
+    walks_before   = walks;
+    answers_before = answers;
+    retries_before = retries;
+    build_pool();
+    walker_auto      = 1'b1;
+    walker_min_delay = 1;
+    walker_max_delay = 30;
+    walker_retry_pct = 10;
+    walker_ready_pct = 70;
+    fork
+      random_traffic(cycles, 30);
+      random_windows(cycles);
+    join
+    settle();
+    for (int unsigned port = 0; port < 2; port++) begin
+      for (int unsigned id = 0; id < L1_MISSES; id++) begin
+        if (in_use[port][id]) begin
+          fail($sformatf("port %0d id %0d never answered", port, id));
+        end
+      end
+    end
+    if (!drained) begin
+      fail("not drained at the end");
+    end
+    $display("random: %0d answers, %0d retries, %0d walks", answers - answers_before,
+             retries - retries_before, walks - walks_before);
+    walker_retry_pct = 0;
+    walker_ready_pct = 100;
+    walker_min_delay = 2;
+    walker_max_delay = 6;
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Reset in mid-traffic and an access in the first cycle after it
+  // ===========================================================================
+  task automatic test_reset();
+    req_t   req;
+    longint released;
+    begin_test("reset");
+    build_pool();
+    walker_ready_pct = 80;
+    random_traffic(150, 40);
+    apply_reset();
+    req            = make_req(1, 0, page(REG_4K, 'hc_0001), ACC_LOAD, 1'b0, ctx_a);
+    in_use[1][0]   = 1'b1;
+    answered[1][0] = 1'b0;
+    drive_req[1]   = req;
+    drive_valid[1] = 1'b1;
+    taken[1]       = 1'b0;
+    dmiss_valid    = 1'b1;
+    dmiss          = to_miss(req);
+    rst_n          = 1'b1;
+    released       = cycle;
+    wait_answer(1, 0);
+    if (accept_cycle[1][0] > released + 1) begin
+      fail("first miss after reset taken late");
+    end
+    if (answer[1][0].result != RES_LEAF) begin
+      fail("first miss after reset not answered with its leaf");
+    end
+    expect_lookup(page(REG_4K, 'hc_0001), ctx_a, 1'b1, "page filled after reset");
+    random_traffic(300, 40);
+    settle();
+    walker_ready_pct = 100;
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    debug            = $test$plusargs("debug");
+    passed           = 0;
+    failed           = 0;
+    cycle            = 0;
+    retries          = 0;
+    walks            = 0;
+    answers          = 0;
+    rsp_count        = 0;
+    err_count        = 0;
+    walker_auto      = 1'b1;
+    walker_min_delay = 2;
+    walker_max_delay = 6;
+    walker_retry_pct = 0;
+    walker_ready_pct = 100;
+    release_index    = -1;
+    rsp_driving      = 1'b0;
+    done_seen        = '0;
+    test_name        = "reset";
+    imiss_valid      = 1'b0;
+    dmiss_valid      = 1'b0;
+    imiss            = '0;
+    dmiss            = '0;
+    walk_ready       = 1'b1;
+    walk_rsp_valid   = 1'b0;
+    walk_rsp         = '0;
+    hold             = 1'b0;
+    epoch_bump       = 1'b0;
+    flush            = 1'b0;
+    purge_valid      = 1'b0;
+    purge            = '0;
+    ctx_a            = make_ctx(1'b0, 1, 0);
+    ctx_b            = make_ctx(1'b0, 2, 0);
+    ctx_c            = make_ctx(1'b0, 3, 0);
+    ctx_v            = make_ctx(1'b1, 1, 5);
+    ctx_w            = make_ctx(1'b1, 1, 6);
+    for (int unsigned port = 0; port < 2; port++) begin
+      drive_valid[port] = 1'b0;
+      for (int unsigned id = 0; id < L1_MISSES; id++) begin
+        open_id[port][id] = 1'b0;
+        in_use[port][id]  = 1'b0;
+      end
+    end
+    // Guest contexts, VS-scope and GPA actions are used throughout
+    if (!HYP) begin
+      $fatal(1, "tb_l2tlb runs on the HYP build only");
+    end
+
+    rst_n = 1'b0;
+    tick(4);
+    rst_n = 1'b1;
+    tick(2);
+
+    test_hit_latency();
+    test_page_sizes();
+    test_merge();
+    test_must_walk();
+    test_full_mshrs();
+    test_fill_then_lookup();
+    test_dirty_upgrade();
+    test_stale();
+    test_addr_probe();
+    test_sweep();
+    test_addr_burst();
+    test_gpa();
+    test_flush();
+    test_parity();
+    test_faults();
+    test_hold();
+    if (!$value$plusargs("random_cycles=%d", random_cycles)) begin
+      random_cycles = 6000;
+    end
+    test_random(random_cycles);
+    test_reset();
+
+    if (failed != 0) begin
+      $fatal(1, "%0d passed, %0d failed", passed, failed);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // ===========================================================================
+  // Cycle watchdog
+  // ===========================================================================
+  always @(posedge clk) begin
+    if (cycle > longint'(MAX_CYCLES)) begin
+      $display("ERROR watchdog: %0d cycles in %s", MAX_CYCLES, test_name);
+      $fatal(1, "%0d passed, %0d failed", passed, failed + 1);
+    end
+  end
+
+endmodule

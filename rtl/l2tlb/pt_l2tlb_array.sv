@@ -1,0 +1,326 @@
+// =============================================================================
+// pt_l2tlb_array.sv : L2 way RAMs, valid and mark flops, PLRU
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_l2tlb_array
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+  import pt_l2tlb_pkg::*;
+(
+    input logic clk_i,
+    // The reset also disables the assertions, which lint reads as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // S2 read
+    input logic                rd_valid_i,
+    input logic [   SET_W-1:0] rd_set_i,
+    input logic [SP_SET_W-1:0] rd_mid_set_i,
+    input logic [SP_SET_W-1:0] rd_big_set_i,
+
+    // S3 read data and flop state of the op's sets
+    input  logic         [     SET_W-1:0] s3_set_i,
+    input  logic         [  SP_SET_W-1:0] s3_mid_set_i,
+    input  logic         [  SP_SET_W-1:0] s3_big_set_i,
+    output pt_l2_entry_t [  ALL_WAYS-1:0] s3_entry_o,
+    output logic         [  ALL_WAYS-1:0] s3_valid_o,
+    output logic         [    PLRU_W-1:0] s3_plru_o,
+    output logic         [MID_PLRU_W-1:0] s3_mid_plru_o,
+
+    // S4 write, clear and touch, all at the S4 op's sets
+    input logic         [    SET_W-1:0] s4_set_i,
+    input logic         [ SP_SET_W-1:0] s4_mid_set_i,
+    input logic         [ SP_SET_W-1:0] s4_big_set_i,
+    input logic                         wr_valid_i,
+    input logic         [ALL_WAY_W-1:0] wr_way_i,
+    input pt_l2_entry_t                 wr_entry_i,
+    input logic         [ ALL_WAYS-1:0] clear_i,
+    input logic                         touch_valid_i,
+    input logic         [ALL_WAY_W-1:0] touch_way_i,
+
+    // Flop-wide clears
+    input logic               flush_i,
+    input logic               all_clear_i,
+    input logic               s_clear_i,
+    input logic               gpa_clear_i,
+    input logic [GHASH_W-1:0] gpa_hash_first_i,
+    input logic [GHASH_W-1:0] gpa_hash_last_i,
+    input logic               frag_clear_i,
+    input logic               frag_scope_vs_i,
+    input logic               frag_keep_global_i
+);
+
+  // ---------------------------------------------------------------------------
+  // Per-entry flops
+  // ---------------------------------------------------------------------------
+  // Kept beside every entry: valid, V, fragment mark and G (for fragment clears
+  // that spare globals), and in the HYP build gbig and the guest frame hash.
+  logic [   L2_WAYS-1:0] small_valid_q[   L2_SETS];
+  logic [   L2_WAYS-1:0] small_virt_q [   L2_SETS];
+  logic [   L2_WAYS-1:0] small_frag_q [   L2_SETS];
+  logic [   L2_WAYS-1:0] small_glb_q  [   L2_SETS];
+  logic [L2_SP_WAYS-1:0] sp_valid_q   [L2_SP_SETS];
+  logic [L2_SP_WAYS-1:0] sp_virt_q    [L2_SP_SETS];
+  logic [L2_SP_WAYS-1:0] sp_frag_q    [L2_SP_SETS];
+  logic [L2_SP_WAYS-1:0] sp_glb_q     [L2_SP_SETS];
+
+  logic [    PLRU_W-1:0] plru_q       [   L2_SETS];
+  logic [MID_PLRU_W-1:0] mid_plru_q   [L2_SP_SETS];
+
+  logic [   L2_WAYS-1:0] small_gpa_hit[   L2_SETS];
+  logic [L2_SP_WAYS-1:0] sp_gpa_hit   [L2_SP_SETS];
+
+  logic [  ALL_WAYS-1:0] wr_onehot;
+  logic [  ALL_WAYS-1:0] port_we;
+  logic [  ALL_WAYS-1:0] port_req;
+
+  assign wr_onehot = wr_valid_i ? ALL_WAYS'(1) << wr_way_i : '0;
+  assign port_we   = wr_onehot;
+  assign port_req  = wr_onehot | {ALL_WAYS{rd_valid_i}};
+
+  // ---------------------------------------------------------------------------
+  // S4 set decode
+  // ---------------------------------------------------------------------------
+  // Writes and clears go through per-set enables, which keeps the marks plain
+  // flops that the wide clears can read all at once.
+  logic [   L2_WAYS-1:0] small_write[   L2_SETS];
+  logic [   L2_WAYS-1:0] small_clear[   L2_SETS];
+  logic [L2_SP_WAYS-1:0] sp_write   [L2_SP_SETS];
+  logic [L2_SP_WAYS-1:0] sp_clear   [L2_SP_SETS];
+
+  always_comb begin
+    for (int unsigned set = 0; set < L2_SETS; set++) begin
+      small_write[set] = set == int'(s4_set_i) ? wr_onehot[L2_WAYS-1:0] : '0;
+      small_clear[set] = set == int'(s4_set_i) ? clear_i[L2_WAYS-1:0] : '0;
+    end
+    for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+        logic selected;
+        selected           = set == (way == BIG_WAY ? int'(s4_big_set_i) : int'(s4_mid_set_i));
+        sp_write[set][way] = selected && wr_onehot[SP_BASE+way];
+        sp_clear[set][way] = selected && clear_i[SP_BASE+way];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Way RAMs
+  // ---------------------------------------------------------------------------
+  for (genvar way = 0; way < L2_WAYS; way++) begin : g_small_ram
+    pt_ram_1rw #(
+        .DEPTH(L2_SETS),
+        .WIDTH(ENTRY_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (port_req[way]),
+        .we_i   (port_we[way]),
+        .addr_i (port_we[way] ? s4_set_i : rd_set_i),
+        .wdata_i(wr_entry_i),
+        .rdata_o(s3_entry_o[way])
+    );
+  end
+
+  for (genvar way = 0; way < L2_SP_WAYS; way++) begin : g_sp_ram
+    logic [SP_SET_W-1:0] read_set;
+    logic [SP_SET_W-1:0] write_set;
+
+    assign read_set  = way == BIG_WAY ? rd_big_set_i : rd_mid_set_i;
+    assign write_set = way == BIG_WAY ? s4_big_set_i : s4_mid_set_i;
+
+    pt_ram_1rw #(
+        .DEPTH(L2_SP_SETS),
+        .WIDTH(ENTRY_W)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (port_req[SP_BASE+way]),
+        .we_i   (port_we[SP_BASE+way]),
+        .addr_i (port_we[SP_BASE+way] ? write_set : read_set),
+        .wdata_i(wr_entry_i),
+        .rdata_o(s3_entry_o[SP_BASE+way])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // S3 flop reads
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    s3_valid_o[L2_WAYS-1:0] = small_valid_q[s3_set_i];
+    for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+      s3_valid_o[SP_BASE+way] = way == BIG_WAY ? sp_valid_q[s3_big_set_i][way]
+                                               : sp_valid_q[s3_mid_set_i][way];
+    end
+  end
+
+  assign s3_plru_o     = plru_q[s3_set_i];
+  assign s3_mid_plru_o = mid_plru_q[s3_mid_set_i];
+
+  // ---------------------------------------------------------------------------
+  // Guest hash marks
+  // ---------------------------------------------------------------------------
+  if (HYP) begin : g_ghash
+    logic [   L2_WAYS-1:0] small_gbig_q [   L2_SETS];
+    logic [   GHASH_W-1:0] small_ghash_q[   L2_SETS] [   L2_WAYS];
+    logic [L2_SP_WAYS-1:0] sp_gbig_q    [L2_SP_SETS];
+    logic [   GHASH_W-1:0] sp_ghash_q   [L2_SP_SETS] [L2_SP_WAYS];
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        for (int unsigned way = 0; way < L2_WAYS; way++) begin
+          if (small_write[set][way]) begin
+            small_gbig_q[set][way]  <= wr_entry_i.gbig;
+            small_ghash_q[set][way] <= wr_entry_i.ghash;
+          end
+        end
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+          if (sp_write[set][way]) begin
+            sp_gbig_q[set][way]  <= wr_entry_i.gbig;
+            sp_ghash_q[set][way] <= wr_entry_i.ghash;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        for (int unsigned way = 0; way < L2_WAYS; way++) begin
+          small_gpa_hit[set][way] = small_virt_q[set][way]
+                                    && (small_gbig_q[set][way]
+                                        || small_ghash_q[set][way] == gpa_hash_first_i
+                                        || small_ghash_q[set][way] == gpa_hash_last_i);
+        end
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+          sp_gpa_hit[set][way] = sp_virt_q[set][way]
+                                 && (sp_gbig_q[set][way]
+                                     || sp_ghash_q[set][way] == gpa_hash_first_i
+                                     || sp_ghash_q[set][way] == gpa_hash_last_i);
+        end
+      end
+    end
+  end else begin : g_no_ghash
+    always_comb begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        small_gpa_hit[set] = '0;
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        sp_gpa_hit[set] = '0;
+      end
+    end
+
+    logic unused_gpa;
+    assign unused_gpa = ^{gpa_hash_first_i, gpa_hash_last_i, gpa_clear_i};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flop-wide clear masks
+  // ---------------------------------------------------------------------------
+  function automatic logic [L2_WAYS-1:0] wide_clear_small(
+      input logic [L2_WAYS-1:0] virt, input logic [L2_WAYS-1:0] frag, input logic [L2_WAYS-1:0] glb,
+      input logic [L2_WAYS-1:0] gpa_hit);
+    logic [L2_WAYS-1:0] scope;
+    scope = frag_scope_vs_i ? virt : ~virt;
+    return {L2_WAYS{flush_i || all_clear_i}}
+         | (s_clear_i ? ~virt : '0)
+         | (gpa_clear_i ? gpa_hit : '0)
+         | (frag_clear_i ? frag & scope & ~(frag_keep_global_i ? glb : '0) : '0);
+  endfunction
+
+  function automatic logic [L2_SP_WAYS-1:0] wide_clear_sp(
+      input logic [L2_SP_WAYS-1:0] virt, input logic [L2_SP_WAYS-1:0] frag,
+      input logic [L2_SP_WAYS-1:0] glb, input logic [L2_SP_WAYS-1:0] gpa_hit);
+    logic [L2_SP_WAYS-1:0] scope;
+    scope = frag_scope_vs_i ? virt : ~virt;
+    return {L2_SP_WAYS{flush_i || all_clear_i}}
+         | (s_clear_i ? ~virt : '0)
+         | (gpa_clear_i ? gpa_hit : '0)
+         | (frag_clear_i ? frag & scope & ~(frag_keep_global_i ? glb : '0) : '0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Valid flops
+  // ---------------------------------------------------------------------------
+  // A fill sets its way and the wide clears are applied after it, so a flush in
+  // the fill's cycle still leaves the array empty.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        small_valid_q[set] <= '0;
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        sp_valid_q[set] <= '0;
+      end
+    end else begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        small_valid_q[set] <= ((small_valid_q[set] & ~small_clear[set]) | small_write[set])
+                              & ~wide_clear_small(small_virt_q[set], small_frag_q[set],
+                                                  small_glb_q[set], small_gpa_hit[set]);
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        sp_valid_q[set] <= ((sp_valid_q[set] & ~sp_clear[set]) | sp_write[set]) & ~wide_clear_sp(
+            sp_virt_q[set], sp_frag_q[set], sp_glb_q[set], sp_gpa_hit[set]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mark flops
+  // ---------------------------------------------------------------------------
+  // Written with the entry and only read under a valid bit, so not reset.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned set = 0; set < L2_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        if (small_write[set][way]) begin
+          small_virt_q[set][way] <= wr_entry_i.virt;
+          small_frag_q[set][way] <= wr_entry_i.frag;
+          small_glb_q[set][way]  <= wr_entry_i.glb;
+        end
+      end
+    end
+    for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+        if (sp_write[set][way]) begin
+          sp_virt_q[set][way] <= wr_entry_i.virt;
+          sp_frag_q[set][way] <= wr_entry_i.frag;
+          sp_glb_q[set][way]  <= wr_entry_i.glb;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PLRU
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        plru_q[set] <= '0;
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        mid_plru_q[set] <= '0;
+      end
+    end else if (touch_valid_i) begin
+      if (touch_way_i < ALL_WAY_W'(SP_BASE)) begin
+        plru_q[s4_set_i] <= plru8_touch(plru_q[s4_set_i], WAY_W'(touch_way_i));
+      end else if (touch_way_i < ALL_WAY_W'(BIG_INDEX)) begin
+        mid_plru_q[s4_mid_set_i] <=
+            plru3_touch(mid_plru_q[s4_mid_set_i], 2'(touch_way_i - ALL_WAY_W'(SP_BASE)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `PT_ASSERT(array_write_no_read, wr_valid_i |-> !rd_valid_i)
+  `PT_ASSERT(array_write_way_range, wr_valid_i |-> int'(wr_way_i) < ALL_WAYS)
+  `PT_ASSERT(array_touch_way_range, touch_valid_i |-> int'(touch_way_i) < ALL_WAYS)
+
+endmodule

@@ -1,0 +1,325 @@
+// =============================================================================
+// pt_l2tlb_mshr.sv : L2 miss registers, waiters and walk requests
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_l2tlb_mshr
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+  import pt_l2tlb_pkg::*;
+(
+    input logic clk_i,
+    // The reset also disables the assertions, which lint reads as a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input logic hold_i,
+    input logic epoch_bump_i,
+
+    // Page and context of a fill entering S1
+    input  logic     [ MSHR_ID_W-1:0] s1_id_i,
+    output logic     [FULL_VPN_W-1:0] s1_vpn_o,
+    output pt_wctx_t                  s1_ctx_o,
+
+    // S4 lookup that missed
+    input logic         miss_valid_i,
+    input logic         miss_port_d_i,
+    input pt_miss_req_t miss_i,
+
+    // S4 fill
+    input  logic                       fill_valid_i,
+    input  logic       [MSHR_ID_W-1:0] fill_id_i,
+    output logic       [L1_MISSES-1:0] fill_iwait_o,
+    output logic       [L1_MISSES-1:0] fill_dwait_o,
+    output logic                       fill_stale_o,
+    output pt_access_e [L1_MISSES-1:0] iwait_access_o,
+    output logic       [L1_MISSES-1:0] iwait_priv_u_o,
+    output logic       [L1_MISSES-1:0] iwait_hlvx_o,
+    output pt_access_e [L1_MISSES-1:0] dwait_access_o,
+    output logic       [L1_MISSES-1:0] dwait_priv_u_o,
+    output logic       [L1_MISSES-1:0] dwait_hlvx_o,
+
+    // Stale MSHR whose walk was never asked for, retired through the pipeline
+    output logic                 retire_valid_o,
+    output logic [MSHR_ID_W-1:0] retire_id_o,
+    input  logic                 retire_grant_i,
+
+    // Walker
+    output logic         walk_valid_o,
+    input  logic         walk_ready_i,
+    output pt_walk_req_t walk_o,
+
+    // Status
+    output logic full_o,
+    output logic any_valid_o,
+    output logic starving_o
+);
+
+  localparam int unsigned STALE_CNT_W = $clog2(STALE_LIMIT + 1);
+
+  typedef struct packed {
+    logic [FULL_VPN_W-1:0] vpn;
+    pt_access_e access;
+    logic                  priv_u;
+    logic                  hlvx;
+    logic                  must_walk;
+    pt_wctx_t              ctx;
+  } mshr_t;
+
+  logic       [   L2_MSHRS-1:0] valid_q;
+  logic       [   L2_MSHRS-1:0] issued_q;
+  logic       [   L2_MSHRS-1:0] stale_q;
+  logic       [   L2_MSHRS-1:0] retiring_q;
+  logic       [STALE_CNT_W-1:0] stale_count_q     [L2_MSHRS];
+  logic       [  L1_MISSES-1:0] iwait_q           [L2_MSHRS];
+  logic       [  L1_MISSES-1:0] dwait_q           [L2_MSHRS];
+  mshr_t                        mshr_q            [L2_MSHRS];
+
+  // Waiter attributes, one per L1 miss entry
+  pt_access_e [  L1_MISSES-1:0] iwait_access_q;
+  logic       [  L1_MISSES-1:0] iwait_priv_u_q;
+  logic       [  L1_MISSES-1:0] iwait_hlvx_q;
+  pt_access_e [  L1_MISSES-1:0] dwait_access_q;
+  logic       [  L1_MISSES-1:0] dwait_priv_u_q;
+  logic       [  L1_MISSES-1:0] dwait_hlvx_q;
+
+  logic                         walk_pending_q;
+  logic       [  MSHR_ID_W-1:0] walk_id_q;
+
+  logic       [   L2_MSHRS-1:0] join_match;
+  logic       [   L2_MSHRS-1:0] free_onehot;
+  logic       [  MSHR_ID_W-1:0] join_id;
+  logic       [  MSHR_ID_W-1:0] alloc_id;
+  logic                         do_join;
+  logic                         do_alloc;
+  logic       [  MSHR_ID_W-1:0] target_id;
+  logic       [   L2_MSHRS-1:0] issue_candidates;
+  logic       [  MSHR_ID_W-1:0] issue_id;
+  logic                         issue;
+  logic       [   L2_MSHRS-1:0] retire_candidates;
+
+  // ---------------------------------------------------------------------------
+  // Join or allocate
+  // ---------------------------------------------------------------------------
+  // A must-walk miss joins only must-walk misses of its own access type, and a
+  // stale MSHR takes no new waiters because its answer will be dropped.
+  always_comb begin
+    for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+      join_match[i] = valid_q[i] && !stale_q[i]
+                      && mshr_q[i].vpn == miss_i.vpn
+                      && mshr_q[i].ctx == miss_i.ctx
+                      && mshr_q[i].must_walk == miss_i.must_walk
+                      && (!miss_i.must_walk || mshr_q[i].access == miss_i.access);
+    end
+  end
+
+  assign free_onehot = ~valid_q & (valid_q + 1'b1);
+
+  always_comb begin
+    join_id  = '0;
+    alloc_id = '0;
+    for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+      if (join_match[i]) begin
+        join_id = MSHR_ID_W'(i);
+      end
+      if (free_onehot[i]) begin
+        alloc_id = MSHR_ID_W'(i);
+      end
+    end
+  end
+
+  assign do_join          = miss_valid_i && join_match != '0;
+  assign do_alloc         = miss_valid_i && join_match == '0;
+  assign target_id        = do_join ? join_id : alloc_id;
+
+  // ---------------------------------------------------------------------------
+  // Walk request
+  // ---------------------------------------------------------------------------
+  assign issue_candidates = valid_q & ~issued_q & ~stale_q;
+  assign issue            = !walk_pending_q && !hold_i && issue_candidates != '0;
+
+  always_comb begin
+    issue_id = '0;
+    for (int i = L2_MSHRS - 1; i >= 0; i--) begin
+      if (issue_candidates[i]) begin
+        issue_id = MSHR_ID_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_pending_q <= 1'b0;
+      walk_id_q      <= '0;
+    end else if (issue) begin
+      walk_pending_q <= 1'b1;
+      walk_id_q      <= issue_id;
+    end else if (walk_ready_i) begin
+      walk_pending_q <= 1'b0;
+    end
+  end
+
+  assign walk_valid_o      = walk_pending_q;
+  assign walk_o.id         = walk_id_q;
+  assign walk_o.vpn        = mshr_q[walk_id_q].vpn;
+  assign walk_o.access     = mshr_q[walk_id_q].access;
+  assign walk_o.priv_u     = mshr_q[walk_id_q].priv_u;
+  assign walk_o.hlvx       = mshr_q[walk_id_q].hlvx;
+  assign walk_o.ctx        = mshr_q[walk_id_q].ctx;
+
+  // ---------------------------------------------------------------------------
+  // Retirement of stale MSHRs that were never sent
+  // ---------------------------------------------------------------------------
+  assign retire_candidates = valid_q & stale_q & ~issued_q & ~retiring_q;
+  assign retire_valid_o    = retire_candidates != '0;
+
+  always_comb begin
+    retire_id_o = '0;
+    for (int i = L2_MSHRS - 1; i >= 0; i--) begin
+      if (retire_candidates[i]) begin
+        retire_id_o = MSHR_ID_W'(i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MSHR state
+  // ---------------------------------------------------------------------------
+  // The epoch marks every valid MSHR. One whose walk was not asked for yet is
+  // never sent; it goes down the pipeline as a retry instead, which saves a
+  // walk whose result would be dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      issued_q   <= '0;
+      stale_q    <= '0;
+      retiring_q <= '0;
+      for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+        stale_count_q[i] <= '0;
+        iwait_q[i]       <= '0;
+        dwait_q[i]       <= '0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+        if (issue && issue_id == MSHR_ID_W'(i)) begin
+          issued_q[i] <= 1'b1;
+        end
+        if (retire_grant_i && retire_id_o == MSHR_ID_W'(i)) begin
+          retiring_q[i] <= 1'b1;
+        end
+        if (epoch_bump_i && valid_q[i]) begin
+          stale_q[i] <= 1'b1;
+          if (stale_count_q[i] != STALE_CNT_W'(STALE_LIMIT)) begin
+            stale_count_q[i] <= stale_count_q[i] + 1'b1;
+          end
+        end
+        if (fill_valid_i && fill_id_i == MSHR_ID_W'(i)) begin
+          valid_q[i]       <= 1'b0;
+          issued_q[i]      <= 1'b0;
+          stale_q[i]       <= 1'b0;
+          retiring_q[i]    <= 1'b0;
+          stale_count_q[i] <= '0;
+          iwait_q[i]       <= '0;
+          dwait_q[i]       <= '0;
+        end
+        if ((do_join || do_alloc) && target_id == MSHR_ID_W'(i)) begin
+          valid_q[i] <= 1'b1;
+          if (miss_port_d_i) begin
+            dwait_q[i][miss_i.id] <= 1'b1;
+          end else begin
+            iwait_q[i][miss_i.id] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Page, context and first requester, held while the MSHR is valid
+  always_ff @(posedge clk_i) begin
+    if (do_alloc) begin
+      mshr_q[alloc_id].vpn       <= miss_i.vpn;
+      mshr_q[alloc_id].access    <= miss_i.access;
+      mshr_q[alloc_id].priv_u    <= miss_i.priv_u;
+      mshr_q[alloc_id].hlvx      <= miss_i.hlvx;
+      mshr_q[alloc_id].must_walk <= miss_i.must_walk;
+      mshr_q[alloc_id].ctx       <= miss_i.ctx;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iwait_access_q <= '{default: ACC_FETCH};
+      iwait_priv_u_q <= '0;
+      iwait_hlvx_q   <= '0;
+      dwait_access_q <= '{default: ACC_FETCH};
+      dwait_priv_u_q <= '0;
+      dwait_hlvx_q   <= '0;
+    end else if (miss_valid_i) begin
+      if (miss_port_d_i) begin
+        dwait_access_q[miss_i.id] <= miss_i.access;
+        dwait_priv_u_q[miss_i.id] <= miss_i.priv_u;
+        dwait_hlvx_q[miss_i.id]   <= miss_i.hlvx;
+      end else begin
+        iwait_access_q[miss_i.id] <= miss_i.access;
+        iwait_priv_u_q[miss_i.id] <= miss_i.priv_u;
+        iwait_hlvx_q[miss_i.id]   <= miss_i.hlvx;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign s1_vpn_o       = mshr_q[s1_id_i].vpn;
+  assign s1_ctx_o       = mshr_q[s1_id_i].ctx;
+
+  assign fill_iwait_o   = iwait_q[fill_id_i];
+  assign fill_dwait_o   = dwait_q[fill_id_i];
+  assign fill_stale_o   = stale_q[fill_id_i] || epoch_bump_i;
+  assign iwait_access_o = iwait_access_q;
+  assign iwait_priv_u_o = iwait_priv_u_q;
+  assign iwait_hlvx_o   = iwait_hlvx_q;
+  assign dwait_access_o = dwait_access_q;
+  assign dwait_priv_u_o = dwait_priv_u_q;
+  assign dwait_hlvx_o   = dwait_hlvx_q;
+
+  assign full_o         = valid_q == '1;
+  assign any_valid_o    = valid_q != '0;
+
+  always_comb begin
+    starving_o = 1'b0;
+    for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+      starving_o |= valid_q[i] && stale_count_q[i] >= STALE_CNT_W'(STALE_LIMIT);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // Each MSHR holds at least one waiter and each port has L1_MISSES entries,
+  // so a miss always finds a free MSHR when it reaches S4.
+  `PT_STATIC_ASSERT(mshr_enough_for_waiters, 2 * L1_MISSES <= L2_MSHRS)
+
+  `PT_ASSERT(mshr_alloc_has_free, do_alloc |-> free_onehot != '0)
+  `PT_ASSERT_ONEHOT0(mshr_join_unique, join_match)
+  `PT_ASSERT(mshr_fill_valid,
+             fill_valid_i |-> valid_q[fill_id_i] && (issued_q[fill_id_i] || retiring_q[fill_id_i]))
+  `PT_ASSERT(mshr_retire_unissued, retire_grant_i |-> retire_valid_o)
+  `PT_ASSERT(mshr_issue_fresh, issue |-> !stale_q[issue_id])
+  `PT_ASSERT(mshr_fill_has_waiter, fill_valid_i |-> (fill_iwait_o | fill_dwait_o) != '0)
+  `PT_ASSERT(mshr_miss_or_fill, !(miss_valid_i && fill_valid_i))
+  `PT_ASSERT_STABLE(mshr_walk_stable, walk_valid_o, walk_ready_i, walk_o)
+  `PT_ASSERT_KNOWN(mshr_walk_valid_known, walk_valid_o)
+
+  for (genvar i = 0; i < L2_MSHRS; i++) begin : g_unique
+    for (genvar j = i + 1; j < L2_MSHRS; j++) begin : g_pair
+      `PT_ASSERT(mshr_key_unique,
+                 !(valid_q[i] && valid_q[j] && !stale_q[i] && !stale_q[j]
+                   && mshr_q[i].vpn == mshr_q[j].vpn && mshr_q[i].ctx == mshr_q[j].ctx
+                   && mshr_q[i].must_walk == mshr_q[j].must_walk
+                   && (!mshr_q[i].must_walk || mshr_q[i].access == mshr_q[j].access)))
+    end
+  end
+
+endmodule
