@@ -1,0 +1,1477 @@
+// =============================================================================
+// tb_l1tlb.sv : self-checking unit testbench of pt_l1tlb
+// =============================================================================
+
+module tb_l1tlb
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+  import tb_l1tlb_model_pkg::*;
+#(
+    // DTLB size by default; the ITLB size is run with ENTRIES=32
+    parameter int unsigned ENTRIES = DTLB_ENTRIES
+);
+
+  // verilog_format: off
+  localparam int unsigned MAX_AGE  = 20000;
+  localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned L2_QUEUE = 16;
+  // verilog_format: on
+
+  // ===========================================================================
+  // Clock, reset and the unit
+  // ===========================================================================
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+
+  logic                           req_valid = 1'b0;
+  logic                           req_ready;
+  pt_xlate_req_t                  req = '0;
+  pt_hart_ctx_t                   csr = '0;
+  logic                           rsp_valid;
+  pt_xlate_rsp_t                  rsp;
+  logic                           miss_valid;
+  logic                           miss_ready = 1'b0;
+  pt_miss_req_t                   miss;
+  logic                           fill_valid = 1'b0;
+  pt_fill_t                       fill = '0;
+  logic                           hold = 1'b0;
+  logic                           epoch_bump = 1'b0;
+  logic                           flush = 1'b0;
+  logic                           drained;
+  logic                           busy;
+  logic                           starving;
+  logic                           purge_valid = 1'b0;
+  logic                           purge_ready;
+  pt_purge_t                      purge = '0;
+  logic          [AGENT_FIFO-1:0] purge_done;
+  logic                           err_valid;
+  pt_err_t                        err;
+
+  always #5 clk = ~clk;
+
+  pt_l1tlb #(
+      .ENTRIES(ENTRIES)
+  ) dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .req_valid_i  (req_valid),
+      .req_ready_o  (req_ready),
+      .req_i        (req),
+      .csr_i        (csr),
+      .rsp_valid_o  (rsp_valid),
+      .rsp_o        (rsp),
+      .miss_valid_o (miss_valid),
+      .miss_ready_i (miss_ready),
+      .miss_o       (miss),
+      .fill_valid_i (fill_valid),
+      .fill_i       (fill),
+      .hold_i       (hold),
+      .epoch_bump_i (epoch_bump),
+      .flush_i      (flush),
+      .drained_o    (drained),
+      .busy_o       (busy),
+      .starving_o   (starving),
+      .purge_valid_i(purge_valid),
+      .purge_ready_o(purge_ready),
+      .purge_i      (purge),
+      .purge_done_o (purge_done),
+      .err_valid_o  (err_valid),
+      .err_o        (err)
+  );
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  int unsigned test_errors;
+  string       test_name;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 40) begin
+      $display("ERROR cycle %0d [%s]: %s", cycle, test_name, what);
+    end
+  endtask
+
+  task automatic test_begin(input string name);
+    test_name   = name;
+    test_errors = errors;
+  endtask
+
+  task automatic test_end();
+    if (errors == test_errors) begin
+      passed++;
+      $display("PASS %s (cycle %0d)", test_name, cycle);
+    end else begin
+      failed++;
+      $display("FAIL %s (cycle %0d)", test_name, cycle);
+    end
+  endtask
+
+  // ===========================================================================
+  // Requests in flight
+  // ===========================================================================
+  bit            pending          [L1_TAGS];
+  tb_req_t       pending_req      [L1_TAGS];
+  pt_xlate_rsp_t pending_expect   [L1_TAGS];
+  int unsigned   pending_version  [L1_TAGS];
+  int unsigned   pending_cycle    [L1_TAGS];
+  int unsigned   answered = 0;
+  int unsigned   hits_on_time = 0;
+
+  // Answer log for order checks
+  int unsigned   rsp_log_tag      [      $];
+  int unsigned   rsp_log_cycle    [      $];
+
+  // ===========================================================================
+  // Model of the L2 side
+  // ===========================================================================
+  typedef struct {
+    bit           valid;
+    pt_miss_req_t miss;
+    int unsigned  due;
+    int unsigned  shown;
+  } tb_l2_t;
+
+  // Misses taken at a rising edge, with the first cycle each was shown
+  pt_miss_req_t inbox_miss              [         $];
+  int unsigned  inbox_shown             [         $];
+  int           miss_shown = -1;
+  int           last_miss_shown = -1;
+  bit           fill_owner_due = 1'b0;
+  pt_miss_req_t fill_owner_miss;
+
+  tb_l2_t       l2_queue                [  L2_QUEUE];
+  int unsigned  l2_delay_max = 20;
+  int unsigned  l2_retry_pct = 8;
+  int unsigned  l2_ready_pct = 80;
+  bit           l2_hold_answers = 1'b0;
+  int           force_dep_fault = -1;
+  int unsigned  miss_count = 0;
+  int           last_bump_cycle = -1;
+
+  // ===========================================================================
+  // Monitor: every handshake at the clock edge
+  // ===========================================================================
+  int           expect_owner_cycle = -1;
+  pt_miss_req_t expect_owner_miss;
+  int unsigned  owner_checks = 0;
+  bit           monitor_on = 1'b0;
+  int           done_due                [AGENT_FIFO];
+  bit           errors_expected = 1'b0;
+  int unsigned  errors_seen = 0;
+
+  initial begin
+    for (int unsigned tag = 0; tag < AGENT_FIFO; tag++) begin
+      done_due[tag] = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR watchdog: cycle limit reached in [%s]", test_name);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog");
+    end
+    if (rst_n && monitor_on) begin
+      // Misses and stale marks
+      if (epoch_bump) begin
+        last_bump_cycle = int'(cycle);
+      end
+      if (miss_valid && miss_shown < 0) begin
+        miss_shown      = int'(cycle);
+        last_miss_shown = int'(cycle);
+      end
+      if (miss_valid && miss_ready) begin
+        inbox_miss.push_back(miss);
+        inbox_shown.push_back(miss_shown);
+        miss_shown = -1;
+      end
+
+      // Accepted request
+      if (req_valid && req_ready) begin
+        if (pending[req.tag]) begin
+          fail($sformatf("tag %0d reused in flight", req.tag));
+        end
+      end
+
+      // Response
+      if (rsp_valid) begin
+        if (!pending[rsp.tag]) begin
+          fail($sformatf("response for tag %0d not in flight", rsp.tag));
+        end else begin
+          pt_xlate_rsp_t now_expect;
+          bit            now_ok;
+          bit            old_ok;
+          bit            clean_ok;
+          now_expect = expect_rsp(pending_req[rsp.tag]);
+          now_ok = same_rsp(rsp, now_expect);
+          old_ok = pending_version[rsp.tag] == table_version &&
+              same_rsp(rsp, pending_expect[rsp.tag]);
+          use_clean = 1'b1;
+          clean_since = int'(pending_cycle[rsp.tag]) - 4;
+          clean_ok = same_rsp(rsp, expect_rsp(pending_req[rsp.tag]));
+          use_clean = 1'b0;
+          if (!now_ok && !old_ok && !clean_ok) begin
+            fail($sformatf(
+                 "tag %0d va %h acc %0d ctx %0d: got fault %0d cause %0d pa %h tval2 %h imp %0d, want fault %0d cause %0d pa %h tval2 %h imp %0d",
+                 rsp.tag,
+                 pending_req[rsp.tag].va,
+                 pending_req[rsp.tag].access,
+                 pending_req[rsp.tag].ctx,
+                 rsp.fault,
+                 rsp.cause,
+                 rsp.paddr,
+                 rsp.tval2,
+                 rsp.implicit,
+                 now_expect.fault,
+                 now_expect.cause,
+                 now_expect.paddr,
+                 now_expect.tval2,
+                 now_expect.implicit
+                 ));
+          end
+          if (cycle - pending_cycle[rsp.tag] == 2) begin
+            hits_on_time++;
+          end
+          pending[rsp.tag] = 1'b0;
+          answered++;
+          rsp_log_tag.push_back(32'(rsp.tag));
+          rsp_log_cycle.push_back(cycle);
+        end
+      end
+
+      // The request that made a miss answers in the cycle after its fill
+      if (expect_owner_cycle >= 0 && int'(cycle) == expect_owner_cycle) begin
+        owner_checks++;
+        if (!rsp_valid) begin
+          fail($sformatf("no answer in the cycle after the fill of miss %0d", expect_owner_miss.id
+               ));
+        end else if (pending_req[rsp.tag].va[63:12] != expect_owner_miss.vpn
+                     || pending_req[rsp.tag].access != expect_owner_miss.access) begin
+          fail("answer after a fill is not for the miss's own request");
+        end
+        expect_owner_cycle = -1;
+      end
+
+      for (int unsigned tag = 0; tag < L1_TAGS; tag++) begin
+        if (pending[tag] && cycle - pending_cycle[tag] > MAX_AGE) begin
+          fail($sformatf("tag %0d never answered", tag));
+          pending[tag] = 1'b0;
+        end
+      end
+
+      if (fill_valid && fill_owner_due && !epoch_bump) begin
+        expect_owner_cycle = int'(cycle) + 1;
+        expect_owner_miss  = fill_owner_miss;
+      end
+
+      // Purge completion: one pulse per action, two cycles after it was taken
+      for (int unsigned tag = 0; tag < AGENT_FIFO; tag++) begin
+        if (purge_done[tag] && done_due[tag] != int'(cycle)) begin
+          fail($sformatf("purge tag %0d done in cycle %0d, due %0d", tag, cycle, done_due[tag]));
+        end
+        if (!purge_done[tag] && done_due[tag] == int'(cycle)) begin
+          fail($sformatf("purge tag %0d not done", tag));
+        end
+        if (done_due[tag] <= int'(cycle)) begin
+          done_due[tag] = -1;
+        end
+      end
+      if (purge_valid && purge_ready) begin
+        done_due[purge.tag] = int'(cycle) + 2;
+      end
+
+      if (err_valid) begin
+        if (!errors_expected) begin
+          fail($sformatf("error report kind %0d entry %0d", err.kind, err.info));
+        end
+        errors_seen++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Driver of the L2 side, at the falling edge
+  // ===========================================================================
+  task automatic l2_step();
+    int free_slot;
+    int due_slot;
+    bit live;
+
+    // Misses accepted at the last rising edge
+    while (inbox_miss.size() != 0) begin
+      pt_miss_req_t taken;
+      taken     = inbox_miss.pop_front();
+      free_slot = -1;
+      miss_count++;
+      for (int unsigned slot = 0; slot < L2_QUEUE; slot++) begin
+        if (l2_queue[slot].valid && l2_queue[slot].miss.id == taken.id) begin
+          fail($sformatf("miss entry %0d asked twice", taken.id));
+        end
+        if (!l2_queue[slot].valid && free_slot < 0) begin
+          free_slot = int'(slot);
+        end
+      end
+      l2_queue[free_slot].valid = 1'b1;
+      l2_queue[free_slot].miss  = taken;
+      l2_queue[free_slot].due   = cycle + rnd(l2_delay_max + 1);
+      l2_queue[free_slot].shown = inbox_shown.pop_front();
+    end
+
+    fill_valid     = 1'b0;
+    fill           = '0;
+    fill_owner_due = 1'b0;
+    due_slot       = -1;
+    if (!l2_hold_answers) begin
+      for (int unsigned slot = 0; slot < L2_QUEUE; slot++) begin
+        if (l2_queue[slot].valid && l2_queue[slot].due <= cycle && due_slot < 0) begin
+          due_slot = int'(slot);
+        end
+      end
+    end
+    if (due_slot >= 0) begin
+      pt_miss_req_t mr;
+      mr                       = l2_queue[due_slot].miss;
+      l2_queue[due_slot].valid = 1'b0;
+      fill_valid               = 1'b1;
+      fill                     = l2_answer(mr, l2_retry_pct, force_dep_fault >= 0, cycle);
+      if (force_dep_fault >= 0) begin
+        fill.result    = RES_FAULT;
+        fill.fault.dep = force_dep_fault != 0;
+      end
+      // Only a live miss with a clean check answers at once; a bump seen at or
+      // after the cycle the miss was first shown made it stale
+      live = int'(l2_queue[due_slot].shown) > last_bump_cycle;
+      if (fill.result != RES_RETRY && live && owner_answers(mr, fill)) begin
+        fill_owner_due  = 1'b1;
+        fill_owner_miss = mr;
+      end
+    end
+
+    miss_ready = !hold && chance(l2_ready_pct);
+  endtask
+
+  // ===========================================================================
+  // Driver of the hart port
+  // ===========================================================================
+  // Tag for the next request, or -1 for any free one
+  int chosen_tag = -1;
+
+  // Issue one request and keep the model's view of it
+  task automatic issue(input tb_req_t r, output bit taken);
+    int          tag;
+    int unsigned free_tags[$];
+    tag = -1;
+    for (int unsigned t = 0; t < L1_TAGS; t++) begin
+      if (!pending[t]) begin
+        free_tags.push_back(t);
+      end
+    end
+    if (free_tags.size() != 0) begin
+      tag = int'(free_tags[rnd(free_tags.size())]);
+    end
+    if (chosen_tag >= 0) begin
+      tag = pending[chosen_tag] ? -1 : chosen_tag;
+    end
+    taken = 1'b0;
+    if (tag < 0) begin
+      return;
+    end
+    req.tag          = TAG_W'(tag);
+    req.vaddr        = r.va;
+    req.access       = r.access;
+    req.priv_u       = r.priv_u;
+    req.virt         = contexts[r.ctx].virt;
+    req.hlvx         = r.hlvx;
+    csr              = make_csr(r);
+    req_valid        = 1'b1;
+    taken            = 1'b1;
+    pending_req[tag] = r;
+  endtask
+
+  // Called at the falling edge after the rising edge that may have accepted
+  task automatic hart_after_edge(input bit accepted);
+    if (accepted) begin
+      pending[req.tag]         = 1'b1;
+      pending_expect[req.tag]  = expect_rsp(pending_req[req.tag]);
+      pending_version[req.tag] = table_version;
+      pending_cycle[req.tag]   = cycle;
+      req_valid                = 1'b0;
+    end
+  endtask
+
+  // One cycle of everything: wait for the falling edge, then drive
+  bit last_accept;
+
+  always @(posedge clk) begin
+    last_accept <= req_valid && req_ready && rst_n;
+  end
+
+  task automatic step();
+    @(negedge clk);
+    hart_after_edge(last_accept);
+    l2_step();
+    epoch_bump = 1'b0;
+    flush      = 1'b0;
+  endtask
+
+  // Random traffic for a number of cycles
+  task automatic traffic(input int unsigned cycles, input int unsigned rate,
+                         input int unsigned ctx_mask);
+    for (int unsigned n = 0; n < cycles; n++) begin
+      step();
+      // The hart may take back a request that was not accepted
+      if (req_valid && chance(5)) begin
+        req_valid = 1'b0;
+      end
+      if (!req_valid && chance(rate)) begin
+        int unsigned ctx;
+        bit          taken;
+        do begin
+          ctx = rnd(CONTEXTS);
+        end while (!ctx_mask[ctx]);
+        issue(random_req(ctx), taken);
+      end
+    end
+  endtask
+
+  task automatic wait_idle(input int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while ((req_valid || busy || fill_valid || any_pending() || l2_busy()) && n < limit) begin
+      step();
+      n++;
+    end
+    if (n >= limit) begin
+      fail("requests still outstanding");
+    end
+  endtask
+
+  function automatic bit any_pending();
+    for (int unsigned t = 0; t < L1_TAGS; t++) begin
+      if (pending[t]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit l2_busy();
+    for (int unsigned slot = 0; slot < L2_QUEUE; slot++) begin
+      if (l2_queue[slot].valid) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Shootdown helpers
+  // ===========================================================================
+  // Apply actions during a hold, check every entry, then remap the table
+  task automatic shootdown(input int unsigned actions, input bit with_flush);
+    pt_action_t action_list[$];
+    for (int unsigned k = 0; k < actions; k++) begin
+      action_list.push_back(random_action());
+    end
+    apply_actions(action_list, with_flush);
+  endtask
+
+  task automatic apply_actions(input pt_action_t action_list[$], input bit with_flush);
+    pt_tlb_entry_t snapshot[ENTRIES];
+    logic [ENTRIES-1:0] valid_before;
+    logic [ENTRIES-1:0] expect_valid;
+    int unsigned n;
+
+    hold = 1'b1;
+    step();
+    epoch_bump = 1'b1;
+    step();
+    n = 0;
+    while (!drained && n < 200) begin
+      step();
+      n++;
+    end
+    if (!drained) begin
+      fail("no drain under hold");
+    end
+    step();
+    step();
+
+    foreach (action_list[k]) begin
+      action_list[k] = as_decoded(action_list[k]);
+    end
+    valid_before = dut.u_array.valid_q;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      snapshot[e] = dut.u_array.entry_q[e];
+    end
+    expect_valid = valid_before;
+    foreach (action_list[k]) begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (entry_covered(snapshot[e], action_list[k])) begin
+          expect_valid[e] = 1'b0;
+        end
+      end
+    end
+
+    // Back to back, one per cycle
+    foreach (action_list[k]) begin
+      purge_valid  = 1'b1;
+      purge.tag    = PTAG_W'(k);
+      purge.action = action_list[k];
+      step();
+      if (!purge_ready) begin
+        fail("purge port not ready");
+      end
+    end
+    purge_valid = 1'b0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      step();
+    end
+    if (dut.u_array.valid_q != expect_valid) begin
+      fail($sformatf(
+           "purge left %h, want %h (before %h)", dut.u_array.valid_q, expect_valid, valid_before));
+    end
+
+    // The table changes only under the hold, once the entries are gone
+    foreach (action_list[k]) begin
+      for (int unsigned index = 0; index < map_count; index++) begin
+        if (maps[index].valid && map_covered(maps[index], action_list[k])) begin
+          maps[index].ppn = (rnd64() & 64'hFFF_FFFF_FFFF) & ~(pages_of(maps[index].size) - 1);
+          maps[index].perm = random_perm();
+          maps[index].gperm = random_gperm(maps[index].virt);
+          maps[index].dirtied = -1;
+        end
+      end
+    end
+    table_version++;
+
+    if (with_flush) begin
+      flush = 1'b1;
+      step();
+      if (dut.u_array.valid_q != '0) begin
+        fail("flush left valid entries");
+      end
+      // Flush alone may follow a full remap
+      for (int unsigned index = 0; index < map_count; index++) begin
+        maps[index].ppn = (rnd64() & 64'hFFF_FFFF_FFFF) & ~(pages_of(maps[index].size) - 1);
+      end
+      table_version++;
+    end
+
+    for (int unsigned k = rnd(8); k > 0; k--) begin
+      step();
+    end
+    hold = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  task automatic clear_model();
+    for (int unsigned t = 0; t < L1_TAGS; t++) begin
+      pending[t] = 1'b0;
+    end
+    for (int unsigned slot = 0; slot < L2_QUEUE; slot++) begin
+      l2_queue[slot].valid = 1'b0;
+    end
+    expect_owner_cycle = -1;
+    inbox_miss.delete();
+    inbox_shown.delete();
+    miss_shown     = -1;
+    fill_owner_due = 1'b0;
+    req_valid      = 1'b0;
+    fill_valid     = 1'b0;
+    purge_valid    = 1'b0;
+    hold           = 1'b0;
+    epoch_bump     = 1'b0;
+    flush          = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  // Request at a given page, on a given context
+  function automatic tb_req_t req_at(input int unsigned ctx, input longint unsigned vpn,
+                                     input pt_access_e access);
+    tb_req_t r;
+    r        = random_req(ctx);
+    r.va     = {vpn[51:0], 12'(rnd(4096))};
+    r.access = access;
+    r.hlvx   = 1'b0;
+    return r;
+  endfunction
+
+  // Wait until the hart port takes the request, then return its tag
+  task automatic send(input tb_req_t r, output int unsigned tag);
+    bit          taken;
+    int unsigned n;
+    n = 0;
+    issue(r, taken);
+    while (!taken && n < 1000) begin
+      step();
+      issue(r, taken);
+      n++;
+    end
+    if (!taken) begin
+      fail("no free tag");
+    end
+    tag = 32'(req.tag);
+    do begin
+      step();
+    end while (req_valid);
+  endtask
+
+  function automatic int first_map(input int unsigned ctx, input int unsigned size);
+    for (int unsigned index = 0; index < map_count; index++) begin
+      if (maps[index].valid && maps[index].virt == contexts[ctx].virt
+          && maps[index].asid == contexts[ctx].asid && maps[index].size == size
+          && !maps[index].glb && !maps[index].access_fault && !maps[index].implicit_fault
+          && (!contexts[ctx].virt || maps[index].vmid == contexts[ctx].vmid)) begin
+        return int'(index);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Readable page for the directed cases
+  function automatic int easy_map(input int unsigned ctx, input int unsigned size,
+                                  input int unsigned skip);
+    int index;
+    int unsigned seen;
+    seen = 0;
+    for (int unsigned i = 0; i < map_count; i++) begin
+      if (maps[i].valid && maps[i].virt == contexts[ctx].virt
+          && maps[i].asid == contexts[ctx].asid && maps[i].size == size
+          && !maps[i].glb && (!contexts[ctx].virt || maps[i].vmid == contexts[ctx].vmid)) begin
+        if (seen == skip) begin
+          maps[i].perm           = '{r: 1, w: 1, x: 1, u: 1, d: 1};
+          maps[i].gperm          = '1;
+          maps[i].access_fault   = 1'b0;
+          maps[i].implicit_fault = 1'b0;
+          return int'(i);
+        end
+        seen++;
+      end
+    end
+    index = -1;
+    return index;
+  endfunction
+
+  function automatic tb_req_t user_load(input int unsigned ctx, input int map_index);
+    tb_req_t r;
+    r        = req_at(ctx, maps[map_index].vpn, ACC_LOAD);
+    r.priv_u = 1'b1;
+    return r;
+  endfunction
+
+  task automatic test_first_cycle();
+    tb_req_t r;
+    bit      taken;
+    test_begin("access in the first cycle after reset");
+    rst_n = 1'b0;
+    clear_model();
+    @(negedge clk);
+    @(negedge clk);
+    r = random_req(4);
+    issue(r, taken);
+    #2 rst_n = 1'b1;
+    monitor_on = 1'b1;
+    step();
+    if (!last_accept) begin
+      fail("request not taken in the first cycle");
+    end
+    wait_idle(100);
+    test_end();
+  endtask
+
+  task automatic test_hit_timing();
+    int          index [4];
+    int unsigned tag;
+    int unsigned start;
+    test_begin("hit in two cycles, one per cycle, every page size");
+    l2_retry_pct = 0;
+    for (int unsigned size = 0; size < 4; size++) begin
+      index[size] = easy_map(0, size, 1);
+      send(user_load(0, index[size]), tag);
+    end
+    wait_idle(500);
+    rsp_log_tag.delete();
+    rsp_log_cycle.delete();
+    start = cycle;
+    for (int unsigned n = 0; n < 16; n++) begin
+      bit taken;
+      issue(user_load(0, index[n%4]), taken);
+      step();
+      if (!last_accept) begin
+        fail("hart port not ready for back-to-back hits");
+      end
+    end
+    wait_idle(100);
+    if (rsp_log_cycle.size() != 16) begin
+      fail($sformatf("%0d answers for 16 hits", rsp_log_cycle.size()));
+    end else begin
+      for (int unsigned n = 0; n < 16; n++) begin
+        if (rsp_log_cycle[n] != start + n + 3) begin
+          fail($sformatf(
+               "hit %0d answered %0d cycles after it was driven, want %0d",
+               n,
+               rsp_log_cycle[n] - start,
+               n + 3
+               ));
+        end
+      end
+    end
+    // Identity translation answers in two cycles too
+    rsp_log_cycle.delete();
+    start = cycle;
+    for (int unsigned n = 0; n < 4; n++) begin
+      bit taken;
+      issue(random_req(n % 2 == 0 ? 4 : 5), taken);
+      step();
+    end
+    wait_idle(100);
+    foreach (rsp_log_cycle[n]) begin
+      if (rsp_log_cycle[n] != start + n + 3) begin
+        fail("identity answer late");
+      end
+    end
+
+    // A global page filled from one ASID hits from another
+    begin
+      int      global_index;
+      tb_req_t r;
+      global_index = -1;
+      for (int unsigned index = 0; index < map_count && global_index < 0; index++) begin
+        if (maps[index].glb && !maps[index].virt && maps[index].size == 0) begin
+          global_index = int'(index);
+        end
+      end
+      maps[global_index].perm           = '{r: 1, w: 1, x: 1, u: 1, d: 1};
+      maps[global_index].access_fault   = 1'b0;
+      maps[global_index].implicit_fault = 1'b0;
+      send(user_load(0, global_index), tag);
+      wait_idle(200);
+      rsp_log_cycle.delete();
+      r = user_load(1, global_index);
+      send(r, tag);
+      wait_idle(100);
+      if (rsp_log_cycle.size() != 1 || rsp_log_cycle[0] != pending_cycle[tag] + 2) begin
+        fail("global page missed from another ASID");
+      end
+    end
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  task automatic test_merge_and_order();
+    int          index;
+    int unsigned tags   [4];
+    int unsigned misses;
+    test_begin("merge of same-page misses and replay order");
+    l2_retry_pct = 0;
+    l2_delay_max = 0;
+    l2_hold_answers = 1'b1;
+    index = easy_map(2, 0, 5);
+    misses = miss_count;
+    rsp_log_tag.delete();
+    for (int unsigned n = 0; n < 4; n++) begin
+      tb_req_t r;
+      r = user_load(2, index);
+      r.access = n == 2 ? ACC_STORE : ACC_LOAD;
+      chosen_tag = 7 - 2 * n;
+      send(r, tags[n]);
+    end
+    chosen_tag = -1;
+    for (int unsigned n = 0; n < 10; n++) begin
+      step();
+    end
+    l2_hold_answers = 1'b0;
+    wait_idle(200);
+    // The miss request shows three cycles after the request was taken
+    if (last_miss_shown != int'(pending_cycle[tags[0]]) + 3) begin
+      fail($sformatf(
+           "miss request shown %0d cycles after the request was taken",
+           last_miss_shown - int'(pending_cycle[tags[0]])
+           ));
+    end
+    if (miss_count - misses != 1) begin
+      fail($sformatf("%0d miss requests for one page", miss_count - misses));
+    end
+    for (int unsigned n = 0; n < 4; n++) begin
+      if (rsp_log_tag.size() != 4 || rsp_log_tag[n] != tags[n]) begin
+        fail("waiters not answered in their order");
+        break;
+      end
+    end
+    if (owner_checks == 0) begin
+      fail("no fill answered at once");
+    end
+
+    // The same VA under two ASIDs makes two misses
+    l2_hold_answers = 1'b1;
+    misses          = miss_count;
+    begin
+      int alias_index[2];
+      for (int unsigned ctx = 0; ctx < 2; ctx++) begin
+        alias_index[ctx] = -1;
+        for (int unsigned index = 0; index < map_count; index++) begin
+          if (alias_index[ctx] < 0 && maps[index].asid == contexts[ctx].asid
+              && !maps[index].virt && maps[index].vpn == 64'h100_01f3) begin
+            alias_index[ctx] = int'(index);
+          end
+        end
+        send(user_load(ctx, alias_index[ctx]), tags[ctx]);
+      end
+    end
+    for (int unsigned n = 0; n < 10; n++) begin
+      step();
+    end
+    if (miss_count - misses != 2) begin
+      fail($sformatf("%0d miss requests for one VA under two ASIDs", miss_count - misses));
+    end
+    l2_hold_answers = 1'b0;
+    wait_idle(300);
+
+    // A request joining in the very cycle its miss is answered with a retry
+    l2_hold_answers = 1'b1;
+    l2_delay_max    = 0;
+    index = easy_map(2, 0, 6);
+    send(user_load(2, index), tags[0]);
+    while (!l2_busy()) begin
+      step();
+    end
+    begin
+      bit taken;
+      issue(user_load(2, index), taken);
+      l2_hold_answers = 1'b0;
+      l2_retry_pct    = 100;
+      step();
+      l2_retry_pct = 0;
+      if (!fill_valid || fill.result != RES_RETRY) begin
+        fail("retry not sent with the join");
+      end
+    end
+    wait_idle(300);
+
+    l2_delay_max = 20;
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  task automatic test_all_busy();
+    int unsigned tag;
+    test_begin("all miss entries busy with more misses waiting");
+    l2_retry_pct    = 0;
+    l2_hold_answers = 1'b1;
+    for (int unsigned n = 0; n < L1_TAGS; n++) begin
+      send(user_load(3, easy_map(3, 0, n)), tag);
+    end
+    for (int unsigned n = 0; n < 10; n++) begin
+      step();
+    end
+    if (dut.u_miss.busy != '1) begin
+      fail("miss entries not all busy");
+    end
+    if (busy !== 1'b1) begin
+      fail("busy low with requests waiting");
+    end
+    l2_hold_answers = 1'b0;
+    wait_idle(2000);
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  task automatic test_fill_in_place();
+    int          index;
+    int unsigned tag;
+    int unsigned copies;
+    tb_req_t     r;
+    test_begin("fill in place on a D-bit upgrade");
+    l2_retry_pct = 0;
+    index = easy_map(0, 0, 7);
+    maps[index].perm.d = 1'b0;
+    send(user_load(0, index), tag);
+    wait_idle(200);
+    r        = user_load(0, index);
+    r.access = ACC_STORE;
+    r.adue   = 1'b1;
+    send(r, tag);
+    wait_idle(500);
+    copies = 0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (dut.u_array.valid_q[e]
+          && dut.u_array.entry_q[e].vpn[VPN_W-1:0] == VPN_W'(maps[index].vpn)
+          && !dut.u_array.entry_q[e].virt) begin
+        copies++;
+        if (!dut.u_array.entry_q[e].perm.d) begin
+          fail("entry still clean after the upgrade");
+        end
+      end
+    end
+    if (copies != 1) begin
+      fail($sformatf("%0d copies of the page", copies));
+    end
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  task automatic test_faults_to_waiters();
+    int          index;
+    int unsigned tag;
+    test_begin("dependent and independent faults to merged waiters");
+    l2_retry_pct = 0;
+    l2_hold_answers = 1'b1;
+    index = easy_map(1, 0, 9);
+    maps[index].perm = '{r: 1, w: 0, x: 0, u: 1, d: 1};
+    // The store makes the miss; the load and fetch join it
+    begin
+      tb_req_t r;
+      r = user_load(1, index);
+      r.access = ACC_STORE;
+      send(r, tag);
+      r = user_load(1, index);
+      send(r, tag);
+      r = user_load(1, index);
+      r.access = ACC_FETCH;
+      send(r, tag);
+    end
+    force_dep_fault = 1;
+    for (int unsigned n = 0; n < 6; n++) begin
+      step();
+    end
+    l2_hold_answers = 1'b0;
+    step();
+    step();
+    force_dep_fault = -1;
+    wait_idle(500);
+
+    // Independent: an access fault reaches every waiter with its own cause
+    index = easy_map(1, 0, 10);
+    maps[index].access_fault = 1'b1;
+    l2_hold_answers = 1'b1;
+    for (int unsigned n = 0; n < 3; n++) begin
+      tb_req_t r;
+      r = user_load(1, index);
+      r.access = pt_access_e'(n);
+      send(r, tag);
+    end
+    for (int unsigned n = 0; n < 6; n++) begin
+      step();
+    end
+    l2_hold_answers = 1'b0;
+    wait_idle(500);
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  task automatic test_epoch();
+    int unsigned tag;
+    int unsigned misses;
+    test_begin("epoch bump with stale answers");
+    l2_retry_pct = 0;
+    l2_hold_answers = 1'b1;
+    misses = miss_count;
+    for (int unsigned n = 0; n < 3; n++) begin
+      send(user_load(0, easy_map(0, 0, 12 + n)), tag);
+    end
+    for (int unsigned n = 0; n < 8; n++) begin
+      step();
+    end
+    hold = 1'b1;
+    step();
+    epoch_bump = 1'b1;
+    step();
+    // Stale answers under the hold write nothing
+    l2_hold_answers = 1'b0;
+    for (int unsigned n = 0; n < 40; n++) begin
+      step();
+      if (dut.u_array.pending_q) begin
+        fail("stale answer written");
+      end
+    end
+    if (any_pending() !== 1'b1) begin
+      fail("stale answer reached the hart");
+    end
+    if (!drained) begin
+      fail("not drained under hold");
+    end
+    hold = 1'b0;
+    wait_idle(500);
+    if (miss_count - misses != 6) begin
+      fail($sformatf("%0d miss requests, want 3 sent and 3 sent again", miss_count - misses));
+    end
+
+    // A bump in the very cycle of the answer makes it stale too
+    l2_hold_answers = 1'b1;
+    l2_delay_max    = 0;
+    send(user_load(0, easy_map(0, 0, 15)), tag);
+    while (!l2_busy()) begin
+      step();
+    end
+    hold = 1'b1;
+    step();
+    l2_hold_answers = 1'b0;
+    step();
+    if (!fill_valid) begin
+      fail("answer not sent");
+    end
+    epoch_bump = 1'b1;
+    for (int unsigned n = 0; n < 10; n++) begin
+      step();
+      if (dut.u_array.pending_q) begin
+        fail("answer in the cycle of the bump written");
+      end
+    end
+    if (any_pending() !== 1'b1) begin
+      fail("answer in the cycle of the bump reached the hart");
+    end
+    hold = 1'b0;
+    wait_idle(500);
+    l2_delay_max = 20;
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  task automatic test_starving();
+    int unsigned tag;
+    test_begin("starving after repeated stale marks");
+    l2_hold_answers = 1'b1;
+    send(user_load(0, easy_map(0, 0, 16)), tag);
+    for (int unsigned round = 0; round < STALE_LIMIT; round++) begin
+      for (int unsigned n = 0; n < 6; n++) begin
+        step();
+      end
+      epoch_bump = 1'b1;
+      step();
+      l2_hold_answers = 1'b0;
+      while (l2_busy()) begin
+        step();
+      end
+      l2_hold_answers = 1'b1;
+    end
+    for (int unsigned n = 0; n < 6; n++) begin
+      step();
+    end
+    if (!starving) begin
+      fail("starving not raised");
+    end
+    l2_hold_answers = 1'b0;
+    wait_idle(500);
+    if (starving) begin
+      fail("starving held after the miss was answered");
+    end
+    test_end();
+  endtask
+
+  function automatic pt_action_t action_of(
+      input pt_sd_kind_e kind, input bit scope_vs, input bit use_asid, input bit every,
+      input int unsigned ctx, input longint unsigned vpn, input int unsigned pages);
+    pt_action_t a;
+    a          = '0;
+    a.kind     = kind;
+    a.scope_vs = scope_vs;
+    a.use_asid = use_asid;
+    a.every    = every;
+    a.asid     = contexts[ctx].asid;
+    a.vmid     = contexts[ctx].vmid;
+    a.vpn      = 52'(vpn);
+    a.pages    = 10'(pages);
+    return a;
+  endfunction
+
+  // Cache every page of the contexts in the mask, as far as the entries go
+  task automatic warm(input int unsigned ctx_mask);
+    int unsigned tag;
+    for (int unsigned index = 0; index < map_count; index++) begin
+      for (int unsigned ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (ctx_mask[ctx] && maps[index].valid && maps[index].virt == contexts[ctx].virt
+            && (!contexts[ctx].virt || maps[index].vmid == contexts[ctx].vmid)
+            && (maps[index].asid == contexts[ctx].asid || maps[index].glb)) begin
+          tb_req_t r;
+          r        = req_at(ctx, maps[index].vpn, ACC_LOAD);
+          r.priv_u = maps[index].perm.u;
+          r.mxr    = 1'b1;
+          r.g_mxr  = 1'b1;
+          send(r, tag);
+          break;
+        end
+      end
+    end
+    wait_idle(2000);
+  endtask
+
+  task automatic test_purge_directed();
+    pt_action_t list[$];
+    longint unsigned base;
+    test_begin("purge across a 2 MiB frame, with ASID, global and frag entries");
+    l2_retry_pct = 0;
+    base = 64'h4000_0000 + 64'h1f0;
+
+    // Range from the end of one frame into the next
+    flush_all();
+    warm(32'h01);
+    list.delete();
+    list.push_back(action_of(SD_ADDR, 1'b0, 1'b0, 1'b0, 0, base + 14 + 512, 8));
+    apply_actions(list, 1'b0);
+
+    // ASID-qualified range over global pages, then a whole ASID
+    warm(32'h03);
+    list.delete();
+    list.push_back(action_of(SD_ADDR, 1'b0, 1'b1, 1'b0, 0, 64'h380_0000, 2));
+    list.push_back(action_of(SD_ADDR, 1'b0, 1'b1, 1'b0, 1, 64'h100_0000 + 64'h1f0, 3));
+    list.push_back(action_of(SD_ASID, 1'b0, 1'b1, 1'b0, 0, 0, 1));
+    apply_actions(list, 1'b0);
+
+    // Guest ranges: one page, and two pages across a 2 MiB guest frame
+    warm(32'h04);
+    list.delete();
+    list.push_back(action_of(SD_GPA, 1'b1, 1'b0, 1'b0, 2, maps[easy_map(2, 0, 3)].gppn, 1));
+    apply_actions(list, 1'b0);
+    warm(32'h40);
+    list.delete();
+    list.push_back(action_of(SD_GPA, 1'b1, 1'b0, 1'b1, 6, 64'h4000_03ff, 2));
+    apply_actions(list, 1'b0);
+
+    // VMID and scoped ALL
+    warm(32'h4C);
+    list.delete();
+    list.push_back(action_of(SD_VMID, 1'b1, 1'b0, 1'b0, 3, 0, 1));
+    list.push_back(action_of(SD_ALL, 1'b1, 1'b0, 1'b0, 6, 0, 1));
+    apply_actions(list, 1'b0);
+    warm(32'h4F);
+    list.delete();
+    list.push_back(action_of(SD_ALL, 1'b0, 1'b0, 1'b0, 0, 0, 1));
+    list.push_back(action_of(SD_ALL, 1'b0, 1'b0, 1'b1, 0, 0, 1));
+    apply_actions(list, 1'b0);
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  // A fill that replaces the entry a request in stage 1 has just hit
+  task automatic test_fill_race(input int unsigned delay);
+    int unsigned   tag;
+    int unsigned   victim;
+    pt_tlb_entry_t held;
+    tb_req_t       r;
+    int            found;
+    bit            taken;
+    test_begin($sformatf("fill over the entry a request hits, %0d cycles apart", delay));
+    l2_retry_pct = 0;
+    flush_all();
+    warm(32'h4F);
+    if (dut.u_array.valid_q != '1) begin
+      fail("entries not all valid");
+    end
+    l2_hold_answers = 1'b1;
+    l2_delay_max    = 0;
+    for (int unsigned k = 0; k < 24; k++) begin
+      int index;
+      bit cached;
+      index  = easy_map(3, 0, k);
+      cached = 1'b0;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        cached |= dut.u_array.entry_q[e].virt
+               && dut.u_array.entry_q[e].vpn == VPN_W'(maps[index].vpn);
+      end
+      if (!cached) begin
+        send(user_load(3, index), tag);
+        break;
+      end
+    end
+    while (!l2_busy()) begin
+      step();
+    end
+    victim = 32'(dut.u_array.plru_victim);
+    held   = dut.u_array.entry_q[victim];
+    found  = -1;
+    for (int unsigned index = 0; index < map_count && found < 0; index++) begin
+      longint unsigned frame_mask;
+      frame_mask = ((64'd1 << VPN_W) - 1) & ~(pages_of(maps[index].size) - 1);
+      if (maps[index].valid && maps[index].virt == held.virt && maps[index].size == 32'(held.size)
+          && (maps[index].glb || maps[index].asid == held.asid)
+          && (!held.virt || maps[index].vmid == held.vmid)
+          && ((maps[index].vpn ^ 64'(held.vpn)) & frame_mask) == 0) begin
+        found = int'(index);
+      end
+    end
+    if (found < 0) begin
+      fail("victim entry not found in the table");
+    end else begin
+      for (int unsigned ctx = 0; ctx < CONTEXTS; ctx++) begin
+        if (contexts[ctx].virt == held.virt && (held.glb || contexts[ctx].asid == held.asid)
+            && (!held.virt || contexts[ctx].vmid == held.vmid)) begin
+          r = req_at(ctx, maps[found].vpn, ACC_LOAD);
+        end
+      end
+      // A load that the held entry allows, so that a wrong entry shows
+      r.priv_u = held.perm.u;
+      r.sum    = 1'b1;
+      r.mxr    = 1'b1;
+      r.g_mxr  = 1'b1;
+      l2_hold_answers = 1'b0;
+      step();
+      if (!fill_valid) begin
+        fail("answer not sent");
+      end
+      for (int unsigned n = 0; n < delay; n++) begin
+        step();
+      end
+      issue(r, taken);
+      step();
+      if (!last_accept) begin
+        fail("request not taken beside the fill");
+      end
+    end
+    wait_idle(500);
+    l2_delay_max = 20;
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  // A fill whose write meets a purge compare is dropped, whatever the purge
+  task automatic test_fill_meets_purge();
+    int unsigned tag;
+    int          index;
+    bit          cached;
+    test_begin("fill meeting a purge compare is not written");
+    l2_retry_pct    = 0;
+    l2_delay_max    = 0;
+    l2_hold_answers = 1'b1;
+    flush_all();
+    index = easy_map(0, 0, 20);
+    send(user_load(0, index), tag);
+    while (!l2_busy()) begin
+      step();
+    end
+    l2_hold_answers = 1'b0;
+    step();
+    if (!fill_valid || fill.result != RES_LEAF) begin
+      fail("leaf answer not sent");
+    end
+    purge_valid  = 1'b1;
+    purge.tag    = '0;
+    purge.action = action_of(SD_VMID, 1'b1, 1'b0, 1'b0, 5, 0, 1);
+    step();
+    purge_valid = 1'b0;
+    wait_idle(200);
+    cached = 1'b0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      cached |= dut.u_array.valid_q[e] && !dut.u_array.entry_q[e].virt
+             && dut.u_array.entry_q[e].vpn == VPN_W'(maps[index].vpn);
+    end
+    if (cached) begin
+      fail("fill written behind the purge compare");
+    end
+    l2_delay_max = 20;
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  task automatic test_purge_kinds();
+    test_begin("purge of every kind and flush");
+    for (int unsigned round = 0; round < 40; round++) begin
+      traffic(150, 90, 32'h4F);
+      shootdown(1 + rnd(3), round % 10 == 9);
+    end
+    wait_idle(2000);
+    test_end();
+  endtask
+
+  // Errors are injected at the fill, by forcing the parity written or the
+  // overlap compare, so that the next hit finds them
+  // Error log detail of an L1 entry: [15:8] entry, [0] DTLB
+  function automatic logic [55:0] error_detail(input int unsigned entry);
+    logic [55:0] detail;
+    detail       = '0;
+    detail[15:8] = 8'(entry);
+    detail[0]    = ENTRIES == DTLB_ENTRIES;
+    return detail;
+  endfunction
+
+  // Value forced onto the parity written, static for the force
+  logic forced_parity;
+
+  task automatic flush_all();
+    hold = 1'b1;
+    step();
+    flush = 1'b1;
+    step();
+    hold = 1'b0;
+  endtask
+
+  task automatic test_parity();
+    int unsigned tag;
+    int          first;
+    bit          seen;
+    int unsigned misses;
+    test_begin("parity error and multiple hit");
+    l2_retry_pct    = 0;
+    errors_expected = 1'b1;
+    first = easy_map(0, 0, 18);
+
+    // Wrong parity: one of the two forced values differs from the right one
+    for (int unsigned value = 0; value < 2; value++) begin
+      flush_all();
+      forced_parity = value[0];
+      force dut.u_array.write_parity = forced_parity;
+      send(user_load(0, first), tag);
+      wait_idle(200);
+      release dut.u_array.write_parity;
+      if (dut.u_array.parity_q[0] != ^dut.u_array.entry_q[0]) begin
+        break;
+      end
+    end
+    send(user_load(0, first), tag);
+    seen = 1'b0;
+    for (int unsigned n = 0; n < 4; n++) begin
+      seen |= err_valid && err.kind == ERR_L1_PARITY && err.info == error_detail(0);
+      step();
+    end
+    if (!seen) begin
+      fail("no parity error report for entry 0");
+    end
+    wait_idle(200);
+    if (dut.u_array.parity_q[0] != ^dut.u_array.entry_q[0]) begin
+      fail("entry with bad parity not replaced");
+    end
+
+    // Second copy: a D-bit upgrade that misses the entry already held
+    flush_all();
+    maps[first].perm.d = 1'b0;
+    send(user_load(0, first), tag);
+    wait_idle(200);
+    force dut.u_array.overlap = '0;
+    begin
+      tb_req_t r;
+      r        = user_load(0, first);
+      r.access = ACC_STORE;
+      r.adue   = 1'b1;
+      send(r, tag);
+    end
+    wait_idle(200);
+    release dut.u_array.overlap;
+    if (dut.u_array.valid_q[1:0] != 2'b11) begin
+      fail("no second copy made");
+    end
+    misses = miss_count;
+    rsp_log_cycle.delete();
+    send(user_load(0, first), tag);
+    seen = 1'b0;
+    for (int unsigned n = 0; n < 8; n++) begin
+      seen |= err_valid && err.kind == ERR_L1_MULTIHIT && err.info == error_detail(0);
+      step();
+    end
+    wait_idle(200);
+    if (miss_count == misses || rsp_log_cycle.size() != 1
+        || rsp_log_cycle[0] <= pending_cycle[tag] + 2) begin
+      fail("multiple hit not turned into a miss");
+    end
+    if (!seen) begin
+      fail("no multiple hit report");
+    end
+    wait_idle(200);
+    errors_expected = 1'b0;
+    l2_retry_pct    = 8;
+    test_end();
+  endtask
+
+  task automatic test_random(input int unsigned rounds);
+    test_begin("random traffic with shootdowns");
+    for (int unsigned round = 0; round < rounds; round++) begin
+      l2_delay_max = chance(30) ? 60 : 12;
+      l2_ready_pct = chance(30) ? 30 : 90;
+      traffic(400, chance(50) ? 95 : 40, 32'h7F);
+      if (chance(60)) begin
+        shootdown(1 + rnd(2), chance(10));
+      end
+    end
+    wait_idle(5000);
+    l2_delay_max = 20;
+    l2_ready_pct = 80;
+    test_end();
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    tb_req_t r;
+    bit      taken;
+    test_begin("reset in mid-traffic");
+    traffic(300, 90, 32'h7F);
+    #3 rst_n = 1'b0;
+    monitor_on = 1'b0;
+    clear_model();
+    @(negedge clk);
+    @(negedge clk);
+    if (dut.u_array.valid_q != '0 || rsp_valid || miss_valid || req_ready) begin
+      fail("state survived the reset, or the port is open in reset");
+    end
+    r = random_req(0);
+    issue(r, taken);
+    rst_n = 1'b1;
+    monitor_on = 1'b1;
+    step();
+    if (!last_accept) begin
+      fail("request not taken in the first cycle after reset");
+    end
+    traffic(500, 90, 32'h7F);
+    wait_idle(3000);
+    test_end();
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    rng_state ^= longint'(seed) * 64'hD1B5_4A32_D192_ED03;
+    void'(rnd64());
+    $display("tb_l1tlb: %s build, %0d entries, seed %0d", HYP ? "HYP" : "NATIVE", ENTRIES, seed);
+    test_name = "setup";
+    clear_model();
+    init_contexts();
+    build_table();
+
+    test_first_cycle();
+    test_hit_timing();
+    test_merge_and_order();
+    test_all_busy();
+    test_fill_in_place();
+    test_faults_to_waiters();
+    test_epoch();
+    test_starving();
+    test_parity();
+    test_purge_directed();
+    test_fill_race(0);
+    test_fill_race(1);
+    test_fill_meets_purge();
+    test_purge_kinds();
+    test_random(60);
+    test_reset_mid_traffic();
+
+    test_begin("every request answered once");
+    wait_idle(5000);
+    if (any_pending() || busy) begin
+      fail("requests left at the end");
+    end
+    $display("note: %0d answers, %0d in two cycles, %0d fill answers checked, %0d misses",
+             answered, hits_on_time, owner_checks, miss_count);
+    test_end();
+
+    if (failed != 0) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "unit test failed");
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,242 @@
+// =============================================================================
+// pt_l1tlb_array.sv : L1 entries, tag compare and replacement
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_l1tlb_array
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+#(
+    parameter  int unsigned ENTRIES = 48,
+    localparam int unsigned INDEX_W = $clog2(ENTRIES)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Lookup, stage 1
+    input  logic [  VPN_W-1:0] lookup_vpn_i,
+    input  logic               lookup_virt_i,
+    input  logic [ ASID_W-1:0] lookup_asid_i,
+    input  logic [ VMID_W-1:0] lookup_vmid_i,
+    output logic [ENTRIES-1:0] lookup_hit_o,
+
+    // Read of the selected entry, stage 2
+    input  logic          [ENTRIES-1:0] read_select_i,
+    output pt_tlb_entry_t               read_entry_o,
+    output logic                        read_parity_err_o,
+
+    // Fill, written in the following cycle unless blocked then
+    input logic          write_valid_i,
+    input pt_tlb_entry_t write_entry_i,
+    input logic          write_block_i,
+
+    // Invalidation
+    input logic [ENTRIES-1:0] clear_i,
+    input logic               flush_i,
+
+    // Replacement
+    input logic               touch_valid_i,
+    input logic [INDEX_W-1:0] touch_index_i,
+
+    // State seen by stage 2 and the purge compare
+    output logic          [ENTRIES-1:0] valid_o,
+    output pt_tlb_entry_t [ENTRIES-1:0] entries_o
+);
+
+  localparam int unsigned CHUNKS = VPN_W / 9;
+
+  `PT_STATIC_ASSERT(vpn_whole_chunks, VPN_W % 9 == 0)
+
+  pt_tlb_entry_t [ENTRIES-1:0] entry_q;
+  logic          [ENTRIES-1:0] parity_q;
+  logic          [ENTRIES-1:0] valid_q;
+  logic          [ENTRIES-1:0] valid_d;
+  logic                        pending_q;
+  pt_tlb_entry_t               pending_entry_q;
+  logic                        write;
+
+  assign valid_o   = valid_q;
+  assign entries_o = entry_q;
+
+  // ---------------------------------------------------------------------------
+  // Lookup compare
+  // ---------------------------------------------------------------------------
+  // Only the tag fields take part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic tag_match(input pt_tlb_entry_t entry, input logic [VPN_W-1:0] vpn,
+                                     input logic virt, input logic [ASID_W-1:0] asid,
+                                     input logic [VMID_W-1:0] vmid);
+    logic vpn_match;
+    vpn_match = 1'b1;
+    for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
+      vpn_match &= entry.vpn[9*chunk+:9] == vpn[9*chunk+:9] || int'(entry.size) > int'(chunk);
+    end
+    return vpn_match && entry.virt == virt && (entry.glb || entry.asid == asid)
+        && (!entry.virt || entry.vmid == vmid);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [ENTRIES-1:0] held_match;
+  logic [ENTRIES-1:0] replaced;
+  logic               pending_match;
+  logic [ENTRIES-1:0] overlap;
+  logic [ENTRIES-1:0] overlap_first;
+  logic [ENTRIES-1:0] invalid_first;
+  logic [ENTRIES-1:0] write_select;
+  logic [ENTRIES-1:0] write_clear;
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_lookup
+    assign held_match[index] = valid_q[index] && tag_match(
+        entry_q[index], lookup_vpn_i, lookup_virt_i, lookup_asid_i, lookup_vmid_i
+    );
+  end
+
+  // The fill written at the end of this cycle is seen already, in the place it
+  // takes, so that a replay right behind the fill hits it.
+  assign pending_match = write && tag_match(
+      pending_entry_q, lookup_vpn_i, lookup_virt_i, lookup_asid_i, lookup_vmid_i
+  );
+  assign replaced = write ? write_select | write_clear : '0;
+  assign lookup_hit_o = held_match & ~replaced | (pending_match ? write_select : '0);
+
+  // ---------------------------------------------------------------------------
+  // Stage 2 read and parity
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    logic parity;
+    read_entry_o = '0;
+    parity       = 1'b0;
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      read_entry_o |= read_select_i[index] ? entry_q[index] : '0;
+      parity |= read_select_i[index] && parity_q[index];
+    end
+    read_parity_err_o = ^{read_entry_o, parity};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fill target: the entry already holding the page, else the victim
+  // ---------------------------------------------------------------------------
+  logic [INDEX_W-1:0] plru_victim;
+  logic [INDEX_W-1:0] write_index;
+  logic               write_parity;
+
+  // A fill is registered and written in the next cycle, so that its compare
+  // starts from a flop rather than from the L2 answer port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= write_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid_i) begin
+      pending_entry_q <= write_entry_i;
+    end
+  end
+
+  assign write = pending_q && !write_block_i;
+
+  // Entries that overlap the fill at the larger of the two sizes and would hit
+  // for one lookup context. Any one of them takes the fill, and the others are
+  // cleared, so no lookup can hit twice after a remap to another page size.
+  // Only the tag fields take part
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic overlaps(input pt_tlb_entry_t held, input pt_tlb_entry_t incoming);
+    logic vpn_match;
+    vpn_match = 1'b1;
+    for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
+      vpn_match &= held.vpn[9*chunk+:9] == incoming.vpn[9*chunk+:9]
+                || int'(held.size) > int'(chunk)
+                || int'(incoming.size) > int'(chunk);
+    end
+    return vpn_match && held.virt == incoming.virt
+        && (held.glb || incoming.glb || held.asid == incoming.asid)
+        && (!incoming.virt || held.vmid == incoming.vmid);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_overlap
+    assign overlap[index] = valid_q[index] && overlaps(entry_q[index], pending_entry_q);
+  end
+
+  assign overlap_first = overlap & ~(overlap - 1'b1);
+  assign invalid_first = ~valid_q & ~(~valid_q - 1'b1);
+
+  always_comb begin
+    if (overlap != '0) begin
+      write_select = overlap_first;
+    end else if (valid_q != '1) begin
+      write_select = invalid_first;
+    end else begin
+      write_select = '0;
+      write_select[plru_victim] = 1'b1;
+    end
+  end
+
+  assign write_clear = write ? overlap & ~overlap_first : '0;
+
+  always_comb begin
+    write_index = '0;
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      if (write_select[index]) begin
+        write_index = INDEX_W'(index);
+      end
+    end
+  end
+
+  assign write_parity = ^pending_entry_q;
+
+  // ---------------------------------------------------------------------------
+  // Entry storage; invalidation wins over a write to the same entry
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      if (write && write_select[index]) begin
+        entry_q[index]  <= pending_entry_q;
+        parity_q[index] <= write_parity;
+      end
+    end
+  end
+
+  always_comb begin
+    valid_d = valid_q;
+    if (write) begin
+      valid_d |= write_select;
+    end
+    valid_d &= ~(clear_i | write_clear);
+    if (flush_i) begin
+      valid_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pseudo-LRU; a fill touches ahead of a hit
+  // ---------------------------------------------------------------------------
+  pt_plru_tree #(
+      .N(ENTRIES)
+  ) u_plru (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .touch_valid_i(write || touch_valid_i),
+      .touch_index_i(write ? write_index : touch_index_i),
+      .victim_o     (plru_victim)
+  );
+
+  `PT_ASSERT_ONEHOT0(array_write_onehot, write_select)
+  `PT_ASSERT(array_write_target, write |-> write_select != '0)
+  `PT_ASSERT(array_hit_valid, (lookup_hit_o & ~valid_q & ~(write ? write_select : '0)) == '0)
+  `PT_ASSERT(array_touch_valid, touch_valid_i |-> valid_q[touch_index_i])
+  `PT_ASSERT_KNOWN(array_valid_known, valid_q)
+
+endmodule

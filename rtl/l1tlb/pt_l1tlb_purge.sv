@@ -1,0 +1,168 @@
+// =============================================================================
+// pt_l1tlb_purge.sv : two-stage shootdown action compare
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_l1tlb_purge
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 48
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Agent port
+    input  logic                       purge_valid_i,
+    output logic                       purge_ready_o,
+    input  pt_purge_t                  purge_i,
+    output logic      [AGENT_FIFO-1:0] purge_done_o,
+
+    // Array
+    input  logic          [ENTRIES-1:0] valid_i,
+    input  pt_tlb_entry_t [ENTRIES-1:0] entries_i,
+    output logic          [ENTRIES-1:0] clear_o,
+    output logic                        busy_o
+);
+
+  localparam int unsigned CHUNKS = VPN_W / 9;
+
+  // ---------------------------------------------------------------------------
+  // Stage A: accept and form the last page of the range
+  // ---------------------------------------------------------------------------
+  logic                       accept;
+  logic      [FULL_VPN_W-1:0] last_page;
+  logic                       crosses;
+  logic                       a_valid_q;
+  pt_purge_t                  a_purge_q;
+  logic      [     VPN_W-1:0] a_last_q;
+  logic                       a_crosses_q;
+  logic      [   GHASH_W-1:0] a_first_hash_q;
+  logic      [   GHASH_W-1:0] a_last_hash_q;
+
+  assign purge_ready_o = 1'b1;
+  assign accept        = purge_valid_i && purge_ready_o;
+
+  // Pages is 1 to 512 in a decoded ADDR or GPA action, so the range touches at
+  // most two 2 MiB frames: the first page's and the last page's.
+  assign last_page     = purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1;
+  assign crosses       = {2'b00, purge_i.action.vpn[8:0]} + 11'(purge_i.action.pages) > 11'd512;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else begin
+      a_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      a_purge_q      <= purge_i;
+      a_last_q       <= last_page[VPN_W-1:0];
+      a_crosses_q    <= crosses;
+      a_first_hash_q <= pt_ghash(purge_i.action.vpn);
+      a_last_hash_q  <= pt_ghash(last_page);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage B: compare every entry and clear
+  // ---------------------------------------------------------------------------
+  // Pages was used in stage A
+  /* verilator lint_off UNUSEDSIGNAL */
+  pt_action_t               action;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [  VPN_W-1:0] first_vpn;
+  logic       [ENTRIES-1:0] covered;
+
+  assign action    = a_purge_q.action;
+  assign first_vpn = action.vpn[VPN_W-1:0];
+
+  always_comb begin
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      // The translation fields take no part in coverage
+      /* verilator lint_off UNUSEDSIGNAL */
+      pt_tlb_entry_t              entry;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic          [CHUNKS-1:1] first_eq;
+      logic          [CHUNKS-1:1] last_eq;
+      logic                       first_frame;
+      logic                       last_frame;
+      logic                       in_range;
+      logic                       vmid_eq;
+      logic                       asid_eq;
+      logic                       scope;
+
+      entry = entries_i[index];
+
+      // Chunk j compares VA bits 12 + 9j and up, a frame of size index j
+      for (int unsigned chunk = 1; chunk < CHUNKS; chunk++) begin
+        first_eq[chunk] = entry.vpn[9*chunk+:9] == first_vpn[9*chunk+:9]
+                       || int'(entry.size) > int'(chunk);
+        last_eq[chunk]  = entry.vpn[9*chunk+:9] == a_last_q[9*chunk+:9]
+                       || int'(entry.size) > int'(chunk);
+      end
+      first_frame = &first_eq[CHUNKS-1:1];
+      last_frame  = &last_eq[CHUNKS-1:1];
+
+      // Range overlap at the entry's own size
+      if (entry.size == PG_4K) begin
+        in_range = (first_frame && entry.vpn[8:0] >= first_vpn[8:0]
+                    && (a_crosses_q || entry.vpn[8:0] <= a_last_q[8:0]))
+                || (a_crosses_q && last_frame && entry.vpn[8:0] <= a_last_q[8:0]);
+      end else begin
+        in_range = first_frame || last_frame;
+      end
+
+      vmid_eq = entry.vmid == action.vmid;
+      asid_eq = entry.asid == action.asid;
+      scope   = action.scope_vs ? entry.virt && vmid_eq : !entry.virt;
+
+      unique case (action.kind)
+        SD_ADDR: begin
+          covered[index] = scope && (entry.frag || in_range)
+                        && (!action.use_asid || (!entry.glb && asid_eq));
+        end
+        SD_ASID: begin
+          covered[index] = scope && !entry.glb && asid_eq;
+        end
+        SD_GPA: begin
+          covered[index] = entry.virt && (action.every || vmid_eq)
+                        && (entry.gbig || entry.ghash == a_first_hash_q
+                            || entry.ghash == a_last_hash_q);
+        end
+        SD_VMID: begin
+          covered[index] = entry.virt && vmid_eq;
+        end
+        default: begin
+          covered[index] = action.every || scope;
+        end
+      endcase
+    end
+  end
+
+  assign clear_o = a_valid_q ? covered & valid_i : '0;
+  assign busy_o  = a_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Done pulse, once the clear has been written
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      purge_done_o <= '0;
+    end else begin
+      purge_done_o <= '0;
+      if (a_valid_q) begin
+        purge_done_o[a_purge_q.tag] <= 1'b1;
+      end
+    end
+  end
+
+  `PT_ASSERT_STABLE(purge_handshake_stable, purge_valid_i, purge_ready_o, purge_i)
+  `PT_ASSERT(
+      purge_range_pages,
+      accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))
+
+endmodule

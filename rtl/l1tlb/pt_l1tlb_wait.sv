@@ -1,0 +1,212 @@
+// =============================================================================
+// pt_l1tlb_wait.sv : L1 wait buffer and replay order
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_l1tlb_wait
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests leaving stage 2 without an answer
+    input logic                          put_valid_i,
+    input pt_xlate_req_t                 put_req_i,
+    input pt_wctx_t                      put_ctx_i,
+    input logic                          put_wait_fill_i,
+    input logic                          put_wait_entry_i,
+    input logic                          put_fault_i,
+    input logic          [MISS_ID_W-1:0] put_miss_id_i,
+
+    // Live answer for a miss entry
+    input logic                           answer_valid_i,
+    input logic           [MISS_ID_W-1:0] answer_id_i,
+    input pt_result_e                     answer_result_i,
+    input pt_fault_info_t                 answer_fault_i,
+    // Only the access and its permission context are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pt_miss_req_t                   answer_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [    TAG_W-1:0] owner_tag_i,
+    input logic                           owner_done_i,
+    input logic                           wake_i,
+    input logic           [L1_MISSES-1:0] miss_busy_i,
+
+    // Replay into stage 1, taken whenever valid
+    output logic          replay_valid_o,
+    output pt_xlate_req_t replay_req_o,
+    output pt_wctx_t      replay_ctx_o,
+    output logic          replay_fault_o,
+
+    // Fault record of the request in stage 2
+    input  logic           [TAG_W-1:0] record_tag_i,
+    output pt_fault_info_t             record_o
+);
+
+  // Slot states; a slot is IDLE while its request is in the pipeline or done
+  // verilog_format: off
+  localparam logic [2:0] SLOT_IDLE       = 3'd0;
+  localparam logic [2:0] SLOT_WAIT_FILL  = 3'd1;
+  localparam logic [2:0] SLOT_WAIT_ENTRY = 3'd2;
+  localparam logic [2:0] SLOT_READY      = 3'd3;
+  localparam logic [2:0] SLOT_FAULT      = 3'd4;
+  // verilog_format: on
+
+  logic           [L1_TAGS-1:0][          2:0] state_q;
+  logic           [L1_TAGS-1:0][          2:0] state_d;
+  logic           [L1_TAGS-1:0][MISS_ID_W-1:0] miss_id_q;
+  pt_xlate_req_t  [L1_TAGS-1:0]                req_q;
+  pt_wctx_t       [L1_TAGS-1:0]                ctx_q;
+  pt_fault_info_t [L1_TAGS-1:0]                record_q;
+  logic           [L1_TAGS-1:0][  L1_TAGS-1:0] older_q;
+
+  logic           [L1_TAGS-1:0]                candidate;
+  logic           [L1_TAGS-1:0]                oldest;
+  logic           [L1_TAGS-1:0]                takes_fault;
+  logic           [L1_TAGS-1:0]                waiter;
+
+  // ---------------------------------------------------------------------------
+  // Replay pick: the oldest slot that can go back into the pipeline
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+      candidate[slot] = state_q[slot] == SLOT_READY || state_q[slot] == SLOT_FAULT;
+    end
+    for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int unsigned other = 0; other < L1_TAGS; other++) begin
+        beaten |= candidate[other] && older_q[other][slot];
+      end
+      oldest[slot] = candidate[slot] && !beaten;
+    end
+  end
+
+  always_comb begin
+    replay_req_o   = '0;
+    replay_ctx_o   = '0;
+    replay_fault_o = 1'b0;
+    for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+      replay_req_o |= oldest[slot] ? req_q[slot] : '0;
+      replay_ctx_o |= oldest[slot] ? ctx_q[slot] : '0;
+      replay_fault_o |= oldest[slot] && state_q[slot] == SLOT_FAULT;
+    end
+  end
+
+  assign replay_valid_o = candidate != '0;
+  assign record_o       = record_q[record_tag_i];
+
+  // ---------------------------------------------------------------------------
+  // Answer: every waiter of the entry replays, takes the fault or is done
+  // ---------------------------------------------------------------------------
+  // A fault that depends on the access goes only to waiters that would have
+  // walked the same way, so the permission bits of the context must match too.
+  always_comb begin
+    for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+      logic same_walk;
+      same_walk = req_q[slot].access == answer_req_i.access
+               && req_q[slot].priv_u == answer_req_i.priv_u
+               && req_q[slot].hlvx == answer_req_i.hlvx
+               && ctx_q[slot].sum == answer_req_i.ctx.sum
+               && ctx_q[slot].mxr == answer_req_i.ctx.mxr
+               && ctx_q[slot].g_mxr == answer_req_i.ctx.g_mxr
+               && ctx_q[slot].adue == answer_req_i.ctx.adue
+               && ctx_q[slot].g_adue == answer_req_i.ctx.g_adue;
+      waiter[slot] = answer_valid_i && state_q[slot] == SLOT_WAIT_FILL
+                  && miss_id_q[slot] == answer_id_i;
+      takes_fault[slot] = waiter[slot] && answer_result_i == RES_FAULT
+                       && (!answer_fault_i.dep || same_walk);
+    end
+  end
+
+  always_comb begin
+    state_d = state_q;
+    for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+      if (oldest[slot]) begin
+        state_d[slot] = SLOT_IDLE;
+      end
+      if (waiter[slot]) begin
+        if (owner_done_i && owner_tag_i == TAG_W'(slot)) begin
+          state_d[slot] = SLOT_IDLE;
+        end else if (takes_fault[slot]) begin
+          state_d[slot] = SLOT_FAULT;
+        end else begin
+          state_d[slot] = SLOT_READY;
+        end
+      end
+      if (wake_i && state_q[slot] == SLOT_WAIT_ENTRY) begin
+        state_d[slot] = SLOT_READY;
+      end
+    end
+
+    if (put_valid_i) begin
+      if (put_wait_fill_i) begin
+        state_d[put_req_i.tag] = SLOT_WAIT_FILL;
+      end else if (put_wait_entry_i && !wake_i) begin
+        state_d[put_req_i.tag] = SLOT_WAIT_ENTRY;
+      end else if (put_fault_i) begin
+        state_d[put_req_i.tag] = SLOT_FAULT;
+      end else begin
+        state_d[put_req_i.tag] = SLOT_READY;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '0;
+      older_q <= '0;
+    end else begin
+      state_q <= state_d;
+      if (put_valid_i) begin
+        for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+          older_q[put_req_i.tag][slot] <= 1'b0;
+          if (slot != int'(put_req_i.tag)) begin
+            older_q[slot][put_req_i.tag] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (put_valid_i) begin
+      req_q[put_req_i.tag]     <= put_req_i;
+      ctx_q[put_req_i.tag]     <= put_ctx_i;
+      miss_id_q[put_req_i.tag] <= put_miss_id_i;
+    end
+    for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+      if (takes_fault[slot]) begin
+        record_q[slot] <= answer_fault_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef PT_ASSERTIONS_ON
+  logic linked;
+
+  always_comb begin
+    linked = 1'b1;
+    for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+      if (state_q[slot] == SLOT_WAIT_FILL) begin
+        linked &= miss_busy_i[miss_id_q[slot]];
+      end
+    end
+  end
+`endif
+
+  `PT_ASSERT(wait_put_idle, put_valid_i |-> state_q[put_req_i.tag] == SLOT_IDLE)
+  `PT_ASSERT(wait_put_not_replayed, put_valid_i |-> !oldest[put_req_i.tag])
+  `PT_ASSERT(wait_put_one_state, put_valid_i |-> $onehot0({put_wait_fill_i, put_wait_entry_i,
+                                                           put_fault_i}))
+  `PT_ASSERT(wait_owner_waits, answer_valid_i && owner_done_i |-> waiter[owner_tag_i])
+  `PT_ASSERT(wait_linked_to_busy_miss, linked)
+  `PT_ASSERT_ONEHOT0(wait_replay_onehot, oldest)
+  `PT_ASSERT(wait_replay_picked, replay_valid_o |-> oldest != '0)
+
+endmodule
