@@ -3,9 +3,10 @@
 # draw.sh : draws mutant lines and faults for one unit
 # =============================================================================
 # Usage: draw.sh UNIT TEST COUNT SEED
-# Appends COUNT rows to mutants.tsv for the RTL files of UNIT. About half of
-# the rows are drawn from control lines (valid, ready, state, hold, enables)
-# and the rest from other logic. Rows already in the table are never redrawn.
+# Appends COUNT rows to mutants.tsv for the RTL files of UNIT: half from
+# control lines (valid, ready, state, hold, enables, counters) and the rest
+# from other logic. Candidates are logic lines only: no comments,
+# declarations, port connections, assertions or constant reset values.
 set -euo pipefail
 
 unit="$1"
@@ -16,19 +17,23 @@ here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
 table="$here/mutants.tsv"
 
-# Fault operators, in order of preference for a line
+# Fault operators in order of preference: pattern@replacement
 operators=(
-  '==|!='
-  '!=|=='
-  '&&|||'
-  '|||&&'
-  "1'b1|1'b0"
-  "1'b0|1'b1"
-  '<=|<'
-  '>=|>'
-  ' + 1| - 1'
-  '!(|('
-  '~|'
+  ' == @ != '
+  ' != @ == '
+  ' && @ || '
+  ' \|\| @ \&\& '
+  ' < @ <= '
+  ' > @ >= '
+  ' >= @ > '
+  "1'b1@1'b0"
+  "1'b0@1'b1"
+  ' \+ @ - '
+  ' - @ + '
+  ' & @ | '
+  ' \| @ \& '
+  '!\(@('
+  '~@'
 )
 
 if [ ! -f "$table" ]; then
@@ -39,23 +44,33 @@ if [ ! -f "$table" ]; then
   } > "$table"
 fi
 
-candidates="$(mktemp)"
-trap 'rm -f "$candidates"' EXIT
-
-# Logic lines: inside module bodies, not comments, assertions or declarations
 case "$unit" in
   sd_init|sd_dist|sd_agent) files="$(ls "$root"/rtl/sd/pt_"$unit"*.sv)" ;;
   *)                        files="$(ls "$root"/rtl/"$unit"/*.sv)" ;;
 esac
+
+candidates="$(mktemp)"
+trap 'rm -f "$candidates"' EXIT
+
+# Logic lines with at least one operator of the list
 for file in $files; do
-  grep -n -E "(==|!=|&&|\|\||1'b[01]|<=|>=|\+ 1|!\(|~)" "$file" \
-    | grep -v -E '^[0-9]+:\s*(//|`PT_|input|output|logic|localparam|parameter|typedef)' \
-    | grep -v -E 'for \(|\$clog2|assert|cover' \
-    | sed "s|^|${file#"$root"/}:|" >> "$candidates" || true
+  awk -v name="${file#"$root"/}" '
+    /`PT_/                                   { macro = 1 }
+    macro                                    { if ($0 ~ /\)[[:space:]]*$/) macro = 0; next }
+    /^[[:space:]]*\/\//                      { next }
+    /^[[:space:]]*(input|output|logic|localparam|parameter|typedef|import|module|function|for)/ { next }
+    /^[[:space:]]*\./                        { next }
+    /<=[[:space:]]*(\x27[01]|[0-9]+\x27[bdh][0-9a-fA-F]+|\x27\{)[^ ]*;[[:space:]]*$/ { next }
+    /assert|cover|\$clog2|\$error|\$display/ { next }
+    / == | != | && | \|\| | < | > | >= |1\x27b[01]| \+ | - | & | \| |!\(|~/ {
+      printf "%s:%d:%s\n", name, NR, $0
+    }
+  ' "$file" >> "$candidates"
 done
 
-control="$(grep -E 'valid|ready|state|hold|busy|done|stall|grant|_en|flush|stale' "$candidates" || true)"
-data="$(grep -v -E 'valid|ready|state|hold|busy|done|stall|grant|_en|flush|stale' "$candidates" || true)"
+pattern='valid|ready|state|hold|busy|done|stall|grant|_en|flush|stale|count|take|push|pop|fire|load'
+control="$(grep -E "$pattern" "$candidates" || true)"
+data="$(grep -v -E "$pattern" "$candidates" || true)"
 
 half=$(( (count + 1) / 2 ))
 pick() {
@@ -64,19 +79,19 @@ pick() {
 }
 
 {
-  pick "$control" "$half" control | sed 's/^/control\t/'
-  pick "$data" $(( count - half )) data | sed 's/^/data\t/'
+  pick "$control" "$half" "$unit-control" | sed 's/^/control\t/'
+  pick "$data" $(( count - half )) "$unit-data" | sed 's/^/data\t/'
 } | while IFS=$'\t' read -r kind location; do
   file="${location%%:*}"
   rest="${location#*:}"
   line="${rest%%:*}"
   text="${rest#*:}"
   for operator in "${operators[@]}"; do
-    old="${operator%%|*}"
-    new="${operator#*|}"
-    if [[ "$text" == *"$old"* ]]; then
-      mutated="${text/"$old"/"$new"}"
-      id="$(( $(grep -c -v '^#' "$table") ))"
+    old="${operator%%@*}"
+    new="${operator#*@}"
+    mutated="$(printf '%s' "$text" | perl -pe "s@$old@$new@")"
+    if [ "$mutated" != "$text" ]; then
+      id="$(( $(grep -c -v -E '^(#|id)' "$table" || true) + 1 ))"
       printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
         "$id" "$kind" "$file" "$line" "$test" "$text" "$mutated" >> "$table"
       break
