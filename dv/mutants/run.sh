@@ -18,6 +18,19 @@ killed=0
 survived=0
 broken=0
 
+# Every named test must pass on an unchanged copy, or no kill means anything
+control="$work/control"
+rm -rf "$control"
+mkdir -p "$control"
+cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$control/"
+for name in "$@"; do
+  if ! make -s -C "$control" PT_ROOT="$control" "$name" > "$control/$name.log" 2>&1; then
+    echo "control run of $name fails on the unchanged design"
+    exit 1
+  fi
+done
+rm -rf "$control"
+
 while IFS=$'\t' read -r id kind file line test old new; do
   [[ "$id" =~ ^[0-9]+$ ]] || continue
   wanted=0
