@@ -1,0 +1,623 @@
+-- =============================================================================
+-- sd_messages.m : shootdown messages of one cluster
+-- =============================================================================
+
+-- -----------------------------------------------------------------------------
+-- Sizes and protocol options
+-- -----------------------------------------------------------------------------
+-- Each FIX_ constant switches one rule of the protocol. All are true in the
+-- shipped model; setting one false reproduces the case that rule closes.
+
+const
+  HARTS       : 3;
+  INITS       : 2;
+  QDEPTH      : 2;
+  STALE_LIMIT : 1;      -- 2 in the design; 1 lets two requests reach it
+  TOGGLES     : 2;      -- online bit changes in one run, all harts
+  MISSES      : 1;      -- new misses in one run, all harts
+
+  FIX_EPOCH     : true;   -- window bumps the walk epoch before applying
+  FIX_KILL      : true;   -- walker purge ends walks of the targeted harts
+  FIX_FILLRIGHT : true;   -- walker purge withdraws walk-cache fill rights
+  FIX_EFFECTIVE : true;   -- dispatch samples offline_o, not the online bit
+  FIX_DISCARD   : true;   -- an agent going offline accepts and discards
+  FIX_STARVE    : true;   -- a starving miss holds off the next window
+  FIX_CLOSE     : true;   -- going offline closes the hart port only
+  FIX_COMEBACK  : true;   -- coming online waits for the walker
+  FIX_SNAPSHOT  : true;   -- last_dseq counts a request once its mask is taken
+  FIX_RELEASE   : true;   -- window holds until its requests are acked
+  FIX_OFF_HOLD  : true;   -- going offline keeps an open window's hold
+
+type
+  hart_t  : scalarset(HARTS);
+  req_t   : scalarset(INITS);
+  ver_t   : 0 .. INITS;
+  dseq_t  : 0 .. INITS;
+  count_t : 0 .. QDEPTH;
+  stale_t : 0 .. STALE_LIMIT;
+  mask_t  : array [hart_t] of boolean;
+
+  req_state_t : enum {R_IDLE, R_BUILD, R_QUEUED, R_SENDING, R_WAIT, R_DONE};
+  mode_t      : enum {M_ON, M_GOING, M_OFF, M_COMING};
+  window_t    : enum {W_NONE, W_APPLY};
+  entry_t     : enum {E_WAIT, E_APPLIED, E_DISCARD};
+  miss_t      : enum {S_IDLE, S_OUT, S_STALE, S_REASK};
+  walk_t      : enum {K_NONE, K_RUN, K_READ};
+
+  request_t : record
+    state  : req_state_t;
+    target : mask_t;     -- targets named by the doorbell
+    live   : mask_t;     -- targets sent to agents at dispatch
+    acked  : mask_t;
+    ver    : ver_t;      -- PTE version written before the doorbell
+    dseq   : dseq_t;
+  end;
+
+  slot_t : record
+    req     : req_t;
+    state   : entry_t;
+    inwin   : boolean;
+  end;
+
+  agent_t : record
+    online  : boolean;   -- online_i
+    mode    : mode_t;
+    snap    : dseq_t;
+    window  : window_t;
+    count   : count_t;
+    queue   : array [0 .. QDEPTH - 1] of slot_t;
+  end;
+
+  hart_state_t : record
+    valid  : boolean;    -- translation of the page held by the hart
+    ver    : ver_t;
+    miss   : miss_t;
+    marks  : stale_t;
+    walk   : walk_t;
+    wver   : ver_t;
+    wright : boolean;    -- walk may fill the walk cache
+  end;
+
+var
+  pte       : ver_t;
+  toggles   : 0 .. TOGGLES;
+  misses    : 0 .. MISSES;
+  wc_valid  : boolean;
+  wc_ver    : ver_t;
+  req       : array [req_t] of request_t;
+  order     : array [0 .. INITS - 1] of req_t;
+  ordered   : 0 .. INITS;
+  last_dseq : dseq_t;
+  done_dseq : dseq_t;
+  wq        : array [0 .. INITS - 1] of req_t;
+  wq_count  : 0 .. INITS;
+  agent     : array [hart_t] of agent_t;
+  hart      : array [hart_t] of hart_state_t;
+
+-- -----------------------------------------------------------------------------
+-- Helpers
+-- -----------------------------------------------------------------------------
+
+function hold(h : hart_t) : boolean;
+begin
+  if agent[h].window != W_NONE then
+    return true;
+  end;
+  return !FIX_CLOSE & agent[h].mode != M_ON;
+end;
+
+function closed(h : hart_t) : boolean;
+begin
+  return agent[h].mode != M_ON | hold(h);
+end;
+
+-- Traffic and online changes stop once every request has completed, since
+-- nothing is checked after that.
+function running() : boolean;
+begin
+  return exists r : req_t do req[r].state != R_DONE end;
+end;
+
+function starving(h : hart_t) : boolean;
+begin
+  return hart[h].miss != S_IDLE & hart[h].marks = STALE_LIMIT;
+end;
+
+function busy(h : hart_t) : boolean;
+begin
+  return hart[h].miss != S_IDLE;
+end;
+
+function waiting_in_window(h : hart_t) : boolean;
+begin
+  for i : 0 .. QDEPTH - 1 do
+    if i < agent[h].count then
+      if agent[h].queue[i].state = E_WAIT & agent[h].queue[i].inwin then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function admitted(h : hart_t) : boolean;
+begin
+  for i : 0 .. QDEPTH - 1 do
+    if i < agent[h].count then
+      if agent[h].queue[i].inwin then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+function waiting(h : hart_t) : boolean;
+begin
+  for i : 0 .. QDEPTH - 1 do
+    if i < agent[h].count then
+      if agent[h].queue[i].state = E_WAIT then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+procedure pop(h : hart_t);
+begin
+  for i : 0 .. QDEPTH - 2 do
+    if i + 1 < agent[h].count then
+      agent[h].queue[i] := agent[h].queue[i + 1];
+    end;
+  end;
+  agent[h].count := agent[h].count - 1;
+  undefine agent[h].queue[agent[h].count];
+end;
+
+procedure end_walk(h : hart_t);
+begin
+  hart[h].walk := K_NONE;
+  undefine hart[h].wver;
+  undefine hart[h].wright;
+end;
+
+procedure start_walk(h : hart_t);
+begin
+  hart[h].miss   := S_OUT;
+  hart[h].walk   := K_RUN;
+  hart[h].wright := true;
+end;
+
+procedure reset_all();
+begin
+  pte       := 0;
+  toggles   := 0;
+  misses    := 0;
+  wc_valid  := false;
+  undefine wc_ver;
+  ordered   := 0;
+  undefine order;
+  last_dseq := 0;
+  done_dseq := 0;
+  wq_count  := 0;
+  undefine wq;
+  for r : req_t do
+    undefine req[r];
+    req[r].state := R_IDLE;
+  end;
+  for h : hart_t do
+    undefine agent[h];
+    agent[h].online  := true;
+    agent[h].mode    := M_ON;
+    agent[h].window  := W_NONE;
+    agent[h].count   := 0;
+    undefine hart[h];
+    hart[h].valid := false;
+    hart[h].miss  := S_IDLE;
+    hart[h].marks := 0;
+    hart[h].walk  := K_NONE;
+  end;
+end;
+
+startstate "reset"
+  reset_all();
+end;
+
+-- -----------------------------------------------------------------------------
+-- Software: write the PTE, then ring the doorbell
+-- -----------------------------------------------------------------------------
+
+-- The doorbell is built one target at a time, so the harts stay symmetric.
+
+ruleset r : req_t do
+  rule "write PTE"
+    req[r].state = R_IDLE & forall q : req_t do req[q].state != R_BUILD end
+  ==>
+  begin
+    pte := pte + 1;
+    req[r].ver := pte;
+    for h : hart_t do
+      req[r].target[h] := false;
+      req[r].acked[h]  := false;
+    end;
+    req[r].state := R_BUILD;
+  end;
+
+  ruleset h : hart_t do
+    rule "name target"
+      req[r].state = R_BUILD & !req[r].target[h]
+    ==>
+    begin
+      req[r].target[h] := true;
+    end;
+  end;
+
+  rule "doorbell"
+    req[r].state = R_BUILD & exists h : hart_t do req[r].target[h] end
+  ==>
+  begin
+    req[r].state := R_QUEUED;
+    order[ordered] := r;
+    ordered := ordered + 1;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Distributor
+-- -----------------------------------------------------------------------------
+
+rule "dispatch select"
+  ordered > 0 & req[order[0]].state = R_QUEUED &
+  forall r : req_t do req[r].state != R_SENDING end
+==>
+var r : req_t;
+begin
+  r := order[0];
+  for h : hart_t do
+    if FIX_EFFECTIVE then
+      req[r].live[h] := req[r].target[h] & agent[h].mode != M_OFF;
+    else
+      req[r].live[h] := req[r].target[h] & agent[h].online;
+    end;
+  end;
+  if FIX_SNAPSHOT then
+    last_dseq := last_dseq + 1;
+    req[r].dseq := last_dseq;
+  end;
+  req[r].state := R_SENDING;
+end;
+
+rule "dispatch transfer"
+  ordered > 0 & req[order[0]].state = R_SENDING &
+  forall h : hart_t do
+    !req[order[0]].live[h] |
+    (agent[h].count < QDEPTH &
+     (FIX_DISCARD | agent[h].mode = M_ON | agent[h].mode = M_COMING))
+  end
+==>
+var r : req_t;
+    n : count_t;
+begin
+  r := order[0];
+  if !FIX_SNAPSHOT then
+    last_dseq := last_dseq + 1;
+    req[r].dseq := last_dseq;
+  end;
+  for h : hart_t do
+    if req[r].live[h] then
+      n := agent[h].count;
+      agent[h].queue[n].req := r;
+      if agent[h].mode = M_ON | agent[h].mode = M_COMING then
+        agent[h].queue[n].state := E_WAIT;
+        agent[h].queue[n].inwin := agent[h].window != W_NONE;
+      else
+        agent[h].queue[n].state   := E_DISCARD;
+        agent[h].queue[n].inwin   := false;
+      end;
+      agent[h].count := n + 1;
+    end;
+  end;
+  wq[wq_count] := r;
+  wq_count := wq_count + 1;
+  req[r].state := R_WAIT;
+  for i : 0 .. INITS - 2 do
+    if i + 1 < ordered then
+      order[i] := order[i + 1];
+    end;
+  end;
+  ordered := ordered - 1;
+  undefine order[ordered];
+end;
+
+ruleset r : req_t do
+  rule "complete"
+    req[r].state = R_WAIT & req[r].dseq <= done_dseq &
+    forall h : hart_t do req[r].acked[h] = req[r].live[h] end
+  ==>
+  begin
+    req[r].state := R_DONE;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Walker purge port and walks
+-- -----------------------------------------------------------------------------
+
+rule "walker purge"
+  wq_count > 0
+==>
+var r : req_t;
+begin
+  r := wq[0];
+  wc_valid := false;
+  undefine wc_ver;
+  for h : hart_t do
+    if hart[h].walk = K_RUN | hart[h].walk = K_READ then
+      if FIX_FILLRIGHT then
+        hart[h].wright := false;
+      end;
+      -- The RETRY answer of an ended walk carries no data, so it is
+      -- delivered in the same step.
+      if FIX_KILL & req[r].target[h] then
+        hart[h].miss := S_REASK;
+        end_walk(h);
+      end;
+    end;
+  end;
+  done_dseq := req[r].dseq;
+  for i : 0 .. INITS - 2 do
+    if i + 1 < wq_count then
+      wq[i] := wq[i + 1];
+    end;
+  end;
+  wq_count := wq_count - 1;
+  undefine wq[wq_count];
+end;
+
+ruleset h : hart_t do
+  rule "walk reads PTE"
+    hart[h].walk = K_RUN
+  ==>
+  begin
+    if wc_valid then
+      hart[h].wver := wc_ver;
+    else
+      hart[h].wver := pte;
+    end;
+    hart[h].walk := K_READ;
+  end;
+
+  -- The walk result returns to the slice in one step, tested against the
+  -- miss's stale bit where it would be written.
+  rule "walk answers"
+    hart[h].walk = K_READ
+  ==>
+  begin
+    if hart[h].miss != S_OUT & hart[h].miss != S_STALE then
+      error "walk answer without an outstanding miss";
+    end;
+    if hart[h].wright then
+      wc_valid := true;
+      wc_ver   := hart[h].wver;
+    end;
+    if hart[h].miss = S_STALE then
+      hart[h].miss := S_REASK;
+    else
+      hart[h].valid := true;
+      hart[h].ver   := hart[h].wver;
+      hart[h].miss  := S_IDLE;
+      hart[h].marks := 0;
+    end;
+    end_walk(h);
+  end;
+
+-- ---------------------------------------------------------------------------
+-- Hart traffic
+-- ---------------------------------------------------------------------------
+
+  rule "hart misses"
+    running() & !closed(h) & !hart[h].valid & hart[h].miss = S_IDLE &
+    misses < MISSES
+  ==>
+  begin
+    misses := misses + 1;
+    start_walk(h);
+  end;
+
+  rule "stale miss asks again"
+    hart[h].miss = S_REASK & !hold(h)
+  ==>
+  begin
+    start_walk(h);
+  end;
+
+  rule "online bit toggles"
+    running() & toggles < TOGGLES
+  ==>
+  begin
+    agent[h].online := !agent[h].online;
+    toggles := toggles + 1;
+  end;
+
+-- ---------------------------------------------------------------------------
+-- Agent: quiesce window
+-- ---------------------------------------------------------------------------
+
+  rule "window opens"
+    (agent[h].mode = M_ON | agent[h].mode = M_COMING) &
+    agent[h].window = W_NONE & waiting(h) &
+    !(FIX_STARVE & starving(h))
+  ==>
+  begin
+    agent[h].window := W_APPLY;
+    for i : 0 .. QDEPTH - 1 do
+      if i < agent[h].count then
+        if agent[h].queue[i].state = E_WAIT then
+          agent[h].queue[i].inwin := true;
+        end;
+      end;
+    end;
+    -- Drain is a pipeline matter and is left to the window model.
+    if FIX_EPOCH & hart[h].miss = S_OUT then
+      hart[h].miss := S_STALE;
+      if hart[h].marks < STALE_LIMIT then
+        hart[h].marks := hart[h].marks + 1;
+      end;
+    end;
+  end;
+
+  rule "action applied"
+    agent[h].window = W_APPLY & waiting_in_window(h)
+  ==>
+  var done : boolean;
+  begin
+    done := false;
+    for i : 0 .. QDEPTH - 1 do
+      if !done & i < agent[h].count then
+        if agent[h].queue[i].state = E_WAIT then
+          if !agent[h].queue[i].inwin then
+            error "window applies an entry it did not admit";
+          end;
+          agent[h].queue[i].state := E_APPLIED;
+          done := true;
+        end;
+      end;
+    end;
+    hart[h].valid := false;
+    undefine hart[h].ver;
+  end;
+
+  rule "window closes"
+    agent[h].window = W_APPLY &
+    (FIX_RELEASE -> !admitted(h)) & !waiting_in_window(h)
+  ==>
+  begin
+    agent[h].window := W_NONE;
+  end;
+
+-- ---------------------------------------------------------------------------
+-- Agent: acks in dispatch order
+-- ---------------------------------------------------------------------------
+
+  rule "ack"
+    agent[h].count > 0 &
+    req[agent[h].queue[0].req].dseq <= done_dseq &
+    (agent[h].queue[0].state = E_APPLIED |
+     (agent[h].queue[0].state = E_DISCARD & agent[h].mode != M_GOING))
+  ==>
+  var r : req_t;
+  begin
+    r := agent[h].queue[0].req;
+    if req[r].state != R_WAIT | !req[r].live[h] then
+      error "ack for a request that does not expect one";
+    end;
+    if req[r].acked[h] then
+      error "second ack from one hart";
+    end;
+    req[r].acked[h] := true;
+    pop(h);
+  end;
+
+-- ---------------------------------------------------------------------------
+-- Agent: offline and online
+-- ---------------------------------------------------------------------------
+
+  -- Actions are applied in one step here, so the action being applied is
+  -- always finished when the online bit is seen low. An open window keeps
+  -- the hold until the requests it applied are acked.
+  rule "going offline"
+    (agent[h].mode = M_ON | agent[h].mode = M_COMING) & !agent[h].online
+  ==>
+  begin
+    agent[h].mode := M_GOING;
+    undefine agent[h].snap;
+    if !FIX_OFF_HOLD then
+      agent[h].window := W_NONE;
+    end;
+    for i : 0 .. QDEPTH - 1 do
+      if i < agent[h].count then
+        if agent[h].queue[i].state = E_WAIT then
+          agent[h].queue[i].state   := E_DISCARD;
+          agent[h].queue[i].inwin   := false;
+        end;
+      end;
+    end;
+  end;
+
+  rule "flush"
+    agent[h].mode = M_GOING & !busy(h)
+  ==>
+  begin
+    if hart[h].walk != K_NONE then
+      error "flush with a walk outstanding";
+    end;
+    hart[h].valid := false;
+    undefine hart[h].ver;
+    hart[h].marks := 0;
+    agent[h].mode := M_OFF;
+  end;
+
+  rule "coming online"
+    agent[h].mode = M_OFF & agent[h].online
+  ==>
+  begin
+    agent[h].snap := last_dseq;
+    agent[h].mode := M_COMING;
+  end;
+
+  rule "ports open"
+    agent[h].mode = M_COMING & (!FIX_COMEBACK | agent[h].snap <= done_dseq)
+  ==>
+  begin
+    agent[h].mode := M_ON;
+    undefine agent[h].snap;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- End of a run
+-- -----------------------------------------------------------------------------
+-- Deadlock is checked by stuttering, so a run that has settled starts again.
+
+rule "settled"
+  forall r : req_t do req[r].state = R_DONE end &
+  forall h : hart_t do
+    agent[h].count = 0 & agent[h].window = W_NONE & hart[h].walk = K_NONE &
+    ((agent[h].mode = M_ON & hart[h].miss = S_IDLE) |
+     (agent[h].mode = M_OFF & !agent[h].online))
+  end
+==>
+begin
+  reset_all();
+end;
+
+-- -----------------------------------------------------------------------------
+-- Properties
+-- -----------------------------------------------------------------------------
+
+invariant "no stale translation after completion"
+  forall r : req_t do
+    req[r].state = R_DONE ->
+    forall h : hart_t do
+      req[r].target[h] & hart[h].valid -> hart[h].ver >= req[r].ver
+    end
+  end;
+
+invariant "no stale walk-cache entry after completion"
+  forall r : req_t do
+    req[r].state = R_DONE & wc_valid -> wc_ver >= req[r].ver
+  end;
+
+invariant "skipped only when offline at dispatch or discarded"
+  forall r : req_t do
+    req[r].state = R_WAIT | req[r].state = R_DONE ->
+    forall h : hart_t do
+      req[r].acked[h] -> req[r].live[h]
+    end
+  end;
+
+invariant "offline hart holds nothing"
+  forall h : hart_t do
+    agent[h].mode = M_OFF -> !hart[h].valid & hart[h].walk = K_NONE
+  end;

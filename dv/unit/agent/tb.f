@@ -1,0 +1,1 @@
+${PT_ROOT}/dv/unit/agent/tb_agent.sv
