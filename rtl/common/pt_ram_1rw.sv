@@ -17,8 +17,6 @@ module pt_ram_1rw #(
   output logic [WIDTH-1:0]         rdata_o
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
-
 `ifdef PT_ASAP7_MACROS
   // ---------------------------------------------------------------------------
   // ASAP7 fakeram macros, ganged across the width

@@ -198,6 +198,15 @@ module pt_top
   logic                         wr_rsp_valid;
   pt_sd_wr_rsp_t                wr_rsp;
 
+  // Inter-cluster side of the distributor, idle until pt_xc is built
+  logic                               rmt_ready;
+  logic                               rmt_ack_valid;
+  logic [SLOT_W-1:0]                  rmt_ack_ctx;
+  logic [2*HARTS_PER_CL-1:0]          rmt_ack_word;
+  logic [SLOTS-1:0][MAX_CLUSTERS-1:0] rmt_pend;
+  logic                               rmt_res_ready;
+  logic                               unused_xc;
+
   // Configuration and errors
   logic [NUM_HARTS-1:0]         online;
   logic [31:0]                  sd_timeout;
@@ -240,6 +249,9 @@ module pt_top
     logic                dfill_valid;
     pt_fill_t            dfill;
     logic                hold;
+    logic                close;
+    logic                itlb_ready;
+    logic                dtlb_ready;
     logic                epoch_bump;
     logic                flush;
     logic [2:0]          drained;
@@ -251,6 +263,7 @@ module pt_top
     logic [2:0][AGENT_FIFO-1:0] purge_done;
     logic [2:0]          array_err_valid;
     pt_err_t [2:0]       array_err;
+    pt_err_t [2:0]       array_err_hart;
 
     // Context and request fields
     assign csr.satp   = hart_satp_i[hart];
@@ -301,8 +314,8 @@ module pt_top
     ) u_itlb (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .req_valid_i   (itlb_req_valid_i[hart]),
-      .req_ready_o   (itlb_req_ready_o[hart]),
+      .req_valid_i   (itlb_req_valid_i[hart] && !close),
+      .req_ready_o   (itlb_ready),
       .req_i         (ireq),
       .csr_i         (csr),
       .rsp_valid_o   (itlb_rsp_valid_o[hart]),
@@ -334,8 +347,8 @@ module pt_top
     ) u_dtlb (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .req_valid_i   (dtlb_req_valid_i[hart]),
-      .req_ready_o   (dtlb_req_ready_o[hart]),
+      .req_valid_i   (dtlb_req_valid_i[hart] && !close),
+      .req_ready_o   (dtlb_ready),
       .req_i         (dreq),
       .csr_i         (csr),
       .rsp_valid_o   (dtlb_rsp_valid_o[hart]),
@@ -412,6 +425,7 @@ module pt_top
       .ack_valid_o        (ack_valid[hart]),
       .ack_o              (ack[hart]),
       .hold_o             (hold),
+      .close_o            (close),
       .epoch_bump_o       (epoch_bump),
       .flush_o            (flush),
       .drained_i          (drained),
@@ -423,14 +437,26 @@ module pt_top
       .purge_done_i       (purge_done)
     );
 
+    // A hart going offline or coming back takes no new request, while the
+    // requests it has already accepted still finish.
+    assign itlb_req_ready_o[hart] = itlb_ready && !close;
+    assign dtlb_req_ready_o[hart] = dtlb_ready && !close;
+
     // Parity and multiple-hit reports, one per cycle per hart
+    always_comb begin
+      for (int unsigned array = 0; array < 3; array++) begin
+        array_err_hart[array]      = array_err[array];
+        array_err_hart[array].hart = 4'(hart);
+      end
+    end
+
     pt_err_merge #(
       .N (3)
     ) u_err_merge (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .err_valid_i (array_err_valid),
-      .err_i       (array_err),
+      .err_i       (array_err_hart),
       .err_valid_o (tlb_err_valid[hart]),
       .err_ready_i (tlb_err_ready[hart]),
       .err_o       (tlb_err[hart]),
@@ -578,6 +604,21 @@ module pt_top
     .done_valid_o       (done_valid),
     .done_slot_o        (done_slot),
     .done_wr_err_o      (done_wr_err),
+    .rmt_valid_i        (1'b0),
+    .rmt_ready_o        (rmt_ready),
+    .rmt_i              ('0),
+    .rmt_actions_i      ('0),
+    .rmt_ack_valid_o    (rmt_ack_valid),
+    .rmt_ack_ready_i    (1'b1),
+    .rmt_ack_ctx_o      (rmt_ack_ctx),
+    .rmt_ack_word_o     (rmt_ack_word),
+    .rmt_pend_o         (rmt_pend),
+    .rmt_res_valid_i    (1'b0),
+    .rmt_res_ready_o    (rmt_res_ready),
+    .rmt_res_slot_i     ('0),
+    .rmt_res_seq_i      ('0),
+    .rmt_res_cluster_i  ('0),
+    .rmt_res_word_i     ('0),
     .disp_valid_o       (disp_valid),
     .disp_o             (disp),
     .disp_targets_o     (disp_targets),
@@ -663,6 +704,10 @@ module pt_top
   assign xc_tx_head_o          = 1'b0;
   assign xc_tx_tail_o          = 1'b0;
   assign xc_rx_credit_o        = '0;
+
+  assign unused_xc = ^{xc_tx_credit_i, xc_rx_valid_i, xc_rx_flit_i, xc_rx_vc_i, xc_rx_head_i,
+                       xc_rx_tail_i, rmt_ready, rmt_ack_valid, rmt_ack_ctx, rmt_ack_word, rmt_pend,
+                       rmt_res_ready};
 
   // ===========================================================================
   // Assertions
