@@ -196,6 +196,10 @@ saw. A store that hits an entry with D clear, and a guest access whose
 G-stage permission is missing in a cached entry, are walked again, so that
 the fault or the A/D update is made against the current page tables.
 
+A V=1 translation cached while vsatp is Bare is not used once vsatp holds
+Sv39 or Sv48, and the reverse holds too, so a guest can change vsatp.MODE
+between Bare and a paged mode without a fence.
+
 5. Walks
 ========
 

@@ -97,7 +97,7 @@ module pt_l1tlb
   // Fault answer; tval2 holds the guest physical address shifted right by 2
   function automatic pt_xlate_rsp_t fault_rsp(
       input logic [TAG_W-1:0] tag, input logic [XLEN-1:0] va, input pt_access_e access,
-      input pt_fault_e kind, input logic implicit, input logic [GPA_W-1:0] gpa);
+      input pt_fault_e kind, input logic implicit, input logic [PA_W-1:0] gpa);
     pt_xlate_rsp_t rsp;
     logic [XLEN-1:0] gpa_full;
     gpa_full     = XLEN'(gpa);
@@ -134,6 +134,7 @@ module pt_l1tlb
   pt_xlate_req_t               s1_req;
   pt_wctx_t                    s1_ctx;
   logic                        s1_ident;
+  logic                        s1_vs_bare;
   logic                        s1_fault;
   logic                        s1_va_ok;
   logic          [ENTRIES-1:0] s1_hit;
@@ -146,6 +147,7 @@ module pt_l1tlb
   assign s1_req      = replay_valid ? replay_req : req_i;
   assign s1_ctx      = replay_valid ? replay_ctx : pt_make_wctx(csr_i, req_i.virt);
   assign s1_ident    = s1_ctx.s_mode == MODE_BARE && (!s1_ctx.virt || s1_ctx.g_mode == MODE_BARE);
+  assign s1_vs_bare  = s1_ctx.virt && s1_ctx.s_mode == MODE_BARE;
 
   logic                        s2_valid_q;
   pt_xlate_req_t               s2_req_q;
@@ -235,6 +237,7 @@ module pt_l1tlb
 
   pt_l1tlb_check u_hit_check (
       .virt_i      (hit_entry.virt),
+      .vs_bare_i   (hit_entry.vs_bare),
       .size_i      (hit_entry.size),
       .ppn_i       (hit_entry.ppn),
       .perm_i      (hit_entry.perm),
@@ -280,6 +283,7 @@ module pt_l1tlb
 
   pt_l1tlb_check u_fill_check (
       .virt_i      (fill_i.entry.virt),
+      .vs_bare_i   (fill_i.entry.vs_bare),
       .size_i      (fill_i.entry.size),
       .ppn_i       (fill_i.entry.ppn),
       .perm_i      (fill_i.entry.perm),
@@ -465,6 +469,7 @@ module pt_l1tlb
       .rst_ni           (rst_ni),
       .lookup_vpn_i     (s1_req.vaddr[VPN_W+11:12]),
       .lookup_virt_i    (s1_ctx.virt),
+      .lookup_vs_bare_i (s1_vs_bare),
       .lookup_asid_i    (s1_ctx.asid),
       .lookup_vmid_i    (s1_ctx.vmid),
       .lookup_hit_o     (s1_hit),
@@ -502,6 +507,7 @@ module pt_l1tlb
       .rst_ni         (rst_ni),
       .key_vpn_i      (s2_req_q.vaddr[XLEN-1:12]),
       .key_virt_i     (s2_ctx_q.virt),
+      .key_vs_bare_i  (s2_ctx_q.virt && s2_ctx_q.s_mode == MODE_BARE),
       .key_asid_i     (s2_ctx_q.asid),
       .key_vmid_i     (s2_ctx_q.vmid),
       .key_must_walk_i(s2_must_walk),

@@ -17,6 +17,7 @@ module pt_l1tlb_array
     // Lookup, stage 1
     input  logic [  VPN_W-1:0] lookup_vpn_i,
     input  logic               lookup_virt_i,
+    input  logic               lookup_vs_bare_i,
     input  logic [ ASID_W-1:0] lookup_asid_i,
     input  logic [ VMID_W-1:0] lookup_vmid_i,
     output logic [ENTRIES-1:0] lookup_hit_o,
@@ -65,15 +66,15 @@ module pt_l1tlb_array
   // Only the tag fields take part
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic tag_match(input pt_tlb_entry_t entry, input logic [VPN_W-1:0] vpn,
-                                     input logic virt, input logic [ASID_W-1:0] asid,
-                                     input logic [VMID_W-1:0] vmid);
+                                     input logic virt, input logic vs_bare,
+                                     input logic [ASID_W-1:0] asid, input logic [VMID_W-1:0] vmid);
     logic vpn_match;
     vpn_match = 1'b1;
     for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
       vpn_match &= entry.vpn[9*chunk+:9] == vpn[9*chunk+:9] || int'(entry.size) > int'(chunk);
     end
-    return vpn_match && entry.virt == virt && (entry.glb || entry.asid == asid)
-        && (!entry.virt || entry.vmid == vmid);
+    return vpn_match && entry.virt == virt && entry.vs_bare == vs_bare
+        && (entry.glb || entry.asid == asid) && (!entry.virt || entry.vmid == vmid);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -88,14 +89,14 @@ module pt_l1tlb_array
 
   for (genvar index = 0; index < ENTRIES; index++) begin : g_lookup
     assign held_match[index] = valid_q[index] && tag_match(
-        entry_q[index], lookup_vpn_i, lookup_virt_i, lookup_asid_i, lookup_vmid_i
+        entry_q[index], lookup_vpn_i, lookup_virt_i, lookup_vs_bare_i, lookup_asid_i, lookup_vmid_i
     );
   end
 
   // The fill written at the end of this cycle is seen already, in the place it
   // takes, so that a replay right behind the fill hits it.
   assign pending_match = write && tag_match(
-      pending_entry_q, lookup_vpn_i, lookup_virt_i, lookup_asid_i, lookup_vmid_i
+      pending_entry_q, lookup_vpn_i, lookup_virt_i, lookup_vs_bare_i, lookup_asid_i, lookup_vmid_i
   );
   assign replaced = write ? write_select | write_clear : '0;
   assign lookup_hit_o = held_match & ~replaced | (pending_match ? write_select : '0);
@@ -152,7 +153,7 @@ module pt_l1tlb_array
                 || int'(held.size) > int'(chunk)
                 || int'(incoming.size) > int'(chunk);
     end
-    return vpn_match && held.virt == incoming.virt
+    return vpn_match && held.virt == incoming.virt && held.vs_bare == incoming.vs_bare
         && (held.glb || incoming.glb || held.asid == incoming.asid)
         && (!incoming.virt || held.vmid == incoming.vmid);
   endfunction

@@ -10,6 +10,7 @@ module pt_l1tlb_check
 (
     // Cached translation
     input logic                   virt_i,
+    input logic                   vs_bare_i,
     input pt_pgsize_e             size_i,
     input logic       [PPN_W-1:0] ppn_i,
     input pt_perm_t               perm_i,
@@ -90,8 +91,9 @@ module pt_l1tlb_check
   // go back to the walker whatever the G-stage ADUE setting.
   assign g_walk = virt_i && (!g_allow || (store && !gperm_i.d));
 
-  assign page_fault_o = !vs_allow || !vs_priv_ok || vs_dirty_fault;
-  assign must_walk_o = !page_fault_o && ((store && !perm_i.d && adue_i) || g_walk);
+  // A guest with vsatp Bare has no VS-stage checks at all
+  assign page_fault_o = !vs_bare_i && (!vs_allow || !vs_priv_ok || vs_dirty_fault);
+  assign must_walk_o = !page_fault_o && ((!vs_bare_i && store && !perm_i.d && adue_i) || g_walk);
 
   // ---------------------------------------------------------------------------
   // Physical address: the page offset grows with the page size

@@ -14,6 +14,7 @@ module pt_l1tlb_miss
     // Merge compare against the stage 2 request
     input  logic       [FULL_VPN_W-1:0] key_vpn_i,
     input  logic                        key_virt_i,
+    input  logic                        key_vs_bare_i,
     input  logic       [    ASID_W-1:0] key_asid_i,
     input  logic       [    VMID_W-1:0] key_vmid_i,
     input  logic                        key_must_walk_i,
@@ -86,12 +87,23 @@ module pt_l1tlb_miss
   // Merge compare: same 4 KiB page and context; a must-walk miss also needs the
   // same access type
   // ---------------------------------------------------------------------------
+  // A guest switching vsatp between Bare and paged needs no fence, so the two
+  // walk differently for the same page and must not merge.
+  logic [L1_MISSES-1:0] entry_vs_bare;
+
+  always_comb begin
+    for (int unsigned id = 0; id < L1_MISSES; id++) begin
+      entry_vs_bare[id] = req_q[id].ctx.virt && req_q[id].ctx.s_mode == MODE_BARE;
+    end
+  end
+
   always_comb begin
     for (int unsigned id = 0; id < L1_MISSES; id++) begin
       logic page_match;
       page_match = busy[id]
                 && req_q[id].vpn == key_vpn_i
                 && req_q[id].ctx.virt == key_virt_i
+                && entry_vs_bare[id] == key_vs_bare_i
                 && req_q[id].ctx.asid == key_asid_i
                 && (!key_virt_i || req_q[id].ctx.vmid == key_vmid_i);
       join_match[id] = page_match && req_q[id].must_walk == key_must_walk_i
@@ -246,6 +258,7 @@ module pt_l1tlb_miss
         duplicate |= busy[first] && busy[second]
                   && req_q[first].vpn == req_q[second].vpn
                   && req_q[first].ctx.virt == req_q[second].ctx.virt
+                  && entry_vs_bare[first] == entry_vs_bare[second]
                   && req_q[first].ctx.asid == req_q[second].ctx.asid
                   && req_q[first].ctx.vmid == req_q[second].ctx.vmid
                   && req_q[first].must_walk == req_q[second].must_walk

@@ -414,35 +414,37 @@ module pt_l2tlb
 
   // Built from the leaf alone, which keeps the RAM read out of its path
   always_comb begin
-    s3_write        = '0;
-    s3_write.tag    = s3_op.miss.vpn[VPN_W-1:SET_W];
-    s3_write.asid   = s3_leaf.asid;
-    s3_write.vmid   = s3_leaf.vmid;
-    s3_write.glb    = s3_leaf.glb;
-    s3_write.virt   = s3_leaf.virt;
-    s3_write.ppn    = s3_leaf.ppn;
-    s3_write.perm   = s3_leaf.perm;
-    s3_write.gperm  = s3_leaf.gperm;
-    s3_write.frag   = s3_leaf.frag;
-    s3_write.gbig   = s3_leaf.gbig;
-    s3_write.ghash  = s3_leaf.ghash;
-    s3_write.parity = entry_parity(s3_write);
+    s3_write         = '0;
+    s3_write.tag     = s3_op.miss.vpn[VPN_W-1:SET_W];
+    s3_write.asid    = s3_leaf.asid;
+    s3_write.vmid    = s3_leaf.vmid;
+    s3_write.glb     = s3_leaf.glb;
+    s3_write.virt    = s3_leaf.virt;
+    s3_write.vs_bare = s3_leaf.vs_bare;
+    s3_write.ppn     = s3_leaf.ppn;
+    s3_write.perm    = s3_leaf.perm;
+    s3_write.gperm   = s3_leaf.gperm;
+    s3_write.frag    = s3_leaf.frag;
+    s3_write.gbig    = s3_leaf.gbig;
+    s3_write.ghash   = s3_leaf.ghash;
+    s3_write.parity  = entry_parity(s3_write);
   end
 
   // Answer entry: the hit for a lookup, the leaf for a fill
   always_comb begin
     s3_answer = s3_leaf;
     if (s3_op.kind != OP_FILL) begin
-      s3_answer.size  = s3_hit[SP_BASE+:MID_WAYS] != '0 ? PG_2M : s3_hit[BIG_INDEX] ? PG_1G : PG_4K;
-      s3_answer.asid  = s3_hit_entry.asid;
-      s3_answer.vmid  = s3_hit_entry.vmid;
-      s3_answer.glb   = s3_hit_entry.glb;
-      s3_answer.virt  = s3_hit_entry.virt;
-      s3_answer.ppn   = s3_hit_entry.ppn;
-      s3_answer.perm  = s3_hit_entry.perm;
+      s3_answer.size = s3_hit[SP_BASE+:MID_WAYS] != '0 ? PG_2M : s3_hit[BIG_INDEX] ? PG_1G : PG_4K;
+      s3_answer.asid = s3_hit_entry.asid;
+      s3_answer.vmid = s3_hit_entry.vmid;
+      s3_answer.glb = s3_hit_entry.glb;
+      s3_answer.virt = s3_hit_entry.virt;
+      s3_answer.vs_bare = s3_hit_entry.vs_bare;
+      s3_answer.ppn = s3_hit_entry.ppn;
+      s3_answer.perm = s3_hit_entry.perm;
       s3_answer.gperm = s3_hit_entry.gperm;
-      s3_answer.frag  = s3_hit_entry.frag;
-      s3_answer.gbig  = s3_hit_entry.gbig;
+      s3_answer.frag = s3_hit_entry.frag;
+      s3_answer.gbig = s3_hit_entry.gbig;
       s3_answer.ghash = s3_hit_entry.ghash;
     end
   end

@@ -53,6 +53,9 @@ module pt_l2tlb_array
     input logic               frag_keep_global_i
 );
 
+  // An entry must fit one 128-bit macro row
+  `PT_STATIC_ASSERT(array_entry_fits, ENTRY_W <= 128)
+
   // ---------------------------------------------------------------------------
   // Per-entry flops
   // ---------------------------------------------------------------------------

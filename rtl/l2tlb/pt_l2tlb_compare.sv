@@ -39,6 +39,7 @@ module pt_l2tlb_compare
   // verilator lint_on UNUSEDSIGNAL
   logic                        upper_ok;
   logic                        key_virt;
+  logic                        key_vs_bare;
   logic         [  VMID_W-1:0] key_vmid;
   logic         [  ASID_W-1:0] key_asid;
   logic                        key_glb;
@@ -61,6 +62,8 @@ module pt_l2tlb_compare
 
   // A fill compares its own entry's context, so it finds what a lookup would
   assign key_virt = op_i.kind == OP_FILL ? fill_entry_i.virt : op_i.miss.ctx.virt;
+  assign key_vs_bare = op_i.kind == OP_FILL ? fill_entry_i.vs_bare
+      : op_i.miss.ctx.virt && op_i.miss.ctx.s_mode == MODE_BARE;
   assign key_vmid = op_i.kind == OP_FILL ? fill_entry_i.vmid : op_i.miss.ctx.vmid;
   assign key_asid = op_i.kind == OP_FILL ? fill_entry_i.asid : op_i.miss.ctx.asid;
   assign key_glb = op_i.kind == OP_FILL && fill_entry_i.glb;
@@ -100,7 +103,7 @@ module pt_l2tlb_compare
       assign target_way[way] = op_i.target == ARR_BIG;
     end
 
-    assign context_ok[way] = entry_i[way].virt == key_virt
+    assign context_ok[way] = entry_i[way].virt == key_virt && entry_i[way].vs_bare == key_vs_bare
                              && (!key_virt || entry_i[way].vmid == key_vmid)
                              && (entry_i[way].glb || key_glb || entry_i[way].asid == key_asid);
 

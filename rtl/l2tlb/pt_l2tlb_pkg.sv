@@ -46,6 +46,7 @@ package pt_l2tlb_pkg;
     logic [VMID_W-1:0]  vmid;
     logic               glb;
     logic               virt;
+    logic               vs_bare;
     logic [PPN_W-1:0]   ppn;
     pt_perm_t           perm;
     pt_gperm_t          gperm;
@@ -131,7 +132,7 @@ package pt_l2tlb_pkg;
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [1:0] entry_parity(input pt_l2_entry_t entry);
     logic [1:0] parity;
-    parity[0] = ^{entry.tag, entry.asid, entry.vmid, entry.glb, entry.virt};
+    parity[0] = ^{entry.tag, entry.asid, entry.vmid, entry.glb, entry.virt, entry.vs_bare};
     parity[1] = ^{entry.ppn, entry.perm, entry.gperm, entry.frag, entry.gbig, entry.ghash};
     return parity;
   endfunction

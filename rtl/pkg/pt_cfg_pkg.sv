@@ -29,9 +29,6 @@ package pt_cfg_pkg;
   // Full VPN as carried by a miss: VA[63:12]
   localparam int unsigned FULL_VPN_W   = XLEN - 12;
 
-  // Deepest table, counted in levels
-  localparam int unsigned MAX_LEVELS   = HYP ? 4 : 5;
-
   // ---------------------------------------------------------------------------
   // Translation path sizes
   // ---------------------------------------------------------------------------

@@ -58,7 +58,6 @@ package pt_pkg;
   } pt_fault_e;
 
   // satp, vsatp and hgatp MODE field values
-  localparam logic [3:0] SATP_BARE = 4'd0;
   localparam logic [3:0] SATP_SV39 = 4'd8;
   localparam logic [3:0] SATP_SV48 = 4'd9;
   localparam logic [3:0] SATP_SV57 = 4'd10;
@@ -134,6 +133,8 @@ package pt_pkg;
   // ---------------------------------------------------------------------------
   // TLB entry, as filled into L1 and L2
   // ---------------------------------------------------------------------------
+  // A vs_bare entry comes from a V=1 walk with vsatp Bare. It carries no
+  // VS-stage permissions and hits only requests whose vsatp is Bare too.
   typedef struct packed {
     logic [VPN_W-1:0]   vpn;
     pt_pgsize_e         size;
@@ -141,6 +142,7 @@ package pt_pkg;
     logic [VMID_W-1:0]  vmid;
     logic               glb;
     logic               virt;
+    logic               vs_bare;
     logic [PPN_W-1:0]   ppn;
     pt_perm_t           perm;
     pt_gperm_t          gperm;
@@ -175,14 +177,16 @@ package pt_pkg;
     pt_wctx_t              ctx;
   } pt_walk_req_t;
 
+  // A guest-page fault reports the whole guest physical address, which a VS
+  // leaf can set above the G-stage width
   typedef struct packed {
-    pt_fault_e        kind;
-    logic             dep;
-    logic             implicit;
-    logic [GPA_W-1:0] gpa;
-    pt_access_e       access;
-    logic             priv_u;
-    logic             hlvx;
+    pt_fault_e       kind;
+    logic            dep;
+    logic            implicit;
+    logic [PA_W-1:0] gpa;
+    pt_access_e      access;
+    logic            priv_u;
+    logic            hlvx;
   } pt_fault_info_t;
 
   // Walker to L2 (id is the MSHR) and L2 to L1 (id is the miss entry)
@@ -449,7 +453,9 @@ package pt_pkg;
     return hash;
   endfunction
 
-  // Payload action decode; the second result marks a rewritten action
+  // Payload action decode; the second result marks a rewritten action.
+  // Reserved payload bits are ignored, so they are left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic pt_action_t pt_decode_action(input pt_sd_raw_action_t raw,
                                                   output logic substituted);
     pt_action_t act;
@@ -480,5 +486,6 @@ package pt_pkg;
     end
     return act;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

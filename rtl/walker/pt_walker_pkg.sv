@@ -66,14 +66,14 @@ package pt_walker_pkg;
 
   // PTE check of one pass
   typedef struct packed {
-    logic             fault;
-    pt_fault_e        kind;
-    logic             dep;
-    logic             implicit;
-    logic [GPA_W-1:0] gpa;
-    logic             leaf;
-    logic             need_ad;
-    logic             cmp_ok;
+    logic            fault;
+    pt_fault_e       kind;
+    logic            dep;
+    logic            implicit;
+    logic [PA_W-1:0] gpa;
+    logic            leaf;
+    logic            need_ad;
+    logic            cmp_ok;
   } pt_wchk_t;
 
   // One walk-cache fill

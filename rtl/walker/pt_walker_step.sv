@@ -112,26 +112,28 @@ module pt_walker_step
     end else begin
       size_lvl = g_lvl;
     end
-    keep            = pt_low_mask(size_lvl);
+    keep              = pt_low_mask(size_lvl);
 
-    res             = '0;
-    res.id          = slot.req.id;
-    res.result      = RES_LEAF;
-    res.entry.vpn   = slot.req.vpn[VPN_W-1:0] & ~VPN_W'(keep);
-    res.entry.size  = pt_level_size(size_lvl);
-    res.entry.asid  = wctx.asid;
-    res.entry.vmid  = wctx.vmid;
-    res.entry.glb   = wctx.virt && vs_bare ? 1'b1 : slot.glb;
-    res.entry.virt  = wctx.virt;
-    res.entry.ppn   = hppn & ~keep;
-    res.entry.frag  = !vs_bare && vs_lvl > size_lvl;
-    res.entry.gbig  = wctx.virt && (g_bare || g_lvl > LVL_W'(1));
-    res.entry.ghash = wctx.virt ? pt_ghash(FULL_VPN_W'(gppn)) : '0;
-    res.entry.perm  = '1;
-    res.entry.gperm = '1;
-    if (vs_bare) begin
+    res               = '0;
+    res.id            = slot.req.id;
+    res.result        = RES_LEAF;
+    res.entry.vpn     = slot.req.vpn[VPN_W-1:0] & ~VPN_W'(keep);
+    res.entry.size    = pt_level_size(size_lvl);
+    res.entry.asid    = wctx.asid;
+    res.entry.vmid    = wctx.vmid;
+    res.entry.glb     = wctx.virt && vs_bare ? 1'b1 : slot.glb;
+    res.entry.virt    = wctx.virt;
+    res.entry.vs_bare = HYP && wctx.virt && vs_bare;
+    res.entry.ppn     = hppn & ~keep;
+    res.entry.frag    = !vs_bare && vs_lvl > size_lvl;
+    res.entry.gbig    = wctx.virt && (g_bare || g_lvl > LVL_W'(1));
+    res.entry.ghash   = wctx.virt ? pt_ghash(FULL_VPN_W'(gppn)) : '0;
+    res.entry.perm    = '1;
+    res.entry.gperm   = '1;
+    // A guest's Bare VS stage has no permissions to check, so they stay all set
+    if (vs_bare && !wctx.virt) begin
       res.entry.perm.u = slot.req.priv_u;
-    end else begin
+    end else if (!vs_bare) begin
       res.entry.perm.r = slot.vs_pte[PTE_R];
       res.entry.perm.w = slot.vs_pte[PTE_W];
       res.entry.perm.x = slot.vs_pte[PTE_X];

@@ -142,6 +142,9 @@ module tb_l1tlb
   int           miss_shown = -1;
   int           last_miss_shown = -1;
   bit           fill_owner_due = 1'b0;
+  int           fill_map = -1;
+  bit           fill_dirtied = 1'b0;
+  bit           fill_live = 1'b0;
   pt_miss_req_t fill_owner_miss;
 
   tb_l2_t       l2_queue                [  L2_QUEUE];
@@ -265,6 +268,17 @@ module tb_l1tlb
         end
       end
 
+      // A leaf answer that the L1 drops leaves the page clean there, even when
+      // the answer set D in the table, until a written answer for the page
+      if (fill_valid && fill.result == RES_LEAF && fill_map >= 0) begin
+        if (dut.write_valid && maps[fill_map].stale_clean) begin
+          maps[fill_map].stale_clean = 1'b0;
+          maps[fill_map].dirtied     = int'(cycle);
+        end else if (!dut.write_valid && fill_dirtied && (!fill_live || epoch_bump || flush)) begin
+          maps[fill_map].stale_clean = 1'b1;
+        end
+      end
+
       if (fill_valid && fill_owner_due && !epoch_bump) begin
         expect_owner_cycle = int'(cycle) + 1;
         expect_owner_miss  = fill_owner_miss;
@@ -326,6 +340,9 @@ module tb_l1tlb
     fill_valid     = 1'b0;
     fill           = '0;
     fill_owner_due = 1'b0;
+    fill_map       = -1;
+    fill_dirtied   = 1'b0;
+    fill_live      = 1'b0;
     due_slot       = -1;
     if (!l2_hold_answers) begin
       for (int unsigned slot = 0; slot < L2_QUEUE; slot++) begin
@@ -340,6 +357,8 @@ module tb_l1tlb
       l2_queue[due_slot].valid = 1'b0;
       fill_valid               = 1'b1;
       fill                     = l2_answer(mr, l2_retry_pct, force_dep_fault >= 0, cycle);
+      fill_map                 = answer_map;
+      fill_dirtied             = answer_dirtied;
       if (force_dep_fault >= 0) begin
         fill.result    = RES_FAULT;
         fill.fault.dep = force_dep_fault != 0;
@@ -347,6 +366,7 @@ module tb_l1tlb
       // Only a live miss with a clean check answers at once; a bump seen at or
       // after the cycle the miss was first shown made it stale
       live = int'(l2_queue[due_slot].shown) > last_bump_cycle;
+      fill_live = live;
       if (fill.result != RES_RETRY && live && owner_answers(mr, fill)) begin
         fill_owner_due  = 1'b1;
         fill_owner_miss = mr;
@@ -546,6 +566,7 @@ module tb_l1tlb
           maps[index].perm = random_perm();
           maps[index].gperm = random_gperm(maps[index].virt);
           maps[index].dirtied = -1;
+          maps[index].stale_clean = 1'b0;
         end
       end
     end
@@ -1091,9 +1112,7 @@ module tb_l1tlb
     int unsigned tag;
     for (int unsigned index = 0; index < map_count; index++) begin
       for (int unsigned ctx = 0; ctx < CONTEXTS; ctx++) begin
-        if (ctx_mask[ctx] && maps[index].valid && maps[index].virt == contexts[ctx].virt
-            && (!contexts[ctx].virt || maps[index].vmid == contexts[ctx].vmid)
-            && (maps[index].asid == contexts[ctx].asid || maps[index].glb)) begin
+        if (ctx_mask[ctx] && map_in_ctx(maps[index], ctx)) begin
           tb_req_t r;
           r        = req_at(ctx, maps[index].vpn, ACC_LOAD);
           r.priv_u = maps[index].perm.u;
@@ -1195,6 +1214,7 @@ module tb_l1tlb
       longint unsigned frame_mask;
       frame_mask = ((64'd1 << VPN_W) - 1) & ~(pages_of(maps[index].size) - 1);
       if (maps[index].valid && maps[index].virt == held.virt && maps[index].size == 32'(held.size)
+          && maps[index].vs_bare == held.vs_bare
           && (maps[index].glb || maps[index].asid == held.asid)
           && (!held.virt || maps[index].vmid == held.vmid)
           && ((maps[index].vpn ^ 64'(held.vpn)) & frame_mask) == 0) begin
@@ -1205,7 +1225,10 @@ module tb_l1tlb
       fail("victim entry not found in the table");
     end else begin
       for (int unsigned ctx = 0; ctx < CONTEXTS; ctx++) begin
-        if (contexts[ctx].virt == held.virt && (held.glb || contexts[ctx].asid == held.asid)
+        bit bare;
+        bare = ctx_vs_bare(ctx);
+        if (contexts[ctx].virt == held.virt && bare == held.vs_bare
+            && (held.glb || contexts[ctx].asid == held.asid)
             && (!held.virt || contexts[ctx].vmid == held.vmid)) begin
           r = req_at(ctx, maps[found].vpn, ACC_LOAD);
         end
@@ -1274,10 +1297,88 @@ module tb_l1tlb
     test_end();
   endtask
 
+  // A guest with vsatp Bare beside a paged guest of the same VMID and ASID
+  task automatic test_vs_bare();
+    int          bare_index;
+    int          paged_index;
+    int unsigned tag;
+    int unsigned misses;
+    tb_req_t     r;
+    test_begin("guest with vsatp Bare beside a paged guest at the same VA");
+    l2_retry_pct = 0;
+    bare_index   = -1;
+    paged_index  = -1;
+    for (int unsigned index = 0; index < map_count && bare_index < 0; index++) begin
+      if (map_in_ctx(maps[index], 6) && maps[index].size == 0) begin
+        bare_index = int'(index);
+      end
+    end
+    for (int unsigned index = 0; index < map_count && paged_index < 0; index++) begin
+      if (bare_index < 0) begin
+        break;
+      end
+      if (map_in_ctx(maps[index], 7) && maps[index].vpn == maps[bare_index].vpn) begin
+        paged_index = int'(index);
+      end
+    end
+    if (bare_index < 0 || paged_index < 0) begin
+      fail("no Bare and paged pages at one VA");
+    end else begin
+      maps[bare_index].gperm           = '1;
+      maps[bare_index].access_fault    = 1'b0;
+      maps[paged_index].perm           = '{r: 1, w: 1, x: 1, u: 1, d: 1};
+      maps[paged_index].gperm          = '1;
+      maps[paged_index].access_fault   = 1'b0;
+      maps[paged_index].implicit_fault = 1'b0;
+      flush_all();
+
+      // Filled by a supervisor load, then hit by user and supervisor accesses
+      r        = req_at(6, maps[bare_index].vpn, ACC_LOAD);
+      r.priv_u = 1'b0;
+      send(r, tag);
+      wait_idle(200);
+      for (int unsigned n = 0; n < 4; n++) begin
+        misses = miss_count;
+        rsp_log_cycle.delete();
+        r        = req_at(6, maps[bare_index].vpn, n == 3 ? ACC_FETCH : pt_access_e'(n % 3));
+        r.priv_u = n < 2;
+        r.sum    = 1'b0;
+        send(r, tag);
+        wait_idle(100);
+        if (miss_count != misses || rsp_log_cycle.size() != 1
+            || rsp_log_cycle[0] != pending_cycle[tag] + 2) begin
+          fail($sformatf("Bare entry missed by access %0d, user %0d", r.access, r.priv_u));
+        end
+      end
+
+      // The paged guest misses at the same VA and takes its own page
+      misses = miss_count;
+      send(user_load(7, paged_index), tag);
+      wait_idle(200);
+      if (miss_count - misses != 1) begin
+        fail("paged request hit the Bare entry");
+      end
+
+      // Both entries stay and each hits for its own guest
+      for (int unsigned ctx = 6; ctx < 8; ctx++) begin
+        misses = miss_count;
+        rsp_log_cycle.delete();
+        send(user_load(ctx, ctx == 6 ? bare_index : paged_index), tag);
+        wait_idle(100);
+        if (miss_count != misses || rsp_log_cycle.size() != 1
+            || rsp_log_cycle[0] != pending_cycle[tag] + 2) begin
+          fail($sformatf("entry of context %0d lost beside the other", ctx));
+        end
+      end
+    end
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
   task automatic test_purge_kinds();
     test_begin("purge of every kind and flush");
     for (int unsigned round = 0; round < 40; round++) begin
-      traffic(150, 90, 32'h4F);
+      traffic(150, 90, 32'hCF);
       shootdown(1 + rnd(3), round % 10 == 9);
     end
     wait_idle(2000);
@@ -1387,7 +1488,7 @@ module tb_l1tlb
     for (int unsigned round = 0; round < rounds; round++) begin
       l2_delay_max = chance(30) ? 60 : 12;
       l2_ready_pct = chance(30) ? 30 : 90;
-      traffic(400, chance(50) ? 95 : 40, 32'h7F);
+      traffic(400, chance(50) ? 95 : 40, 32'hFF);
       if (chance(60)) begin
         shootdown(1 + rnd(2), chance(10));
       end
@@ -1402,7 +1503,7 @@ module tb_l1tlb
     tb_req_t r;
     bit      taken;
     test_begin("reset in mid-traffic");
-    traffic(300, 90, 32'h7F);
+    traffic(300, 90, 32'hFF);
     #3 rst_n = 1'b0;
     monitor_on = 1'b0;
     clear_model();
@@ -1419,7 +1520,7 @@ module tb_l1tlb
     if (!last_accept) begin
       fail("request not taken in the first cycle after reset");
     end
-    traffic(500, 90, 32'h7F);
+    traffic(500, 90, 32'hFF);
     wait_idle(3000);
     test_end();
   endtask
@@ -1429,8 +1530,9 @@ module tb_l1tlb
   // ===========================================================================
   initial begin
     int unsigned seed;
+    // Without +seed the simulator's own seed picks the stream
     if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
+      seed = $urandom;
     end
     rng_state ^= longint'(seed) * 64'hD1B5_4A32_D192_ED03;
     void'(rnd64());
@@ -1453,6 +1555,9 @@ module tb_l1tlb
     test_fill_race(0);
     test_fill_race(1);
     test_fill_meets_purge();
+    if (HYP) begin
+      test_vs_bare();
+    end
     test_purge_kinds();
     test_random(60);
     test_reset_mid_traffic();

@@ -9,7 +9,7 @@ package tb_l1tlb_model_pkg;
 
   // verilog_format: off
   localparam int unsigned MAX_MAPS = 512;
-  localparam int unsigned CONTEXTS = 7;
+  localparam int unsigned CONTEXTS = 8;
   // verilog_format: on
 
   // ===========================================================================
@@ -39,6 +39,7 @@ package tb_l1tlb_model_pkg;
   // 0: V=0 Sv48 ASID 1     1: V=0 Sv39 ASID 2     2: V=1 Sv48 over Sv48x4
   // 3: V=1 Sv39 over Sv39x4  4: V=0 Bare          5: V=1 Bare over Bare
   // 6: V=1 Bare over Sv48x4, a VMID of its own
+  // 7: V=1 Sv48 over Sv48x4, the VMID and ASID of 6, at the same VAs
   typedef struct {
     bit        virt;
     pt_mode_e  s_mode;
@@ -57,13 +58,20 @@ package tb_l1tlb_model_pkg;
     contexts[4] = '{1'b0, MODE_BARE, MODE_BARE, 16'd4, 14'd0};
     contexts[5] = '{1'b1, MODE_BARE, MODE_BARE, 16'd0, 14'd9};
     contexts[6] = '{1'b1, MODE_BARE, MODE_SV48, 16'd0, 14'd7};
+    contexts[7] = '{1'b1, MODE_SV48, MODE_SV48, 16'd0, 14'd7};
     // The NATIVE build has no V=1 and adds Sv57
     if (!HYP) begin
       contexts[2] = '{1'b0, MODE_SV57, MODE_BARE, 16'd3, 14'd0};
       contexts[3] = '{1'b0, MODE_SV39, MODE_BARE, 16'd5, 14'd0};
       contexts[5] = '{1'b0, MODE_BARE, MODE_BARE, 16'd6, 14'd0};
       contexts[6] = '{1'b0, MODE_SV57, MODE_BARE, 16'd7, 14'd0};
+      contexts[7] = '{1'b0, MODE_SV48, MODE_BARE, 16'd8, 14'd0};
     end
+  endfunction
+
+  // A guest with vsatp Bare has no VS-stage checks and its own entries
+  function automatic bit ctx_vs_bare(input int unsigned ctx);
+    return contexts[ctx].virt && contexts[ctx].s_mode == MODE_BARE;
   endfunction
 
   // Effective request attributes, as the checks see them
@@ -125,6 +133,7 @@ package tb_l1tlb_model_pkg;
   typedef struct {
     bit              valid;
     bit              virt;
+    bit              vs_bare;
     bit [15:0]       asid;
     bit [13:0]       vmid;
     bit              glb;
@@ -142,6 +151,7 @@ package tb_l1tlb_model_pkg;
     pt_perm_t        clean_perm;      // before the model last set D
     pt_gperm_t       clean_gperm;
     int              dirtied;         // cycle D was set, or -1
+    bit              stale_clean;     // D set by an answer that the L1 dropped
   } tb_map_t;
 
   tb_map_t maps[MAX_MAPS];
@@ -187,21 +197,27 @@ package tb_l1tlb_model_pkg;
     x = contexts[ctx];
     m.valid = 1'b1;
     m.virt = x.virt;
+    m.vs_bare = ctx_vs_bare(ctx);
     m.asid = x.asid;
     m.vmid = x.virt ? x.vmid : '0;
-    m.glb = glb;
+    m.glb = glb || m.vs_bare;
     m.vpn = vpn;
     m.size = size;
     m.ppn = (rnd64() & 64'hFFF_FFFF_FFFF) & ~(pages_of(size) - 1);
     m.perm = random_perm();
     m.gperm = random_gperm(x.virt);
-    m.gppn = x.s_mode == MODE_BARE ? vpn : (rnd64() & 64'h3_FFFF_FFFF) & ~(pages_of(size) - 1);
+    // A few guest pages lie above the G-stage width, up to the full 56 bits
+    m.gppn = rnd64() & (chance(10) ? 64'hFFF_FFFF_FFFF : 64'h3_FFFF_FFFF) & ~(pages_of(size) - 1);
+    if (x.s_mode == MODE_BARE) begin
+      m.gppn = vpn;
+    end
     m.frag = chance(15);
     m.gbig = x.virt && (size >= 2 || chance(20));
     m.access_fault = chance(3);
     m.implicit_fault = x.virt && x.s_mode != MODE_BARE && chance(4);
-    m.implicit_gpa = rnd64() & 64'h3_FFFF_FFFF_FFF8;
+    m.implicit_gpa = rnd64() & 64'hFF_FFFF_FFFF_FFF8;
     m.dirtied = -1;
+    m.stale_clean = 1'b0;
     maps[map_count] = m;
     map_count++;
   endfunction
@@ -284,17 +300,23 @@ package tb_l1tlb_model_pkg;
     return 1'b1;
   endfunction
 
+  // Table entry seen from a context
+  function automatic bit map_in_ctx(input tb_map_t m, input int unsigned ctx);
+    tb_ctx_t x;
+    bit      bare;
+    x    = contexts[ctx];
+    bare = ctx_vs_bare(ctx);
+    return m.valid && m.virt == x.virt && m.vs_bare == bare && (!x.virt || m.vmid == x.vmid)
+        && (m.glb || m.asid == x.asid);
+  endfunction
+
   function automatic int find_map(input tb_req_t r);
-    tb_ctx_t         x;
     longint unsigned vpn;
-    x   = contexts[r.ctx];
     vpn = 64'(r.va[63:12]);
     for (int unsigned index = 0; index < map_count; index++) begin
       tb_map_t m;
       m = maps[index];
-      if (m.valid && m.virt == x.virt && (!x.virt || m.vmid == x.vmid)
-          && (m.glb || m.asid == x.asid)
-          && (vpn >> (9 * m.size)) == (m.vpn >> (9 * m.size))) begin
+      if (map_in_ctx(m, r.ctx) && (vpn >> (9 * m.size)) == (m.vpn >> (9 * m.size))) begin
         return int'(index);
       end
     end
@@ -358,11 +380,16 @@ package tb_l1tlb_model_pkg;
   bit use_clean = 1'b0;
   int clean_since;
 
+  // Table entry and D update of the last leaf answer
+  int answer_map = -1;
+  bit answer_dirtied = 1'b0;
+
   function automatic pt_xlate_rsp_t expect_rsp(input tb_req_t r);
     pt_xlate_rsp_t e;
     tb_ctx_t       x;
     tb_map_t       m;
     int            index;
+    bit            vs_ok;
     bit            g_ok;
     x = contexts[r.ctx];
     e = '0;
@@ -378,7 +405,7 @@ package tb_l1tlb_model_pkg;
       return fault_of(r, FLT_PAGE, 0, 1'b0);
     end
     m = maps[index];
-    if (use_clean && m.dirtied >= clean_since) begin
+    if (use_clean && (m.dirtied >= clean_since || m.stale_clean)) begin
       m.perm  = m.clean_perm;
       m.gperm = m.clean_gperm;
     end
@@ -388,7 +415,9 @@ package tb_l1tlb_model_pkg;
     if (m.implicit_fault) begin
       return fault_of(r, FLT_GUEST, m.implicit_gpa >> 2, 1'b1);
     end
-    if (!vs_allowed(r, m.perm) || (r.access == ACC_STORE && !m.perm.d && !r.adue)) begin
+    vs_ok = m.vs_bare ||
+        (vs_allowed(r, m.perm) && !(r.access == ACC_STORE && !m.perm.d && !r.adue));
+    if (!vs_ok) begin
       return fault_of(r, FLT_PAGE, 0, 1'b0);
     end
     g_ok = g_allowed(r, m.gperm) && !(r.access == ACC_STORE && !m.gperm.d && !r.g_adue);
@@ -436,6 +465,8 @@ package tb_l1tlb_model_pkg;
     r.adue         = mr.ctx.adue;
     r.g_adue       = mr.ctx.g_adue;
 
+    answer_map     = -1;
+    answer_dirtied = 1'b0;
     f              = '0;
     f.id           = FILL_ID_W'(mr.id);
     f.result       = RES_FAULT;
@@ -463,12 +494,13 @@ package tb_l1tlb_model_pkg;
     if (m.implicit_fault) begin
       f.fault.kind     = FLT_GUEST;
       f.fault.implicit = 1'b1;
-      f.fault.gpa      = GPA_W'(m.implicit_gpa);
+      f.fault.gpa      = PA_W'(m.implicit_gpa);
       return f;
     end
 
     // A walk faults on its own access; an L2 hit returns the entry unchecked
-    vs_ok = vs_allowed(r, m.perm) && !(r.access == ACC_STORE && !m.perm.d && !r.adue);
+    vs_ok = m.vs_bare ||
+        (vs_allowed(r, m.perm) && !(r.access == ACC_STORE && !m.perm.d && !r.adue));
     g_ok = !x.virt ||
         (g_allowed(r, m.gperm) && !(r.access == ACC_STORE && !m.gperm.d && !r.g_adue));
     if (!vs_ok && (mr.must_walk || chance(50) || force_fault)) begin
@@ -478,7 +510,7 @@ package tb_l1tlb_model_pkg;
     if (vs_ok && !g_ok && (mr.must_walk || chance(50) || force_fault)) begin
       f.fault.dep  = 1'b1;
       f.fault.kind = FLT_GUEST;
-      f.fault.gpa  = GPA_W'(guest_addr(r, m) | longint'(rnd(4096)));
+      f.fault.gpa  = PA_W'(guest_addr(r, m) | longint'(rnd(4096)));
       return f;
     end
     if (vs_ok && g_ok && r.access == ACC_STORE && (mr.must_walk || chance(50))) begin
@@ -486,25 +518,28 @@ package tb_l1tlb_model_pkg;
         maps[index].clean_perm  = maps[index].perm;
         maps[index].clean_gperm = maps[index].gperm;
         maps[index].dirtied     = int'(now);
+        answer_dirtied          = 1'b1;
       end
       maps[index].perm.d  = 1'b1;
       maps[index].gperm.d = 1'b1;
       m                   = maps[index];
     end
 
-    f.result      = RES_LEAF;
-    f.entry.vpn   = VPN_W'(mr.vpn);
-    f.entry.size  = pt_pgsize_e'(m.size);
-    f.entry.asid  = mr.ctx.asid;
-    f.entry.vmid  = mr.ctx.virt ? mr.ctx.vmid : '0;
-    f.entry.glb   = m.glb;
-    f.entry.virt  = m.virt;
-    f.entry.ppn   = PPN_W'(m.ppn | (rnd64() & (pages_of(m.size) - 1)));
-    f.entry.perm  = m.perm;
-    f.entry.gperm = m.gperm;
-    f.entry.frag  = m.frag;
-    f.entry.gbig  = m.gbig;
-    f.entry.ghash = m.virt ? pt_ghash(FULL_VPN_W'(guest_addr(r, m) >> 12)) : '0;
+    answer_map      = index;
+    f.result        = RES_LEAF;
+    f.entry.vpn     = VPN_W'(mr.vpn);
+    f.entry.size    = pt_pgsize_e'(m.size);
+    f.entry.asid    = mr.ctx.asid;
+    f.entry.vmid    = mr.ctx.virt ? mr.ctx.vmid : '0;
+    f.entry.glb     = m.glb;
+    f.entry.virt    = m.virt;
+    f.entry.vs_bare = m.vs_bare;
+    f.entry.ppn     = PPN_W'(m.ppn | (rnd64() & (pages_of(m.size) - 1)));
+    f.entry.perm    = m.vs_bare ? '1 : m.perm;
+    f.entry.gperm   = m.gperm;
+    f.entry.frag    = m.frag;
+    f.entry.gbig    = m.gbig;
+    f.entry.ghash   = m.virt ? pt_ghash(FULL_VPN_W'(guest_addr(r, m) >> 12)) : '0;
     return f;
   endfunction
 
@@ -531,10 +566,13 @@ package tb_l1tlb_model_pkg;
     end
     vs_fail |= !p.u && mr.priv_u;
     vs_fail |= mr.access == ACC_STORE && !p.d && !mr.ctx.adue;
+    if (f.entry.vs_bare) begin
+      vs_fail = 1'b0;
+    end
     if (vs_fail) begin
       return 1'b1;
     end
-    walk = mr.access == ACC_STORE && !p.d;
+    walk = mr.access == ACC_STORE && !p.d && !f.entry.vs_bare;
     if (f.entry.virt) begin
       unique case (mr.access)
         ACC_FETCH: walk |= !g.x;
@@ -584,10 +622,7 @@ package tb_l1tlb_model_pkg;
       found = -1;
       pick  = chance(75) ? rnd(hot_pages) : rnd(64);
       for (int unsigned index = 0; index < map_count; index++) begin
-        tb_map_t m;
-        m = maps[index];
-        if (m.valid && m.virt == x.virt && (!x.virt || m.vmid == x.vmid)
-            && (m.glb || m.asid == x.asid)) begin
+        if (map_in_ctx(maps[index], ctx)) begin
           if (count == pick) begin
             found = int'(index);
           end
@@ -597,9 +632,7 @@ package tb_l1tlb_model_pkg;
       if (found < 0) begin
         found = -1;
         for (int unsigned index = 0; index < map_count && found < 0; index++) begin
-          if (maps[index].valid && maps[index].virt == x.virt
-              && (!x.virt || maps[index].vmid == x.vmid)
-              && (maps[index].glb || maps[index].asid == x.asid)) begin
+          if (map_in_ctx(maps[index], ctx)) begin
             found = int'(index);
           end
         end

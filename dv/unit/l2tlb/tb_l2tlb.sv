@@ -181,27 +181,35 @@ module tb_l2tlb;
     return vpn_t'(64'h40_0000) + (vpn_t'(vpn[3:0]) << 9);
   endfunction
 
+  // A guest with vsatp Bare gets a global entry of its own, without VS-stage
+  // permissions, and a host page that differs from the paged guest's
   function automatic pt_tlb_entry_t model_leaf(input vpn_t vpn, input pt_wctx_t ctx);
     pt_tlb_entry_t        entry;
     vpn_t                 base;
     logic          [63:0] mix;
-    base = base_of(vpn);
-    mix  = 64'(base) * 64'h9e37_79b9_7f4a_7c15 ^ 64'(ctx.virt) << 40;
-    if (region_of(vpn) != REG_GLOBAL) begin
+    logic                 vs_bare;
+    base    = base_of(vpn);
+    vs_bare = ctx.virt && ctx.s_mode == MODE_BARE;
+    mix     = 64'(base) * 64'h9e37_79b9_7f4a_7c15 ^ 64'(ctx.virt) << 40 ^ 64'(vs_bare) << 41;
+    if (region_of(vpn) != REG_GLOBAL && !vs_bare) begin
       mix ^= 64'(ctx.asid) << 20;
     end
-    entry       = '0;
-    entry.vpn   = base[VPN_W-1:0];
-    entry.size  = size_of(vpn);
-    entry.asid  = ctx.asid;
-    entry.vmid  = ctx.virt ? ctx.vmid : '0;
-    entry.glb   = region_of(vpn) == REG_GLOBAL;
-    entry.virt  = ctx.virt;
-    entry.ppn   = PPN_W'(mix[63:20]) & ~((PPN_W'(1) << pt_size_shift(entry.size)) - 1);
-    entry.perm  = '{r: 1'b1, w: 1'b1, x: mix[3], u: mix[4], d: dirty.exists(base)};
-    entry.gperm = '1;
-    entry.gbig  = ctx.virt && region_of(vpn) == REG_GBIG;
-    entry.ghash = ctx.virt ? pt_ghash(guest_page(base)) : '0;
+    entry         = '0;
+    entry.vpn     = base[VPN_W-1:0];
+    entry.size    = size_of(vpn);
+    entry.asid    = ctx.asid;
+    entry.vmid    = ctx.virt ? ctx.vmid : '0;
+    entry.glb     = region_of(vpn) == REG_GLOBAL || vs_bare;
+    entry.virt    = ctx.virt;
+    entry.vs_bare = vs_bare;
+    entry.ppn     = PPN_W'(mix[63:20]) & ~((PPN_W'(1) << pt_size_shift(entry.size)) - 1);
+    entry.perm    = '{r: 1'b1, w: 1'b1, x: mix[3], u: mix[4], d: dirty.exists(base)};
+    entry.gperm   = '1;
+    entry.gbig    = ctx.virt && region_of(vpn) == REG_GBIG;
+    entry.ghash   = ctx.virt ? pt_ghash(guest_page(base)) : '0;
+    if (vs_bare) begin
+      entry.perm = '1;
+    end
     return entry;
   endfunction
 
@@ -285,6 +293,7 @@ module tb_l2tlb;
         if (fill.entry.size != expect_entry.size || fill.entry.ppn != expect_entry.ppn
             || fill.entry.frag != expect_entry.frag || fill.entry.glb != expect_entry.glb
             || fill.entry.virt != expect_entry.virt || fill.entry.vmid != expect_entry.vmid
+            || fill.entry.vs_bare != expect_entry.vs_bare
             || (!expect_entry.glb && fill.entry.asid != expect_entry.asid)
             || fill.entry.gbig != expect_entry.gbig || fill.entry.ghash != expect_entry.ghash
             || fill.entry.perm.x != expect_entry.perm.x
@@ -701,6 +710,7 @@ module tb_l2tlb;
   pt_wctx_t ctx_c;
   pt_wctx_t ctx_v;
   pt_wctx_t ctx_w;
+  pt_wctx_t ctx_vb;
 
   // ===========================================================================
   // Hit latency and rate
@@ -1211,6 +1221,52 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // Guest with vsatp Bare beside a paged guest of the same VMID and ASID
+  // ===========================================================================
+  task automatic test_vs_bare();
+    vpn_t        vpn;
+    vpn_t        other;
+    req_t        req;
+    int unsigned walks_before;
+    int          latency;
+    begin_test("vs_bare");
+    pulse_flush();
+    vpn   = page(REG_4K, 'h7_0031);
+    other = page(REG_2M, 'h45 << 9);
+
+    // Filled by a supervisor walk, hit by a user load
+    fill_page(vpn, ctx_vb);
+    walks_before = walks;
+    req          = make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_vb);
+    req.priv_u   = 1'b1;
+    send(req);
+    wait_answer(1, 0);
+    latency = int'(answer_cycle[1][0] - accept_cycle[1][0]);
+    if (latency != HIT_CYCLES || walks != walks_before || answer[1][0].result != RES_LEAF) begin
+      fail($sformatf("user load on a Bare entry: no hit (%0d cycles)", latency));
+    end else if (!answer[1][0].entry.vs_bare || answer[1][0].entry.perm != '1) begin
+      fail("Bare entry answered without vs_bare or with VS permissions");
+    end
+
+    // A paged guest of the same VMID and ASID has its own entry, and each hits
+    expect_lookup(vpn, ctx_v, 1'b0, "paged request on a Bare entry");
+    expect_lookup(vpn, ctx_v, 1'b1, "paged entry beside a Bare entry");
+    expect_lookup(vpn, ctx_vb, 1'b1, "Bare entry beside a paged entry");
+    fill_page(other, ctx_v);
+    expect_lookup(other, ctx_vb, 1'b0, "Bare request on a paged superpage");
+    expect_lookup(other, ctx_v, 1'b1, "paged superpage beside a Bare entry");
+
+    // An ASID action keeps the Bare entries, a VS-scope ADDR action takes them
+    do_purge(make_action(SD_ASID, '0, 0, 1'b1, 1'b1, 32'(ctx_v.asid), 32'(ctx_v.vmid), 1'b0), 1,
+             latency);
+    expect_lookup(vpn, ctx_vb, 1'b1, "Bare entry under an ASID action");
+    expect_lookup(vpn, ctx_v, 1'b0, "paged entry under an ASID action");
+    do_purge(make_action(SD_ADDR, vpn, 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 2, latency);
+    expect_lookup(vpn, ctx_vb, 1'b0, "Bare entry under a VS-scope ADDR action");
+    end_test();
+  endtask
+
+  // ===========================================================================
   // ADDR actions back to back
   // ===========================================================================
   task automatic test_addr_burst();
@@ -1486,11 +1542,12 @@ module tb_l2tlb;
 
   function automatic pt_wctx_t random_ctx();
     unique case ($urandom_range(
-        3
+        4
     ))
       0:       return ctx_a;
       1:       return ctx_b;
       2:       return ctx_v;
+      3:       return ctx_vb;
       default: return ctx_w;
     endcase
   endfunction
@@ -1675,6 +1732,8 @@ module tb_l2tlb;
     ctx_c            = make_ctx(1'b0, 3, 0);
     ctx_v            = make_ctx(1'b1, 1, 5);
     ctx_w            = make_ctx(1'b1, 1, 6);
+    ctx_vb           = make_ctx(1'b1, 1, 5);
+    ctx_vb.s_mode    = MODE_BARE;
     for (int unsigned port = 0; port < 2; port++) begin
       drive_valid[port] = 1'b0;
       for (int unsigned id = 0; id < L1_MISSES; id++) begin
@@ -1704,6 +1763,7 @@ module tb_l2tlb;
     test_sweep();
     test_addr_burst();
     test_gpa();
+    test_vs_bare();
     test_flush();
     test_parity();
     test_faults();

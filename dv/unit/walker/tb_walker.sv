@@ -164,7 +164,7 @@ module tb_walker
     end
     if (x.result == RES_FAULT) begin
       if (got.fault.kind != x.kind || got.fault.dep != x.dep || got.fault.implicit != x.implicit
-          || (x.kind == FLT_GUEST && got.fault.gpa != GPA_W'(x.gpa))
+          || (x.kind == FLT_GUEST && got.fault.gpa != x.gpa)
           || got.fault.access != req.access || got.fault.priv_u != req.priv_u
           || got.fault.hlvx != req.hlvx) begin
         fail($sformatf(
@@ -180,18 +180,19 @@ module tb_walker
              x.kind.name(),
              x.dep,
              x.implicit,
-             GPA_W'(x.gpa)
+             x.gpa
              ));
       end
       return;
     end
     if (got.entry.size != x.size || got.entry.ppn != x.ppn || got.entry.vpn != x.vpn
         || got.entry.perm != x.perm || got.entry.gperm != x.gperm || got.entry.glb != x.glb
+        || got.entry.vs_bare != x.vs_bare
         || got.entry.frag != x.frag || got.entry.gbig != x.gbig || got.entry.ghash != x.ghash
         || got.entry.asid != req.ctx.asid || got.entry.vmid != req.ctx.vmid
         || got.entry.virt != req.ctx.virt) begin
       fail($sformatf(
-           "hart %0d va %h: leaf size %s ppn %h vpn %h perm %b gperm %b g %0d frag %0d gbig %0d ghash %h, expected %s ppn %h vpn %h perm %b gperm %b g %0d frag %0d gbig %0d ghash %h",
+           "hart %0d va %h: leaf size %s ppn %h vpn %h perm %b gperm %b g %0d bare %0d frag %0d gbig %0d ghash %h, expected %s ppn %h vpn %h perm %b gperm %b g %0d bare %0d frag %0d gbig %0d ghash %h",
            h,
            {
              req.vpn, 12'h0
@@ -202,6 +203,7 @@ module tb_walker
            got.entry.perm,
            got.entry.gperm,
            got.entry.glb,
+           got.entry.vs_bare,
            got.entry.frag,
            got.entry.gbig,
            got.entry.ghash,
@@ -211,6 +213,7 @@ module tb_walker
            x.perm,
            x.gperm,
            x.glb,
+           x.vs_bare,
            x.frag,
            x.gbig,
            x.ghash

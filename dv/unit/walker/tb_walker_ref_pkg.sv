@@ -191,6 +191,7 @@ package tb_walker_ref_pkg;
     pt_perm_t           perm;
     pt_gperm_t          gperm;
     bit                 glb;
+    bit                 vs_bare;
     bit                 frag;
     bit                 gbig;
     logic [GHASH_W-1:0] ghash;
@@ -458,7 +459,11 @@ package tb_walker_ref_pkg;
     x.vpn = VPN_W'(req.vpn >> (9 * size_level)) << (9 * size_level);
     x.frag = !vs_bare && vs_level > size_level;
     x.glb = ctx.virt && vs_bare ? 1 : glb;
-    if (vs_bare) begin
+    x.vs_bare = ctx.virt && vs_bare;
+    // A guest with vsatp Bare has no VS-stage permissions to check
+    if (vs_bare && ctx.virt) begin
+      x.perm = '1;
+    end else if (vs_bare) begin
       x.perm = '{r: 1, w: 1, x: 1, u: req.priv_u, d: 1};
     end else begin
       x.perm = '{r: e[1], w: e[2], x: e[3], u: e[4], d: e[7] || req.access == ACC_STORE};

@@ -423,7 +423,7 @@ task automatic test_two_stage_faults();
   gpa = map_guest(c, va, 0, V | R | W | X | U | A | D, 0, V | R | U | A | D);
   walk_one(0, make_req(c, va, ACC_STORE, 1'b1, 0), got);
   expect_fault("guest store to read-only G page", got, FLT_GUEST, 1, 0);
-  if (got.fault.gpa != GPA_W'(gpa)) fail($sformatf("gpa %h, expected %h", got.fault.gpa, gpa));
+  if (got.fault.gpa != gpa) fail($sformatf("gpa %h, expected %h", got.fault.gpa, gpa));
   walk_one(0, make_req(c, va, ACC_FETCH, 1'b1, 0), got);
   expect_fault("guest fetch from non-executable G page", got, FLT_GUEST, 1, 0);
   va  = 64'h10_4000_0000;
@@ -434,7 +434,7 @@ task automatic test_two_stage_faults();
   gpa = map_guest(c, va, 0, V | R | W | X | U | A | D, 0, '0);
   walk_one(1, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
   expect_fault("G leaf invalid", got, FLT_GUEST, 0, 0);
-  if (got.fault.gpa != GPA_W'(gpa)) fail($sformatf("gpa %h, expected %h", got.fault.gpa, gpa));
+  if (got.fault.gpa != gpa) fail($sformatf("gpa %h, expected %h", got.fault.gpa, gpa));
 
   // VS-stage faults: 12, 13, 15
   va = 64'h10_c000_0000;
@@ -463,7 +463,7 @@ task automatic test_two_stage_faults();
   map_g(c.g_root, c.g_mode, table_gpa, '0, 0, '0);
   walk_one(3, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
   expect_fault("VS table page unmapped in G", got, FLT_GUEST, 0, 1);
-  if (got.fault.gpa != GPA_W'(table_gpa + addr_t'(((va >> 12) & 64'h1ff) * 8))) begin
+  if (got.fault.gpa != table_gpa + addr_t'(((va >> 12) & 64'h1ff) * 8)) begin
     fail($sformatf("implicit gpa %h, table %h", got.fault.gpa, table_gpa));
   end
 
@@ -472,7 +472,14 @@ task automatic test_two_stage_faults();
   map_s(c39.s_root, MODE_SV39, 1'b1, c39.g_root, c39.g_mode, va, 44'h2000_0000, 0, V | R | A, '0);
   walk_one(4, make_req(c39, va, ACC_LOAD, 1'b0, 0), got);
   expect_fault("GPA above 41 bits", got, FLT_GUEST, 0, 0);
-  if (got.fault.gpa != GPA_W'(56'h200_0000_0000)) fail($sformatf("gpa %h", got.fault.gpa));
+  if (got.fault.gpa != 56'h200_0000_0000) fail($sformatf("gpa %h", got.fault.gpa));
+
+  // GPA above the G-stage width: the fault keeps every bit of it
+  va = 64'h25_0000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b1, c.g_root, c.g_mode, va, 44'h834_5678_9abc, 0, V | R | U | A, '0);
+  walk_one(4, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("GPA above 50 bits", got, FLT_GUEST, 0, 0);
+  if (got.fault.gpa != 56'h83_4567_89ab_c000) fail($sformatf("gpa %h", got.fault.gpa));
 
   // Access fault on a G-stage PTE
   va  = 64'h21_0000_0000;
@@ -531,6 +538,12 @@ task automatic test_two_stage_faults();
     walk_one(9, make_req(cb, va, ACC_LOAD, 1'b1, 0), got);
     expect_leaf("VS Bare", got, PG_2M);
     if (!got.entry.glb) fail("VS Bare leaf not global");
+    if (!got.entry.vs_bare || got.entry.perm != '1) fail("VS Bare leaf with VS permissions");
+    walk_one(9, make_req(cb, va, ACC_LOAD, 1'b0, 0), got);
+    expect_leaf("VS Bare, supervisor load", got, PG_2M);
+    if (!got.entry.vs_bare || got.entry.perm != '1) fail("VS Bare leaf with VS permissions");
+    walk_one(9, make_req(c, 64'h4000_3000, ACC_LOAD, 1'b1, 0), got);
+    if (got.entry.vs_bare) fail("paged VS leaf marked Bare");
     cb = two_stage_ctx(MODE_SV39, MODE_BARE, 16'h44, 14'h8);
     va = 64'h4000_0000;
     map_s(cb.s_root, MODE_SV39, 1'b1, '0, MODE_BARE, va, random_ppn(1), 1, V | R | A | D | U, '0);
