@@ -21,6 +21,9 @@ module pt_err_merge
 
   localparam int unsigned IDX_W = N > 1 ? $clog2(N) : 1;
 
+  // The grant index is not needed beside the one-hot grant
+  logic unused_index;
+
   // One pending report per source; a report that meets a full buffer is lost
   logic    [N-1:0] pending_q;
   pt_err_t [N-1:0] held_q;
@@ -40,8 +43,18 @@ module pt_err_merge
   );
 
   assign err_valid_o = pending_q != '0;
-  assign err_o       = held_q[grant_index];
+
+  always_comb begin
+    err_o = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (grant[i]) begin
+        err_o = held_q[i];
+      end
+    end
+  end
+
   assign take        = err_valid_o && err_ready_i;
+  assign unused_index = ^grant_index;
   assign err_lost_o  = (err_valid_i & pending_q & ~(take ? grant : '0)) != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
