@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 SEED      ?= 1
 
-.PHONY: all lint elab synth test unit top mutants model clean
+.PHONY: all lint elab synth test unit top spike mutants model clean
 
 all: lint elab test
 
@@ -52,7 +52,7 @@ synth-%:
 # =============================================================================
 # Tests
 # =============================================================================
-test: unit top
+test: unit top spike
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -67,10 +67,13 @@ build-unit-%:
 top:
 	$(MAKE) -f $(PT_ROOT)/dv/tb/tb.mk run
 
+spike:
+	$(PT_ROOT)/dv/spike/run.sh
+
 # =============================================================================
 # Mutants of the units whose own tests pass
 # =============================================================================
-MUTANT_TESTS ?=
+MUTANT_TESTS ?= unit-axi unit-regs unit-sd unit-l1tlb unit-l2tlb unit-walker unit-agent
 
 mutants:
 	$(PT_ROOT)/dv/mutants/run.sh $(MUTANT_TESTS)

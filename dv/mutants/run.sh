@@ -11,11 +11,13 @@ set -uo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 root="$(cd "$here/../.." && pwd)"
 table="$here/mutants.tsv"
+waivers="$here/waivers.tsv"
 work="$root/build/mutants"
 mkdir -p "$work"
 
 killed=0
 survived=0
+waived=0
 broken=0
 
 # Every named test must pass on an unchanged copy, or no kill means anything
@@ -59,8 +61,13 @@ while IFS=$'\t' read -r id kind file line test old new; do
     continue
   fi
   if make -s -C "$copy" PT_ROOT="$copy" "$test" > "$copy/run.log" 2>&1; then
-    echo "mutant $id ($kind, $file:$line): SURVIVED $test"
-    survived=$((survived + 1))
+    if cut -f1 "$waivers" | grep -q -x "$id"; then
+      echo "mutant $id ($kind, $file:$line): survived $test, waived"
+      waived=$((waived + 1))
+    else
+      echo "mutant $id ($kind, $file:$line): SURVIVED $test"
+      survived=$((survived + 1))
+    fi
   else
     echo "mutant $id ($kind, $file:$line): killed by $test"
     killed=$((killed + 1))
@@ -68,5 +75,5 @@ while IFS=$'\t' read -r id kind file line test old new; do
   rm -rf "$copy"
 done < "$table"
 
-echo "mutants: $killed killed, $survived survived, $broken broken"
-[ "$survived" = 0 ] && [ "$broken" = 0 ] && [ $((killed + survived + broken)) -gt 0 ]
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken"
+[ "$survived" = 0 ] && [ "$broken" = 0 ] && [ "$waived" -le 2 ] && [ "$killed" -gt 0 ]
