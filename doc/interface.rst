@@ -21,7 +21,8 @@ HYP       Sv39 and Sv48 for V=0. For V=1, Sv39 or Sv48 VS-stage over
           Sv39x4 or Sv48x4 G-stage, Bare allowed in either stage.
           14-bit VMIDs.
 NATIVE    Sv39, Sv48 and Sv57, single stage. V=1 requests are treated as
-          V=0 and the hypervisor context inputs are ignored.
+          V=0, HLVX requests as plain loads, and the hypervisor context
+          inputs are ignored.
 ========  ================================================================
 
 2. Clock and reset
@@ -158,7 +159,10 @@ When the stage's ADUE bit is set and A (or D for a store) is clear, the
 block sets the bits with an AXI AtomicCompare of the 8-byte PTE, comparing
 with the value that it read. When the compare fails the walk restarts from
 the root. A VS-stage PTE update is a guest write and is checked against the
-G-stage as a store.
+G-stage as a store. The VS-stage leaf is checked and its A and D bits are
+updated before the G-stage translation of the final guest physical address,
+so a fault in that update is reported ahead of a fault of the final
+address.
 
 A PTE read or AtomicCompare that receives SLVERR or DECERR gives an access
 fault. Faults are reported with these codes.
@@ -433,6 +437,23 @@ ALL    With ``every``: every entry. Scope S: every V=0 entry. Scope VS: every
        V=1 entry of the VMID. Walk-cache entries of the same scope too.
 =====  ========================================================================
 
+The walk caches hold non-leaf entries only. The following table gives the
+walk-cache entries that each action removes. Global entries are kept by
+ASID actions.
+
+=========  ===================================================================
+Kind       Walk-cache entries removed
+=========  ===================================================================
+ADDR       None
+ASID       Scope S: V=0 entries of the ASID. Scope VS: V=1 and nested entries
+           of the VMID and ASID
+GPA        Nested entries of the VMID, whatever the range, or every nested
+           entry with ``every``
+VMID       V=1, G-stage and nested entries of the VMID
+ALL        Scope S: every V=0 entry. Scope VS: V=1 and nested entries of the
+           VMID. With ``every``: every entry
+=========  ===================================================================
+
 ADDR and GPA actions remove leaf translations only, and keep non-leaf
 walk-cache entries. Software that changes a non-leaf PTE must follow it with
 an ASID, VMID or ALL action, as the privileged architecture requires a
@@ -482,7 +503,8 @@ Bits       Completion record field
 =========  ====================================================================
 15:0       Sequence number
 16         Valid, always 1
-17         An action was malformed and executed as ALL
+17         An action was malformed and executed as ALL (0 when the
+           payload read failed)
 18         The payload read failed
 39:32      Number of targets done
 47:40      Number of targets skipped

@@ -280,15 +280,15 @@ module pt_top
     assign ireq.vaddr  = itlb_req_vaddr_i[hart];
     assign ireq.access = ACC_FETCH;
     assign ireq.priv_u = itlb_req_priv_u_i[hart];
-    assign ireq.virt   = itlb_req_virt_i[hart];
+    assign ireq.virt   = HYP && itlb_req_virt_i[hart];
     assign ireq.hlvx   = 1'b0;
 
     assign dreq.tag    = dtlb_req_tag_i[hart];
     assign dreq.vaddr  = dtlb_req_vaddr_i[hart];
     assign dreq.access = dtlb_req_store_i[hart] ? ACC_STORE : ACC_LOAD;
     assign dreq.priv_u = dtlb_req_priv_u_i[hart];
-    assign dreq.virt   = dtlb_req_virt_i[hart];
-    assign dreq.hlvx   = dtlb_req_hlvx_i[hart];
+    assign dreq.virt   = HYP && dtlb_req_virt_i[hart];
+    assign dreq.hlvx   = HYP && dtlb_req_hlvx_i[hart];
 
     assign itlb_rsp_tag_o[hart]      = irsp.tag;
     assign itlb_rsp_fault_o[hart]    = irsp.fault;
