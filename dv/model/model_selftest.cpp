@@ -1,0 +1,921 @@
+// =============================================================================
+// model_selftest.cpp : known answers for the reference model
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <iterator>
+#include <map>
+#include <random>
+#include <string>
+
+#include "pt_builder.h"
+#include "pt_model.h"
+#include "sparse_mem.h"
+
+using namespace model;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void expect_true(bool condition, const std::string& name, const std::string& detail = "") {
+  if (condition) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s %s\n", name.c_str(), detail.c_str());
+  }
+}
+
+XlateReq request(uint64_t va, Access access, bool user = false, bool virt = false, bool hlvx = false) {
+  XlateReq req;
+  req.vaddr = va;
+  req.access = access;
+  req.priv_u = user;
+  req.virt = virt;
+  req.hlvx = hlvx;
+  return req;
+}
+
+void expect_pa(const PtModel& model, const HartCtx& ctx, const XlateReq& req, uint64_t pa,
+               const std::string& name) {
+  const WalkResult walk = model.walk(ctx, req);
+  expect_true(!walk.rsp.fault && walk.rsp.paddr == pa, name,
+              "got " + to_string(walk.rsp) + " want pa " + std::to_string(pa));
+}
+
+void expect_fault(const PtModel& model, const HartCtx& ctx, const XlateReq& req, uint8_t cause,
+                  uint64_t tval2, bool implicit, const std::string& name) {
+  const WalkResult walk = model.walk(ctx, req);
+  XlateRsp want;
+  want.fault = true;
+  want.cause = cause;
+  want.tval = req.vaddr;
+  want.tval2 = tval2;
+  want.implicit = implicit;
+  expect_true(same_answer(walk.rsp, want), name, "got " + to_string(walk.rsp) + " want " + to_string(want));
+}
+
+XlateRsp pa_rsp(uint64_t pa) {
+  XlateRsp rsp;
+  rsp.paddr = pa;
+  return rsp;
+}
+
+// Status vector and record as the block would write them
+void complete(PtModel& model, int id, const std::array<uint8_t, SD_TARGETS>& status, bool malformed,
+              bool payload_error, uint8_t vector[32], uint8_t record[16]) {
+  unsigned counts[4] = {0, 0, 0, 0};
+  for (unsigned i = 0; i < 32; ++i) {
+    vector[i] = 0;
+  }
+  for (unsigned t = 0; t < SD_TARGETS; ++t) {
+    vector[t / 4] = static_cast<uint8_t>(vector[t / 4] | status[t] << (2 * (t % 4)));
+    ++counts[status[t]];
+  }
+  const uint64_t low = model.sequence(id) | uint64_t{1} << 16 | uint64_t{malformed} << 17 |
+                       uint64_t{payload_error} << 18 | uint64_t{counts[1]} << 32 | uint64_t{counts[2]} << 40 |
+                       uint64_t{counts[3]} << 48;
+  for (unsigned i = 0; i < 16; ++i) {
+    record[i] = i < 8 ? static_cast<uint8_t>(low >> (8 * i)) : 0;
+  }
+}
+
+// =============================================================================
+// Single stage
+// =============================================================================
+
+void single_stage() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+
+  const int space = builder.new_space(Mode::Sv39);
+  HartCtx ctx;
+  ctx.satp = builder.satp(space, 5);
+
+  builder.map(space, 0x4000'1000, 0x9000'5000, 0, PTE_LEAF_RW);
+  builder.map(space, 0x4000'2000, 0x9000'6000, 0, PTE_V | PTE_R | PTE_A);
+  builder.map(space, 0x4000'3000, 0x9000'7000, 0, PTE_V | PTE_X | PTE_A | PTE_D);
+  builder.map(space, 0x4000'4000, 0x9000'8000, 0, PTE_LEAF_RWX | PTE_U);
+  builder.map(space, 0x4020'0000, 0xA000'0000, 1, PTE_LEAF_RW);
+  builder.map(space, 0x4060'0000, 0xA010'0000, 1, PTE_LEAF_RW);
+  builder.map(space, 0xFFFF'FFC0'0000'0000, 0xB000'0000, 0, PTE_LEAF_RW);
+
+  expect_pa(model, ctx, request(0x4000'1123, Access::Load), 0x9000'5123, "sv39 4k load");
+  expect_pa(model, ctx, request(0x4000'1ff8, Access::Store), 0x9000'5ff8, "sv39 4k store");
+  expect_fault(model, ctx, request(0x4000'1000, Access::Fetch), EXC_INST_PAGE, 0, false, "fetch without X");
+  expect_fault(model, ctx, request(0x4000'2000, Access::Store), EXC_STORE_PAGE, 0, false, "store without W");
+  expect_fault(model, ctx, request(0x4000'3000, Access::Load), EXC_LOAD_PAGE, 0, false, "load X-only, no MXR");
+  HartCtx mxr = ctx;
+  mxr.mxr = true;
+  expect_pa(model, mxr, request(0x4000'3010, Access::Load), 0x9000'7010, "load X-only with MXR");
+  expect_pa(model, ctx, request(0x4000'3010, Access::Fetch), 0x9000'7010, "fetch X-only");
+
+  // U and SUM
+  expect_fault(model, ctx, request(0x4000'4000, Access::Load), EXC_LOAD_PAGE, 0, false, "S load of U page");
+  HartCtx sum = ctx;
+  sum.sum = true;
+  expect_pa(model, sum, request(0x4000'4008, Access::Store), 0x9000'8008, "S store of U page with SUM");
+  expect_fault(model, sum, request(0x4000'4000, Access::Fetch), EXC_INST_PAGE, 0, false, "S fetch of U page");
+  expect_pa(model, ctx, request(0x4000'4000, Access::Fetch, true), 0x9000'8000, "U fetch of U page");
+  expect_fault(model, ctx, request(0x4000'1000, Access::Load, true), EXC_LOAD_PAGE, 0, false, "U load of S page");
+
+  // Superpages and sign extension
+  expect_pa(model, ctx, request(0x4021'2345, Access::Load), 0xA001'2345, "2 MiB leaf");
+  expect_fault(model, ctx, request(0x4060'0000, Access::Load), EXC_LOAD_PAGE, 0, false, "misaligned 2 MiB leaf");
+  expect_fault(model, ctx, request(0x0000'0040'0000'1000, Access::Load), EXC_LOAD_PAGE, 0, false,
+               "VA not sign extended");
+  expect_fault(model, ctx, request(0xFFFF'FF80'0000'0000, Access::Store), EXC_STORE_PAGE, 0, false,
+               "high VA not sign extended");
+  expect_pa(model, ctx, request(0xFFFF'FFC0'0000'0abc, Access::Load), 0xB000'0abc, "high canonical VA");
+
+  // Bad encodings
+  builder.map(space, 0x5000'0000, 0x9100'0000, 0, PTE_LEAF_RW & ~PTE_V);
+  builder.map(space, 0x5000'1000, 0x9100'1000, 0, PTE_V | PTE_W | PTE_A | PTE_D);
+  builder.map(space, 0x5000'2000, 0x9100'2000, 0, PTE_LEAF_RW | uint64_t{1} << 60);
+  builder.set_pte(space, 0x5000'3000, 0, pte_make(0x9100'3000, PTE_V));
+  expect_fault(model, ctx, request(0x5000'0000, Access::Load), EXC_LOAD_PAGE, 0, false, "V clear");
+  expect_fault(model, ctx, request(0x5000'1000, Access::Load), EXC_LOAD_PAGE, 0, false, "W without R");
+  expect_fault(model, ctx, request(0x5000'2000, Access::Load), EXC_LOAD_PAGE, 0, false, "reserved bit");
+  expect_fault(model, ctx, request(0x5000'3000, Access::Fetch), EXC_INST_PAGE, 0, false, "pointer at level 0");
+  const uint64_t pointer = builder.read_pte(space, 0x5000'0000, 1);
+  builder.set_pte(space, 0x5000'0000, 1, pointer | PTE_A);
+  expect_fault(model, ctx, request(0x5000'0000 + 0x1000, Access::Load), EXC_LOAD_PAGE, 0, false,
+               "non-leaf with A");
+  builder.set_pte(space, 0x5000'0000, 1, pointer);
+
+  // A and D
+  builder.map(space, 0x6000'0000, 0x9200'0000, 0, PTE_V | PTE_R | PTE_W);
+  builder.map(space, 0x6000'1000, 0x9200'1000, 0, PTE_V | PTE_R | PTE_W | PTE_A);
+  expect_fault(model, ctx, request(0x6000'0000, Access::Load), EXC_LOAD_PAGE, 0, false, "A clear without ADUE");
+  expect_fault(model, ctx, request(0x6000'1000, Access::Store), EXC_STORE_PAGE, 0, false, "D clear without ADUE");
+  expect_pa(model, ctx, request(0x6000'1000, Access::Load), 0x9200'1000, "D clear load");
+  HartCtx adue = ctx;
+  adue.adue = true;
+  const WalkResult update = model.walk(adue, request(0x6000'0008, Access::Store));
+  const uint64_t leaf = builder.pte_addr(space, 0x6000'0000, 0);
+  expect_true(!update.rsp.fault && update.updates.size() == 1 && update.updates[0].addr == leaf &&
+                  update.updates[0].swap == (update.updates[0].compare | PTE_A | PTE_D),
+              "ADUE store sets A and D");
+  expect_true(mem.read64(leaf) == update.updates[0].compare, "walk leaves memory alone");
+  expect_true(!model.check_updates(update.updates).ok, "update not yet made");
+  mem.atomic_compare(leaf, update.updates[0].compare, update.updates[0].swap);
+  expect_true(model.check_updates(update.updates).ok, "update made");
+  builder.map(space, 0x6000'2000, 0x9200'2000, 0, PTE_V | PTE_R | PTE_W);
+  mem.add_error_range(builder.pte_addr(space, 0x6000'2000, 0), 8, false, true);
+  expect_fault(model, adue, request(0x6000'2000, Access::Store), EXC_STORE_ACCESS, 0, false,
+               "AtomicCompare error");
+  expect_fault(model, ctx, request(0x6000'2000, Access::Store), EXC_STORE_PAGE, 0, false,
+               "no AtomicCompare without ADUE");
+  mem.clear_error_ranges();
+
+  // Access faults
+  builder.map(space, 0x7000'0000, 0x9300'0000, 0, PTE_LEAF_RWX);
+  mem.add_error_range(builder.pte_addr(space, 0x7000'0000, 0) & ~uint64_t{0xFFF}, 0x1000);
+  expect_fault(model, ctx, request(0x7000'0000, Access::Fetch), EXC_INST_ACCESS, 0, false, "fetch access fault");
+  expect_fault(model, ctx, request(0x7000'0000, Access::Load), EXC_LOAD_ACCESS, 0, false, "load access fault");
+  expect_fault(model, ctx, request(0x7000'0000, Access::Store), EXC_STORE_ACCESS, 0, false, "store access fault");
+  mem.clear_error_ranges();
+
+  // Bare and unsupported modes
+  HartCtx bare;
+  expect_pa(model, bare, request(0xFF12'3456'789A'BCDE, Access::Load), 0x12'3456'789A'BCDE, "satp Bare");
+  HartCtx sv57 = ctx;
+  sv57.satp = (ctx.satp & ~(uint64_t{0xF} << 60)) | uint64_t{10} << 60;
+  expect_pa(model, sv57, request(0x4000'1000, Access::Load), 0x4000'1000, "Sv57 is Bare in HYP");
+
+  // Sv48
+  const int sv48 = builder.new_space(Mode::Sv48);
+  HartCtx ctx48;
+  ctx48.satp = builder.satp(sv48, 7);
+  builder.map(sv48, 0x7F'8000'1000, 0x9400'0000, 0, PTE_LEAF_RW);
+  builder.map(sv48, 0x40'0000'0000, 0x80'0000'0000, 2, PTE_LEAF_RW);
+  expect_pa(model, ctx48, request(0x7F'8000'1010, Access::Load), 0x9400'0010, "sv48 4k");
+  expect_pa(model, ctx48, request(0x40'1234'5678, Access::Load), 0x80'1234'5678, "sv48 1 GiB");
+  expect_fault(model, ctx48, request(0x8000'0000'0000, Access::Load), EXC_LOAD_PAGE, 0, false,
+               "sv48 sign extension");
+}
+
+// =============================================================================
+// Native build
+// =============================================================================
+
+void native_build() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Native, 4, 0);
+
+  const int space = builder.new_space(Mode::Sv57);
+  HartCtx ctx;
+  ctx.satp = builder.satp(space, 1);
+  ctx.vsatp = 0x8000'0000'0000'0000;
+  builder.map(space, 0x00FF'0000'0000'1000, 0x9000'0000, 0, PTE_LEAF_RW);
+  builder.map(space, 0x0001'0000'0000'0000, 0x1'0000'0000'0000, 4, PTE_LEAF_RW);
+  expect_pa(model, ctx, request(0x00FF'0000'0000'1008, Access::Load), 0x9000'0008, "sv57 4k");
+  expect_pa(model, ctx, request(0x00FF'0000'0000'1008, Access::Load, false, true), 0x9000'0008,
+            "native V=1 as V=0");
+  expect_pa(model, ctx, request(0x0001'0000'0000'4000, Access::Load), 0x1'0000'0000'4000, "sv57 256 TiB leaf");
+  expect_fault(model, ctx, request(0x0100'0000'0000'0000, Access::Load), EXC_LOAD_PAGE, 0, false,
+               "sv57 sign extension");
+
+  Action gpa;
+  gpa.kind = static_cast<uint8_t>(SdKind::Gpa);
+  gpa.pages = 1;
+  expect_true(action_malformed(gpa, Build::Native) && !action_malformed(gpa, Build::Hyp), "native GPA malformed");
+}
+
+// =============================================================================
+// Two stage
+// =============================================================================
+
+void two_stage() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+
+  const int g_space = builder.new_space(Mode::Sv39x4);
+  const int vs_space = builder.new_space(Mode::Sv39, g_space, 0x1'0000'0000);
+  HartCtx ctx;
+  ctx.vsatp = builder.satp(vs_space, 3);
+  ctx.hgatp = builder.hgatp(g_space, 9);
+
+  const uint64_t guest_rw = PTE_LEAF_RW | PTE_U;
+  builder.map(vs_space, 0x1000, 0x20'0000, 0, PTE_LEAF_RWX);
+  builder.map(g_space, 0x20'0000, 0xA000'0000, 0, guest_rw);
+  builder.map(vs_space, 0x2000, 0x20'1000, 0, PTE_LEAF_RWX);
+  builder.map(g_space, 0x20'1000, 0xA000'1000, 0, PTE_V | PTE_R | PTE_U | PTE_A);
+  builder.map(vs_space, 0x3000, 0x30'0000, 0, PTE_LEAF_RW);
+  builder.map(vs_space, 0x4000, 0x20'3000, 0, PTE_V | PTE_X | PTE_A | PTE_D);
+  builder.map(g_space, 0x20'3000, 0xA000'3000, 0, PTE_V | PTE_X | PTE_U | PTE_A | PTE_D);
+  builder.map(vs_space, 0x5000, 0x20'4000, 0, PTE_LEAF_RWX);
+  builder.map(g_space, 0x20'4000, 0xA000'4000, 0, PTE_LEAF_RWX);
+
+  expect_pa(model, ctx, request(0x1234, Access::Load, false, true), 0xA000'0234, "two-stage load");
+  expect_pa(model, ctx, request(0x1234, Access::Store, false, true), 0xA000'0234, "two-stage store");
+  expect_fault(model, ctx, request(0x1234, Access::Fetch, false, true), EXC_INST_GUEST, 0x20'0234 >> 2, false,
+               "G-stage fetch without X");
+  expect_fault(model, ctx, request(0x2010, Access::Store, false, true), EXC_STORE_GUEST, 0x20'1010 >> 2, false,
+               "G-stage store without W");
+  expect_fault(model, ctx, request(0x3008, Access::Load, false, true), EXC_LOAD_GUEST, 0x30'0008 >> 2, false,
+               "G-stage leaf missing");
+  expect_fault(model, ctx, request(0x5008, Access::Load, false, true), EXC_LOAD_GUEST, 0x20'4008 >> 2, false,
+               "G-stage leaf without U");
+
+  // HLVX needs X in both stages
+  expect_pa(model, ctx, request(0x4010, Access::Load, false, true, true), 0xA000'3010, "HLVX of X-only page");
+  expect_fault(model, ctx, request(0x4010, Access::Load, false, true), EXC_LOAD_PAGE, 0, false,
+               "load of X-only page");
+  expect_fault(model, ctx, request(0x3010, Access::Load, false, true, true), EXC_LOAD_PAGE, 0, false,
+               "HLVX of RW page");
+
+  // Implicit fault: the VS root table page loses its G-stage mapping
+  const uint64_t root_gpa = builder.root(vs_space);
+  const uint64_t saved = builder.read_pte(g_space, root_gpa, 0);
+  builder.unmap(g_space, root_gpa, 0);
+  expect_fault(model, ctx, request(0x1234, Access::Store, false, true), EXC_STORE_GUEST, root_gpa >> 2, true,
+               "implicit fault on VS root");
+  builder.set_pte(g_space, root_gpa, 0, saved);
+
+  // VS-stage A update through a read-only G-stage table page
+  const uint64_t leaf_gpa = builder.pte_guest_addr(vs_space, 0x6000, 0);
+  builder.map(vs_space, 0x6000, 0x20'0000, 0, PTE_V | PTE_R | PTE_W);
+  const uint64_t table_gpa = leaf_gpa & ~uint64_t{0xFFF};
+  const uint64_t table_pte = builder.read_pte(g_space, table_gpa, 0);
+  builder.set_pte(g_space, table_gpa, 0, table_pte & ~PTE_W);
+  HartCtx hadue = ctx;
+  hadue.hadue = true;
+  expect_fault(model, hadue, request(0x6000, Access::Load, false, true), EXC_LOAD_GUEST,
+               builder.pte_guest_addr(vs_space, 0x6000, 0) >> 2, true, "VS A update is a guest store");
+  expect_fault(model, ctx, request(0x6000, Access::Load, false, true), EXC_LOAD_PAGE, 0, false,
+               "VS A clear without hADUE");
+  builder.set_pte(g_space, table_gpa, 0, table_pte);
+  const WalkResult set_a = model.walk(hadue, request(0x6000, Access::Load, false, true));
+  expect_true(!set_a.rsp.fault && set_a.updates.size() == 1, "VS A update");
+
+  // Error on a G-stage PTE read
+  mem.add_error_range(builder.pte_addr(g_space, 0x20'0000, 0), 8);
+  expect_fault(model, ctx, request(0x1234, Access::Load, false, true), EXC_LOAD_ACCESS, 0, false,
+               "G-stage PTE read error");
+  mem.clear_error_ranges();
+
+  // Longest walk
+  const int g48 = builder.new_space(Mode::Sv48x4);
+  const int vs48 = builder.new_space(Mode::Sv48, g48, 0x2'0000'0000);
+  HartCtx ctx48;
+  ctx48.vsatp = builder.satp(vs48, 3);
+  ctx48.hgatp = builder.hgatp(g48, 10);
+  builder.map(vs48, 0x1000, 0x5000'0000, 0, PTE_LEAF_RW);
+  builder.map(g48, 0x5000'0000, 0x9000'0000, 0, PTE_LEAF_RW | PTE_U);
+  const WalkResult longest = model.walk(ctx48, request(0x1010, Access::Load, false, true));
+  expect_true(!longest.rsp.fault && longest.rsp.paddr == 0x9000'0010 && longest.steps.size() == 24,
+              "Sv48 over Sv48x4 reads 24 PTEs", std::to_string(longest.steps.size()));
+
+  // GPA width and Bare stages
+  HartCtx vs_bare = ctx;
+  vs_bare.vsatp = 0;
+  expect_fault(model, vs_bare, request(uint64_t{1} << 41, Access::Load, false, true), EXC_LOAD_GUEST,
+               (uint64_t{1} << 41) >> 2, false, "GPA above bit 40");
+  expect_pa(model, vs_bare, request(0x20'0010, Access::Load, false, true), 0xA000'0010, "VS Bare over Sv39x4");
+  HartCtx both_bare = vs_bare;
+  both_bare.hgatp = 0;
+  expect_pa(model, both_bare, request(0xFFFF'0000'1234'5678, Access::Load, false, true), 0xFF'0000'1234'5678,
+            "both stages Bare");
+  const size_t reads = model.walk(ctx, request(0x1234, Access::Load, false, true)).steps.size();
+  expect_true(reads == 15, "Sv39 over Sv39x4 reads 15 PTEs", std::to_string(reads));
+}
+
+// =============================================================================
+// Scoreboard and shootdown
+// =============================================================================
+
+void scoreboard() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+
+  const int space = builder.new_space(Mode::Sv39);
+  HartCtx ctx;
+  ctx.satp = builder.satp(space, 5);
+  builder.map(space, 0x4000'0000, 0x9000'0000, 0, PTE_LEAF_RW);
+  builder.map(space, 0x4020'0000, 0xA000'0000, 1, PTE_LEAF_RW);
+  builder.map(space, 0x4100'0000, 0x9100'0000, 0, PTE_LEAF_RW | PTE_G);
+  builder.take_journal();
+
+  const XlateReq load = request(0x4000'0010, Access::Load);
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0x9000'0010)).ok, "current translation");
+  expect_true(!model.check_response(0, ctx, load, pa_rsp(0x9000'1010)).ok, "wrong translation");
+
+  // Remap, then an ADDR shootdown of hart 0
+  builder.map(space, 0x4000'0000, 0x9000'8000, 0, PTE_LEAF_RW);
+  model.note_table_change(builder);
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0x9000'0010)).ok, "old translation before shootdown");
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0x9000'8010)).ok, "new translation");
+
+  SdRequest addr;
+  set_target(addr.targets, 0);
+  Action action;
+  action.kind = static_cast<uint8_t>(SdKind::Addr);
+  action.pages = 1;
+  action.address = 0x4000'0000;
+  addr.actions.push_back(action);
+  const int first = model.note_doorbell(addr);
+  expect_true(model.sequence(first) == 1, "first sequence number is 1");
+  std::array<uint8_t, SD_TARGETS> status{};
+  status[0] = ST_DONE;
+  uint8_t vector[32];
+  uint8_t record[16];
+  complete(model, first, status, false, false, vector, record);
+  const CheckResult done = model.note_completion(first, vector, record);
+  expect_true(done.ok, "completion record", done.message);
+  expect_true(!model.check_response(0, ctx, load, pa_rsp(0x9000'0010)).ok, "old translation after shootdown");
+  expect_true(model.check_response(1, ctx, load, pa_rsp(0x9000'0010)).ok, "untargeted hart keeps old");
+  expect_true(!model.note_completion(first, vector, record).ok, "second completion refused");
+
+  // A new mapping: the old fault only from a walk in flight
+  const XlateReq fresh = request(0x4500'0000, Access::Load);
+  XlateRsp old_fault;
+  old_fault.fault = true;
+  old_fault.cause = EXC_LOAD_PAGE;
+  old_fault.tval = fresh.vaddr;
+  builder.map(space, 0x4500'0000, 0x9500'0000, 0, PTE_LEAF_RW);
+  model.note_table_change(builder);
+  expect_true(model.check_response(0, ctx, fresh, old_fault).ok, "old fault with walks in flight");
+  builder.map(space, 0x4500'0000, 0x9600'0000, 0, PTE_LEAF_RW & ~PTE_V);
+  model.note_table_change(builder);
+  builder.map(space, 0x4500'0000, 0x9500'0000, 0, PTE_LEAF_RW);
+  model.note_table_change(builder, true);
+  expect_true(model.check_response(0, ctx, fresh, pa_rsp(0x9500'0000)).ok, "new mapping");
+  expect_true(model.check_response(0, ctx, fresh, old_fault).ok, "fault of an older generation");
+  builder.map(space, 0x4600'0000, 0x9500'0000, 0, PTE_LEAF_RW);
+  model.note_table_change(builder, true);
+  old_fault.tval = 0x4600'0000;
+  expect_true(!model.check_response(0, ctx, request(0x4600'0000, Access::Load), old_fault).ok,
+              "no old fault once walks were idle");
+
+  // 4 KiB purge inside a 2 MiB leaf removes the whole leaf
+  const XlateReq big = request(0x4030'0000, Access::Load);
+  builder.map(space, 0x4020'0000, 0xA020'0000, 1, PTE_LEAF_RW);
+  model.note_table_change(builder);
+  SdRequest inside = addr;
+  inside.actions[0].address = 0x4021'0000;
+  const int second = model.note_doorbell(inside);
+  complete(model, second, status, false, false, vector, record);
+  model.note_completion(second, vector, record);
+  expect_true(!model.check_response(0, ctx, big, pa_rsp(0xA010'0000)).ok, "4 KiB purge covers 2 MiB leaf");
+
+  // ASID purge keeps global mappings
+  const XlateReq global = request(0x4100'0000, Access::Load);
+  builder.map(space, 0x4100'0000, 0x9200'0000, 0, PTE_LEAF_RW | PTE_G);
+  model.note_table_change(builder);
+  SdRequest asid;
+  set_target(asid.targets, 0);
+  Action by_asid;
+  by_asid.kind = static_cast<uint8_t>(SdKind::Asid);
+  by_asid.asid = 5;
+  asid.actions.push_back(by_asid);
+  const int third = model.note_doorbell(asid);
+  complete(model, third, status, false, false, vector, record);
+  model.note_completion(third, vector, record);
+  expect_true(model.check_response(0, ctx, global, pa_rsp(0x9100'0000)).ok, "global survives ASID purge");
+
+  // A non-leaf change needs more than an ADDR action
+  const XlateReq moved = request(0x4000'0020, Access::Load);
+  const uint64_t pointer = builder.read_pte(space, 0x4000'0000, 1);
+  const uint64_t copy = builder.alloc_pages(1);
+  for (uint64_t i = 0; i < 4096; i += 8) {
+    mem.write64(copy + i, mem.read64(pte_phys(pointer) + i));
+  }
+  builder.write_pte_at(copy, pte_make(0x9300'0000, PTE_LEAF_RW));
+  builder.take_journal();
+  builder.set_pte(space, 0x4000'0000, 1, pte_make(copy, PTE_V));
+  model.note_table_change(builder);
+  expect_true(model.check_response(0, ctx, moved, pa_rsp(0x9300'0020)).ok, "new table");
+  expect_true(model.check_response(0, ctx, moved, pa_rsp(0x9000'8020)).ok, "old table");
+  inside.actions[0].address = 0x4000'0000;
+  const int fourth = model.note_doorbell(inside);
+  complete(model, fourth, status, false, false, vector, record);
+  model.note_completion(fourth, vector, record);
+  expect_true(model.check_response(0, ctx, moved, pa_rsp(0x9000'8020)).ok, "ADDR keeps the walk cache");
+  const int fifth = model.note_doorbell(asid);
+  complete(model, fifth, status, false, false, vector, record);
+  model.note_completion(fifth, vector, record);
+  expect_true(!model.check_response(0, ctx, moved, pa_rsp(0x9000'8020)).ok, "ASID clears the walk cache");
+
+  // Status vector with an offline target and a remote one
+  model.note_online(0xD);
+  SdRequest spread;
+  set_target(spread.targets, 0);
+  set_target(spread.targets, 1);
+  set_target(spread.targets, 16 + 3);
+  spread.actions.push_back(action);
+  const int sixth = model.note_doorbell(spread);
+  const SdExpect want = model.expect(sixth);
+  expect_true(want.allowed[0] == 1u << ST_DONE && want.allowed[1] == 1u << ST_SKIPPED &&
+                  want.allowed[19] == 1u << ST_TIMEOUT && want.allowed[2] == 1u << ST_NONE,
+              "expected statuses");
+  std::array<uint8_t, SD_TARGETS> mixed{};
+  mixed[0] = ST_DONE;
+  mixed[1] = ST_SKIPPED;
+  mixed[19] = ST_TIMEOUT;
+  complete(model, sixth, mixed, false, false, vector, record);
+  record[4] = 2;
+  expect_true(!model.note_completion(sixth, vector, record).ok, "wrong done count refused");
+
+  // Refusals and action format
+  SdRequest outside;
+  set_target(outside.targets, 6);
+  outside.actions.push_back(action);
+  expect_true(doorbell_refusal(outside, 4, 0, 0) == 3, "target above NUM_HARTS refused");
+  expect_true(doorbell_refusal(SdRequest{}, 4, 0, 0) == 2, "empty payload refused");
+  expect_true(doorbell_refusal(outside, 4, 0, 32) == 3 && doorbell_refusal(SdRequest{}, 4, 0, 32) == 2,
+              "refusal order");
+  outside.targets = TargetMask{};
+  set_target(outside.targets, 3);
+  expect_true(doorbell_refusal(outside, 4, 0, 32) == 1 && doorbell_refusal(outside, 4, 0, 31) == 0,
+              "slots in use");
+  Action round;
+  round.kind = 2;
+  round.scope_vs = true;
+  round.every = true;
+  round.pages = 512;
+  round.asid = 0xBEEF;
+  round.vmid = 0x3ABC;
+  round.address = 0xFFFF'FFC0'1234'5000;
+  uint8_t bytes[16];
+  encode_action(round, bytes);
+  const Action back = decode_action(bytes);
+  expect_true(bytes[0] == 0x2A && bytes[2] == 0x00 && bytes[3] == 0x02 && back.vmid == round.vmid &&
+                  back.asid == round.asid && back.address == round.address && back.pages == 512,
+              "action encoding");
+  round.pages = 513;
+  expect_true(action_malformed(round, Build::Hyp), "513 pages malformed");
+  round.kind = 5;
+  expect_true(executed_action(round, Build::Hyp).every, "malformed executes as ALL");
+}
+
+// =============================================================================
+// Two-stage coverage, offline harts and random tables
+// =============================================================================
+
+void shoot(PtModel& model, unsigned targets, const Action& action) {
+  SdRequest sd;
+  std::array<uint8_t, SD_TARGETS> status{};
+  for (unsigned hart = 0; hart < model.num_harts(); ++hart) {
+    if (targets >> hart & 1) {
+      set_target(sd.targets, hart);
+      status[hart] = (model.online() >> hart & 1) ? ST_DONE : ST_SKIPPED;
+    }
+  }
+  sd.actions.push_back(action);
+  const int id = model.note_doorbell(sd);
+  uint8_t vector[32];
+  uint8_t record[16];
+  complete(model, id, status, false, false, vector, record);
+  const CheckResult result = model.note_completion(id, vector, record);
+  if (!result.ok) {
+    expect_true(false, "completion accepted", result.message);
+  }
+}
+
+Action make_action(SdKind kind, bool scope_vs, uint16_t vmid, uint64_t address, uint16_t pages) {
+  Action action;
+  action.kind = static_cast<uint8_t>(kind);
+  action.scope_vs = scope_vs;
+  action.vmid = vmid;
+  action.address = address;
+  action.pages = pages;
+  return action;
+}
+
+void guest_coverage() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+
+  const int g_space = builder.new_space(Mode::Sv39x4);
+  const int vs_space = builder.new_space(Mode::Sv39, g_space, 0x1'0000'0000);
+  HartCtx ctx;
+  ctx.vsatp = builder.satp(vs_space, 3);
+  ctx.hgatp = builder.hgatp(g_space, 9);
+  builder.map(vs_space, 0x1000, 0x20'0000, 0, PTE_LEAF_RWX);
+  builder.map(g_space, 0x20'0000, 0xA000'0000, 0, PTE_LEAF_RW | PTE_U);
+  builder.take_journal();
+  const XlateReq load = request(0x1234, Access::Load, false, true);
+
+  // G-stage leaf change: a GPA action of another VMID leaves it, of the VMID removes it
+  builder.map(g_space, 0x20'0000, 0xA100'0000, 0, PTE_LEAF_RW | PTE_U);
+  model.note_table_change(builder);
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0xA000'0234)).ok, "old G-stage leaf");
+  shoot(model, 0x1, make_action(SdKind::Gpa, false, 8, 0x20'0000, 1));
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0xA000'0234)).ok, "GPA of another VMID");
+  shoot(model, 0x1, make_action(SdKind::Gpa, false, 9, 0x20'0000, 1));
+  expect_true(!model.check_response(0, ctx, load, pa_rsp(0xA000'0234)).ok, "GPA of the VMID");
+  expect_true(model.check_response(1, ctx, load, pa_rsp(0xA000'0234)).ok, "GPA leaves other harts");
+
+  // The G-stage leaf of a VS table moves to a copy with another leaf
+  const uint64_t table_gpa = builder.pte_guest_addr(vs_space, 0x1000, 0) & ~uint64_t{0xFFF};
+  const uint64_t table_pa = builder.pte_addr(vs_space, 0x1000, 0) & ~uint64_t{0xFFF};
+  const uint64_t copy = builder.alloc_pages(1);
+  for (uint64_t i = 0; i < 4096; i += 8) {
+    mem.write64(copy + i, mem.read64(table_pa + i));
+  }
+  mem.write64(copy + 8, pte_make(0x30'0000, PTE_LEAF_RWX));
+  builder.map(g_space, 0x30'0000, 0xA200'0000, 0, PTE_LEAF_RW | PTE_U);
+  builder.take_journal();
+  builder.map(g_space, table_gpa, copy, 0, PTE_LEAF_RW | PTE_U);
+  model.note_table_change(builder);
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0xA200'0234)).ok, "new VS table");
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0xA100'0234)).ok, "old VS table");
+  shoot(model, 0x1, make_action(SdKind::Addr, true, 9, 0x1000, 1));
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0xA100'0234)).ok, "ADDR keeps nested entries");
+  shoot(model, 0x1, make_action(SdKind::Gpa, false, 8, table_gpa, 1));
+  shoot(model, 0x1, make_action(SdKind::Gpa, false, 9, 0x7000'0000, 1));
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0xA100'0234)).ok, "TLB refilled before the GPA");
+  shoot(model, 0x1, make_action(SdKind::Addr, true, 9, 0x1000, 1));
+  expect_true(!model.check_response(0, ctx, load, pa_rsp(0xA100'0234)).ok, "GPA of the VMID, then ADDR");
+
+  // VMID action covers G-stage pointers
+  const uint64_t g_pointer = builder.read_pte(g_space, 0x20'0000, 1);
+  const uint64_t g_copy = builder.alloc_pages(1);
+  for (uint64_t i = 0; i < 4096; i += 8) {
+    mem.write64(g_copy + i, mem.read64(pte_phys(g_pointer) + i));
+  }
+  mem.write64(g_copy + 8 * ((0x30'0000 >> 12) & 0x1FF), pte_make(0xA300'0000, PTE_LEAF_RW | PTE_U));
+  builder.set_pte(g_space, 0x20'0000, 1, pte_make(g_copy, PTE_V));
+  model.note_table_change(builder);
+  expect_true(model.check_response(0, ctx, load, pa_rsp(0xA300'0234)).ok, "new G-stage table");
+  shoot(model, 0xF, make_action(SdKind::All, true, 9, 0, 0));
+  expect_true(model.check_response(2, ctx, load, pa_rsp(0xA200'0234)).ok, "VS ALL keeps the G-stage cache");
+  shoot(model, 0x1, make_action(SdKind::Vmid, false, 9, 0, 0));
+  expect_true(!model.check_response(0, ctx, load, pa_rsp(0xA200'0234)).ok, "VMID covers G-stage pointers");
+  expect_true(model.check_response(2, ctx, load, pa_rsp(0xA200'0234)).ok,
+              "walk cache cleared before the hart's TLB");
+  shoot(model, 0x4, make_action(SdKind::Vmid, false, 9, 0, 0));
+  expect_true(!model.check_response(2, ctx, load, pa_rsp(0xA200'0234)).ok, "hart cleared later");
+}
+
+void offline_and_random() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+
+  const int space = builder.new_space(Mode::Sv48);
+  HartCtx ctx;
+  ctx.satp = builder.satp(space, 2);
+  builder.map(space, 0x1000, 0x9000'0000, 0, PTE_LEAF_RW);
+  builder.take_journal();
+  const XlateReq load = request(0x1000, Access::Load);
+
+  // A hart taken offline and back comes back empty
+  builder.map(space, 0x1000, 0x9100'0000, 0, PTE_LEAF_RW);
+  model.note_table_change(builder);
+  model.note_online(0xB);
+  model.note_online(0xF);
+  expect_true(!model.check_response(2, ctx, load, pa_rsp(0x9000'0000)).ok, "offline hart comes back empty");
+  expect_true(model.check_response(1, ctx, load, pa_rsp(0x9000'0000)).ok, "online hart may keep old");
+
+  // A change of ONLINE in flight allows done or skipped
+  SdRequest sd;
+  set_target(sd.targets, 1);
+  sd.actions.push_back(make_action(SdKind::All, false, 0, 0, 0));
+  const int id = model.note_doorbell(sd);
+  model.note_online(0xD);
+  expect_true(model.expect(id).allowed[1] == ((1u << ST_DONE) | (1u << ST_SKIPPED)), "online change in flight");
+  model.note_online(0xF);
+
+  // ALL of every scope to every hart covers everything older
+  shoot(model, 0xF, make_action(SdKind::All, false, 0, 0, 0));
+  expect_true(!model.check_response(1, ctx, load, pa_rsp(0x9000'0000)).ok, "scope S ALL");
+  Action every = make_action(SdKind::All, false, 0, 0, 0);
+  every.every = true;
+  shoot(model, 0xF, every);
+
+  // Payload in memory
+  std::vector<Action> actions = {make_action(SdKind::Addr, false, 0, 0x4000'0000, 3), every};
+  write_payload(mem, 0x7000'0000, actions);
+  const std::vector<Action> back = read_payload(mem, 0x7000'0000, 2);
+  expect_true(back.size() == 2 && back[0].address == 0x4000'0000 && back[0].pages == 3 && back[1].every,
+              "payload round trip");
+
+  // Random tables give a mix of answers and never more than 4 reads single stage
+  RandomFill fill;
+  fill.va_base = 0x10'0000'0000;
+  fill.clear_ad = true;
+  const std::vector<RandomProbe> probes = builder.random_fill(space, 7, fill);
+  unsigned faults = 0;
+  unsigned translations = 0;
+  bool reads_ok = true;
+  for (const RandomProbe& probe : probes) {
+    for (int access = 0; access < 6; ++access) {
+      const WalkResult walk = model.walk(ctx, request(probe.va, static_cast<Access>(access % 3), access >= 3));
+      (walk.rsp.fault ? faults : translations) += 1;
+      reads_ok = reads_ok && walk.steps.size() <= 4 && (!walk.rsp.fault || walk.rsp.tval == probe.va);
+    }
+  }
+  expect_true(faults > 20 && translations > 20 && reads_ok, "random tables",
+              std::to_string(faults) + " faults " + std::to_string(translations) + " translations");
+}
+
+void random_two_stage() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x1000'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  const int g_space = builder.new_space(Mode::Sv48x4);
+  const int vs_space = builder.new_space(Mode::Sv48, g_space, 0x1'0000'0000);
+  HartCtx ctx;
+  ctx.vsatp = builder.satp(vs_space, 4);
+  ctx.hgatp = builder.hgatp(g_space, 2);
+  ctx.vsum = true;
+
+  RandomFill guest;
+  guest.va_base = 0x7FFF'0000'0000;
+  guest.pa_base = 0x4000'0000;
+  guest.pa_span = 0x400'0000;
+  guest.max_level = 1;
+  guest.bad_percent = 10;
+  const std::vector<RandomProbe> probes = builder.random_fill(vs_space, 11, guest);
+
+  // Guest memory in 2 MiB pages, some split into random 4 KiB pages, and a
+  // few VS table pages given bad G-stage leaves
+  for (uint64_t gpa = 0x4000'0000; gpa < 0x4400'0000; gpa += 0x20'0000) {
+    builder.map(g_space, gpa, 0x10'0000'0000 + gpa, 1, PTE_LEAF_RWX | PTE_U);
+  }
+  RandomFill host;
+  host.mappings = 16;
+  host.va_base = 0x4000'0000;
+  host.va_span = 0x400'0000;
+  host.pa_base = 0x20'0000'0000;
+  host.max_level = 0;
+  host.user_percent = 100;
+  host.bad_percent = 30;
+  builder.random_fill(g_space, 12, host);
+  RandomFill tables = host;
+  tables.mappings = 4;
+  tables.va_base = 0x1'0000'0000;
+  tables.va_span = 0x8000;
+  tables.bad_percent = 100;
+  builder.random_fill(g_space, 13, tables);
+
+  unsigned kinds[4] = {0, 0, 0, 0};
+  unsigned implicit = 0;
+  unsigned most_reads = 0;
+  for (const RandomProbe& probe : probes) {
+    for (int access = 0; access < 3; ++access) {
+      const WalkResult walk = model.walk(ctx, request(probe.va, static_cast<Access>(access), false, true));
+      const uint8_t cause = walk.rsp.cause;
+      kinds[!walk.rsp.fault ? 0 : cause >= 20 ? 2 : cause >= 12 ? 1 : 3] += 1;
+      implicit += walk.rsp.implicit ? 1 : 0;
+      most_reads = std::max(most_reads, static_cast<unsigned>(walk.steps.size()));
+    }
+  }
+  expect_true(kinds[0] > 0 && kinds[1] > 0 && kinds[2] > 0 && kinds[3] == 0 && implicit > 0 && most_reads <= 24,
+              "random two-stage tables",
+              std::to_string(kinds[0]) + " translations " + std::to_string(kinds[1]) + " page " +
+                  std::to_string(kinds[2]) + " guest (" + std::to_string(implicit) + " implicit) " +
+                  std::to_string(most_reads) + " reads at most");
+}
+
+// =============================================================================
+// Random remaps against a simple TLB that purges as specified
+// =============================================================================
+
+struct RemapCounts {
+  unsigned refused = 0;
+  unsigned stale = 0;
+};
+
+RemapCounts remap_run(uint64_t seed, bool purge_hart0) {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  const int space = builder.new_space(Mode::Sv39);
+  HartCtx ctx;
+  ctx.satp = builder.satp(space, 1);
+
+  // 32 pages of 4 KiB and 4 of 2 MiB
+  std::mt19937_64 rng(seed);
+  auto page_va = [](unsigned page) {
+    return page < 32 ? 0x4000'0000 + uint64_t{page} * 0x1000 : 0x5000'0000 + uint64_t{page - 32} * 0x20'0000;
+  };
+  auto remap = [&](unsigned page) {
+    const int level = page < 32 ? 0 : 1;
+    builder.map(space, page_va(page), 0x1'0000'0000 + (rng() % 4096) * (uint64_t{1} << level_shift(level)), level,
+                PTE_LEAF_RW);
+  };
+  for (unsigned page = 0; page < 36; ++page) {
+    remap(page);
+  }
+  builder.take_journal();
+
+  // Per hart: page to cached base address
+  std::vector<std::map<unsigned, uint64_t>> tlb(4);
+  RemapCounts counts;
+  for (int step = 0; step < 3000; ++step) {
+    const unsigned op = rng() % 10;
+    const unsigned page = rng() % 36;
+    const unsigned hart = rng() % 4;
+    if (op < 7) {
+      const uint64_t offset = page < 32 ? (rng() % 512) * 8 : (rng() % 0x40000) * 8;
+      const XlateReq req = request(page_va(page) + offset, Access::Load);
+      auto hit = tlb[hart].find(page);
+      if (hit == tlb[hart].end()) {
+        const WalkResult walk = model.walk(ctx, req);
+        hit = tlb[hart].emplace(page, walk.rsp.paddr - offset).first;
+      }
+      counts.stale += model.walk(ctx, req).rsp.paddr != hit->second + offset ? 1 : 0;
+      counts.refused += model.check_response(hart, ctx, req, pa_rsp(hit->second + offset)).ok ? 0 : 1;
+    } else if (op < 9) {
+      remap(page);
+      model.note_table_change(builder);
+    } else {
+      const uint64_t start = page_va(page) + (page < 32 ? 0 : (rng() % 512) * 0x1000);
+      const uint16_t pages = static_cast<uint16_t>(1 + rng() % 8);
+      const unsigned targets = 1 + static_cast<unsigned>(rng() % 15);
+      shoot(model, targets, make_action(SdKind::Addr, false, 0, start, pages));
+      for (unsigned target = 0; target < 4; ++target) {
+        if (!(targets >> target & 1) || (target == 0 && !purge_hart0)) {
+          continue;
+        }
+        for (auto it = tlb[target].begin(); it != tlb[target].end();) {
+          const uint64_t size = it->first < 32 ? 0x1000 : 0x20'0000;
+          const uint64_t base = page_va(it->first);
+          const bool overlap = base < start + pages * uint64_t{0x1000} && start < base + size;
+          it = overlap ? tlb[target].erase(it) : std::next(it);
+        }
+      }
+    }
+  }
+  return counts;
+}
+
+// Same, with 4 KiB pages in four 2 MiB regions, non-leaf remaps and a walk
+// cache shared by the harts that ASID and ALL actions clear
+RemapCounts table_run(uint64_t seed, bool purge_walk_cache) {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  const int space = builder.new_space(Mode::Sv39);
+  HartCtx ctx;
+  ctx.satp = builder.satp(space, 1);
+  std::mt19937_64 rng(seed);
+
+  auto page_va = [](unsigned page) { return 0x4000'0000 + uint64_t{page / 8} * 0x20'0000 + (page % 8) * 0x1000; };
+  auto target = [&]() { return 0x1'0000'0000 + (rng() % 4096) * uint64_t{0x1000}; };
+  for (unsigned page = 0; page < 32; ++page) {
+    builder.map(space, page_va(page), target(), 0, PTE_LEAF_RW);
+  }
+  builder.take_journal();
+
+  // Walk cache: (level, VA >> level shift) to the next table
+  std::map<std::pair<int, uint64_t>, uint64_t> walk_cache;
+  auto walk = [&](uint64_t va) {
+    uint64_t table = builder.root(space);
+    int level = 2;
+    for (int cached = 1; cached <= 2; ++cached) {
+      auto hit = walk_cache.find({cached, va >> level_shift(cached)});
+      if (hit != walk_cache.end()) {
+        table = hit->second;
+        level = cached - 1;
+        break;
+      }
+    }
+    for (;; --level) {
+      const uint64_t pte = mem.read64(table + (va >> level_shift(level) & 0x1FF) * 8);
+      if (!(pte & PTE_R)) {
+        table = pte_phys(pte);
+        walk_cache[{level, va >> level_shift(level)}] = table;
+        continue;
+      }
+      return pte_phys(pte);
+    }
+  };
+
+  std::vector<std::map<unsigned, uint64_t>> tlb(4);
+  RemapCounts counts;
+  for (int step = 0; step < 3000; ++step) {
+    const unsigned op = rng() % 12;
+    const unsigned page = rng() % 32;
+    const unsigned hart = rng() % 4;
+    if (op < 8) {
+      const uint64_t offset = (rng() % 512) * 8;
+      const XlateReq req = request(page_va(page) + offset, Access::Load);
+      auto hit = tlb[hart].find(page);
+      if (hit == tlb[hart].end()) {
+        hit = tlb[hart].emplace(page, walk(page_va(page))).first;
+      }
+      counts.stale += model.walk(ctx, req).rsp.paddr != hit->second + offset ? 1 : 0;
+      counts.refused += model.check_response(hart, ctx, req, pa_rsp(hit->second + offset)).ok ? 0 : 1;
+    } else if (op == 8) {
+      builder.map(space, page_va(page), target(), 0, PTE_LEAF_RW);
+      model.note_table_change(builder);
+    } else if (op == 9) {
+      // Point the region at a changed copy of its leaf table
+      const uint64_t old_table = pte_phys(builder.read_pte(space, page_va(page), 1));
+      const uint64_t copy = builder.alloc_pages(1);
+      for (uint64_t i = 0; i < 4096; i += 8) {
+        mem.write64(copy + i, mem.read64(old_table + i));
+      }
+      mem.write64(copy + (page_va(page) >> 12 & 0x1FF) * 8, pte_make(target(), PTE_LEAF_RW));
+      builder.set_pte(space, page_va(page), 1, pte_make(copy, PTE_V));
+      model.note_table_change(builder);
+    } else {
+      const unsigned targets = 1 + static_cast<unsigned>(rng() % 15);
+      const unsigned kind = rng() % 3;
+      Action action = make_action(SdKind::Addr, false, 0, page_va(page), static_cast<uint16_t>(1 + rng() % 4));
+      if (kind == 1) {
+        action.kind = static_cast<uint8_t>(SdKind::Asid);
+        action.asid = 1;
+      } else if (kind == 2) {
+        action.kind = static_cast<uint8_t>(SdKind::All);
+      }
+      shoot(model, targets, action);
+      if (kind != 0 && purge_walk_cache) {
+        walk_cache.clear();
+      }
+      for (unsigned hart_index = 0; hart_index < 4; ++hart_index) {
+        if (!(targets >> hart_index & 1)) {
+          continue;
+        }
+        for (auto it = tlb[hart_index].begin(); it != tlb[hart_index].end();) {
+          const uint64_t base = page_va(it->first);
+          const bool overlap = base < action.address + action.pages * uint64_t{0x1000} && action.address <= base;
+          it = (kind != 0 || overlap) ? tlb[hart_index].erase(it) : std::next(it);
+        }
+      }
+    }
+  }
+  return counts;
+}
+
+void remap_random() {
+  for (uint64_t seed = 1; seed <= 4; ++seed) {
+    const RemapCounts good = remap_run(seed, true);
+    const RemapCounts bad = remap_run(seed, false);
+    expect_true(good.refused == 0 && good.stale > 0, "random remaps, purging TLB",
+                std::to_string(good.refused) + " refused, " + std::to_string(good.stale) + " stale");
+    expect_true(bad.refused > 0, "random remaps, hart 0 never purged", "no stale answer caught");
+    const RemapCounts tables = table_run(seed, true);
+    const RemapCounts stuck = table_run(seed, false);
+    expect_true(tables.refused == 0 && tables.stale > 0, "random table moves, walk cache purged",
+                std::to_string(tables.refused) + " refused, " + std::to_string(tables.stale) + " stale");
+    expect_true(stuck.refused > 0, "random table moves, walk cache never purged", "no stale answer caught");
+  }
+}
+
+}  // namespace
+
+int main() {
+  single_stage();
+  native_build();
+  two_stage();
+  scoreboard();
+  guest_coverage();
+  offline_and_random();
+  random_two_stage();
+  remap_random();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

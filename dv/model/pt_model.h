@@ -1,0 +1,311 @@
+// =============================================================================
+// pt_model.h : transaction-level model of translation and shootdown
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "pt_builder.h"
+#include "sparse_mem.h"
+
+namespace model {
+
+// =============================================================================
+// Translation types
+// =============================================================================
+
+enum class Build : uint8_t { Hyp, Native };
+
+// Same encoding as the access type of the design
+enum class Access : uint8_t { Fetch = 0, Load = 1, Store = 2 };
+
+constexpr uint8_t EXC_INST_ACCESS  = 1;
+constexpr uint8_t EXC_LOAD_ACCESS  = 5;
+constexpr uint8_t EXC_STORE_ACCESS = 7;
+constexpr uint8_t EXC_INST_PAGE    = 12;
+constexpr uint8_t EXC_LOAD_PAGE    = 13;
+constexpr uint8_t EXC_STORE_PAGE   = 15;
+constexpr uint8_t EXC_INST_GUEST   = 20;
+constexpr uint8_t EXC_LOAD_GUEST   = 21;
+constexpr uint8_t EXC_STORE_GUEST  = 23;
+
+// Context inputs of one hart, sampled when a request is accepted
+struct HartCtx {
+  uint64_t satp = 0;
+  uint64_t vsatp = 0;
+  uint64_t hgatp = 0;
+  bool     sum = false;
+  bool     mxr = false;
+  bool     vsum = false;
+  bool     vmxr = false;
+  bool     adue = false;
+  bool     hadue = false;
+};
+
+struct XlateReq {
+  uint8_t  tag = 0;
+  uint64_t vaddr = 0;
+  Access   access = Access::Load;
+  bool     priv_u = false;
+  bool     virt = false;
+  bool     hlvx = false;
+};
+
+struct XlateRsp {
+  uint8_t  tag = 0;
+  bool     fault = false;
+  uint64_t paddr = 0;
+  uint8_t  cause = 0;
+  uint64_t tval = 0;
+  uint64_t tval2 = 0;
+  bool     implicit = false;
+};
+
+// Everything but the tag
+bool same_answer(const XlateRsp& a, const XlateRsp& b);
+std::string to_string(const XlateRsp& rsp);
+std::string to_string(const XlateReq& req);
+
+// AtomicCompare that a walk issues to set A or D
+struct PteUpdate {
+  uint64_t addr = 0;
+  uint64_t compare = 0;
+  uint64_t swap = 0;
+};
+
+enum class Stage : uint8_t { First, G };
+
+// One PTE read. For a G-stage read, gpa is the guest physical address being
+// translated, and table the VS level whose PTE it holds, or -1 for the
+// address of the access itself.
+struct WalkStep {
+  uint64_t addr = 0;
+  uint64_t value = 0;
+  Stage    stage = Stage::First;
+  int      level = 0;
+  int      table = -1;
+  uint64_t gpa = 0;
+};
+
+struct WalkResult {
+  XlateRsp rsp;
+  std::vector<PteUpdate> updates;            // in issue order
+  std::vector<WalkStep> steps;               // every PTE read, in order
+
+  // Attributes of the translation. page_shift is the first-stage leaf, the
+  // G-stage leaf under a Bare VS-stage, or 64 when no stage translates. With
+  // a fault it is the region of the first-stage PTE that faulted.
+  uint64_t vaddr = 0;
+  bool     virt = false;
+  uint16_t asid = 0;
+  uint16_t vmid = 0;
+  bool     global = false;
+  unsigned page_shift = 12;
+  unsigned g_page_shift = 12;                // G-stage leaf, 64 for Bare
+  uint64_t gpa = 0;                          // guest physical address (V=1)
+};
+
+struct CheckResult {
+  bool ok = true;
+  std::string message;
+};
+
+// =============================================================================
+// Shootdown types
+// =============================================================================
+
+enum class SdKind : uint8_t { Addr = 0, Asid = 1, Gpa = 2, Vmid = 3, All = 4 };
+
+constexpr uint8_t ST_NONE    = 0;
+constexpr uint8_t ST_DONE    = 1;
+constexpr uint8_t ST_SKIPPED = 2;
+constexpr uint8_t ST_TIMEOUT = 3;
+
+constexpr unsigned SD_TARGETS       = 128;
+constexpr unsigned SD_CLUSTER_HARTS = 16;
+constexpr unsigned SD_MAX_ACTIONS   = 8;
+constexpr unsigned SD_MAX_PAGES     = 512;
+constexpr uint64_t SD_STATUS_OFFSET = 128;
+constexpr uint64_t SD_RECORD_OFFSET = 160;
+
+// Payload action, one field per field of the 16-byte format
+struct Action {
+  uint8_t  kind = 0;
+  bool     scope_vs = false;
+  bool     use_asid = false;
+  bool     every = false;
+  uint16_t pages = 0;
+  uint16_t asid = 0;
+  uint16_t vmid = 0;
+  uint64_t address = 0;
+};
+
+void encode_action(const Action& action, uint8_t bytes[16]);
+Action decode_action(const uint8_t bytes[16]);
+
+// Payload tables in memory, action i at base + 16 * i
+void write_payload(SparseMem& mem, uint64_t base, const std::vector<Action>& actions);
+std::vector<Action> read_payload(const SparseMem& mem, uint64_t base, unsigned count);
+
+bool action_malformed(const Action& action, Build build);
+
+// The action as executed: a malformed one becomes ALL with every set
+Action executed_action(const Action& action, Build build);
+
+// Target mask bit 16 * cluster + hart
+using TargetMask = std::array<uint64_t, 2>;
+
+bool target_bit(const TargetMask& mask, unsigned target);
+void set_target(TargetMask& mask, unsigned target);
+
+struct SdRequest {
+  TargetMask targets{};
+  std::vector<Action> actions;
+  bool       payload_error = false;        // the payload read is answered with an error
+};
+
+// Allowed statuses of every target as a mask of 1 << status
+struct SdExpect {
+  uint16_t seq = 0;
+  std::array<uint8_t, SD_TARGETS> allowed{};
+  bool     malformed = false;
+  bool     payload_error = false;
+};
+
+uint8_t status_of(const uint8_t vector[32], unsigned target);
+
+// Expected statuses without model state. Harts in changed_mask had their
+// ONLINE bit changed while the request was in flight.
+SdExpect expect_statuses(const SdRequest& request, Build build, unsigned num_harts, unsigned cluster_id,
+                         uint32_t online_mask, uint32_t changed_mask, bool allow_local_timeout);
+
+// Status vector and completion record against an expectation
+CheckResult check_completion(const SdExpect& expected, const uint8_t status[32], const uint8_t record[16]);
+
+// Doorbell refusal reason, 0 when accepted. Reason 2 wins over 3, and 3 over 1.
+uint8_t doorbell_refusal(const SdRequest& request, unsigned num_harts, unsigned cluster_id,
+                         unsigned slots_in_use);
+
+// =============================================================================
+// Model
+// =============================================================================
+
+// Reference model of one cluster over the memory behind the AXI port. Page
+// table writes are told to the model after they are made, and shootdown
+// requests when their doorbell is accepted and when their completion record
+// is seen. The journal of the initial table build should be dropped, or its
+// empty tables count as older answers. An ASID or VMID must keep one root
+// table, because cached entries are not tagged with the root.
+class PtModel {
+ public:
+  PtModel(SparseMem& mem, Build build, unsigned num_harts, unsigned cluster_id);
+
+  // ---------------------------------------------------------------------------
+  // Translation against the current memory, without writing it
+  // ---------------------------------------------------------------------------
+  WalkResult walk(const HartCtx& ctx, const XlateReq& req) const;
+
+  // A response is accepted when it equals the current answer, or the answer of
+  // older page tables that no completed shootdown has covered for this hart
+  CheckResult check_response(unsigned hart, const HartCtx& ctx, const XlateReq& req,
+                             const XlateRsp& rsp) const;
+
+  // The A and D bits of a walk's updates are set in memory
+  CheckResult check_updates(const std::vector<PteUpdate>& updates) const;
+
+  // ---------------------------------------------------------------------------
+  // Software events
+  // ---------------------------------------------------------------------------
+  // With walks_idle the harness promises that no translation request was
+  // outstanding while the writes were made. Old values that no cache can
+  // hold (invalid PTEs, leaves without A) are then not accepted as answers.
+  void note_table_change(const std::vector<PteWrite>& writes, bool walks_idle = false);
+  void note_table_change(PtBuilder& builder, bool walks_idle = false) {
+    note_table_change(builder.take_journal(), walks_idle);
+  }
+  void note_online(uint32_t online_mask);
+  void note_reset();
+
+  // ---------------------------------------------------------------------------
+  // Shootdown
+  // ---------------------------------------------------------------------------
+  int note_doorbell(const SdRequest& request);
+  uint16_t sequence(int request) const;
+  SdExpect expect(int request) const;
+
+  // Checks the status vector and record, then applies the request's coverage
+  CheckResult note_completion(int request, const uint8_t status[32], const uint8_t record[16]);
+
+  // Local targets may also time out (a short SD_TIMEOUT)
+  bool allow_local_timeout = false;
+
+  Build build() const { return build_; }
+  unsigned num_harts() const { return num_harts_; }
+  unsigned cluster_id() const { return cluster_id_; }
+  uint32_t online() const { return online_; }
+
+ private:
+  // Old values of reverted PTEs, each with the diff it came from
+  struct Overlay {
+    struct Entry {
+      uint64_t value;
+      size_t   diff;
+    };
+    std::map<uint64_t, Entry> entries;
+    const Entry* find(uint64_t addr) const;
+  };
+
+  struct Diff {
+    std::vector<PteWrite> writes;
+    uint64_t stamp = 0;
+    bool     walks_idle = false;
+  };
+
+  struct Request {
+    SdRequest request;
+    std::vector<Action> executed;
+    uint16_t seq = 0;
+    uint64_t issue_stamp = 0;
+    size_t   diff_count = 0;
+    uint32_t online_at_doorbell = 0;
+    bool     completed = false;
+    uint64_t complete_stamp = 0;
+    std::array<uint8_t, SD_TARGETS> status{};
+  };
+
+  WalkResult walk_with(const HartCtx& ctx, const XlateReq& req, const Overlay* overlay) const;
+  bool stale_covered(unsigned hart, const WalkResult& stale, const WalkStep& step, size_t diff) const;
+  bool hart_flushed_after(unsigned hart, uint64_t stamp) const;
+  bool local_target(const Request& request, unsigned hart) const;
+  bool any_local_target(const Request& request) const;
+
+  SparseMem& mem_;
+  Build      build_;
+  unsigned   num_harts_;
+  unsigned   cluster_id_;
+  uint32_t   online_;
+  uint16_t   next_seq_ = 1;
+  uint64_t   stamp_ = 0;
+
+  std::vector<Diff> diffs_;
+  std::vector<Request> requests_;
+
+  // Diffs before the horizon are covered everywhere by an ALL request
+  size_t horizon_ = 0;
+
+  // Offline periods per hart; the TLBs are empty when the hart comes back
+  struct OfflinePeriod {
+    uint64_t offline_stamp = 0;
+    uint64_t online_stamp = 0;
+  };
+  std::vector<uint64_t> online_change_stamp_;
+  std::vector<uint64_t> offline_since_;
+  std::vector<std::vector<OfflinePeriod>> offline_periods_;
+};
+
+}  // namespace model
