@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 SEED      ?= 1
 
-.PHONY: all lint elab synth test unit top spike mutants model clean
+.PHONY: all lint elab synth test unit refmodel top spike mutants model clean
 
 all: lint elab test
 
@@ -52,7 +52,7 @@ synth-%:
 # =============================================================================
 # Tests
 # =============================================================================
-test: unit top spike
+test: unit refmodel top spike
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 
@@ -69,6 +69,11 @@ top:
 
 spike:
 	$(PT_ROOT)/dv/spike/run.sh
+
+refmodel:
+	mkdir -p $(BUILD)/refmodel
+	g++ -std=c++17 -O2 -Wall -Wextra $(PT_ROOT)/dv/model/*.cpp -o $(BUILD)/refmodel/selftest
+	$(BUILD)/refmodel/selftest
 
 # =============================================================================
 # Mutants of the units whose own tests pass
