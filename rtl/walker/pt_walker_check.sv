@@ -43,6 +43,7 @@ module pt_walker_check
   logic                     perm_dep;
   logic                     need_dirty;
   logic                     adue;
+  logic                     after_vs_leaf;
   logic                     range_bad;
   logic                     guest_width_bad;
 
@@ -110,6 +111,12 @@ module pt_walker_check
 
   assign adue = first_stage ? ctx.adue : ctx.g_adue;
 
+  // A G-stage fault of the final address or of a VS-stage A/D update comes
+  // after the VS leaf passed checks of this access type. Another access type
+  // could have faulted at that leaf first, so the fault goes only to waiters
+  // of the same access.
+  assign after_vs_leaf = !first_stage && slot_i.gpur != GP_TABLE;
+
   // ===========================================================================
   // Address range
   // ===========================================================================
@@ -153,6 +160,7 @@ module pt_walker_check
     if (rsp_i && err_i) begin
       chk_o.fault    = 1'b1;
       chk_o.kind     = FLT_ACCESS;
+      chk_o.dep      = after_vs_leaf || slot_i.phase == PH_VS_AD;
       chk_o.implicit = 1'b0;
       chk_o.gpa      = '0;
     end else begin
@@ -169,6 +177,7 @@ module pt_walker_check
         PH_GLOOK: begin
           chk_o.fault = guest_width_bad;
           chk_o.kind  = FLT_GUEST;
+          chk_o.dep   = after_vs_leaf;
         end
         PH_VS_PTE, PH_G_PTE: begin
           chk_o.kind = first_stage ? FLT_PAGE : FLT_GUEST;
@@ -181,9 +190,10 @@ module pt_walker_check
           end
           if (bad_pte || (leaf && misaligned) || (leaf && !first_stage && !user)) begin
             chk_o.fault = 1'b1;
+            chk_o.dep   = after_vs_leaf;
           end else if (leaf && !perm_ok) begin
             chk_o.fault = 1'b1;
-            chk_o.dep   = perm_dep;
+            chk_o.dep   = perm_dep || after_vs_leaf;
           end else if (leaf && (!accessed || (need_dirty && !dirty))) begin
             if (adue) begin
               chk_o.need_ad = 1'b1;
@@ -200,6 +210,6 @@ module pt_walker_check
   end
 
   `PT_ASSERT(check_fault_or_update, !(chk_o.fault && chk_o.need_ad))
-  `PT_ASSERT(check_access_plain, chk_o.kind == FLT_ACCESS |-> !chk_o.dep && !chk_o.implicit)
+  `PT_ASSERT(check_access_plain, chk_o.kind == FLT_ACCESS |-> !chk_o.implicit)
 
 endmodule

@@ -411,7 +411,7 @@ package tb_walker_ref_pkg;
           gs = g_translate(req, slot_gpa, GA_PTE_WRITE);
           if (gs.fault) begin
             x.kind     = gs.kind;
-            x.dep      = gs.dep;
+            x.dep      = 1;
             x.implicit = gs.kind == FLT_GUEST;
             x.gpa      = gs.kind == FLT_GUEST ? slot_gpa : '0;
             return x;
@@ -437,9 +437,10 @@ package tb_walker_ref_pkg;
           },
           req.access == ACC_FETCH ? GA_FETCH : req.access == ACC_STORE ? GA_STORE : GA_LOAD
       );
+      // Reached only after the VS leaf passed this access's checks
       if (gs.fault) begin
         x.kind     = gs.kind;
-        x.dep      = gs.dep;
+        x.dep      = 1;
         x.implicit = 0;
         x.gpa      = gs.kind == FLT_GUEST ? {gpa[PA_W-1:12], 12'h000} : '0;
         return x;

@@ -418,7 +418,8 @@ task automatic test_two_stage_faults();
     end
   end
 
-  // G-stage faults of the data page: 20, 21, 23
+  // G-stage faults of the data page: 20, 21, 23. They follow the VS leaf
+  // check of this access, so they are access dependent.
   va  = 64'h10_0000_0000;
   gpa = map_guest(c, va, 0, V | R | W | X | U | A | D, 0, V | R | U | A | D);
   walk_one(0, make_req(c, va, ACC_STORE, 1'b1, 0), got);
@@ -429,11 +430,11 @@ task automatic test_two_stage_faults();
   va  = 64'h10_4000_0000;
   gpa = map_guest(c, va, 0, V | R | W | X | U | A | D, 0, V | R | W | X | A | D);
   walk_one(1, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
-  expect_fault("G leaf without U", got, FLT_GUEST, 0, 0);
+  expect_fault("G leaf without U", got, FLT_GUEST, 1, 0);
   va  = 64'h10_8000_0000;
   gpa = map_guest(c, va, 0, V | R | W | X | U | A | D, 0, '0);
   walk_one(1, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
-  expect_fault("G leaf invalid", got, FLT_GUEST, 0, 0);
+  expect_fault("G leaf invalid", got, FLT_GUEST, 1, 0);
   if (got.fault.gpa != gpa) fail($sformatf("gpa %h, expected %h", got.fault.gpa, gpa));
 
   // VS-stage faults: 12, 13, 15
@@ -471,14 +472,14 @@ task automatic test_two_stage_faults();
   va = 64'h4000_0000;
   map_s(c39.s_root, MODE_SV39, 1'b1, c39.g_root, c39.g_mode, va, 44'h2000_0000, 0, V | R | A, '0);
   walk_one(4, make_req(c39, va, ACC_LOAD, 1'b0, 0), got);
-  expect_fault("GPA above 41 bits", got, FLT_GUEST, 0, 0);
+  expect_fault("GPA above 41 bits", got, FLT_GUEST, 1, 0);
   if (got.fault.gpa != 56'h200_0000_0000) fail($sformatf("gpa %h", got.fault.gpa));
 
   // GPA above the G-stage width: the fault keeps every bit of it
   va = 64'h25_0000_0000;
   map_s(c.s_root, MODE_SV48, 1'b1, c.g_root, c.g_mode, va, 44'h834_5678_9abc, 0, V | R | U | A, '0);
   walk_one(4, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
-  expect_fault("GPA above 50 bits", got, FLT_GUEST, 0, 0);
+  expect_fault("GPA above 50 bits", got, FLT_GUEST, 1, 0);
   if (got.fault.gpa != 56'h83_4567_89ab_c000) fail($sformatf("gpa %h", got.fault.gpa));
 
   // Access fault on a G-stage PTE
@@ -495,7 +496,7 @@ task automatic test_two_stage_faults();
     err_word[word(slot_pa+addr_t'(((gpa>>12)&56'h1ff)*8))] = 1;
   end
   walk_one(5, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
-  expect_fault("error on the G leaf read", got, FLT_ACCESS, 0, 0);
+  expect_fault("error on the G leaf read", got, FLT_ACCESS, 1, 0);
 
   // VS A/D update: a guest write that sets the G-stage D bit of the table page
   c.adue    = 1'b1;
