@@ -537,7 +537,10 @@ and WERR words. The slot is freed all the same.
 A targeted hart stops accepting translation requests while it applies a
 request (a quiesce window), then resumes. Requests already accepted are not
 lost. A miss that was outstanding when the window opened is asked again
-afterwards. The hold lasts about 15 cycles for a request with one ADDR
+afterwards. The window closes only after the walker has applied every
+request of the window, because a walk started earlier could otherwise read
+a walk-cache entry that the walker has yet to remove. A window stops
+admitting requests on a request boundary. The hold lasts about 15 cycles for a request with one ADDR
 action, and about 270 cycles for one that needs a sweep of the L2 TLB.
 Requests that arrive while a window is open join it for up to 64 cycles. A
 hart with a miss that a stream of shootdowns has already sent back twice
@@ -560,9 +563,13 @@ cycles for joining plus the hold of each earlier request.
 
 Clearing a hart's bit in ONLINE takes the hart offline. The hart finishes
 the action it is applying, stops accepting requests, completes every request
-it has accepted, and then clears its TLBs. Requests dispatched to it
-meanwhile are acknowledged as skipped once its TLBs are clear and the walker
-has applied them. From then on the hart is skipped and accepts no request.
+it has accepted, and then clears its TLBs. Its misses keep walking in this
+phase, so that every accepted request is answered. A request that the hart
+had applied in full when it started going offline is acknowledged as done.
+Requests dispatched to it meanwhile are acknowledged as skipped once its
+TLBs are clear and the walker has applied them. From then on the hart is
+skipped and accepts no request. A bit set again while the hart is going
+offline takes effect after its TLBs are clear.
 
 Setting the bit again makes the hart a target of later requests. Its ports
 open once the walker has applied every request dispatched before that
