@@ -46,11 +46,16 @@ while IFS=$'\t' read -r id kind file line test old new; do
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$copy/"
 
+  # A line that moved is found again by its text, if that text is unique
   current="$(sed -n "${line}p" "$copy/$file")"
   if [ "$current" != "$old" ]; then
-    echo "mutant $id: line $file:$line is gone"
-    broken=$((broken + 1))
-    continue
+    matches="$(grep -n -F -x -- "$old" "$copy/$file" | cut -d: -f1)"
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" != 1 ]; then
+      echo "mutant $id: line $file:$line is gone"
+      broken=$((broken + 1))
+      continue
+    fi
+    line="$matches"
   fi
   MUTANT_OLD="$old" MUTANT_NEW="$new" MUTANT_LINE="$line" \
     perl -i -pe 'if ($. == $ENV{MUTANT_LINE}) { $_ = "$ENV{MUTANT_NEW}\n" }' "$copy/$file"
