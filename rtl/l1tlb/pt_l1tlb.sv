@@ -272,14 +272,14 @@ module pt_l1tlb
   logic          [     PA_W-1:0] fill_paddr;
   logic          [MISS_ID_W-1:0] fill_id;
 
-  // Every live answer frees its miss entry; a stale one asks again later
+  // Every live answer frees its miss entry; a stale one or a RETRY asks again
   assign fill_id      = fill_i.id[MISS_ID_W-1:0];
   assign owner_va     = {owner_req.vpn, owner_offset};
-  assign answer_valid = fill_valid_i && !fill_stale;
+  assign answer_valid = fill_valid_i && !fill_stale && fill_i.result != RES_RETRY;
 
   // The owner takes the response register in the cycle after the fill, so
   // the request then in stage 2 goes back to the wait buffer and replays.
-  assign direct_fire  = answer_valid && fill_i.result != RES_RETRY;
+  assign direct_fire  = answer_valid;
 
   pt_l1tlb_check u_fill_check (
       .virt_i      (fill_i.entry.virt),
@@ -522,6 +522,7 @@ module pt_l1tlb
       .alloc_offset_i (s2_req_q.vaddr[11:0]),
       .fill_valid_i   (fill_valid_i),
       .fill_id_i      (fill_id),
+      .fill_retry_i   (fill_i.result == RES_RETRY),
       .fill_stale_o   (fill_stale),
       .fill_req_o     (owner_req),
       .fill_tag_o     (owner_tag),

@@ -33,6 +33,7 @@ module pt_l1tlb_miss
     // Answer from the L2 slice
     input  logic                         fill_valid_i,
     input  logic         [MISS_ID_W-1:0] fill_id_i,
+    input  logic                         fill_retry_i,
     output logic                         fill_stale_o,
     output pt_miss_req_t                 fill_req_o,
     output logic         [    TAG_W-1:0] fill_tag_o,
@@ -171,11 +172,18 @@ module pt_l1tlb_miss
       end
     end
 
-    // A stale entry keeps its waiters and asks again after the hold
+    // A stale entry keeps its waiters and asks again after the hold. A RETRY
+    // does the same and counts like a stale mark, because a walk ended by a
+    // shootdown must not restart the count of its miss.
     if (fill_valid_i) begin
       stale_d[fill_id_i] = 1'b0;
       if (fill_stale_o) begin
         state_d[fill_id_i] = MISS_HELD;
+      end else if (fill_retry_i) begin
+        state_d[fill_id_i] = MISS_HELD;
+        if (count_q[fill_id_i] != COUNT_W'(STALE_LIMIT)) begin
+          count_d[fill_id_i] = count_q[fill_id_i] + 1'b1;
+        end
       end else begin
         state_d[fill_id_i] = MISS_FREE;
         count_d[fill_id_i] = '0;
