@@ -249,7 +249,6 @@ module pt_l1tlb
       .sum_i       (s2_ctx_q.sum),
       .mxr_i       (s2_ctx_q.mxr),
       .g_mxr_i     (s2_ctx_q.g_mxr),
-      .adue_i      (s2_ctx_q.adue),
       .page_fault_o(hit_page_fault),
       .must_walk_o (hit_must_walk),
       .paddr_o     (hit_paddr)
@@ -295,7 +294,6 @@ module pt_l1tlb
       .sum_i       (owner_req.ctx.sum),
       .mxr_i       (owner_req.ctx.mxr),
       .g_mxr_i     (owner_req.ctx.g_mxr),
-      .adue_i      (owner_req.ctx.adue),
       .page_fault_o(fill_page_fault),
       .must_walk_o (fill_must_walk),
       .paddr_o     (fill_paddr)

@@ -24,7 +24,6 @@ module pt_l1tlb_check
     input logic                  sum_i,
     input logic                  mxr_i,
     input logic                  g_mxr_i,
-    input logic                  adue_i,
 
     // Result
     output logic            page_fault_o,
@@ -39,7 +38,6 @@ module pt_l1tlb_check
   logic store;
   logic vs_allow;
   logic vs_priv_ok;
-  logic vs_dirty_fault;
   logic g_allow;
   logic g_walk;
 
@@ -69,9 +67,6 @@ module pt_l1tlb_check
     end
   end
 
-  // A clean page takes a page fault unless the walker may set D itself
-  assign vs_dirty_fault = store && !perm_i.d && !adue_i;
-
   // ---------------------------------------------------------------------------
   // G-stage permissions; G-stage pages are always U
   // ---------------------------------------------------------------------------
@@ -91,9 +86,11 @@ module pt_l1tlb_check
   // go back to the walker whatever the G-stage ADUE setting.
   assign g_walk = virt_i && (!g_allow || (store && !gperm_i.d));
 
-  // A guest with vsatp Bare has no VS-stage checks at all
-  assign page_fault_o = !vs_bare_i && (!vs_allow || !vs_priv_ok || vs_dirty_fault);
-  assign must_walk_o = !page_fault_o && ((!vs_bare_i && store && !perm_i.d && adue_i) || g_walk);
+  // A guest with vsatp Bare has no VS-stage checks at all. A store to a clean
+  // page goes back to the walker, which sets D or faults on the PTE as it is
+  // now, since another hart may have set D since this entry was filled.
+  assign page_fault_o = !vs_bare_i && (!vs_allow || !vs_priv_ok);
+  assign must_walk_o = !page_fault_o && ((!vs_bare_i && store && !perm_i.d) || g_walk);
 
   // ---------------------------------------------------------------------------
   // Physical address: the page offset grows with the page size

@@ -85,6 +85,7 @@ module pt_l2tlb
   logic                             s1_block;
   logic                             purge_go;
   logic                             fill_go;
+  logic                             fill_room;
   logic                             imiss_go;
   logic                             dmiss_go;
   logic                             grant_purge;
@@ -235,14 +236,18 @@ module pt_l2tlb
     end
   end
 
-  assign s1_block = !live_q || (s3_op.kind == OP_FILL && s3_op.writes);
+  assign s1_block  = !live_q || (s3_op.kind == OP_FILL && s3_op.writes);
 
   // A purge step that must wait for a fill leaves S1 empty, which keeps its
   // set compare off the ready outputs.
-  assign purge_go = purge_op_valid && !waits_for_fill(purge_op, s2_op);
-  assign fill_go  = walk_rsp_valid_i && !waits_for_fill(fill_op, s2_op);
-  assign imiss_go = imiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(iop, s2_op);
-  assign dmiss_go = dmiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(dop, s2_op);
+  assign purge_go  = purge_op_valid && !waits_for_fill(purge_op, s2_op);
+  // The fill slot is offered without looking at the walker's answer, so the
+  // walker's arbitration never waits on this slice's set compare. A fill
+  // behind a writing fill in S2 always waits one cycle.
+  assign fill_room = !s1_block && !purge_op_valid && !(s2_op.kind == OP_FILL && s2_op.writes);
+  assign fill_go   = walk_rsp_valid_i && fill_room;
+  assign imiss_go  = imiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(iop, s2_op);
+  assign dmiss_go  = dmiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(dop, s2_op);
 
   always_comb begin
     grant_purge  = 1'b0;
@@ -291,7 +296,7 @@ module pt_l2tlb
   assign purge_ready_o    = purge_ready && live_q;
   assign imiss_ready_o    = grant_i;
   assign dmiss_ready_o    = grant_d;
-  assign walk_rsp_ready_o = grant_fill;
+  assign walk_rsp_ready_o = fill_room;
 
   // ===========================================================================
   // Pipeline registers

@@ -565,7 +565,6 @@ package tb_l1tlb_model_pkg;
       vs_fail |= mr.access == ACC_FETCH || !mr.ctx.sum;
     end
     vs_fail |= !p.u && mr.priv_u;
-    vs_fail |= mr.access == ACC_STORE && !p.d && !mr.ctx.adue;
     if (f.entry.vs_bare) begin
       vs_fail = 1'b0;
     end
