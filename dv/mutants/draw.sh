@@ -91,7 +91,7 @@ pick() {
     new="${operator#*@}"
     mutated="$(printf '%s' "$text" | perl -pe "s@$old@$new@")"
     if [ "$mutated" != "$text" ]; then
-      id="$(( $(grep -c -v -E '^(#|id)' "$table" || true) + 1 ))"
+      id="$(( $(grep -v -E '^(#|id)' "$table" | cut -f1 | sort -n | tail -1) + 1 ))"
       printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' \
         "$id" "$kind" "$file" "$line" "$test" "$text" "$mutated" >> "$table"
       break
