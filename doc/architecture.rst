@@ -10,14 +10,12 @@ One ``pt_top`` serves one cluster of ``NUM_HARTS`` harts (16 in the product,
 agent. One page-table walker with its walk caches, one AXI5 manager, one
 shootdown initiator and distributor and one APB4 register block are shared by
 the cluster. Everything runs on ``clk_i``. The asynchronous reset ``rst_ni``
-is released through a two-stage synchronizer, and every unit is reset by its
-output.
+is released through a two-stage synchronizer (``pt_reset_sync``), and every
+unit is reset by its output.
 
-The build is chosen by the define ``PT_NATIVE``. Without it the HYP build
-supports two-stage translation with 14-bit VMIDs. With it the NATIVE build
-supports single-stage Sv39, Sv48 and Sv57, and the VMID tags, the G-stage and
-nested walk caches and the two-stage walker states are removed. The file lists
-``rtl/pt_hyp.f`` and ``rtl/pt_native.f`` select the build.
+The build is chosen by the define ``PT_NATIVE``, which sets the package
+parameter ``HYP`` in ``pt_cfg_pkg``. The file lists ``rtl/pt_hyp.f`` and
+``rtl/pt_native.f`` select the build. Section 14 lists what differs.
 
 The following table lists the units.
 
@@ -26,15 +24,33 @@ Unit           Instances    Function
 =============  ===========  ==================================================
 pt_l1tlb       2 per hart   Fully associative ITLB (32) and DTLB (48)
 pt_l2tlb       1 per hart   2,304-entry slice in RAM macros, 8 MSHRs
-pt_sd_agent    1 per hart   Quiesce, purge, walk epoch, ack, offline
+pt_sd_agent    1 per hart   Quiesce window, purge, walk epoch, ack, offline
 pt_walker      1            8 concurrent walks, checks, A/D, purge port
 pt_pwc         1            Non-leaf walk caches, inside the walker
 pt_axi         1            AXI5 manager, read credits, write budget
 pt_sd_init     1            Command pages, 32-slot table, payload fetch
 pt_sd_dist     1            Dispatch, ack collection, status writes
 pt_regs        1            APB4 registers, error log, interrupt
-pt_xc          1            Inter-cluster links (not built yet)
+pt_xc          1            Inter-cluster links (not built)
 =============  ===========  ==================================================
+
+Storage is held in flops except for the arrays in the following table, which
+are placed through the single-port wrapper ``pt_ram_1rw``. The wrapper reads
+in one cycle and has no write mask, so a read and a write of one RAM never
+share a cycle. With ``PT_ASAP7_MACROS`` defined it gangs ASAP7 fakeram macros
+across the width. Otherwise it is a behavioral model.
+
+==================  ==========  ==========  ====================================
+Array               Instances   Words x     Macros per instance
+                                bits
+==================  ==========  ==========  ====================================
+L2 4 KiB way        8 per hart  256 x 122   One 256 x 128
+L2 superpage way    4 per hart  64 x 122    Five 64 x 28
+Payload RAM         1           256 x 128   One 256 x 128
+Status RAM          1           256 x 32    One 256 x 32
+==================  ==========  ==========  ====================================
+
+The L2 entry is 115 bits wide in the NATIVE build and uses the same macros.
 
 2. Unit interfaces
 ==================
@@ -54,24 +70,28 @@ The slice answers every miss request exactly once with a ``pt_fill_t`` pulse
 whose ``id`` holds the miss entry number:
 
 ``RES_LEAF``
-  ``entry`` holds the translation. The L1 writes it (in place if an entry
-  already holds the page) unless the miss entry is stale, then replays every
-  waiter. A replayed waiter checks its own access against the entry.
+  ``entry`` holds the translation. Unless the miss entry is stale, the L1
+  writes it (in place if an entry already holds the page), answers the
+  request that made the miss at once, and replays every other waiter. A
+  replayed waiter checks its own access against the entry.
 
 ``RES_FAULT``
-  ``fault`` holds the fault kind, the guest physical address and the implicit
-  flag. When ``fault.dep`` is clear every waiter takes the fault. When it is
-  set only waiters with the same access type, privilege and HLVX take it and
-  the others are replayed. Each waiter builds its own cause from the fault
-  kind and its access type, ``tval`` from its own VA, and ``tval2`` from
-  ``fault.gpa`` (``{gpa[GPA_W-1:12], va[11:0]} >> 2`` unless the fault is
-  implicit, in which case ``gpa >> 2``; zero for non-guest faults).
+  ``fault`` holds the fault kind, the whole 56-bit guest physical address and
+  the implicit flag. When ``fault.dep`` is clear every waiter takes the
+  fault. When it is set only waiters with the same access type, privilege,
+  HLVX and permission context take it, and the others are replayed. Each
+  waiter builds its own cause from the fault kind and its access type,
+  ``tval`` from its own VA, and ``tval2`` from ``fault.gpa``
+  (``{gpa[PA_W-1:12], va[11:0]} >> 2`` unless the fault is implicit, in
+  which case ``gpa >> 2``, and zero for non-guest faults).
 
 ``RES_RETRY``
-  The waiters are replayed and miss again.
+  The miss entry keeps its waiters, counts the answer like a stale mark, and
+  asks again once ``hold_i`` is low.
 
-A stale miss entry treats any answer as ``RES_RETRY`` and asks again once
-``hold_i`` is low.
+A stale miss entry treats any answer as ``RES_RETRY``. A miss with the must-walk flag and a miss without it never
+share a miss entry, and must-walk misses share one only with the same access
+type.
 
 2.2 L2 slice to walker
 ----------------------
@@ -82,7 +102,8 @@ accepted walk exactly once with a ``pt_fill_t`` (valid/ready, one hart per
 cycle) whose ``id`` is the MSHR number. The walker answers ``RES_RETRY`` for
 a walk it ended because a shootdown targeted its hart. The slice drops the
 result of a stale MSHR (no array write) and answers ``RES_RETRY`` to its
-waiters.
+waiters. A stale MSHR whose walk was never sent is not sent at all. It passes
+down the slice pipeline as a fill that answers ``RES_RETRY`` at once.
 
 A leaf entry from the walker holds the translation at the size that the
 slice and the L1 will cache:
@@ -97,6 +118,11 @@ slice and the L1 will cache:
   G-stage is Bare. Both are zero for V=0.
 * ``perm`` holds the VS-stage (or single-stage) R, W, X, U and D bits and
   ``gperm`` the G-stage R, W, X and D bits (all ones for V=0).
+* ``vs_bare`` is set for a V=1 walk whose vsatp is Bare, and such an entry
+  has G set and ``perm`` all ones. The L1 and the L2 hit a V=1 entry only
+  when ``vs_bare`` equals the request's vsatp being Bare, because a guest can
+  switch vsatp between Bare and paged without a fence. The bit is zero for
+  V=0 and in the NATIVE build.
 
 2.3 Walker to AXI manager
 -------------------------
@@ -110,16 +136,20 @@ AtomicCompare) and ``err`` for a SLVERR or DECERR response.
 2.4 Shootdown agent to ITLB, DTLB and L2 slice
 ----------------------------------------------
 
+The following table lists the signals between an agent and its three arrays.
+
 =================  ===========================================================
 Signal             Meaning
 =================  ===========================================================
 ``hold_i``         Accept no new hart request (L1), start no new L2 lookup
                    or walk request (L2). Replays, fills and purges go on.
-``epoch_bump_i``   One-cycle pulse: mark every outstanding miss entry (L1)
-                   or MSHR (L2) stale and count the mark.
-``flush_i``        One-cycle pulse: clear every valid bit.
-``drained_o``      No request is in a lookup pipeline stage.
-``busy_o``         Some accepted request or miss is still outstanding.
+``epoch_bump_i``   One-cycle pulse that marks every miss entry (L1) whose
+                   request has been issued, or every MSHR (L2), stale and
+                   counts the mark. An answer in the same cycle is stale too.
+``flush_i``        One-cycle pulse that clears every valid bit.
+``drained_o``      In the L1, stages S1 and S2 are empty. In the L2, no
+                   lookup or fill is in S2 to S4 and no answer is pending.
+``busy_o``         Some accepted request, miss or MSHR is still outstanding.
 ``starving_o``     Some miss has been made stale ``STALE_LIMIT`` times.
 ``purge_*``        One action (``pt_purge_t``) per transfer.
 ``purge_done_o``   One bit per agent FIFO tag, pulsed when that action is
@@ -127,12 +157,22 @@ Signal             Meaning
 =================  ===========================================================
 
 An action is applied to every entry that it covers (section 3). The L1
-compares every entry in parallel over two cycles. The L2 probes the sets that
-an ADDR action can touch and clears the flop-held matches of fragment and
-guest hash marks. It applies every context-wide action (ASID, VMID, GPA with
-more than one 2 MiB frame, and VS-scope ALL) in a sweep of all 256 sets, and
-every such action that it holds when a sweep starts is applied by that one
-sweep. ALL in scope S or everything clears valid flops in one cycle.
+compares every entry in parallel over two cycles and is always ready. The
+L2 applies actions in three ways:
+
+* ADDR probes min(pages, 256) sets of the 4 KiB array, each probe also
+  covering the page 256 above when it is in range, and the sets of the first
+  and last 2 MiB and 1 GiB frames. In the cycle after acceptance the valid
+  flops of every fragment entry of the action's scope are also cleared.
+* GPA, ALL in scope S and ALL with ``every`` are one-cycle clears of the
+  valid flops, whatever the GPA range.
+* ASID, VMID and ALL in scope VS are applied by a sweep of all 256 sets. The
+  sweep keeps rolling while any such action is held, so an action accepted
+  during a sweep joins it at the next step and is done 256 steps after its
+  own acceptance.
+
+The L2 holds two ADDR actions and four sweep actions. Its ``purge_ready_o``
+is low while the place that the offered action needs is taken.
 
 2.5 Dispatch bus
 ----------------
@@ -141,21 +181,27 @@ sweep. ALL in scope S or everything clears valid flops in one cycle.
 mask. A transfer completes when the walker's purge port and every targeted
 agent are ready. Every request with at least one local target, online or not,
 is sent to the walker. The actions of one request are sent back to back, the
-first marked ``first`` and the last ``last``. ``dseq`` numbers requests in
-dispatch order. ``last_dseq_o`` is the ``dseq`` of the last request sent, and
-the walker's ``purge_done_dseq_o`` is the ``dseq`` of the last request it has
-fully applied. Both start equal after reset. Order is compared with
+first marked ``first`` and the last ``last``. The target mask is the local
+mask without the offline harts, sampled when the first action transfers and
+held for the others. ``dseq`` numbers requests in dispatch order.
+``last_dseq_o`` is the ``dseq`` of the last request sent, and the walker's
+``purge_done_dseq_o`` is the ``dseq`` of the last request it has fully
+applied. Both start equal after reset. Order is compared with
 ``pt_dseq_le``.
+
+The walker takes one action per cycle. Its ready drops for at least one
+cycle after the last action of each request, and for longer while a memory
+request of a walk that the request ended is still held on the AXI port.
 
 2.6 Agent to distributor
 ------------------------
 
 An agent sends one ack pulse (``pt_sd_ack_t``) per request it was targeted
-by, with ``skipped`` set when the hart was offline or went offline before
-applying the request. ``offline_o`` is the effective offline state used by
-dispatch. It rises only after the hart's ports are closed, every accepted
-request has completed and every valid bit is cleared, and falls when the hart
-is taken back as a target.
+by, in dispatch order, with ``skipped`` set when the hart was offline or went
+offline before applying the request. ``offline_o`` is the effective offline
+state used by dispatch. It rises the cycle after the flush, which the agent
+issues once no window is open and none of the three arrays is busy, and it
+falls when the hart is taken back as a target.
 
 3. Coverage of an action
 ========================
@@ -165,23 +211,581 @@ An entry whose ``frag`` flag is set is treated as covering its whole original
 page, so every ADDR action of its scope covers it (an allowed overpurge). A
 V=1 entry is covered by a GPA action when ``gbig`` is set or its ``ghash``
 equals the hash of a 2 MiB frame that the range overlaps (an allowed
-overpurge for hash aliases).
+overpurge for hash aliases). The following table gives the rules for the L1
+and for the L2 probes and sweeps.
 
 =======  ====================================================================
 Kind     Covered entries
 =======  ====================================================================
-ADDR     Scope S: V=0. Scope VS: V=1 with the action's VMID. The entry's
-         page overlaps [vpn, vpn + pages). With ``use_asid``, global entries
-         and entries of another ASID are kept.
-ASID     Scope S: V=0, not global, same ASID. Scope VS: V=1, same VMID and
-         ASID, not global. Walk-cache entries of that ASID are included.
+ADDR     V=0 entries in scope S, or V=1 entries of the VMID in scope VS,
+         whose page overlaps [vpn, vpn + pages). With ``use_asid``, global
+         entries and entries of another ASID are kept.
+ASID     Entries of the scope as for ADDR that are not global and have the
+         action's ASID
 GPA      V=1 entries of the action's VMID (every VMID with ``every``) as
-         stated above, and nested walk-cache entries of that VMID.
-VMID     Every V=1 entry and walk-cache entry of the VMID.
-ALL      ``every``: every entry. Scope S: every V=0 entry. Scope VS: every
-         V=1 entry of the VMID. Walk-cache entries of the same scope.
+         stated above
+VMID     Every V=1 entry of the VMID
+ALL      Every entry with ``every``, else every entry of the scope as for
+         ADDR
 =======  ====================================================================
 
-ADDR and GPA actions keep non-leaf walk-cache entries, as the privileged
-architecture requires a fence without an address after a non-leaf PTE
-changes.
+The one-cycle clears of the L2 read only the flops beside each entry (valid,
+V, G, ``frag``, ``gbig`` and ``ghash``), which hold no VMID or ASID. The
+fragment clear of an ADDR action therefore removes fragment entries of its
+scope for every VMID and ASID, keeping only global entries when ``use_asid``
+is set, and the GPA clear removes matching V=1 entries of every VMID. Both
+are overpurges of whole entries.
+
+The walk caches are purged by the walker in the cycle the action reaches its
+purge port, with the coverage given in the interface specification, section
+8.2.
+
+4. L1 TLB
+=========
+
+4.1 Pipeline
+------------
+
+Each TLB looks up one request per cycle in two stages and registers its
+response. The following table lists the stages.
+
+=======  =====================================================================
+Stage    Work
+=======  =====================================================================
+S1       Take a replay from the wait buffer, else a new request (ready is
+         low during a replay or a hold). Build the walk context from the
+         hart's CSRs. Compare the VPN, V, ``vs_bare``, ASID and VMID of
+         every entry, each 9-bit VPN chunk masked by the entry's size, and
+         check the VA range.
+S2       Drop hits on entries cleared since S1. Detect several hits, select
+         the entry, check parity and permissions (``pt_l1tlb_check``) and
+         form the physical address. Answer, or send the request to the wait
+         buffer and a miss entry.
+Out      Response register, one cycle after S2.
+=======  =====================================================================
+
+A hit whose permission check fails with a VS-stage or single-stage fault is
+answered as a page fault from the entry. A ``vs_bare`` entry has no VS-stage
+checks, so only its G-stage checks apply. A G-stage permission failure, a
+G-stage page with D clear on a store, a store to a VS page with D clear
+(whatever ADUE holds, because another hart may have set D since the fill),
+and a VA out of range are must-walk misses, so the walker makes the fault or
+the A/D update against the current page tables.
+
+4.2 Storage, misses and replay
+------------------------------
+
+Every part of the L1 is in flops. A TLB holds 32 or 48 entries of
+``pt_tlb_entry_t`` with a parity bit and a valid bit each, a tree PLRU, one
+pending fill, 4 miss entries, one miss request register, 8 wait-buffer slots
+(one per tag) and the purge compare registers.
+
+A request that S2 cannot answer leaves the pipeline into the wait-buffer slot
+of its tag, so S2 never stalls. It joins a miss entry with the same page and
+context (including whether a V=1 vsatp is Bare), else takes a free one, else
+waits for any miss entry to answer. The L2 answer goes straight to the owner
+of the miss entry through a second permission check, and the owner takes the
+response register in the cycle after the fill arrives. Every other waiter
+becomes ready, or takes the fault, and replays through S1 oldest first, ahead
+of new requests.
+
+4.3 Hazards
+-----------
+
+The following table lists the hazards that the L1 resolves.
+
+=================================  ===========================================
+Case                               Resolution
+=================================  ===========================================
+Lookup while a fill is written     S1 compares the pending fill at the entry
+                                   it takes and masks the entries it replaces
+Entry cleared between S1 and S2    S2 masks its hits with the valid flops
+Fill for a page already held       The fill takes the first entry overlapping
+                                   it at the larger size, clears the others
+Fill answer while S2 is busy       The S2 request goes to the wait buffer
+                                   as ready and replays
+Join into an entry answered now    The request replays and finds the fill
+Fill while a purge compares        Not written. Only a stale fill can meet it
+Two hits, or a parity error        Entries cleared and logged, lookup misses
+All four miss entries busy         The request waits for any miss answer
+=================================  ===========================================
+
+4.4 Purge and timing paths
+--------------------------
+
+The purge compare has two stages. The cycle of acceptance registers the
+action, its last page and the guest hashes of its first and last 2 MiB
+frames. The next cycle compares every entry against the coverage rule and
+clears the covered valid bits, and ``purge_done_o`` pulses one cycle later.
+A range of at most 512 pages touches at most two 2 MiB frames, which keeps
+the compare to the first and last frame.
+
+The paths to watch are the 48-entry S1 compare, which includes the pending
+fill, and the S2 chain from the multiple-hit tree through the entry select,
+parity and permission check to the response register. The direct answer
+runs from the L2 answer register through the fill check to the same
+register. The fill's overlap compare starts from the pending-fill register,
+which keeps it off the L2 port.
+
+5. L2 TLB slice
+===============
+
+5.1 Pipeline
+------------
+
+The slice has four stages shared by lookups, fills, purge probes and sweep
+steps, one operation per cycle. The following table lists them.
+
+=======  =====================================================================
+Stage    Work
+=======  =====================================================================
+S1       Arbitrate in the order purge step, walker fill, stale-MSHR retry,
+         then the DTLB and ITLB alternately. Form the set of each array.
+S2       Read all 12 way RAMs, each at its own array's set.
+S3       Compare tag, V, ``vs_bare``, VMID, ASID and G in all 12 ways and
+         check parity.
+         Select the hit, pick the fill's way and build the answer and the
+         RAM word. Compare probes and sweeps against their actions.
+S4       Answer a hit, or allocate or join an MSHR. Write a fill, update
+         PLRU, and clear covered, parity-failed or doubly hit ways.
+Out      One answer register per L1 port, one answer per cycle.
+=======  =====================================================================
+
+The 4 KiB array is indexed by VA[19:12]. Superpage ways 0 to 2 hold 2 MiB
+entries indexed by VA[26:21], and way 3 holds 1 GiB entries indexed by
+VA[35:30]. A leaf larger than 1 GiB is stored as the 1 GiB piece that holds
+the VA, with ``frag`` set.
+
+5.2 Storage and MSHRs
+---------------------
+
+Each of the 12 ways is its own RAM (section 1). A RAM entry holds the tag
+bits above the set index, ASID, VMID, G, V, ``vs_bare``, PPN, ``perm``,
+``gperm``, ``frag``, ``gbig``, ``ghash`` and two parity bits (one over the
+tag and context, one over the data). Beside every entry, flops hold its
+valid, V, ``frag`` and G bits and, in the HYP build, ``gbig`` and ``ghash``,
+so an invalidation never writes a RAM. PLRU state (7 bits per 4 KiB set,
+2 bits per 2 MiB set), 8 MSHRs, 4 answer slots per L1 port and the purge
+engine are flops too.
+
+A lookup that misses, or a must-walk miss, joins a valid, fresh MSHR with the
+same page, the same whole walk context and the same must-walk flag (and the
+same access type when must-walk), else allocates one. Each MSHR records its
+waiters as one bit per L1 miss entry of each port. With 4 miss entries per
+L1 and 8 MSHRs a lookup reaching S4 always finds an MSHR, and S1 takes no L1
+miss while the MSHRs are full. Walk requests are sent one at a time from a
+register, lowest MSHR first, and not while ``hold_i`` is high. A fill
+answers every waiter of its MSHR in S4, through the answer slots.
+
+5.3 Hazards
+-----------
+
+The following table lists the hazards that the slice resolves.
+
+=================================  ===========================================
+Case                               Resolution
+=================================  ===========================================
+Fill write against an S2 read      S1 issues nothing while a writing fill is
+                                   in S3 (one bubble per fill)
+Read of the set a fill writes      An operation whose set matches a writing
+                                   fill in S2 waits one cycle in S1, and
+                                   another fill always waits
+Fill for a page already in a set   Written to that way, else the first
+                                   invalid way, else the PLRU victim
+Stale fill                         No write, every waiter gets ``RES_RETRY``
+Two hits, or a parity error        Ways cleared and logged, the lookup walks
+Flush in the cycle of a fill       Clears apply after the write
+First cycle after reset            S1 issues nothing, purge port not ready
+=================================  ===========================================
+
+5.4 Purge engine and timing paths
+---------------------------------
+
+``pt_l2tlb_purge`` routes each action as described in section 2.4. An ADDR
+action is prepared in the cycle after acceptance (tags of its first 256-page
+block and the next two, and its first and last 2 MiB and 1 GiB frames), then
+issues one probe per grant. Two ADDR actions are held, so one is prepared
+while the other issues, and they retire in order. The sweep counter steps
+through the 256 sets. The superpage sets are read in the steps where the
+counter is below 64. A sweep slot counts 256 steps from the first step after its
+acceptance and is done when its last step leaves S4. Probes and sweep steps
+alternate when both wait, so an ADDR action never waits behind a whole sweep.
+Every action's done bit pulses one cycle after its last step leaves S4, or two
+cycles after acceptance for a one-cycle clear.
+
+The path to watch is S3, from the RAM outputs through the 12-way compare and
+parity of 122-bit entries to the hit select, the victim pick and the S4
+registers. The RAM word of a fill is built from the walker's leaf alone,
+which keeps the RAM read out of that path. In S1 the same-set check against a
+fill in S2 drives the RAM address. A purge step that must wait leaves S1
+empty, and the walker's ready is formed without the set compare, which keeps
+that check off the ready outputs. The one-cycle GPA clear
+compares the hash of every entry, and the S4 set decode fans out to all 256
+sets.
+
+6. Walker and walk caches
+=========================
+
+6.1 Slots and step pipeline
+---------------------------
+
+Eight walk slots share one step pipeline. One walk is accepted per cycle into
+a free slot, round-robin over the harts. The following table lists the
+pipeline.
+
+=======  =====================================================================
+Stage    Work
+=======  =====================================================================
+Entry    Take a memory answer, else the walk that S2 sends round again, else
+         a waiting pass (round-robin over slots).
+S1       Check the PTE and address of the step (``pt_walker_check``).
+         Compare the key against the VS, G and nested caches.
+S2       Select the deepest hit of each cache and decide the next step
+         (``pt_walker_step``). Write the slot state back. Fill a walk cache.
+Memory   Round-robin over slots with a request pending. A request shown to
+         the AXI manager is held until taken.
+Result   Round-robin over finished slots. A result is held until the hart's
+         slice takes it.
+=======  =====================================================================
+
+A slot's phase names what its next pass or memory answer means: the start
+(PH_LOOK), the start of a G-stage translation (PH_GLOOK), a VS-stage or
+G-stage PTE read (PH_VS_PTE, PH_G_PTE), a VS-stage or G-stage AtomicCompare
+(PH_VS_AD, PH_G_AD), or a result waiting for the slice (PH_DONE). A guest
+physical address is translated for the next VS table (a fault is then
+implicit), for the leaf's guest page, or for a VS-stage A/D update, which is
+checked as a store. The VS leaf is checked and updated before its guest page
+is translated. A fault found once the VS leaf has passed its checks (in its
+A/D update or in a G-stage translation for it) is marked access dependent,
+as another access type could have faulted at that leaf first. A failed
+AtomicCompare sends the walk back to PH_LOOK.
+
+6.2 Walk caches
+---------------
+
+``pt_pwc`` holds three fully associative banks (``pt_pwc_bank``) in flops.
+The VS bank (32 entries) maps V, mode, VMID, ASID or G, a VA prefix and its
+level to the PPN of the next table, and also serves V=0 walks. The G bank (32
+entries) maps mode, VMID and a GPA prefix to the host PPN of the next G-stage
+table. The nested bank (16 entries) maps both modes, VMID, ASID or G and a VA
+prefix to the guest and host PPN of the next VS table. A lookup compares in
+S1 and selects the deepest live hit in S2. A fill is made in S2 only for a
+level that did not hit. It is registered and written in the next cycle into
+the first free entry of the partition's mask, else round-robin inside the
+mask. The mask is that of the first valid partition holding the walk's VMID,
+else the default, and a V=0 walk always takes the default. An entry written
+since the compare does not count as a hit. A fill race can leave two equal
+entries, and the lowest index then wins.
+
+6.3 Purge port and timing paths
+-------------------------------
+
+Every action on the purge port clears the covered walk-cache entries (see
+the interface specification, section 8.2) in that cycle, withdraws the walk-cache fill right of every walk
+in flight, and ends every walk of a targeted hart. A walk accepted in the same
+cycle gets no fill right and is ended if its hart is targeted. An ended walk
+issues no new memory request and answers ``RES_RETRY`` once nothing of it is
+in the pipeline, at the AXI port or on the result port. A fill in the cycle
+of a purge is dropped. After the last action of a request,
+``purge_done_dseq_o`` takes its ``dseq`` in the next cycle, unless a memory
+request of an ended walk is still held at the AXI port, which cannot be
+withdrawn. The port is not ready until then.
+
+The paths to watch are S1, where the PTE check and the compare of the 80
+walk-cache entries end in the match registers, and S2, where the deepest-hit
+select feeds the next-step logic, the slot state write and the fill register.
+The memory and result ports hold a granted request in a lock register, so no
+arbiter feeds a ready combinationally.
+
+7. AXI manager
+==============
+
+``pt_axi`` takes three sources (walker, payload reads, shootdown writes), each
+through one skid register, so every ready comes from flops. Every ready of
+the block is also gated with a flop that rises in the first cycle after
+reset. AR and AW each have one output register. Payload reads win the AR
+register, and shootdown writes win the AW register over AtomicCompares. A PTE
+read or AtomicCompare uses its walk slot as its ID. W data enters a 2-deep
+FIFO when its AW is loaded, so beats follow AW order. Each shootdown write
+pushes a tag into a 4-deep FIFO, which is the write budget, and its B
+response pops it. RREADY and BREADY are high. A PTE beat lands in its slot,
+and a slot answers the walker through one answer register once its R beat,
+and its B for an AtomicCompare, has arrived.
+
+A payload read reserves buffer room for its whole burst when it is taken and
+frees it beat by beat as ``pt_sd_init`` drains the buffer, so RREADY never
+depends on the consumer. The buffer holds 16 beats. Payload reads use IDs 8
+and 9, which are the two reserved read credits. The walker holds one credit
+per slot by construction.
+
+8. Shootdown initiator
+======================
+
+``pt_sd_init`` serves the command pages for ``pt_regs`` and answers each
+access from a register one cycle after taking it. A doorbell that passes its
+checks snapshots the page into the lowest free of 32 request slots and pushes
+the slot into a fetch queue and a hand-off queue, both 32 deep and in
+doorbell order. The fetch queue head becomes a payload read of 1 to 8 beats.
+Each beat is written to the payload RAM at slot x 8 + index, and beats wait
+while the distributor reads the RAM. When the hand-off queue head is fully
+fetched it is loaded into the request register toward ``pt_sd_dist``. The
+distributor reads the actions one per cycle, and each is decoded
+(``pt_decode_action``) as it leaves the RAM.
+
+Each beat is also decoded to set the malformed flag and log it. A request
+whose payload read failed is handed off with a count of one, and its action
+is read as ALL with ``every``. Error entries pass through a 2-deep queue, and
+beats are not taken while it is full. The slot is freed by the distributor
+after both write responses of the request.
+
+9. Distributor
+==============
+
+``pt_sd_dist`` takes local requests from ``pt_sd_init`` and remote-origin
+requests from the inter-cluster side in turn, one request at a time. A
+request with no local target is marked dispatched at hand-off and sends
+nothing on the bus. Otherwise its actions are read from the payload RAM one
+per cycle, the first in the hand-off cycle, into a 4-deep dispatch queue. A
+read is issued only when the queue has room for it, so the queue never pushes
+back on the RAM. The bus carries the queue head.
+
+Acks and the walker's done number are registered and then matched against the
+slot table in the next cycle, by slot, ``dseq`` and a pending bit. An ack that
+matches no waiting target, such as one that comes after a timeout, is
+dropped. A request completes when every local target has acked or its timer
+has fired, every remote cluster is resolved, and the walker has passed its
+``dseq``. The timer is checked by a scan of one slot per cycle through a
+three-stage pipeline. The walker term never times out.
+
+Requests ready to complete are picked round-robin into ``pt_sd_dist_cpl``.
+The following table lists its states.
+
+=========  ===================================================================
+State      Work
+=========  ===================================================================
+IDLE       Wait for a pick, which also needs room for an error entry
+GATHER     Build the local status word and tallies, then read one status
+           RAM word per remote cluster with targets
+STATUS     Offer the status vector (two beats) at base + 128
+RECORD     Offer the completion record (one beat) at base + 160. The next
+           request may be picked in the cycle this write is taken
+=========  ===================================================================
+
+The status RAM holds one 32-bit word per slot and cluster. Each remote
+cluster with targets gets a word at hand-off with every target marked timed
+out, and an ACK from the link overwrites it. The slot is released on the
+second B response of the request, whichever write it is for. The error queue
+is 4 deep, with places reserved so that a timeout and a write error can
+always be logged. The remote-origin contexts (two per peer cluster, in
+``pt_sd_dist_ctx``) are present, but their inputs are tied off while
+``pt_xc`` is not built.
+
+The paths to watch are the ack match across 16 agents and 32 slots, which the
+ack register splits, the round-robin pick over 32 slots and the per-slot
+update logic. The timeout compare is pipelined by the scan.
+
+10. Shootdown agent
+===================
+
+10.1 FIFO and window
+--------------------
+
+Each agent holds an 8-entry action FIFO in flops, and the FIFO index is the
+tag of an action toward the arrays. The entry at the send pointer is offered
+to the ITLB, DTLB and L2 together, and the pointer moves on once all three
+have taken it. An entry retires when its three done bits are set, and the
+last action of a request also waits until the walker has passed the request's
+``dseq``. The ack pulses in the cycle after the last action retires, so each
+request is acked as soon as it is applied, whatever else the window holds. A
+full FIFO holds off dispatch. The following table lists the window states.
+
+========  ====================================================================
+State     Work
+========  ====================================================================
+IDLE      Wait for an action, with the hart online and no array starving
+SETTLE    Hold and the epoch bump reach the arrays, admission starts
+DRAIN     Wait until all three arrays report drained
+APPLY     Offer the actions. Close when every one is taken and applied and
+          the walker has passed the window's last ``dseq``
+========  ====================================================================
+
+An idle agent leaves IDLE in the cycle it takes an action. The window admits
+newly dispatched actions for ``WINDOW_LIMIT`` (64) cycles and stops on a
+request boundary, so a request never spans two windows. The
+hold is released only after the walker has finished every request of the
+window, so no walk that starts after the release can read a walk-cache entry
+that the walker has yet to remove.
+
+10.2 Offline and online
+-----------------------
+
+The following table lists the agent's modes.
+
+========  ====================================================================
+Mode      Behaviour
+========  ====================================================================
+ON        Normal operation
+GOING     The ``ONLINE`` bit is clear. Actions not yet offered are dropped.
+          Wait for no window and no busy array, then pulse ``flush_o``.
+          A set ``ONLINE`` bit is seen only in OFF
+OFF       ``offline_o`` is high from the cycle after the flush. Hold is high
+SNAP      The ``ONLINE`` bit is set. ``offline_o`` falls and ``last_dseq_i``
+          is sampled. Hold stays high
+COMING    Hold stays high until the walker has passed the sampled ``dseq``,
+          then ON
+========  ====================================================================
+
+While going offline or offline, actions are taken and dropped, and the later
+actions of a request merge into its entry, so a request that has started is
+never held off. A dropped request is acked as skipped once the walker has
+passed it, and during GOING only after the flush. In GOING the hold is
+dropped once no window is open, so that accepted requests can finish their
+lookups, walks and retries. New hart requests are then kept out by
+``close_o``, which is high in every mode but ON. ``pt_top`` masks the valid
+and ready of both translation ports of the hart with it, outside the L1.
+
+11. Registers and error log
+===========================
+
+``pt_regs`` decodes an APB access in its setup phase and registers the
+answer, so a global register completes in its first access cycle. A command
+page access is forwarded to ``pt_sd_init`` in the first access cycle and
+completes the cycle after that answers. A partition mask of zero is replaced
+by the default mask before it reaches the walker. Error reports reach the
+16-entry log (``pt_errlog``) through merge stages that hold one pending report
+per source (one per hart for its ITLB, DTLB and L2, one across the harts) and
+through the initiator's and distributor's own queues. A report that meets a
+full merge stage or a full log is counted as lost. The event counters are not
+built.
+
+12. Walk epoch and quiesce window
+=================================
+
+A window opens with ``hold`` and ``epoch_bump`` in the same cycle (SETTLE in
+section 10.1). The L1 then takes no request, and the L2 starts no lookup and
+sends no walk request, while replays, fills and purges go on. The bump marks
+every sent L1 miss entry and every L2 MSHR of the hart stale, whatever its
+page. Once the arrays have drained, every fill that can arrive is stale, so
+the only array writes of the hart are invalidations and the order of the
+purges does not matter.
+
+A stale answer is dropped where it would be written, in L2 S4 and at the L1
+entry write. A stale L2 MSHR answers ``RES_RETRY``, and one whose walk was
+never sent goes down the pipeline as a retry and costs no walk. A stale L1
+miss entry keeps its waiters and asks again after the hold. Each L1 miss
+entry and MSHR counts how often it was made stale, and an L1 miss entry also
+counts each ``RES_RETRY``, so a walk ended by a shootdown does not restart
+its count. At ``STALE_LIMIT`` (2) its
+array raises ``starving_o`` and the agent opens no new window until that miss
+is answered, which bounds the delay of any request by one walk. A walk that
+read its PTEs before the request either ends with ``RES_RETRY`` (section 6.3)
+or, for a hart that was not targeted, cannot fill the walk caches.
+
+13. Budgets
+===========
+
+The cycle counts in this section are read from the RTL's registers, with
+idle units, every AXI handshake ready at once, and a memory latency counted
+from the AR handshake to the R beat. Cycle 0 is the first cycle of each path.
+
+13.1 L1 and L2 hit
+------------------
+
+The following table gives the L1 hit and the L2 hit, counted from acceptance
+at the hart port.
+
+=====  ========================================================================
+Cycle  Step
+=====  ========================================================================
+0      Request accepted, L1 S1 compare
+1      L1 S2. A hit is registered. A miss takes a miss entry
+2      L1 hit response valid. The miss request register is loaded
+3      Miss request valid, L2 S1 grant
+4      L2 S2 RAM read
+5      L2 S3 compare and parity
+6      L2 S4 answer slot
+7      Answer at the L1 port, direct answer registered
+8      L2 hit response valid, 6 cycles after the L1 hit point
+=====  ========================================================================
+
+13.2 Two-stage walk
+-------------------
+
+The following table gives a Sv48 over Sv48x4 walk whose nested and G-stage
+non-leaf levels hit the walk caches, with A and D already set and 40 cycles
+of memory latency. Cycle 0 is the cycle the walker accepts the walk request.
+
+=====  ========================================================================
+Cycle  Step
+=====  ========================================================================
+2      S1 PH_LOOK, walk-cache compare
+3      S2 nested hit, VS leaf PTE address
+5      AR handshake, after the memory port and the AR register
+45     R beat, loaded into the walker answer register
+47     S1 PH_VS_PTE check
+48     S2 VS leaf, pass for its guest page
+50     S2 G-cache hit, G leaf PTE address
+52     AR handshake
+92     R beat
+95     S2 G leaf, result built
+96     Result valid at the slice
+=====  ========================================================================
+
+The logic takes 16 of the 96 cycles, so the path has no spare cycle, and any
+register added on it breaks the specification's limit.
+
+13.3 Shootdown
+--------------
+
+The following table gives a request with one single-page ADDR action to
+every hart, counted from the last payload beat at the AXI port.
+
+=====  ========================================================================
+Cycle  Step
+=====  ========================================================================
+0      Last payload beat into the beat buffer
+1      Beat written to the payload RAM
+3      Request handed off, first action read
+5      Action dispatched to the agents and the walker
+6      Window in SETTLE, hold and epoch bump
+8      Window in APPLY, action taken by the ITLB, DTLB and L2
+10     L1 done pulses
+14     L2 done pulses, the last probe has left S4
+16     Ack pulse, the window has closed
+18     Ack matched, request picked for completion
+21     Status vector AW valid
+22     Completion record AW valid
+=====  ========================================================================
+
+The walker has passed the request by cycle 7, and the hold lasts from cycle 6
+to cycle 15. Drain takes longer when lookups, fills or replays are in flight
+as the hold rises. An ASID action instead spends 256 sweep steps from cycle
+9, its last step leaves S4 at cycle 267, and its completion record follows
+about 9 cycles later. A request queued behind others waits for their
+windows, as stated in the interface specification, section 8.6.
+
+14. Build differences
+=====================
+
+The NATIVE build keeps one RTL source and sets narrower parameters, so the
+logic of the removed features is not generated or is tied to constants. The
+following table lists the differences.
+
+====================  =======================  ===============================
+Item                  HYP                      NATIVE
+====================  =======================  ===============================
+Modes                 Sv39, Sv48, x4 G-stage   Sv39, Sv48, Sv57
+VPN bits in a tag     36                       45
+Deepest table walk    4 levels                 5 levels
+VMID bits             14                       1, unused
+Guest hash bits       4                        1, unused
+L2 entry              122 bits                 115 bits
+L2 guest marks        Flops beside each entry  Not built
+Walk caches           VS 32, G 32, nested 16   VS 32
+Walker G-stage state  Built                    Tied to zero
+Actions               Five kinds, two scopes   GPA, VMID and scope VS
+                                               decode as malformed
+====================  =======================  ===============================
+
+In the NATIVE build ``pt_top`` ties V and HLVX of every request low, and the
+hypervisor context is ignored.
