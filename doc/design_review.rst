@@ -85,7 +85,7 @@ protocol models as ``model-NAME``.
      - Trackers are freed only by their own acknowledgement. Local
        acknowledgements carry the dispatch sequence number as well as the
        slot.
-     - Not built yet (inter-cluster unit), sd_timeout for local acks
+     - Not built yet (inter-cluster unit). Local acks: unit-sd
    * - 9
      - Two reserved credits could not carry the writes of two overlapping
        requests within 40 cycles.
@@ -97,9 +97,10 @@ protocol models as ``model-NAME``.
        sweep, two ASID actions took two sweeps, and a stream of requests held
        a hart without bound.
      - Serious
-     - Each request is acknowledged when its own actions are done. Every
-       context-wide action held at sweep start shares one sweep. A window
-       stops admitting requests after 64 cycles.
+     - Each request is acknowledged when its own actions are done. The L2
+       sweep keeps rolling, so a context-wide action joins the sweep in
+       progress and is done 256 steps after it was taken. A window stops
+       admitting requests after 64 cycles.
      - sd_asid_latency, unit-l2tlb
    * - 11
      - A status or completion write error lost the completion.
@@ -148,7 +149,7 @@ protocol models as ``model-NAME``.
      - Applying a request ends every walk in flight of the targeted harts.
        Such a walk issues no further read or AtomicCompare and its miss asks
        again from the root.
-     - unit-walker
+     - review_walk_after_purge, unit-walker
    * - 19
      - A combined two-stage entry smaller than its 2 MiB VS-stage leaf was
        cached in two 4 KiB sets. A one-page address action removed only one
@@ -157,32 +158,32 @@ protocol models as ``model-NAME``.
      - Entries smaller than their VS-stage or single-stage leaf carry a
        fragment mark in flops. Every address action of the scope removes
        them.
-     - unit-l1tlb, unit-l2tlb
+     - review_frag_addr
    * - 20
      - A hart going offline was skipped by dispatch before it had drained,
        and its outstanding walk filled an old translation after completion.
      - Serious
      - Dispatch uses the agent's effective offline state, which is set only
        after the hart has drained and flushed.
-     - sd_offline, model-sd_messages
+     - review_offline_race, sd_offline, model-sd_messages
    * - 21
      - A one-page guest-physical action needed a 256-set sweep and missed the
        40-cycle and 3% figures.
      - Serious
      - Each V=1 entry keeps a hash of its guest 2 MiB frame and a large-page
        mark in flops. GPA actions clear matches in one cycle.
-     - sd_kinds, unit-l2tlb
+     - review_gpa_single_page, sd_kinds, unit-l2tlb
    * - 22
      - A hart going offline during a multi-action dispatch filled its action
        FIFO and deadlocked dispatch, the walker and the agent.
      - Serious
      - An agent going offline keeps accepting and discarding actions and
        acknowledges them as skipped after its flush and the walker.
-     - sd_offline, model-sd_messages
+     - review_offline_multi_action, model-sd_messages
    * - 23
      - A stream of shootdowns kept sending a hart's miss back, so it never
        completed.
      - Serious
      - A miss sent back twice holds off the hart's next window until it is
-       answered.
-     - model-sd_messages
+       answered. A miss answered RETRY keeps its entry and its count.
+     - review_starvation, model-sd_messages

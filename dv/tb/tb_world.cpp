@@ -1,0 +1,300 @@
+// =============================================================================
+// tb_world.cpp : memory, model, scoreboard and shootdown checker
+// =============================================================================
+
+#include "tb_world.h"
+
+#include <cstring>
+#include <deque>
+
+namespace tb {
+
+namespace {
+
+constexpr int kSdWriteId = 8;
+
+}  // namespace
+
+// =============================================================================
+// Setup
+// =============================================================================
+
+World& World::create(Env& env, int reset_cycles) {
+  auto world = std::make_shared<World>(env, reset_cycles);
+  env.attachment = world;
+  return *world;
+}
+
+World::World(Env& environment, int reset_cycles)
+    : env(environment), builder(mem, kTablePool, kTablePoolSize) {
+  env.axi().memory = &mem;
+  env.axi().on_write = [this](const WriteEvent& event) { on_write(event); };
+  env.axi().on_read_done = [this](const ReadEvent& event) { on_read_done(event); };
+  env.axi().on_bresp = [this](int id, int, uint64_t) {
+    if (id != kSdWriteId) return;
+    if (sd_writes_.empty()) this->env.fail("write response on ID 8 with no write outstanding");
+    const int index = sd_writes_.front();
+    sd_writes_.pop_front();
+    if (index >= 0) shootdowns[index].freed = true;
+  };
+  env.check = [this](const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
+    return check(record, rsp, cycle);
+  };
+
+  env.reset(reset_cycles);
+
+  // Identity and build; the build is taken from BUILD unless the harness was compiled for one
+  const ApbResult id = env.apb().read(kRegId);
+  const ApbResult info = env.apb().read(kRegBuild);
+  if (id.error || id.data != kIdValue) {
+    env.fail(format("ID register reads 0x%08x (error %d), expected 0x%08x", id.data, id.error, kIdValue));
+  }
+  const bool hyp = info.data & 1;
+#ifdef TB_NATIVE
+  if (hyp) env.fail(format("BUILD register 0x%08x gives HYP, the harness was compiled for NATIVE", info.data));
+#endif
+  env.set_native(!hyp);
+  build = env.native() ? model::Build::Native : model::Build::Hyp;
+  if (((info.data >> 8) & 0xFF) != uint32_t(kNumHarts)) {
+    env.fail(format("BUILD register 0x%08x does not give %d harts", info.data, kNumHarts));
+  }
+  model.reset(new model::PtModel(mem, build, kNumHarts, 0));
+  env.final_checks.push_back([this] {
+    this->env.run_until([this] { return outstanding_shootdowns() == 0; }, 50000, "completion of every request");
+  });
+  online_mask = all_harts_mask();
+}
+
+// =============================================================================
+// Translation scoreboard
+// =============================================================================
+
+model::XlateReq World::to_model(const XlateReq& req, int tag) {
+  model::XlateReq out;
+  out.tag = static_cast<uint8_t>(tag);
+  out.vaddr = req.va;
+  out.access = static_cast<model::Access>(req.access);
+  out.priv_u = req.priv_u;
+  out.virt = req.virt;
+  out.hlvx = req.hlvx;
+  return out;
+}
+
+std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t) {
+  if (!check_responses) return "";
+  model::HartCtx ctx;
+  ctx.satp = record.csr.satp;
+  ctx.vsatp = record.csr.vsatp;
+  ctx.hgatp = record.csr.hgatp;
+  ctx.sum = record.csr.sum;
+  ctx.mxr = record.csr.mxr;
+  ctx.vsum = record.csr.vsum;
+  ctx.vmxr = record.csr.vmxr;
+  ctx.adue = record.csr.adue;
+  ctx.hadue = record.csr.hadue;
+  model::XlateRsp seen;
+  seen.tag = static_cast<uint8_t>(record.tag);
+  seen.fault = rsp.fault;
+  seen.paddr = rsp.pa;
+  seen.cause = static_cast<uint8_t>(rsp.cause);
+  seen.tval = rsp.tval;
+  seen.tval2 = rsp.tval2;
+  seen.implicit = rsp.implicit;
+  ++responses_checked;
+  const model::CheckResult result = model->check_response(record.hart, ctx, to_model(record.req, record.tag), seen);
+  return result.ok ? "" : result.message;
+}
+
+XlateRsp World::translate(int hart, int port, const XlateReq& req, uint64_t* latency, uint64_t limit) {
+  CorePort& core = env.core(hart, port);
+  const uint64_t before = core.answered;
+  core.push(req);
+  env.run_until([&] { return core.answered > before && core.queued() == 0 && core.inflight() == 0; }, limit,
+                "translation");
+  if (latency) *latency = core.last_latency;
+  return core.last_rsp;
+}
+
+void World::drain(uint64_t limit) {
+  env.run_until([&] { return env.all_cores_idle(); }, limit, "translation drain");
+}
+
+void World::commit_tables() { model->note_table_change(builder); }
+
+// =============================================================================
+// Shootdown requests
+// =============================================================================
+
+model::TargetMask World::local_targets(uint32_t harts) {
+  model::TargetMask mask{};
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    if (harts >> hart & 1) model::set_target(mask, hart);
+  }
+  return mask;
+}
+
+model::Action World::addr_action(uint64_t va, unsigned pages, bool use_asid, uint16_t asid) {
+  model::Action action;
+  action.kind = static_cast<uint8_t>(model::SdKind::Addr);
+  action.pages = static_cast<uint16_t>(pages);
+  action.address = va;
+  action.use_asid = use_asid;
+  action.asid = asid;
+  return action;
+}
+
+model::Action World::asid_action(uint16_t asid, bool scope_vs, uint16_t vmid) {
+  model::Action action;
+  action.kind = static_cast<uint8_t>(model::SdKind::Asid);
+  action.asid = asid;
+  action.scope_vs = scope_vs;
+  action.vmid = vmid;
+  return action;
+}
+
+uint64_t World::alloc_payload() {
+  const uint64_t base = next_payload;
+  next_payload += 256;
+  return base;
+}
+
+int World::outstanding_shootdowns() const {
+  int count = 0;
+  for (const Shootdown& shootdown : shootdowns) count += !shootdown.completed;
+  return count;
+}
+
+RingResult World::ring(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
+                       uint64_t base, bool payload_error) {
+  if (base == 0) base = alloc_payload();
+
+  // Payload and a cleared completion record
+  model::write_payload(mem, base, actions);
+  for (uint64_t offset = 128; offset < 176; offset += 8) mem.write64(base + offset, 0);
+
+  model::SdRequest request;
+  request.targets = targets;
+  request.actions = actions;
+  request.payload_error = payload_error;
+  if (payload_error) mem.add_error_range(base, 128, true, false);
+
+  // Slots still held: requests whose completion write has not been answered
+  unsigned in_use = 0;
+  for (const Shootdown& shootdown : shootdowns) in_use += !shootdown.freed;
+  const uint8_t refusal = model::doorbell_refusal(request, kNumHarts, 0, in_use);
+
+  ApbDriver& apb = env.apb();
+  auto checked = [&](uint32_t addr, uint32_t data) {
+    const ApbResult result = apb.write(addr, data);
+    if (result.error) env.fail(format("command page write to 0x%x refused", addr));
+    if (result.wait_states != 2) env.fail(format("command page write took %d wait states, expected 2", result.wait_states));
+  };
+  checked(cmd_reg(initiator, kCmdPayloadLo), static_cast<uint32_t>(base & 0xFFFFFF00u));
+  checked(cmd_reg(initiator, kCmdPayloadHi), static_cast<uint32_t>(base >> 32));
+  for (int word = 0; word < 4; ++word) {
+    const uint64_t half = targets[word / 2];
+    checked(cmd_reg(initiator, kCmdTarget0 + 4 * word), static_cast<uint32_t>(half >> (32 * (word % 2))));
+  }
+  const ApbResult bell = apb.write(cmd_reg(initiator, kCmdDoorbell), static_cast<uint32_t>(actions.size()));
+
+  RingResult result;
+  result.accepted = !bell.error;
+
+  // Tracked before the next APB access, so that a fast payload read finds it
+  if (result.accepted) {
+    if (refusal != 0) env.fail(format("doorbell accepted, expected refusal with reason %u", unsigned(refusal)));
+    Shootdown shootdown;
+    shootdown.model_id = model->note_doorbell(request);
+    shootdown.seq = model->sequence(shootdown.model_id);
+    shootdown.initiator = initiator;
+    shootdown.base = base;
+    shootdown.request = request;
+    shootdown.doorbell_cycle = bell.cycle;
+    shootdowns.push_back(shootdown);
+    result.index = static_cast<int>(shootdowns.size() - 1);
+  }
+
+  const ApbResult status = apb.read(cmd_reg(initiator, kCmdStatus));
+  result.status = status.data;
+  if (!result.accepted) {
+    const uint32_t reason = (status.data >> 16) & 7;
+    if (refusal == 0) env.fail(format("doorbell of hart %d refused with reason %u", initiator, reason));
+    if (reason != refusal) {
+      env.fail(format("doorbell refused with reason %u, expected %u", reason, unsigned(refusal)));
+    }
+    return result;
+  }
+  const uint16_t seq = shootdowns[result.index].seq;
+  if ((status.data & 0xFFFF) != seq) {
+    env.fail(format("STATUS gives sequence %u, expected %u", status.data & 0xFFFF, unsigned(seq)));
+  }
+  return result;
+}
+
+void World::wait_complete(int index, uint64_t limit) {
+  env.run_until([&] { return shootdowns[index].completed; }, limit, "shootdown completion");
+}
+
+void World::wait_all_complete(uint64_t limit) {
+  env.run_until([&] { return outstanding_shootdowns() == 0; }, limit, "shootdown completions");
+}
+
+void World::set_online(uint32_t mask) {
+  const ApbResult result = env.apb().write(kRegOnline, mask);
+  if (result.error) env.fail("ONLINE write refused");
+  online_mask = mask;
+  model->note_online(mask);
+}
+
+// =============================================================================
+// AXI observers
+// =============================================================================
+
+void World::on_read_done(const ReadEvent& event) {
+  if (event.id < 8) return;
+  for (Shootdown& shootdown : shootdowns) {
+    if (!shootdown.completed && !shootdown.payload_read && shootdown.base == event.addr) {
+      shootdown.payload_read = true;
+      shootdown.last_payload_beat = event.last_beat_cycle;
+      return;
+    }
+  }
+  env.fail(format("payload read of 0x%llx matches no request", (unsigned long long)event.addr));
+}
+
+void World::on_write(const WriteEvent& event) {
+  if (event.atop != 0) return;
+
+  for (Shootdown& shootdown : shootdowns) {
+    if (shootdown.completed) continue;
+    if (event.addr == shootdown.base + model::SD_STATUS_OFFSET) {
+      if (shootdown.status_written) env.fail(format("status vector of request %u written twice", shootdown.seq));
+      if (event.beats != 2) env.fail("status vector write is not 2 beats");
+      shootdown.status_written = true;
+      shootdown.status_aw_cycle = event.aw_cycle;
+      shootdown.status_resp = event.resp;
+      shootdown.status_bytes = event.data;
+      sd_writes_.push_back(-1);
+      return;
+    }
+    if (event.addr == shootdown.base + model::SD_RECORD_OFFSET) {
+      if (!shootdown.status_written) env.fail(format("completion record of request %u before its status vector",
+                                                     shootdown.seq));
+      if (event.beats != 1) env.fail("completion record write is not 1 beat");
+      sd_writes_.push_back(static_cast<int>(&shootdown - shootdowns.data()));
+      const model::CheckResult result =
+          model->note_completion(shootdown.model_id, shootdown.status_bytes.data(), event.data.data());
+      shootdown.completed = true;
+      shootdown.completion_aw_cycle = event.aw_cycle;
+      shootdown.completion_cycle = env.cycle();
+      shootdown.completion_resp = event.resp;
+      if (!result.ok) env.fail(format("request %u completion: %s", shootdown.seq, result.message.c_str()));
+      return;
+    }
+  }
+  sd_writes_.push_back(-1);
+  env.fail(format("write to 0x%llx on ID %d matches no outstanding request", (unsigned long long)event.addr,
+                  event.id));
+}
+
+}  // namespace tb

@@ -1,0 +1,144 @@
+// =============================================================================
+// tb_world.h : memory, model, scoreboard and shootdown checker
+// =============================================================================
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "pt_builder.h"
+#include "pt_model.h"
+#include "sparse_mem.h"
+#include "tb_apb.h"
+#include "tb_axi.h"
+#include "tb_env.h"
+
+namespace tb {
+
+// =============================================================================
+// Register map
+// =============================================================================
+
+constexpr uint32_t kRegId          = 0x000;
+constexpr uint32_t kRegBuild       = 0x004;
+constexpr uint32_t kRegOnline      = 0x008;
+constexpr uint32_t kRegSdTimeout   = 0x00C;
+constexpr uint32_t kRegErrStatus   = 0x010;
+constexpr uint32_t kRegErrLo       = 0x014;
+constexpr uint32_t kRegErrHi       = 0x018;
+constexpr uint32_t kRegErrClear    = 0x01C;
+constexpr uint32_t kRegPartCtrl    = 0x040;
+constexpr uint32_t kRegCmdPage     = 0x1000;
+constexpr uint32_t kCmdPageStride  = 64;
+
+constexpr uint32_t kCmdPayloadLo   = 0x00;
+constexpr uint32_t kCmdPayloadHi   = 0x04;
+constexpr uint32_t kCmdTarget0     = 0x08;
+constexpr uint32_t kCmdDoorbell    = 0x18;
+constexpr uint32_t kCmdStatus      = 0x1C;
+constexpr uint32_t kCmdWerr        = 0x20;
+
+constexpr uint32_t kIdValue        = 0x50544C42;
+
+// Memory layout used by the tests
+constexpr uint64_t kTablePool      = 0x8000'0000;
+constexpr uint64_t kTablePoolSize  = 0x1000'0000;
+constexpr uint64_t kPayloadArea    = 0x7000'0000;
+
+inline uint32_t cmd_reg(int hart, uint32_t offset) { return kRegCmdPage + kCmdPageStride * hart + offset; }
+
+// =============================================================================
+// Shootdown request as tracked by the checker
+// =============================================================================
+
+struct Shootdown {
+  int      model_id = -1;
+  int      initiator = 0;
+  uint64_t base = 0;
+  uint16_t seq = 0;
+  model::SdRequest request;
+  uint64_t doorbell_cycle = 0;
+  uint64_t last_payload_beat = 0;
+  bool     payload_read = false;
+  bool     status_written = false;
+  uint64_t status_aw_cycle = 0;
+  bool     completed = false;
+  uint64_t completion_aw_cycle = 0;
+  uint64_t completion_cycle = 0;
+  int      status_resp = 0;
+  int      completion_resp = 0;
+  bool     freed = false;
+  std::vector<uint8_t> status_bytes;
+};
+
+struct RingResult {
+  bool     accepted = false;
+  int      index = -1;
+  uint32_t status = 0;
+};
+
+// =============================================================================
+// World
+// =============================================================================
+
+class World {
+ public:
+  // Resets the block, reads the build and attaches memory and scoreboard. The
+  // environment owns the world, so its checks run after the test body too.
+  static World& create(Env& env, int reset_cycles = 8);
+  explicit World(Env& env, int reset_cycles = 8);
+
+  Env& env;
+  model::SparseMem mem;
+  model::PtBuilder builder;
+  std::unique_ptr<model::PtModel> model;
+  model::Build build = model::Build::Hyp;
+  uint32_t online_mask = 0;
+
+  // Translation checks
+  bool check_responses = true;
+  uint64_t responses_checked = 0;
+  std::string check(const Accepted& record, const XlateRsp& rsp, uint64_t cycle);
+
+  // Blocking single translation
+  XlateRsp translate(int hart, int port, const XlateReq& req, uint64_t* latency = nullptr,
+                     uint64_t limit = 20000);
+  void drain(uint64_t limit = 40000);
+
+  // Software page table change: tells the model
+  void commit_tables();
+
+  // Shootdowns
+  std::vector<Shootdown> shootdowns;
+  uint64_t next_payload = kPayloadArea;
+  uint64_t alloc_payload();
+  RingResult ring(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
+                  uint64_t base = 0, bool payload_error = false);
+  void wait_complete(int index, uint64_t limit = 50000);
+  void wait_all_complete(uint64_t limit = 40000);
+  int outstanding_shootdowns() const;
+
+  static model::TargetMask local_targets(uint32_t harts);
+  static model::Action addr_action(uint64_t va, unsigned pages, bool use_asid = false, uint16_t asid = 0);
+  static model::Action asid_action(uint16_t asid, bool scope_vs = false, uint16_t vmid = 0);
+
+  // Registers
+  void set_online(uint32_t mask);
+  uint32_t all_harts_mask() const { return kNumHarts >= 32 ? ~0u : ((1u << kNumHarts) - 1); }
+
+  // Model helpers
+  static model::XlateReq to_model(const XlateReq& req, int tag);
+
+ private:
+  void on_write(const WriteEvent& event);
+  void on_read_done(const ReadEvent& event);
+
+  // Shootdown index of each write on ID 8 awaiting its response, -1 for a status vector
+  std::deque<int> sd_writes_;
+};
+
+}  // namespace tb
