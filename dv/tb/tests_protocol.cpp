@@ -1,0 +1,477 @@
+// =============================================================================
+// tests_protocol.cpp : shootdown protocol cases at the ports
+// =============================================================================
+
+#include <algorithm>
+#include <string>
+#include <vector>
+
+#include "tb_test.h"
+#include "tb_world.h"
+
+using namespace tb;
+using model::Mode;
+
+namespace {
+
+constexpr uint64_t kOldBase  = 0x9000'0000;
+constexpr uint64_t kNewBase  = 0xA000'0000;
+constexpr uint64_t kVaBase   = 0x4000'0000;
+constexpr uint64_t kRegion   = 0x20'0000;
+constexpr uint64_t kOffset   = 0x40;
+constexpr uint64_t kFlushGap = 200;
+constexpr uint64_t kBudget   = 60000;
+
+// =============================================================================
+// Page tables: one page per 2 MiB region, so each region has its own leaf table
+// =============================================================================
+
+struct Tables {
+  World& world;
+  int space = -1;
+  int slots = 0;
+
+  Tables(World& target, int count) : world(target), slots(count) {
+    space = world.builder.new_space(Mode::Sv39);
+    for (int slot = 0; slot < slots; ++slot) {
+      world.builder.map(space, va(slot), old_pa(slot), 0, model::PTE_LEAF_RWX);
+    }
+    world.builder.take_journal();
+    for (int hart = 0; hart < kNumHarts; ++hart) world.env.csr[hart].satp = world.builder.satp(space, 1);
+    world.env.axi().capture_at_issue = true;
+    world.env.watchdog = world.env.cycle() + kBudget * static_cast<uint64_t>(count + 1);
+  }
+
+  static uint64_t va(int slot) { return kVaBase + kRegion * slot; }
+  static uint64_t old_pa(int slot) { return kOldBase + 0x1000ull * slot; }
+  static uint64_t new_pa(int slot) { return kNewBase + 0x1000ull * slot; }
+
+  uint64_t pointer(int slot) const { return world.builder.pte_addr(space, va(slot), 1); }
+  uint64_t leaf(int slot) const { return world.builder.pte_addr(space, va(slot), 0); }
+
+  // The old leaf table is left in memory with its old leaf, so that a walk
+  // through a stale walk-cache pointer still gives the old address
+  void relink(int slot) {
+    world.builder.unmap(space, va(slot), 1);
+    world.builder.map(space, va(slot), new_pa(slot), 0, model::PTE_LEAF_RWX);
+    world.commit_tables();
+  }
+};
+
+XlateReq load_of(int slot) {
+  XlateReq req;
+  req.va = Tables::va(slot) + kOffset;
+  req.access = kLoad;
+  return req;
+}
+
+void push_load(Env& env, int hart, int slot) { env.core(hart, kDtlb).push(load_of(slot)); }
+
+// One walk of the hart, so the walk cache and its TLB hold the old path
+void warm(World& world, int hart, int slot) {
+  const XlateRsp rsp = world.translate(hart, kDtlb, load_of(slot));
+  if (rsp.fault || rsp.pa != Tables::old_pa(slot) + kOffset) {
+    world.env.fail(format("warm-up of hart %d slot %d gives %s0x%llx", hart, slot, rsp.fault ? "fault " : "",
+                          (unsigned long long)rsp.pa));
+  }
+}
+
+// Sends a load whose read of addr is answered after latency cycles, and
+// returns once that read has been issued with the old PTE captured
+void hold_read(World& world, int hart, int slot, uint64_t addr, int latency) {
+  Env& env = world.env;
+  bool issued = false;
+  env.axi().slow.clear();
+  env.axi().slow.push_back({addr, addr + 8, latency});
+  env.axi().on_read_issue = [&](const ReadEvent& event) {
+    issued |= event.addr <= addr && addr < event.addr + 8 * event.beats;
+  };
+  push_load(env, hart, slot);
+  env.run_until([&] { return issued; }, 4000, "held PTE read");
+  env.axi().slow.clear();
+  env.axi().on_read_issue = nullptr;
+}
+
+// An ASID action is used because an address action need not remove
+// first-stage pointers from the walk cache
+int purge_asid(World& world, uint32_t harts) {
+  const RingResult ring = world.ring(0, World::local_targets(harts), {World::asid_action(1)});
+  if (!ring.accepted) world.env.fail("doorbell refused");
+  return ring.index;
+}
+
+// After completion the hart must give the new address
+void expect_new(World& world, int hart, int slot, const std::string& where) {
+  Env& env = world.env;
+  const XlateRsp rsp = world.translate(hart, kDtlb, load_of(slot));
+  const uint64_t want = Tables::new_pa(slot) + kOffset;
+  if (rsp.fault || rsp.pa != want) {
+    env.fail_later(format("%s: hart %d at cycle %llu gives %s0x%llx, expected 0x%llx", where.c_str(), hart,
+                          (unsigned long long)env.cycle(), rsp.fault ? "fault " : "", (unsigned long long)rsp.pa,
+                          (unsigned long long)want));
+  }
+}
+
+void expect_done_or_skipped(World& world, int index, int hart, const std::string& where) {
+  const Shootdown& shootdown = world.shootdowns[index];
+  const unsigned status = model::status_of(shootdown.status_bytes.data(), hart);
+  if (status != 1 && status != 2) {
+    world.env.fail_later(format("%s: request %u gives hart %d status %u, expected done (1) or skipped (2)",
+                                where.c_str(), unsigned(shootdown.seq), hart, status));
+  }
+}
+
+void settle(World& world, int index) {
+  world.wait_complete(index, 20000);
+  world.drain(20000);
+}
+
+// Which side of the race the racing load fell on
+void note_race(World& world, int hart, const std::string& where) {
+  const XlateRsp& rsp = world.env.core(hart, kDtlb).last_rsp;
+  world.env.note(format("%s: racing load gives %s0x%llx", where.c_str(), rsp.fault ? "fault " : "",
+                        (unsigned long long)rsp.pa));
+}
+
+std::string at(const char* name, uint64_t value) { return format("%s %llu", name, (unsigned long long)value); }
+
+const std::vector<int> kOffsets = {0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64, 96, 128};
+
+// Online return after the doorbell, first with a fast payload read, then
+// around the end of a payload read held for kPayloadDelay cycles
+constexpr int kPayloadDelay = 200;
+
+struct Point {
+  int delay = 0;
+  int offset = 0;
+};
+
+std::vector<Point> sweep_points(int scale) {
+  std::vector<Point> points;
+  for (int offset : kOffsets) points.push_back({0, offset * scale});
+  for (int offset = kPayloadDelay - 12; offset <= kPayloadDelay + 12; offset += 2) points.push_back({kPayloadDelay, offset});
+  return points;
+}
+
+void hold_payload(Env& env, int delay) {
+  env.axi().slow.clear();
+  if (delay > 0) env.axi().slow.push_back({kPayloadArea, kPayloadArea + 0x10'0000, delay});
+}
+
+}  // namespace
+
+// =============================================================================
+// C1: hart back online just as a request is dispatched
+// =============================================================================
+
+TB_TEST(proto_c1) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 5 % kNumHarts;
+  const std::vector<Point> points = sweep_points(1);
+  Tables tables(world, static_cast<int>(points.size()));
+
+  for (size_t step = 0; step < points.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    const std::string where = format("C1 payload delay %d offset %d", points[step].delay, points[step].offset);
+    warm(world, hart, slot);
+    world.set_online(harts & ~(1u << hart));
+    env.run(kFlushGap);
+
+    tables.relink(slot);
+    hold_payload(env, points[step].delay);
+    const int index = purge_asid(world, harts);
+    env.run(points[step].offset);
+    world.set_online(harts);
+    push_load(env, hart, slot);
+
+    settle(world, index);
+    hold_payload(env, 0);
+    note_race(world, hart, where);
+    expect_done_or_skipped(world, index, hart, where);
+    expect_new(world, hart, slot, where);
+  }
+}
+
+// =============================================================================
+// C2: new walk through the old walk-cache entry before the walker purge
+// =============================================================================
+
+TB_TEST(proto_c2) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 2 % kNumHarts;
+  const int holder = 7 % kNumHarts;
+  const int filler = 15 % kNumHarts;
+  const int spares = static_cast<int>(kOffsets.size());
+  Tables tables(world, 2 * spares);
+
+  for (size_t step = 0; step < kOffsets.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    const int spare = spares + slot;
+
+    // The walk cache holds the old pointer, the hart's TLBs nothing
+    warm(world, filler, slot);
+
+    // Another walk keeps the walker busy across the window
+    hold_read(world, holder, spare, tables.leaf(spare), 800);
+
+    tables.relink(slot);
+    const int index = purge_asid(world, harts);
+    env.run(kOffsets[step]);
+    push_load(env, hart, slot);
+
+    settle(world, index);
+    note_race(world, hart, at("C2 offset", kOffsets[step]));
+    expect_new(world, hart, slot, at("C2 offset", kOffsets[step]));
+    expect_new(world, holder, slot, at("C2 offset", kOffsets[step]));
+  }
+}
+
+// =============================================================================
+// C3: as C2, with the online bit cleared while the window is open
+// =============================================================================
+
+TB_TEST(proto_c3) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 4 % kNumHarts;
+  const int holder = 9 % kNumHarts;
+  const int spares = static_cast<int>(kOffsets.size());
+  Tables tables(world, 2 * spares);
+
+  for (size_t step = 0; step < kOffsets.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    const int spare = spares + slot;
+    warm(world, hart, slot);
+    hold_read(world, holder, spare, tables.leaf(spare), 800);
+
+    tables.relink(slot);
+    const int index = purge_asid(world, harts);
+    env.run(kOffsets[step]);
+    push_load(env, hart, slot);
+    env.run(kOffsets[step] / 2);
+    world.set_online(harts & ~(1u << hart));
+
+    // A load not yet accepted waits for the hart to come back
+    world.wait_complete(index, 20000);
+    expect_done_or_skipped(world, index, hart, at("C3 offset", kOffsets[step]));
+    world.set_online(harts);
+    world.drain(20000);
+    note_race(world, hart, at("C3 offset", kOffsets[step]));
+    expect_new(world, hart, slot, at("C3 offset", kOffsets[step]));
+  }
+}
+
+// =============================================================================
+// C4: stale miss outstanding when the online bit clears
+// =============================================================================
+
+TB_TEST(proto_c4) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 6 % kNumHarts;
+  Tables tables(world, static_cast<int>(kOffsets.size()));
+
+  for (size_t step = 0; step < kOffsets.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    CorePort& core = env.core(hart, kDtlb);
+    const uint64_t answered = core.answered;
+    hold_read(world, hart, slot, tables.leaf(slot), 400);
+
+    tables.relink(slot);
+    const int index = purge_asid(world, harts);
+    env.run(kOffsets[step]);
+    world.set_online(harts & ~(1u << hart));
+
+    settle(world, index);
+    env.run_until([&] { return core.answered > answered; }, 10000, "held load");
+    expect_done_or_skipped(world, index, hart, at("C4 offset", kOffsets[step]));
+    world.set_online(harts);
+    expect_new(world, hart, slot, at("C4 offset", kOffsets[step]));
+  }
+}
+
+// =============================================================================
+// C5: walk with the old PTE returning between window and walker purges
+// =============================================================================
+
+TB_TEST(proto_c5) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 1 % kNumHarts;
+  const int other = 12 % kNumHarts;
+  const std::vector<int> latencies = {40, 70, 100, 130, 160, 200, 250, 300, 360, 430, 520, 640, 800};
+  Tables tables(world, static_cast<int>(latencies.size()));
+
+  for (size_t step = 0; step < latencies.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    hold_read(world, hart, slot, tables.leaf(slot), latencies[step]);
+
+    tables.relink(slot);
+    const int index = purge_asid(world, harts);
+
+    settle(world, index);
+    expect_new(world, hart, slot, at("C5 latency", latencies[step]));
+    expect_new(world, other, slot, at("C5 latency", latencies[step]));
+  }
+}
+
+// =============================================================================
+// C6: untargeted hart refills the walk cache with the old pointer
+// =============================================================================
+
+TB_TEST(proto_c6) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int outsider = 10 % kNumHarts;
+  const int hart = 3 % kNumHarts;
+  const std::vector<int> latencies = {40, 80, 120, 160, 200, 260, 330, 420, 550, 700};
+  Tables tables(world, static_cast<int>(latencies.size()));
+
+  for (size_t step = 0; step < latencies.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    hold_read(world, outsider, slot, tables.pointer(slot), latencies[step]);
+
+    tables.relink(slot);
+    const int index = purge_asid(world, harts & ~(1u << outsider));
+
+    settle(world, index);
+    expect_new(world, hart, slot, at("C6 latency", latencies[step]));
+  }
+}
+
+// =============================================================================
+// C7: request dispatched while a hart is going offline
+// =============================================================================
+
+TB_TEST(proto_c7) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 11 % kNumHarts;
+  const int spares = static_cast<int>(kOffsets.size());
+  Tables tables(world, 2 * spares);
+
+  for (size_t step = 0; step < kOffsets.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    const int spare = spares + slot;
+    warm(world, hart, slot);
+
+    // A slow miss keeps the hart busy, so it stays unflushed for a while
+    hold_read(world, hart, spare, tables.leaf(spare), 1200);
+    world.set_online(harts & ~(1u << hart));
+    env.run(kOffsets[step]);
+
+    tables.relink(slot);
+    const int index = purge_asid(world, harts);
+    settle(world, index);
+    expect_done_or_skipped(world, index, hart, at("C7 offset", kOffsets[step]));
+
+    world.set_online(harts);
+    expect_new(world, hart, slot, at("C7 offset", kOffsets[step]));
+  }
+}
+
+// =============================================================================
+// C8: request naming a hart that is going offline
+// =============================================================================
+
+TB_TEST(proto_c8) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 13 % kNumHarts;
+  const int spares = static_cast<int>(kOffsets.size());
+  Tables tables(world, 2 * spares);
+
+  for (size_t step = 0; step < kOffsets.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    const int spare = spares + slot;
+    warm(world, hart, slot);
+    hold_read(world, hart, spare, tables.leaf(spare), 600);
+    world.set_online(harts & ~(1u << hart));
+    env.run(kOffsets[step]);
+
+    // Only the leaving hart, then every hart
+    tables.relink(slot);
+    const RingResult lone = world.ring(0, World::local_targets(1u << hart), {World::asid_action(1)});
+    if (!lone.accepted) env.fail("doorbell refused");
+    const int index = purge_asid(world, harts);
+    world.wait_complete(lone.index, 20000);
+    settle(world, index);
+    expect_done_or_skipped(world, lone.index, hart, at("C8 offset", kOffsets[step]));
+    expect_done_or_skipped(world, index, hart, at("C8 offset", kOffsets[step]));
+
+    world.set_online(harts);
+    expect_new(world, hart, slot, at("C8 offset", kOffsets[step]));
+  }
+}
+
+// =============================================================================
+// C9: fill racing the L2 probe, swept one cycle at a time
+// =============================================================================
+
+TB_TEST(proto_c9) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 8 % kNumHarts;
+  constexpr int kSteps = 48;
+  Tables tables(world, kSteps + 1);
+
+  // Cycles from a doorbell to its completion, on a quiet block
+  warm(world, hart, kSteps);
+  const uint64_t before = env.cycle();
+  tables.relink(kSteps);
+  const int first = purge_asid(world, harts);
+  settle(world, first);
+  const int span = static_cast<int>(world.shootdowns[first].completion_cycle - before);
+  env.note(format("doorbell to completion: %d cycles", span));
+
+  // Leaf reads answered across the last part of that span
+  for (int step = 0; step < kSteps; ++step) {
+    const int latency = std::max(8, span - kSteps + step);
+    hold_read(world, hart, step, tables.leaf(step), latency);
+    tables.relink(step);
+    const int index = purge_asid(world, harts);
+    settle(world, index);
+    expect_new(world, hart, step, at("C9 latency", latency));
+  }
+}
+
+// =============================================================================
+// C10: hart back online while the walker still holds its request
+// =============================================================================
+
+TB_TEST(proto_c10) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 14 % kNumHarts;
+  const int holder = 0;
+  const std::vector<Point> points = sweep_points(4);
+  const int spares = static_cast<int>(points.size());
+  Tables tables(world, 2 * spares);
+
+  for (size_t step = 0; step < points.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    const int spare = spares + slot;
+    const std::string where = format("C10 payload delay %d offset %d", points[step].delay, points[step].offset);
+    warm(world, hart, slot);
+    world.set_online(harts & ~(1u << hart));
+    env.run(kFlushGap);
+
+    // A slow walk of another hart keeps the walker on the request
+    hold_read(world, holder, spare, tables.leaf(spare), 1000 + points[step].delay);
+
+    tables.relink(slot);
+    hold_payload(env, points[step].delay);
+    const int index = purge_asid(world, harts);
+    env.run(points[step].offset);
+    world.set_online(harts);
+    push_load(env, hart, slot);
+
+    settle(world, index);
+    hold_payload(env, 0);
+    note_race(world, hart, where);
+    expect_done_or_skipped(world, index, hart, where);
+    expect_new(world, hart, slot, where);
+  }
+}

@@ -121,9 +121,9 @@ Nothing has been placed or routed.
   need unit-by-unit runs.
 - Of the 30 mutants, 20 fall on lines that the drawing script classes as
   control logic, not half.
-- The protocol models' counterexamples are repeated as top-level tests only
-  where the review-case tests cover them. Cases C1 to C10 of the models have
-  no directed test of their own yet.
+- The top-level tests of the protocol models' cases (proto_c1 to proto_c10)
+  can only sweep timing from the ports, so they do not prove that each race
+  window was hit. C7 and C8 check completion and status only.
 - The L2 slice's unit testbench runs the HYP build only. The NATIVE slice is
   covered by lint, elaboration and the top-level tests.
 - Two hits in one L2 lookup are invalidated and walked again but not logged,
