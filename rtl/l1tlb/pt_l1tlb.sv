@@ -263,7 +263,6 @@ module pt_l1tlb
   logic          [         11:0] owner_offset;
   logic          [     XLEN-1:0] owner_va;
   logic                          answer_valid;
-  logic                          direct_fire;
   logic                          direct_answer;
   pt_xlate_rsp_t                 direct_rsp;
   logic                          fill_page_fault;
@@ -271,14 +270,13 @@ module pt_l1tlb
   logic          [     PA_W-1:0] fill_paddr;
   logic          [MISS_ID_W-1:0] fill_id;
 
-  // Every live answer frees its miss entry; a stale one or a RETRY asks again
+  // Every live answer frees its miss entry; a stale one or a RETRY asks
+  // again. The owner takes the response register in the cycle after a live
+  // answer, so the request then in stage 2 goes back to the wait buffer and
+  // replays.
   assign fill_id      = fill_i.id[MISS_ID_W-1:0];
   assign owner_va     = {owner_req.vpn, owner_offset};
   assign answer_valid = fill_valid_i && !fill_stale && fill_i.result != RES_RETRY;
-
-  // The owner takes the response register in the cycle after the fill, so
-  // the request then in stage 2 goes back to the wait buffer and replays.
-  assign direct_fire  = answer_valid;
 
   pt_l1tlb_check u_fill_check (
       .virt_i      (fill_i.entry.virt),
@@ -300,7 +298,7 @@ module pt_l1tlb
   );
 
   always_comb begin
-    direct_answer = direct_fire;
+    direct_answer = answer_valid;
     if (fill_i.result == RES_FAULT) begin
       direct_rsp = fault_rsp(
         owner_tag,
@@ -314,7 +312,7 @@ module pt_l1tlb
       direct_rsp = fault_rsp(owner_tag, owner_va, owner_req.access, FLT_PAGE, 1'b0, '0);
     end else begin
       direct_rsp    = paddr_rsp(owner_tag, fill_paddr);
-      direct_answer = direct_fire && !fill_must_walk;
+      direct_answer = answer_valid && !fill_must_walk;
     end
   end
 
@@ -359,9 +357,9 @@ module pt_l1tlb
     end
   end
 
-  assign s2_miss        = s2_valid_q && !s2_answer && !direct_fire;
+  assign s2_miss        = s2_valid_q && !s2_answer && !answer_valid;
   assign alloc_valid    = s2_miss && !join_valid && free_valid;
-  assign put_valid      = s2_valid_q && (direct_fire || !s2_answer);
+  assign put_valid      = s2_valid_q && (answer_valid || !s2_answer);
   assign put_wait_fill  = s2_miss && ((join_valid && !join_lost) || alloc_valid);
   assign put_wait_entry = s2_miss && !join_valid && !free_valid;
 
@@ -390,8 +388,8 @@ module pt_l1tlb
   logic          [L1_TAGS-1:0] inflight_q;
   logic          [L1_TAGS-1:0] inflight_d;
 
-  assign rsp_valid_d = direct_answer || (s2_valid_q && s2_answer && !direct_fire);
-  assign rsp_d       = direct_fire ? direct_rsp : s2_rsp;
+  assign rsp_valid_d = direct_answer || (s2_valid_q && s2_answer && !answer_valid);
+  assign rsp_d       = answer_valid ? direct_rsp : s2_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
