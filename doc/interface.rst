@@ -582,10 +582,123 @@ request covered once its completion is visible.
 9. Inter-cluster links
 ======================
 
-The links carry 64-bit flits with a virtual channel bit and head and tail
-marks, with one credit return line per virtual channel in each direction. In
-this release the inter-cluster unit is not built. ``xc_tx_valid_o`` and
-``xc_rx_credit_o`` are held low, and the receive inputs are ignored.
+9.1 Link
+--------
+
+Each cluster has one transmit and one receive link to a chip fabric outside
+the block. A link carries one 64-bit flit per cycle with a virtual channel
+bit (0 REQ, 1 ACK) and head and tail marks. Flow control is by credits per
+virtual channel. The receiver of each link holds 4 flits per virtual
+channel, and the transmitter starts with 4 credits per virtual channel after
+reset. A one-cycle pulse on a credit line returns one credit of that virtual
+channel. The following table lists the link signals.
+
+=================  =====  =====  ============================================
+Signal             Dir    Width  Description
+=================  =====  =====  ============================================
+xc_tx_valid_o      out    1      Flit valid, only with a credit of its VC
+xc_tx_flit_o       out    64     Flit
+xc_tx_vc_o         out    1      Virtual channel, 0 REQ, 1 ACK
+xc_tx_head_o       out    1      First flit of a message
+xc_tx_tail_o       out    1      Last flit of a message
+xc_tx_credit_i     in     2      Credit returned, bit per VC
+xc_rx_valid_i      in     1      Flit valid
+xc_rx_flit_i       in     64     Flit
+xc_rx_vc_i         in     1      Virtual channel
+xc_rx_head_i       in     1      First flit of a message
+xc_rx_tail_i       in     1      Last flit of a message
+xc_rx_credit_o     out    2      Credit returned, bit per VC
+=================  =====  =====  ============================================
+
+The fabric must deliver the messages from one cluster to another on one
+virtual channel in the order they were sent. It must reset its port of a
+cluster together with the cluster. Flits toward a cluster in reset are
+dropped, and flits already taken from a cluster before its reset are
+delivered.
+
+9.2 Messages
+------------
+
+Every message starts with a head flit whose low 10 bits give the message
+type, the source cluster and the destination cluster. The following table
+lists the messages.
+
+===========  ===  =====================================================
+Message      VC   Flits
+===========  ===  =====================================================
+REQ          0    Head, then two flits per action (1 to 8 actions)
+HELLO        0    Head only
+ACK          1    Head only
+HELLO_ACK    1    Head only
+===========  ===  =====================================================
+
+The head flit fields are given in the following table. Bits not listed are
+zero.
+
+=======  ==============  ====================================================
+Bits     Message         Field
+=======  ==============  ====================================================
+3:0      every           Type: 1 REQ, 2 ACK, 3 HELLO, 4 HELLO_ACK
+6:4      every           Source cluster
+9:7      every           Destination cluster
+10       REQ, ACK        Tracker of the initiating cluster, 0 or 1
+26:11    REQ, ACK        Sequence number of the request in its own cluster
+30:27    REQ             Action count, 1 to 8
+34:31    REQ             Initiating hart
+50:35    REQ             Targeted harts of the destination cluster
+58:27    ACK             Status of each hart h of the sending cluster at
+                         bits 2h+28:2h+27: 0 not targeted, 1 done,
+                         2 skipped
+=======  ==============  ====================================================
+
+Action ``i`` of a REQ travels in flits ``2i + 1`` (bits 63:0 of the action)
+and ``2i + 2`` (bits 127:64), in the payload format of section 8.1. An action
+that the initiating cluster found malformed travels as the ALL action with
+``every`` set that replaced it.
+
+9.3 Initiating cluster
+----------------------
+
+A cluster holds 2 trackers for each other cluster. A REQ is sent only when
+a tracker for its destination is free, and the tracker is held until the
+ACK with the same tracker and sequence number arrives, or until the
+destination sends HELLO. Local dispatch never waits for the link, and REQs
+to different destinations are sent independently, so a silent cluster holds
+up only requests to itself. ACK messages win the transmit link over REQ
+messages between messages.
+
+When a request times out (section 8.4), its REQs not yet sent are
+cancelled. A tracker that is still waiting for the ACK of a timed-out
+request stays held, so an ACK that arrives late is never taken for a newer
+request. An ACK that matches no held tracker, or whose sequence number
+differs from the tracker's, is dropped and logged. A late ACK for a
+timed-out request frees its tracker and is logged too.
+
+9.4 Receiving cluster
+---------------------
+
+A cluster keeps 2 remote-origin contexts for each other cluster, one per
+tracker, so it always has a context for a REQ and takes REQ flits at once.
+A remote-origin request is dispatched in the cluster's one dispatch order,
+taking turns with local-origin requests, so every hart of the cluster sees
+the requests of one origin in the order they were sent. Offline harts are
+skipped as for a local request. One ACK is sent once every targeted hart
+has acknowledged and the cluster's walker has applied the request.
+
+9.5 Reset of one cluster
+------------------------
+
+After reset a cluster sends HELLO to every other cluster. Until the HELLO_ACK
+of a cluster arrives it sends that cluster no REQ and ignores its ACKs. A
+cluster that never answers is never sent a REQ, and requests that target it
+time out.
+
+A cluster that receives HELLO drops the sender's remote-origin contexts
+without acknowledging them, marks the sender's targets of its own
+outstanding requests as skipped (a reset cluster holds no translation), frees
+its trackers for the sender and answers HELLO_ACK behind every ACK it has
+sent before. A receiver that sees a head flit in the middle of a message
+drops the partial message.
 
 10. Ordering and concurrency
 ============================

@@ -76,6 +76,12 @@ package pt_cfg_pkg;
   localparam int unsigned ERRLOG_DEPTH = 16;
 
   // ---------------------------------------------------------------------------
+  // Inter-cluster link
+  // ---------------------------------------------------------------------------
+  localparam int unsigned XC_TRACKERS  = 2;
+  localparam int unsigned XC_RX_DEPTH  = 4;
+
+  // ---------------------------------------------------------------------------
   // Bus widths
   // ---------------------------------------------------------------------------
   localparam int unsigned AXI_ID_W     = 4;

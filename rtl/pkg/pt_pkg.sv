@@ -333,6 +333,54 @@ package pt_pkg;
   localparam int unsigned SD_COMPL_OFS  = 160;
 
   // ===========================================================================
+  // Inter-cluster messages
+  // ===========================================================================
+
+  typedef enum logic {
+    XC_VC_REQ = 1'b0,
+    XC_VC_ACK = 1'b1
+  } pt_xc_vc_e;
+
+  typedef enum logic [3:0] {
+    XC_MSG_REQ       = 4'd1,
+    XC_MSG_ACK       = 4'd2,
+    XC_MSG_HELLO     = 4'd3,
+    XC_MSG_HELLO_ACK = 4'd4
+  } pt_xc_msg_e;
+
+  // Fields every head flit starts with
+  typedef struct packed {
+    logic [53:0] body;
+    logic [2:0]  dst;
+    logic [2:0]  src;
+    pt_xc_msg_e  msg;
+  } pt_xc_head_t;
+
+  // REQ head flit, followed by two flits per action in payload format
+  typedef struct packed {
+    logic [12:0]             rsvd;
+    logic [HARTS_PER_CL-1:0] harts;
+    logic [3:0]              origin;
+    logic [3:0]              count;
+    logic [SEQ_W-1:0]        seq;
+    logic                    tracker;
+    logic [2:0]              dst;
+    logic [2:0]              src;
+    pt_xc_msg_e              msg;
+  } pt_xc_req_head_t;
+
+  // ACK, one flit; two status bits per hart of the sending cluster
+  typedef struct packed {
+    logic [4:0]                rsvd;
+    logic [2*HARTS_PER_CL-1:0] status;
+    logic [SEQ_W-1:0]          seq;
+    logic                      tracker;
+    logic [2:0]                dst;
+    logic [2:0]                src;
+    pt_xc_msg_e                msg;
+  } pt_xc_ack_t;
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
 
