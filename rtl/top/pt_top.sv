@@ -186,6 +186,7 @@ module pt_top
   pt_sd_disp_t                  disp;
   logic [NUM_HARTS-1:0]         disp_targets;
   logic [NUM_HARTS-1:0]         agent_ready;
+  logic                         disp_fire;
   logic                         walker_purge_ready;
   logic [DSEQ_W-1:0]            last_dseq;
   logic [DSEQ_W-1:0]            walker_done_dseq;
@@ -416,7 +417,7 @@ module pt_top
       .rst_ni             (rst_n),
       .online_i           (online[hart]),
       .offline_o          (offline[hart]),
-      .disp_valid_i       (disp_valid),
+      .disp_valid_i       (disp_fire),
       .disp_i             (disp),
       .disp_target_i      (disp_targets[hart]),
       .disp_ready_o       (agent_ready[hart]),
@@ -465,6 +466,14 @@ module pt_top
   end
 
   // ===========================================================================
+  // Dispatch broadcast
+  // ===========================================================================
+  // An action moves only when the walker and every targeted agent can take
+  // it. Each of them sees the transfer rather than the bare valid, so that a
+  // ready agent never takes an action again while another one stalls the bus.
+  assign disp_fire = disp_valid && walker_purge_ready && (agent_ready | ~disp_targets) == '1;
+
+  // ===========================================================================
   // Walker
   // ===========================================================================
   pt_walker #(
@@ -483,7 +492,7 @@ module pt_top
     .mem_o             (mem_req),
     .mem_rsp_valid_i   (mem_rsp_valid),
     .mem_rsp_i         (mem_rsp),
-    .purge_valid_i     (disp_valid),
+    .purge_valid_i     (disp_fire),
     .purge_ready_o     (walker_purge_ready),
     .purge_i           (disp),
     .purge_targets_i   (disp_targets),
