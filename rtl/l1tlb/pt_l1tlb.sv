@@ -150,6 +150,7 @@ module pt_l1tlb
   assign s1_vs_bare  = s1_ctx.virt && s1_ctx.s_mode == MODE_BARE;
 
   logic                        s2_valid_q;
+  logic                        s2_replay_q;
   pt_xlate_req_t               s2_req_q;
   pt_wctx_t                    s2_ctx_q;
   logic                        s2_ident_q;
@@ -171,8 +172,9 @@ module pt_l1tlb
 
   always_ff @(posedge clk_i) begin
     if (s1_valid) begin
-      s2_req_q   <= s1_req;
-      s2_ctx_q   <= s1_ctx;
+      s2_req_q    <= s1_req;
+      s2_replay_q <= replay_valid;
+      s2_ctx_q    <= s1_ctx;
       s2_ident_q <= s1_ident && !s1_fault;
       s2_va_ok_q <= s1_va_ok;
       s2_fault_q <= s1_fault;
@@ -336,6 +338,7 @@ module pt_l1tlb
   logic                           put_wait_fill;
   logic                           put_wait_entry;
   logic                           alloc_valid;
+  logic                           alloc_block;
   pt_miss_req_t                   alloc_req;
 
   always_comb begin
@@ -358,10 +361,10 @@ module pt_l1tlb
   end
 
   assign s2_miss        = s2_valid_q && !s2_answer && !answer_valid;
-  assign alloc_valid    = s2_miss && !join_valid && free_valid;
+  assign alloc_valid    = s2_miss && !join_valid && free_valid && !alloc_block;
   assign put_valid      = s2_valid_q && (answer_valid || !s2_answer);
   assign put_wait_fill  = s2_miss && ((join_valid && !join_lost) || alloc_valid);
-  assign put_wait_entry = s2_miss && !join_valid && !free_valid;
+  assign put_wait_entry = s2_miss && !join_valid && (!free_valid || alloc_block);
 
   // A join into an entry answered in this cycle would never be woken, so such
   // a request replays instead and finds the fill.
@@ -552,6 +555,11 @@ module pt_l1tlb
       .owner_done_i    (direct_answer),
       .wake_i          (answer_valid),
       .miss_busy_i     (miss_entry_busy),
+      .alloc_replay_i  (s2_replay_q),
+      .alloc_tag_i     (s2_req_q.tag),
+      .alloc_block_o   (alloc_block),
+      .done_valid_i    (rsp_valid_d),
+      .done_tag_i      (rsp_d.tag),
       .replay_valid_o  (replay_valid),
       .replay_req_o    (replay_req),
       .replay_ctx_o    (replay_ctx),

@@ -140,14 +140,20 @@ module pt_l1tlb_miss
   // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
-  always_comb begin
-    send_id = '0;
-    for (int id = L1_MISSES - 1; id >= 0; id--) begin
-      if (send[id]) begin
-        send_id = MISS_ID_W'(id);
-      end
-    end
-  end
+  // Entries take turns for the L2 port. A fixed order let the low entries,
+  // refilled by new misses, keep one entry waiting while the slice was full.
+  logic [L1_MISSES-1:0] send_grant;
+
+  pt_rr_arb #(
+      .N(L1_MISSES)
+  ) u_send_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (send),
+      .advance_i    (load),
+      .grant_o      (send_grant),
+      .grant_index_o(send_id)
+  );
 
   assign load = (!miss_valid_o || miss_ready_i) && send != '0;
 
@@ -156,8 +162,10 @@ module pt_l1tlb_miss
     stale_d = stale_q;
     count_d = count_q;
 
-    if (load) begin
-      state_d[send_id] = MISS_WAIT;
+    for (int unsigned id = 0; id < L1_MISSES; id++) begin
+      if (load && send_grant[id]) begin
+        state_d[id] = MISS_WAIT;
+      end
     end
 
     // A bump marks every entry whose request is already on its way

@@ -34,6 +34,15 @@ module pt_l1tlb_wait
     input logic                           wake_i,
     input logic           [L1_MISSES-1:0] miss_busy_i,
 
+    // Miss entry allocation in stage 2, oldest waiter first
+    input  logic             alloc_replay_i,
+    input  logic [TAG_W-1:0] alloc_tag_i,
+    output logic             alloc_block_o,
+
+    // Request answered this cycle
+    input logic             done_valid_i,
+    input logic [TAG_W-1:0] done_tag_i,
+
     // Replay into stage 1, taken whenever valid
     output logic          replay_valid_o,
     output pt_xlate_req_t replay_req_o,
@@ -61,6 +70,12 @@ module pt_l1tlb_wait
   pt_wctx_t       [L1_TAGS-1:0]                ctx_q;
   pt_fault_info_t [L1_TAGS-1:0]                record_q;
   logic           [L1_TAGS-1:0][  L1_TAGS-1:0] older_q;
+
+  logic           [L1_TAGS-1:0]                entry_wait_q;
+  logic           [L1_TAGS-1:0]                entry_wait_d;
+  logic           [L1_TAGS-1:0]                older_than_alloc;
+  logic                                        entry_wait_end;
+  logic                                        wake;
 
   logic           [L1_TAGS-1:0]                candidate;
   logic           [L1_TAGS-1:0]                oldest;
@@ -97,6 +112,37 @@ module pt_l1tlb_wait
 
   assign replay_valid_o = candidate != '0;
   assign record_o       = record_q[record_tag_i];
+
+  // ---------------------------------------------------------------------------
+  // Miss entry order
+  // ---------------------------------------------------------------------------
+  // A request that found every miss entry busy keeps its claim until it is
+  // answered or waits on a fill. A younger miss may take a free entry only
+  // when no older request holds a claim, so that a stream of new misses can
+  // never take every freed entry ahead of it. A request entering from the
+  // port is younger than every request in the buffer.
+  always_comb begin
+    for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+      older_than_alloc[slot] = alloc_replay_i ? older_q[slot][alloc_tag_i] : 1'b1;
+    end
+  end
+
+  assign alloc_block_o = (entry_wait_q & older_than_alloc) != '0;
+
+  always_comb begin
+    entry_wait_d = entry_wait_q;
+    if (done_valid_i) begin
+      entry_wait_d[done_tag_i] = 1'b0;
+    end
+    if (put_valid_i) begin
+      entry_wait_d[put_req_i.tag] = put_wait_entry_i;
+    end
+  end
+
+  // A claim that ends without taking an entry may leave a free entry behind
+  // for requests that were held back, so they are woken as by a fill.
+  assign entry_wait_end = (entry_wait_q & ~entry_wait_d) != '0;
+  assign wake           = wake_i || entry_wait_end;
 
   // ---------------------------------------------------------------------------
   // Answer: every waiter of the entry replays, takes the fault or is done
@@ -136,7 +182,7 @@ module pt_l1tlb_wait
           state_d[slot] = SLOT_READY;
         end
       end
-      if (wake_i && state_q[slot] == SLOT_WAIT_ENTRY) begin
+      if (wake && state_q[slot] == SLOT_WAIT_ENTRY) begin
         state_d[slot] = SLOT_READY;
       end
     end
@@ -144,7 +190,7 @@ module pt_l1tlb_wait
     if (put_valid_i) begin
       if (put_wait_fill_i) begin
         state_d[put_req_i.tag] = SLOT_WAIT_FILL;
-      end else if (put_wait_entry_i && !wake_i) begin
+      end else if (put_wait_entry_i && !wake) begin
         state_d[put_req_i.tag] = SLOT_WAIT_ENTRY;
       end else if (put_fault_i) begin
         state_d[put_req_i.tag] = SLOT_FAULT;
@@ -156,10 +202,12 @@ module pt_l1tlb_wait
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= '0;
-      older_q <= '0;
+      state_q      <= '0;
+      older_q      <= '0;
+      entry_wait_q <= '0;
     end else begin
-      state_q <= state_d;
+      state_q      <= state_d;
+      entry_wait_q <= entry_wait_d;
       if (put_valid_i) begin
         for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
           older_q[put_req_i.tag][slot] <= 1'b0;
@@ -208,5 +256,6 @@ module pt_l1tlb_wait
   `PT_ASSERT(wait_linked_to_busy_miss, linked)
   `PT_ASSERT_ONEHOT0(wait_replay_onehot, oldest)
   `PT_ASSERT(wait_replay_picked, replay_valid_o |-> oldest != '0)
+  `PT_ASSERT(wait_claim_not_done, done_valid_i |-> !(put_valid_i && put_req_i.tag == done_tag_i))
 
 endmodule
