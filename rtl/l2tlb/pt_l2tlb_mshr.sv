@@ -139,14 +139,20 @@ module pt_l2tlb_mshr
   assign issue_candidates = valid_q & ~issued_q & ~stale_q;
   assign issue            = !walk_pending_q && !hold_i && issue_candidates != '0;
 
-  always_comb begin
-    issue_id = '0;
-    for (int i = L2_MSHRS - 1; i >= 0; i--) begin
-      if (issue_candidates[i]) begin
-        issue_id = MSHR_ID_W'(i);
-      end
-    end
-  end
+  // MSHRs take turns for the walker. With a fixed order, low MSHRs refilled
+  // by new misses kept a high one from ever being sent under load.
+  logic [L2_MSHRS-1:0] issue_grant;
+
+  pt_rr_arb #(
+      .N(L2_MSHRS)
+  ) u_issue_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (issue_candidates),
+      .advance_i    (issue),
+      .grant_o      (issue_grant),
+      .grant_index_o(issue_id)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,7 +208,7 @@ module pt_l2tlb_mshr
       end
     end else begin
       for (int unsigned i = 0; i < L2_MSHRS; i++) begin
-        if (issue && issue_id == MSHR_ID_W'(i)) begin
+        if (issue && issue_grant[i]) begin
           issued_q[i] <= 1'b1;
         end
         if (retire_grant_i && retire_id_o == MSHR_ID_W'(i)) begin
