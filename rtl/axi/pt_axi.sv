@@ -130,10 +130,13 @@ module pt_axi
   logic                     active_q;
 
   logic                     walk_take;
+  logic                     walk_read;
   logic                     walk_skid_valid_q;
   pt_walk_mem_req_t         walk_skid_q;
+  // Only AtomicCompare requests pass through the skid register
+  // verilator lint_off UNUSEDSIGNAL
   pt_walk_mem_req_t         walk_cand;
-  logic                     walk_cand_read;
+  // verilator lint_on UNUSEDSIGNAL
   logic                     walk_cand_atomic;
 
   logic                     pl_take;
@@ -156,10 +159,11 @@ module pt_axi
 
   logic                     ar_valid_q;
   ar_cmd_t                  ar_q;
-  logic                     ar_load;
   logic                     ar_from_pl;
-  logic                     ar_from_walk;
+  logic                     ar_walk_show;
+  logic                     ar_walk_hold_q;
   ar_cmd_t                  walk_ar_cmd;
+  ar_cmd_t                  ar_out;
 
   logic                     aw_valid_q;
   aw_cmd_t                  aw_q;
@@ -211,8 +215,6 @@ module pt_axi
   logic [WALK_SLOTS-1:0]    rsp_grant;
   logic [SLOT_ID_W-1:0]     rsp_index;
   logic                     rsp_any;
-  logic                     walk_rsp_valid_q;
-  pt_walk_mem_rsp_t         walk_rsp_q;
 
   pt_pl_rsp_t               pl_beat;
   logic                     pl_buf_push_ready;
@@ -234,9 +236,12 @@ module pt_axi
   // ===========================================================================
   // Request intake
   // ===========================================================================
-  // Each source has one skid register, so its ready comes from flops only. A
-  // request goes straight to the channel register when that register is free
-  // and no higher-priority request waits.
+  // Payload reads, shootdown writes and AtomicCompare requests each have one
+  // skid register, so their ready comes from flops only. A request goes
+  // straight to the channel register when that register is free and no
+  // higher-priority request waits. A PTE read bypasses both registers and is
+  // shown on AR in the cycle the walker presents it, so its ready follows
+  // ARREADY.
   always_comb begin
     pl_free_index = '0;
     for (int i = SD_RD_CREDITS - 1; i >= 0; i--) begin
@@ -254,7 +259,9 @@ module pt_axi
   assign wr_ready_o   = active_q && !wr_skid_valid_q;
   assign sd_wr_take   = wr_valid_i && wr_ready_o;
 
-  assign walk_ready_o = active_q && !walk_skid_valid_q;
+  assign walk_read    = walk_valid_i && !walk_i.atomic;
+  assign walk_ready_o = walk_i.atomic ? active_q && !walk_skid_valid_q
+                                      : ar_walk_show && axi_arready_i;
   assign walk_take    = walk_valid_i && walk_ready_o;
 
   always_comb begin
@@ -271,8 +278,7 @@ module pt_axi
   assign wr_cand          = wr_skid_valid_q ? wr_skid_q : wr_i;
   assign wr_cand_valid    = wr_skid_valid_q || sd_wr_take;
   assign walk_cand        = walk_skid_valid_q ? walk_skid_q : walk_i;
-  assign walk_cand_read   = (walk_skid_valid_q || walk_take) && !walk_cand.atomic;
-  assign walk_cand_atomic = (walk_skid_valid_q || walk_take) && walk_cand.atomic;
+  assign walk_cand_atomic = walk_skid_valid_q || (walk_take && walk_i.atomic);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,7 +288,7 @@ module pt_axi
     end else begin
       pl_skid_valid_q <= pl_cand_valid && !ar_from_pl;
       wr_skid_valid_q <= wr_cand_valid && !aw_from_sd;
-      walk_skid_valid_q <= (walk_cand_read && !ar_from_walk) || (walk_cand_atomic && !aw_from_walk);
+      walk_skid_valid_q <= walk_cand_atomic && !aw_from_walk;
     end
   end
 
@@ -293,7 +299,7 @@ module pt_axi
     if (sd_wr_take) begin
       wr_skid_q <= wr_i;
     end
-    if (walk_take) begin
+    if (walk_take && walk_i.atomic) begin
       walk_skid_q <= walk_i;
     end
   end
@@ -301,44 +307,49 @@ module pt_axi
   // ===========================================================================
   // AR channel
   // ===========================================================================
-  // Payload reads win, so a flood of PTE reads delays one by at most the
-  // transfer already in the channel register.
+  // Payload reads win, so a flood of PTE reads delays one by at most the PTE
+  // read already shown. A payload read goes through the channel register and
+  // a PTE read is shown only while that register is empty. A PTE read shown
+  // without ARREADY keeps the channel until it is taken.
   always_comb begin
     walk_ar_cmd      = '0;
-    walk_ar_cmd.id   = AXI_ID_W'(walk_cand.slot);
-    walk_ar_cmd.addr = walk_cand.addr;
+    walk_ar_cmd.id   = AXI_ID_W'(walk_i.slot);
+    walk_ar_cmd.addr = walk_i.addr;
     walk_ar_cmd.size = SIZE_8B;
     walk_ar_cmd.qos  = QOS_WALK;
   end
 
-  assign ar_load      = !ar_valid_q || axi_arready_i;
-  assign ar_from_pl   = ar_load && pl_cand_valid;
-  assign ar_from_walk = ar_load && !pl_cand_valid && walk_cand_read;
+  assign ar_walk_show = active_q && !ar_valid_q && walk_read && (ar_walk_hold_q || !pl_cand_valid);
+  assign ar_from_pl   = pl_cand_valid && !ar_walk_hold_q && (!ar_valid_q || axi_arready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-      ar_q       <= '0;
-    end else if (ar_load) begin
-      ar_valid_q <= ar_from_pl || ar_from_walk;
+      ar_valid_q     <= 1'b0;
+      ar_q           <= '0;
+      ar_walk_hold_q <= 1'b0;
+    end else begin
+      ar_walk_hold_q <= ar_walk_show && !axi_arready_i;
+      if (axi_arready_i) begin
+        ar_valid_q <= 1'b0;
+      end
       if (ar_from_pl) begin
-        ar_q <= pl_cand;
-      end else if (ar_from_walk) begin
-        ar_q <= walk_ar_cmd;
+        ar_valid_q <= 1'b1;
+        ar_q       <= pl_cand;
       end
     end
   end
 
-  assign axi_arvalid_o = ar_valid_q;
-  assign axi_arid_o    = ar_q.id;
-  assign axi_araddr_o  = ar_q.addr;
-  assign axi_arlen_o   = ar_q.len;
-  assign axi_arsize_o  = ar_q.size;
+  assign ar_out        = ar_valid_q ? ar_q : walk_ar_cmd;
+  assign axi_arvalid_o = ar_valid_q || ar_walk_show;
+  assign axi_arid_o    = ar_out.id;
+  assign axi_araddr_o  = ar_out.addr;
+  assign axi_arlen_o   = ar_out.len;
+  assign axi_arsize_o  = ar_out.size;
   assign axi_arburst_o = BURST_INCR;
   assign axi_arlock_o  = 1'b0;
   assign axi_arcache_o = CACHE_WB_ALLOC;
   assign axi_arprot_o  = PROT_PRIV;
-  assign axi_arqos_o   = ar_q.qos;
+  assign axi_arqos_o   = ar_out.qos;
 
   // ===========================================================================
   // AW channel
@@ -571,26 +582,16 @@ module pt_axi
   end
 
   // ---------------------------------------------------------------------------
-  // Walker answer register
+  // Walker answer
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_rsp_valid_q <= 1'b0;
-      walk_rsp_q       <= '0;
-    end else begin
-      walk_rsp_valid_q <= rsp_any;
-      if (rsp_any) begin
-        walk_rsp_q.slot <= rsp_index;
-        walk_rsp_q.data <= r_hit[rsp_index] ? r_lane_data : slot_data_q[rsp_index];
-        walk_rsp_q.err  <= slot_err_q[rsp_index]
-                           || (r_hit[rsp_index] && axi_rresp_i[1])
-                           || (b_hit[rsp_index] && axi_bresp_i[1]);
-      end
-    end
-  end
-
-  assign walk_rsp_valid_o = walk_rsp_valid_q;
-  assign walk_rsp_o       = walk_rsp_q;
+  // The answer is not registered here: the walker registers it on entry to
+  // its check stage, so an R beat reaches the check in the next cycle.
+  assign walk_rsp_valid_o = rsp_any;
+  assign walk_rsp_o.slot  = rsp_index;
+  assign walk_rsp_o.data  = r_hit[rsp_index] ? r_lane_data : slot_data_q[rsp_index];
+  assign walk_rsp_o.err   = slot_err_q[rsp_index]
+                            || (r_hit[rsp_index] && axi_rresp_i[1])
+                            || (b_hit[rsp_index] && axi_bresp_i[1]);
 
   // ===========================================================================
   // Payload read credits

@@ -181,26 +181,31 @@ module pt_walker
   logic         [SLOT_ID_W-1:0] pass_slot;
   logic                         loop_take;
   logic                         pass_take;
+  logic                         new_take;
   logic                         s1_load;
   logic         [SLOT_ID_W-1:0] s1_load_slot;
 
   // ---------------------------------------------------------------------------
   // S1 entry: a memory answer, else the walk that S2 sends round again, else
-  // a waiting pass
+  // a waiting pass, else a walk accepted in this cycle
   // ---------------------------------------------------------------------------
   assign pass_cand = pass_q & ~ended_q & ~pipe_q;
   assign s2_live   = s2_valid_q && !ended_q[s2_slot_q];
   assign loop_take = !mem_rsp_valid_i && s2_live && step_pass;
   assign pass_take = !mem_rsp_valid_i && !loop_take && pass_cand != '0;
-  assign s1_load   = mem_rsp_valid_i || loop_take || pass_take;
+  assign new_take  = accept && !mem_rsp_valid_i && !loop_take && pass_cand == '0
+      && !(purge_fire && purge_targets_i[accept_hart]);
+  assign s1_load   = mem_rsp_valid_i || loop_take || pass_take || new_take;
 
   always_comb begin
     if (mem_rsp_valid_i) begin
       s1_load_slot = mem_rsp_i.slot;
     end else if (loop_take) begin
       s1_load_slot = s2_slot_q;
-    end else begin
+    end else if (pass_take) begin
       s1_load_slot = pass_slot;
+    end else begin
+      s1_load_slot = free_slot;
     end
   end
 
@@ -236,7 +241,23 @@ module pt_walker
   // ---------------------------------------------------------------------------
   // S1: PTE check and walk-cache compare
   // ---------------------------------------------------------------------------
+  logic              s1_from_pte;
+  logic [PPN_W-1:0]  s1_pte_ppn;
+  // Only the guest-address bits are looked up
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PPN_W-1:0]  s1_pte_gppn;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [GPPN_W-1:0] key_gppn;
+
   assign s1_state = slot_q[s1_slot_q];
+
+  // A first-stage PTE of a guest walk looks up the G-stage cache with the
+  // guest address it leads to: the leaf's page or the next table
+  assign s1_from_pte = HYP && s1_state.phase == PH_VS_PTE && s1_state.req.ctx.virt;
+  assign s1_pte_ppn  = s1_data_q[PTE_PPN+:PPN_W];
+  assign s1_pte_gppn = s1_data_q[PTE_R] || s1_data_q[PTE_X]
+      ? pt_leaf_gppn(s1_pte_ppn, s1_state.req.vpn[PPN_W-1:0], s1_state.vs_level) : s1_pte_ppn;
+  assign key_gppn    = s1_from_pte ? s1_pte_gppn[GPPN_W-1:0] : s1_state.g_gpa[12+:GPPN_W];
 
   pt_walker_check u_check (
       .clk_i (clk_i),
@@ -289,7 +310,7 @@ module pt_walker
       .lookup_i        (s1_valid_q),
       .key_ctx_i       (s1_state.req.ctx),
       .key_vpn_i       (s1_state.req.vpn[VPN_W-1:0]),
-      .key_gppn_i      (s1_state.g_gpa[12+:GPPN_W]),
+      .key_gppn_i      (key_gppn),
       .vs_hit_o        (vs_hit),
       .vs_level_o      (vs_level),
       .vs_glb_o        (vs_glb),
@@ -546,7 +567,7 @@ module pt_walker
       // New walk
       if (accept) begin
         busy_q[free_slot]       <= 1'b1;
-        pass_q[free_slot]       <= 1'b1;
+        pass_q[free_slot]       <= !new_take;
         done_q[free_slot]       <= 1'b0;
         ended_q[free_slot]      <= purge_fire && purge_targets_i[accept_hart];
         fill_right_q[free_slot] <= !purge_fire;

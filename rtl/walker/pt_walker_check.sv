@@ -135,15 +135,7 @@ module pt_walker_check
     endcase
   end
 
-  // GPA above the x4 root's reach
-  always_comb begin
-    guest_width_bad = 1'b0;
-    unique case (ctx.g_mode)
-      MODE_SV39: guest_width_bad = slot_i.g_gpa[PA_W-1:41] != '0;
-      MODE_SV48: guest_width_bad = slot_i.g_gpa[PA_W-1:50] != '0;
-      default:   guest_width_bad = 1'b0;
-    endcase
-  end
+  assign guest_width_bad = pt_guest_width_bad(slot_i.g_gpa, ctx.g_mode);
 
   // ===========================================================================
   // Result

@@ -162,6 +162,26 @@ package pt_walker_pkg;
     return {ppn, 12'h000} | PA_W'({index, 3'b000});
   endfunction
 
+  // Guest page of a first-stage leaf at this level
+  function automatic logic [PPN_W-1:0] pt_leaf_gppn(input logic [PPN_W-1:0] pte_ppn,
+                                                    input logic [PPN_W-1:0] vpn,
+                                                    input logic [LVL_W-1:0] level);
+    logic [PPN_W-1:0] keep;
+    keep = pt_low_mask(level);
+    return (pte_ppn & ~keep) | (vpn & keep);
+  endfunction
+
+  // Guest physical address above the reach of the x4 root
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic pt_guest_width_bad(input logic [PA_W-1:0] gpa, input pt_mode_e g_mode);
+    unique case (g_mode)
+      MODE_SV39: return gpa[PA_W-1:41] != '0;
+      MODE_SV48: return gpa[PA_W-1:50] != '0;
+      default:   return 1'b0;
+    endcase
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   // Bits set by an A/D update
   function automatic logic [XLEN-1:0] pt_ad_bits(input logic dirty);
     logic [XLEN-1:0] bits;

@@ -162,6 +162,7 @@ module pt_walker_step
     logic      [PPN_W-1:0] host;
     logic      [LVL_W-1:0] level;
     logic                  vs_done;
+    logic                  g_start;
     logic                  g_done;
 
     nxt                     = slot_i;
@@ -173,6 +174,7 @@ module pt_walker_step
     fill_g_o                = 1'b0;
     fill_nest_o             = 1'b0;
     vs_done                 = 1'b0;
+    g_start                 = 1'b0;
     g_done                  = 1'b0;
     host                    = '0;
     level                   = '0;
@@ -250,18 +252,7 @@ module pt_walker_step
         // G-stage start
         // ---------------------------------------------------------------------
         PH_GLOOK: begin
-          if (ctx.g_mode == MODE_BARE) begin
-            nxt.g_level = '0;
-            host        = PPN_W'(slot_i.g_gpa[PA_W-1:12]);
-            g_done      = 1'b1;
-          end else begin
-            level = g_hit_i ? g_level_i - 1'b1 : g_top;
-            nxt.g_level = level;
-            nxt.g_pte_pa = pt_pte_addr(g_hit_i ? g_ppn_i : ctx.g_root,
-                                       pt_g_index(slot_i.g_gpa, level, level == g_top));
-            nxt.phase = PH_G_PTE;
-            issue_o = 1'b1;
-          end
+          g_start = 1'b1;
         end
 
         // ---------------------------------------------------------------------
@@ -280,8 +271,13 @@ module pt_walker_step
             if (virt) begin
               nxt.g_gpa = pt_pte_addr(pte_ppn, pt_vs_index(req.vpn, level));
               nxt.gpur  = GP_TABLE;
-              nxt.phase = PH_GLOOK;
-              pass_o    = 1'b1;
+              // A Bare G stage would fill the nested cache in this step too
+              if (ctx.g_mode == MODE_BARE) begin
+                nxt.phase = PH_GLOOK;
+                pass_o    = 1'b1;
+              end else begin
+                g_start = 1'b1;
+              end
             end else begin
               nxt.vs_pte_pa = pt_pte_addr(pte_ppn, pt_vs_index(req.vpn, level));
               issue_o       = 1'b1;
@@ -363,17 +359,46 @@ module pt_walker_step
       // -----------------------------------------------------------------------
       if (vs_done) begin
         if (virt) begin
-          logic [PPN_W-1:0] keep;
-          logic [PPN_W-1:0] gppn;
-          keep      = pt_low_mask(slot_i.vs_level);
-          gppn      = (nxt.vs_pte[PTE_PPN+:PPN_W] & ~keep) | (req.vpn[PPN_W-1:0] & keep);
-          nxt.g_gpa = {gppn, 12'h000};
-          nxt.gpur  = GP_LEAF;
-          nxt.phase = PH_GLOOK;
-          pass_o    = 1'b1;
+          nxt.g_gpa = {pt_leaf_gppn(nxt.vs_pte[PTE_PPN+:PPN_W], req.vpn[PPN_W-1:0], slot_i.vs_level),
+                       12'h000};
+          nxt.gpur = GP_LEAF;
+          if (slot_i.phase == PH_VS_PTE) begin
+            g_start = 1'b1;
+          end else begin
+            nxt.phase = PH_GLOOK;
+            pass_o    = 1'b1;
+          end
         end else begin
           done_o   = 1'b1;
           result_o = leaf_result(nxt);
+        end
+      end
+
+      // -----------------------------------------------------------------------
+      // G-stage start
+      // -----------------------------------------------------------------------
+      // A first-stage PTE starts its G-stage walk in the same step. S1 looked
+      // up the G-stage cache with the guest address taken from the PTE, so
+      // the walk skips a second pass. The width check of that address is made
+      // here, as S1 checked the old one.
+      if (g_start) begin
+        if (slot_i.phase == PH_VS_PTE && pt_guest_width_bad(nxt.g_gpa, ctx.g_mode)) begin
+          done_o                  = 1'b1;
+          result_o.fault.kind     = FLT_GUEST;
+          result_o.fault.dep      = nxt.gpur != GP_TABLE;
+          result_o.fault.implicit = nxt.gpur != GP_LEAF;
+          result_o.fault.gpa      = nxt.g_gpa;
+        end else if (ctx.g_mode == MODE_BARE) begin
+          nxt.g_level = '0;
+          host        = PPN_W'(nxt.g_gpa[PA_W-1:12]);
+          g_done      = 1'b1;
+        end else begin
+          level = g_hit_i ? g_level_i - 1'b1 : g_top;
+          nxt.g_level = level;
+          nxt.g_pte_pa = pt_pte_addr(g_hit_i ? g_ppn_i : ctx.g_root,
+                                     pt_g_index(nxt.g_gpa, level, level == g_top));
+          nxt.phase = PH_G_PTE;
+          issue_o = 1'b1;
         end
       end
 
@@ -384,11 +409,11 @@ module pt_walker_step
         if (ctx.g_mode != MODE_BARE) begin
           logic [PPN_W-1:0] keep;
           keep = pt_low_mask(nxt.g_level);
-          host = (nxt.g_pte[PTE_PPN+:PPN_W] & ~keep) | (PPN_W'(slot_i.g_gpa[PA_W-1:12]) & keep);
+          host = (nxt.g_pte[PTE_PPN+:PPN_W] & ~keep) | (PPN_W'(nxt.g_gpa[PA_W-1:12]) & keep);
         end
-        unique case (slot_i.gpur)
+        unique case (nxt.gpur)
           GP_TABLE: begin
-            nxt.vs_pte_pa = {host, slot_i.g_gpa[11:0]};
+            nxt.vs_pte_pa = {host, nxt.g_gpa[11:0]};
             nxt.phase     = PH_VS_PTE;
             issue_o       = 1'b1;
             if (slot_i.vs_level != vs_top) begin
@@ -400,7 +425,7 @@ module pt_walker_step
             end
           end
           GP_VSAD: begin
-            nxt.vs_pte_pa = {host, slot_i.g_gpa[11:0]};
+            nxt.vs_pte_pa = {host, nxt.g_gpa[11:0]};
             nxt.phase     = PH_VS_AD;
             issue_o       = 1'b1;
           end

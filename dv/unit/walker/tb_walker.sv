@@ -68,6 +68,169 @@ module tb_walker
   end
 
   // ===========================================================================
+  // Second walker behind the AXI manager, for the walk figure at the AXI port
+  // ===========================================================================
+  logic             [NUM_HARTS-1:0] bus_walk_valid;
+  logic             [NUM_HARTS-1:0] bus_walk_ready;
+  pt_walk_req_t     [NUM_HARTS-1:0] bus_walk_req;
+  logic             [NUM_HARTS-1:0] bus_rsp_valid;
+  pt_fill_t                         bus_rsp;
+  logic                             bus_mem_valid;
+  logic                             bus_mem_ready;
+  pt_walk_mem_req_t                 bus_mem_req;
+  logic                             bus_mem_rsp_valid;
+  pt_walk_mem_rsp_t                 bus_mem_rsp;
+  logic                             bus_purge_ready;
+  logic             [   DSEQ_W-1:0] bus_done_dseq;
+
+  logic                             arvalid;
+  logic                             arready;
+  logic             [ AXI_ID_W-1:0] arid;
+  logic             [AXI_ADDR_W-1:0] araddr;
+  logic                             rvalid;
+  logic                             rready;
+  logic             [ AXI_ID_W-1:0] rid;
+  logic             [AXI_DATA_W-1:0] rdata;
+  logic                             awvalid;
+  logic                             wvalid;
+
+  pt_walker #(
+      .NUM_HARTS(NUM_HARTS)
+  ) dut_bus (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .walk_valid_i     (bus_walk_valid),
+      .walk_ready_o     (bus_walk_ready),
+      .walk_i           (bus_walk_req),
+      .walk_rsp_valid_o (bus_rsp_valid),
+      .walk_rsp_ready_i ('1),
+      .walk_rsp_o       (bus_rsp),
+      .mem_valid_o      (bus_mem_valid),
+      .mem_ready_i      (bus_mem_ready),
+      .mem_o            (bus_mem_req),
+      .mem_rsp_valid_i  (bus_mem_rsp_valid),
+      .mem_rsp_i        (bus_mem_rsp),
+      .purge_valid_i    (1'b0),
+      .purge_ready_o    (bus_purge_ready),
+      .purge_i          ('0),
+      .purge_targets_i  ('0),
+      .purge_done_dseq_o(bus_done_dseq),
+      .part_i           (part_cfg)
+  );
+
+  // Only PTE reads are used: the payload and write ports stay idle
+  pt_axi u_axi (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .walk_valid_i    (bus_mem_valid),
+      .walk_ready_o    (bus_mem_ready),
+      .walk_i          (bus_mem_req),
+      .walk_rsp_valid_o(bus_mem_rsp_valid),
+      .walk_rsp_o      (bus_mem_rsp),
+      .pl_valid_i      (1'b0),
+      .pl_ready_o      (),
+      .pl_i            ('0),
+      .pl_rsp_valid_o  (),
+      .pl_rsp_ready_i  (1'b1),
+      .pl_rsp_o        (),
+      .wr_valid_i      (1'b0),
+      .wr_ready_o      (),
+      .wr_i            ('0),
+      .wr_rsp_valid_o  (),
+      .wr_rsp_o        (),
+      .axi_awvalid_o   (awvalid),
+      .axi_awready_i   (1'b1),
+      .axi_awid_o      (),
+      .axi_awaddr_o    (),
+      .axi_awlen_o     (),
+      .axi_awsize_o    (),
+      .axi_awburst_o   (),
+      .axi_awlock_o    (),
+      .axi_awcache_o   (),
+      .axi_awprot_o    (),
+      .axi_awqos_o     (),
+      .axi_awatop_o    (),
+      .axi_wvalid_o    (wvalid),
+      .axi_wready_i    (1'b1),
+      .axi_wdata_o     (),
+      .axi_wstrb_o     (),
+      .axi_wlast_o     (),
+      .axi_bvalid_i    (1'b0),
+      .axi_bready_o    (),
+      .axi_bid_i       ('0),
+      .axi_bresp_i     ('0),
+      .axi_arvalid_o   (arvalid),
+      .axi_arready_i   (arready),
+      .axi_arid_o      (arid),
+      .axi_araddr_o    (araddr),
+      .axi_arlen_o     (),
+      .axi_arsize_o    (),
+      .axi_arburst_o   (),
+      .axi_arlock_o    (),
+      .axi_arcache_o   (),
+      .axi_arprot_o    (),
+      .axi_arqos_o     (),
+      .axi_rvalid_i    (rvalid),
+      .axi_rready_o    (rready),
+      .axi_rid_i       (rid),
+      .axi_rdata_i     (rdata),
+      .axi_rresp_i     (2'b00),
+      .axi_rlast_i     (1'b1)
+  );
+
+  // AXI subordinate: R handshake exactly BUS_LATENCY cycles after AR
+  localparam int unsigned BUS_LATENCY = 40;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    addr_t               addr;
+    longint              due;
+  } bus_read_t;
+
+  bus_read_t bus_reads[$];
+  longint    bus_cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arready   <= 1'b0;
+      rvalid    <= 1'b0;
+      rid       <= '0;
+      rdata     <= '0;
+      bus_cycle = 0;
+      bus_reads.delete();
+    end else begin
+      bus_cycle++;
+      arready <= 1'b1;
+      if (awvalid || wvalid) begin
+        fail("walk behind the AXI manager issued a write");
+      end
+      if (arvalid && arready) begin
+        bus_read_t read;
+        read.id   = arid;
+        read.addr = araddr;
+        read.due  = bus_cycle + BUS_LATENCY - 1;
+        bus_reads.push_back(read);
+      end
+      if (rvalid && rready) begin
+        rvalid <= 1'b0;
+      end
+      if (!(rvalid && !rready)) begin
+        foreach (bus_reads[i]) begin
+          if (bus_reads[i].due <= bus_cycle) begin
+            logic [63:0] value;
+            value  = rd(bus_reads[i].addr);
+            rvalid <= 1'b1;
+            rid    <= bus_reads[i].id;
+            rdata  <= bus_reads[i].addr[3] ? {value, 64'h0} : {64'h0, value};
+            bus_reads.delete(i);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Testbench state
   // ===========================================================================
   longint      cycle;
@@ -453,6 +616,33 @@ module tb_walker
     r.ctx    = c;
     return r;
   endfunction
+
+  // One walk on hart 0 of the walker behind the AXI manager, timed from the
+  // request handshake to the answer handshake
+  task automatic walk_bus(input pt_walk_req_t r, output pt_fill_t got, output longint latency);
+    longint start;
+    @(negedge clk);
+    bus_walk_req[0]   = r;
+    bus_walk_valid[0] = 1'b1;
+    // The ready follows the valid in the same cycle
+    #0.1;
+    while (!bus_walk_ready[0]) begin
+      @(negedge clk);
+      #0.1;
+    end
+    start = bus_cycle;
+    @(negedge clk);
+    bus_walk_valid[0] = 1'b0;
+    while (!bus_rsp_valid[0] && bus_cycle - start < WALK_LIMIT) begin
+      @(negedge clk);
+    end
+    if (!bus_rsp_valid[0]) begin
+      fail("watchdog: walk behind the AXI manager unanswered");
+    end
+    got     = bus_rsp;
+    latency = bus_cycle - start;
+    @(negedge clk);
+  endtask
 
   // Send one walk and wait for its answer
   task automatic walk_one(input int h, input pt_walk_req_t r, output pt_fill_t got);

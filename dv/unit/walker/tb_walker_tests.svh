@@ -586,6 +586,7 @@ task automatic test_budget();
   logic        [63:0] va;
   addr_t              gpa;
   int unsigned        prior;
+  longint             bus_latency;
   begin_test("warm two-stage walk within 96 cycles", mark);
   lat_min       = 40;
   lat_max       = 40;
@@ -608,6 +609,16 @@ task automatic test_budget();
   if (reads - prior != 2) fail($sformatf("warm walk read %0d PTEs, expected 2", reads - prior));
   if (last_latency > BUDGET)
     fail($sformatf("warm walk took %0d cycles, budget %0d", last_latency, BUDGET));
+
+  // The same walks through the AXI manager, 40 cycles from AR to R
+  walk_bus(make_req(c, va, ACC_LOAD, 1'b1, 0), got, bus_latency);
+  expect_leaf("cold walk behind the AXI manager", got, PG_4K);
+  walk_bus(make_req(c, va + 64'h1000, ACC_LOAD, 1'b1, 0), got, bus_latency);
+  expect_leaf("warm walk behind the AXI manager", got, PG_4K);
+  $display("[%0d] warm two-stage walk behind the AXI manager: %0d cycles", cycle, bus_latency);
+  if (bus_latency > BUDGET)
+    fail($sformatf("warm walk behind the AXI manager took %0d cycles, budget %0d", bus_latency,
+                   BUDGET));
 
   // Single stage, warm: one read
   c  = single_ctx(MODE_SV48, 16'h62);
@@ -1048,6 +1059,8 @@ initial begin
   for (int h = 0; h < NUM_HARTS; h++) begin
     walk_req[h] = '0;
   end
+  bus_walk_valid = '0;
+  bus_walk_req   = '0;
   mem_reset();
   do_reset();
 
