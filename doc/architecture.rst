@@ -437,10 +437,12 @@ pipeline.
 Stage    Work
 =======  =====================================================================
 Entry    Take a memory answer, else the walk that S2 sends round again, else
-         a waiting pass (round-robin over slots).
+         a waiting pass (round-robin over slots), else a walk accepted in
+         this cycle.
 S1       Check the PTE and address of the step (``pt_walker_check``).
-         Compare the key against the VS, G and nested caches.
-S2       Select the deepest hit of each cache and decide the next step
+         Compare the key against the VS, G and nested caches and mark the
+         deepest matches of each.
+S2       Read the chosen entry of each cache and decide the next step
          (``pt_walker_step``). Write the slot state back. Fill a walk cache.
 Memory   Round-robin over slots with a request pending. A request shown to
          the AXI manager is held until taken.
@@ -460,6 +462,13 @@ A/D update or in a G-stage translation for it) is marked access dependent,
 as another access type could have faulted at that leaf first. A failed
 AtomicCompare sends the walk back to PH_LOOK.
 
+A VS-stage PTE of a guest walk starts its G-stage translation in the same
+step, without a PH_GLOOK pass. In S1 the G-stage cache is compared with the
+guest address that the PTE leads to (the leaf's guest page, or the next
+table), which is taken from the read data, and S2 checks that address
+against the G-stage width. A non-leaf PTE under a Bare G stage, and a leaf
+that needs an A/D update, still take the pass.
+
 6.2 Walk caches
 ---------------
 
@@ -469,8 +478,10 @@ level to the PPN of the next table, and also serves V=0 walks. The G bank (32
 entries) maps mode, VMID and a GPA prefix to the host PPN of the next G-stage
 table. The nested bank (16 entries) maps both modes, VMID, ASID or G and a VA
 prefix to the guest and host PPN of the next VS table. A lookup compares in
-S1 and selects the deepest live hit in S2. A fill is made in S2 only for a
-level that did not hit. It is registered and written in the next cycle into
+S1 and registers the matches and the deepest of them. S2 reads the lowest
+deepest match that is still live, and misses if none is, rather than fall
+back to a shallower level. A fill is made in S2 only for a level that did
+not hit. It is registered and written in the next cycle into
 the first free entry of the partition's mask, else round-robin inside the
 mask. The mask is that of the first valid partition holding the walk's VMID,
 else the default, and a V=0 walk always takes the default. An entry written
@@ -491,26 +502,33 @@ of a purge is dropped. After the last action of a request,
 request of an ended walk is still held at the AXI port, which cannot be
 withdrawn. The port is not ready until then.
 
-The paths to watch are S1, where the PTE check and the compare of the 80
-walk-cache entries end in the match registers, and S2, where the deepest-hit
-select feeds the next-step logic, the slot state write and the fill register.
-The memory and result ports hold a granted request in a lock register, so no
-arbiter feeds a ready combinationally.
+The paths to watch are S1, where the PTE check, the compare of the 80
+walk-cache entries and the deepest-level select end in the match registers,
+and S2, where the read of the chosen entries feeds the next-step logic, the
+slot state write and the fill register. The memory port's request goes on to
+the AXI AR outputs in the same cycle. The memory and result ports hold a
+granted request in a lock register, so no arbiter feeds a ready
+combinationally.
 
 7. AXI manager
 ==============
 
-``pt_axi`` takes three sources (walker, payload reads, shootdown writes), each
-through one skid register, so every ready comes from flops. Every ready of
-the block is also gated with a flop that rises in the first cycle after
-reset. AR and AW each have one output register. Payload reads win the AR
-register, and shootdown writes win the AW register over AtomicCompares. A PTE
-read or AtomicCompare uses its walk slot as its ID. W data enters a 2-deep
-FIFO when its AW is loaded, so beats follow AW order. Each shootdown write
-pushes a tag into a 4-deep FIFO, which is the write budget, and its B
-response pops it. RREADY and BREADY are high. A PTE beat lands in its slot,
-and a slot answers the walker through one answer register once its R beat,
-and its B for an AtomicCompare, has arrived.
+``pt_axi`` takes three sources (walker, payload reads, shootdown writes).
+Payload reads, shootdown writes and AtomicCompares each pass through one skid
+register, so their readies come from flops. A PTE read is not registered: it
+is shown on AR in the cycle the walker presents it, and its ready is ARREADY.
+Every ready of the block is also gated with a flop that rises in the first
+cycle after reset. AR has one register for payload reads and AW one output
+register. Payload reads win the AR channel, and a PTE read is shown only
+while the AR register is empty. A PTE read shown without ARREADY keeps the
+channel until it is taken. Shootdown writes win the AW register over
+AtomicCompares. A PTE read or AtomicCompare uses its walk slot as its ID. W
+data enters a 2-deep FIFO when its AW is loaded, so beats follow AW order.
+Each shootdown write pushes a tag into a 4-deep FIFO, which is the write
+budget, and its B response pops it. RREADY and BREADY are high. A PTE beat
+lands in its slot, and a slot answers the walker once its R beat, and its B
+for an AtomicCompare, has arrived. A beat answers in the cycle it arrives,
+and the walker registers it on entry to S1.
 
 A payload read reserves buffer room for its whole burst when it is taken and
 frees it beat by beat as ``pt_sd_init`` drains the buffer, so RREADY never
@@ -718,21 +736,21 @@ of memory latency. Cycle 0 is the cycle the walker accepts the walk request.
 =====  ========================================================================
 Cycle  Step
 =====  ========================================================================
-2      S1 PH_LOOK, walk-cache compare
-3      S2 nested hit, VS leaf PTE address
-5      AR handshake, after the memory port and the AR register
-45     R beat, loaded into the walker answer register
-47     S1 PH_VS_PTE check
-48     S2 VS leaf, pass for its guest page
-50     S2 G-cache hit, G leaf PTE address
-52     AR handshake
-92     R beat
-95     S2 G leaf, result built
-96     Result valid at the slice
+1      S1 PH_LOOK, walk-cache compare
+2      S2 nested hit, VS leaf PTE address
+3      AR handshake, from the memory port
+43     R beat, taken into S1
+44     S1 PH_VS_PTE check, G-stage cache compare of the leaf's guest page
+45     S2 VS leaf and G-cache hit, G leaf PTE address
+46     AR handshake
+86     R beat
+87     S1 PH_G_PTE check
+88     S2 G leaf, result built
+89     Result valid at the slice
 =====  ========================================================================
 
-The logic takes 16 of the 96 cycles, so the path has no spare cycle, and any
-register added on it breaks the specification's limit.
+The logic takes 9 of the 89 cycles, so the path has 7 spare cycles against
+the specification's 96.
 
 13.3 Shootdown
 --------------

@@ -25,7 +25,7 @@ module pt_pwc_bank
     input logic [  ASID_W-1:0] key_asid_i,
     input logic [PREFIX_W-1:0] key_prefix_i,
 
-    // Deepest hit, selected in S2
+    // Deepest hit, chosen in S1 and read in S2
     output logic              hit_o,
     output logic [ LVL_W-1:0] hit_level_o,
     output logic              hit_glb_o,
@@ -74,7 +74,12 @@ module pt_pwc_bank
   logic   [ENTRIES-1:0] match_q;
   logic   [ENTRIES-1:0] written_q;
   logic   [ENTRIES-1:0] live;
+  logic   [ LEVELS-1:0] match_level;
+  logic   [  LVL_W-1:0] deepest_level;
   logic   [ENTRIES-1:0] deepest;
+  logic   [ENTRIES-1:0] deepest_q;
+  logic   [ENTRIES-1:0] deepest_live;
+  logic   [ENTRIES-1:0] chosen;
   logic   [ENTRIES-1:0] kill;
   logic   [ENTRIES-1:0] victim;
   logic   [ENTRIES-1:0] free_in_mask;
@@ -108,20 +113,54 @@ module pt_pwc_bank
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Deepest match
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    match_level = '0;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (match[i]) begin
+        match_level[entry_q[i].level] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    deepest_level = '0;
+    for (int i = LEVELS - 1; i >= 0; i--) begin
+      if (match_level[i]) begin
+        deepest_level = LVL_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      deepest[i] = match[i] && entry_q[i].level == deepest_level;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      match_q <= '0;
+      match_q   <= '0;
+      deepest_q <= '0;
     end else if (lookup_i) begin
-      match_q <= match;
+      match_q   <= match;
+      deepest_q <= deepest;
     end
   end
 
   // ===========================================================================
-  // S2 deepest-hit select
+  // S2 read of the chosen entry
   // ===========================================================================
 
-  // An entry rewritten or cleared since the compare no longer counts
-  assign live = match_q & valid_q & ~written_q;
+  // An entry rewritten or cleared since the compare no longer counts. When
+  // the deepest ones are all gone, the lookup misses rather than fall back to
+  // a shallower level, which keeps the level select out of S2. Duplicates
+  // are possible after a fill race, so the lowest index wins.
+  assign live         = match_q & valid_q & ~written_q;
+  assign deepest_live = deepest_q & valid_q & ~written_q;
+  assign chosen       = deepest_live & (~deepest_live + 1'b1);
 
   always_comb begin
     level_hit_o = '0;
@@ -133,31 +172,14 @@ module pt_pwc_bank
   end
 
   always_comb begin
+    hit_o       = chosen != '0;
     hit_level_o = '0;
-    for (int i = LEVELS - 1; i >= 0; i--) begin
-      if (level_hit_o[i]) begin
-        hit_level_o = LVL_W'(i);
-      end
-    end
-  end
-
-  always_comb begin
+    hit_glb_o   = 1'b0;
+    hit_data_o  = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      deepest[i] = live[i] && entry_q[i].level == hit_level_o;
-    end
-  end
-
-  // Duplicates are possible after a fill race, so the lowest index wins
-  always_comb begin
-    hit_o      = 1'b0;
-    hit_glb_o  = 1'b0;
-    hit_data_o = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (deepest[i]) begin
-        hit_o      = 1'b1;
-        hit_glb_o  = entry_q[i].glb;
-        hit_data_o = entry_q[i].data;
-      end
+      hit_level_o |= chosen[i] ? entry_q[i].level : '0;
+      hit_glb_o   |= chosen[i] && entry_q[i].glb;
+      hit_data_o  |= chosen[i] ? entry_q[i].data : '0;
     end
   end
 
@@ -239,5 +261,6 @@ module pt_pwc_bank
   `PT_ASSERT_ONEHOT0(pwc_victim_onehot, victim)
   `PT_ASSERT(pwc_victim_in_mask, fill_write |-> (victim & ~fill_mask_i) == '0)
   `PT_ASSERT_KNOWN(pwc_match_known, match_q)
+  `PT_ASSERT(pwc_deepest_matched, (deepest_q & ~match_q) == '0)
 
 endmodule
