@@ -44,24 +44,25 @@ tools-check:
 	done
 
 # -----------------------------------------------------------------------------
-# Synthesis at the ASAP7 slow corner with the RAM macros. Arguments: top,
-# constraints, harts, file list, build folder
+# Synthesis at the ASAP7 slow corner with the RAM macros, by synth.tcl, which
+# also writes the cell counts and the estimate's latest paths. Arguments: top,
+# constraints, harts, file list, build folder, modules kept apart (optional)
 # -----------------------------------------------------------------------------
-ASAP7_LIBS    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SYNTH_CELLS   := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
-                 OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
-                 SIMPLE_RVT_SS_nldm_211120.lib.gz
-SYNTH_MACROS  := fakeram_256x128 fakeram7_256x32 fakeram7_64x28
 SYNTH_THREADS ?= 8
 
 define synth
 mkdir -p $(5)
-gatesyn --top $(1) \
-  $(foreach cell,$(SYNTH_CELLS),--lib $(ASAP7_LIBS)/asap7sc7p5t_$(cell)) \
-  $(foreach macro,$(SYNTH_MACROS),--lib $(ASAP7_LIBS)/$(macro).lib) \
-  --sdc $(2) --threads $(SYNTH_THREADS) --same-polarity \
-  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  -D PT_ASAP7_MACROS -G NUM_HARTS=$(3) -f $(4) -o $(5)/$(1).v > $(5)/synth.log 2>&1 \
+gatesyn $(PT_ROOT)/tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) $(6) > $(5)/synth.log 2>&1 \
   || { tail -40 $(5)/synth.log; exit 1; }
-grep -E 'FLOW-04[06]' $(5)/synth.log
+grep -E 'FLOW-04[0246]' $(5)/synth.log
+endef
+
+# -----------------------------------------------------------------------------
+# Netlist in the four-state simulator from unknown state, with the kit's cell
+# models and no timing. Arguments: files, top, log
+# -----------------------------------------------------------------------------
+ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+
+define sim_netlist
+poppy sim -nospecify $(ASAP7_CELL_MODELS) $(1) --top $(2) > $(3) 2>&1 || { tail -40 $(3); exit 1; }
 endef

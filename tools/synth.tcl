@@ -1,0 +1,60 @@
+# =============================================================================
+# synth.tcl : gatesyn synthesis at the ASAP7 slow corner
+# =============================================================================
+# gatesyn tools/synth.tcl TOP SDC HARTS FILELIST OUTDIR THREADS [KEPT_MODULES..]
+
+lassign $argv top sdc harts flist out threads
+set kept [lrange $argv 6 end]
+
+set libs      $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set cells     {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+               SIMPLE_RVT_SS_nldm_211120.lib.gz}
+set macros    {fakeram_256x128 fakeram7_256x32 fakeram7_64x28}
+
+# -----------------------------------------------------------------------------
+# Libraries: standard cells first, as they set the time unit
+# -----------------------------------------------------------------------------
+set_thread_count $threads
+foreach cell $cells {
+  read_liberty $libs/asap7sc7p5t_$cell
+}
+foreach macro $macros {
+  read_liberty $libs/$macro.lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_design_rules -same_polarity
+
+# -----------------------------------------------------------------------------
+# Sources from the project's file list
+# -----------------------------------------------------------------------------
+set sources {}
+set includes {}
+set list [open $flist r]
+foreach line [split [read $list] "\n"] {
+  set line [string trim [string map [list "\${PT_ROOT}" $::env(PT_ROOT)] $line]]
+  if {$line eq "" || [string match "//*" $line]} {
+    continue
+  } elseif {[string match "+incdir+*" $line]} {
+    lappend includes -include [string range $line 8 end]
+  } elseif {[string match "+define+*" $line]} {
+    lappend includes -define [string range $line 8 end]
+  } else {
+    lappend sources $line
+  }
+}
+close $list
+
+if {[llength $kept] > 0} {
+  set_keep_hierarchy {*}$kept
+}
+read_rtl -top $top {*}$includes -define PT_ASAP7_MACROS=1 -parameter NUM_HARTS=$harts {*}$sources
+read_sdc $sdc
+
+# -----------------------------------------------------------------------------
+# Build and reports
+# -----------------------------------------------------------------------------
+synthesize -removed $out/removed.txt
+write_netlist $out/$top.v
+report_cell_usage > $out/cells.txt
+report_estimate -path_count 20 > $out/estimate.txt
