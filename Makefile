@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 SEED      ?= 1
 
-.PHONY: all lint elab synth test unit refmodel top spike mutants model clean
+.PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top spike mutants model clean
 
 all: lint elab test
 
@@ -47,7 +47,46 @@ SYNTH_HARTS ?= 16
 synth: $(addprefix synth-,$(BUILDS))
 
 synth-%:
-	$(call synth,pt_top,$(PT_ROOT)/syn/pt_top.sdc,$(SYNTH_HARTS),$(FLIST_$*),$(BUILD)/synth/$*)
+	$(call synth,pt_top,$(PT_ROOT)/syn/pt_top.sdc,$(SYNTH_HARTS),$(FLIST_$*),$(BUILD)/synth/$*-$(SYNTH_HARTS))
+
+# Units kept apart, for their cell counts
+UNIT_MODULES := pt_l1tlb pt_l2tlb pt_sd_agent pt_walker pt_axi pt_sd_init pt_sd_dist pt_regs
+UNIT_HARTS   ?= 4
+
+synth-units:
+	$(call synth,pt_top,$(PT_ROOT)/syn/pt_top.sdc,$(UNIT_HARTS),$(FLIST_hyp),$(BUILD)/synth/units-$(UNIT_HARTS),$(UNIT_MODULES))
+	python3 $(PT_ROOT)/syn/unit_cells.py $(BUILD)/synth/units-$(UNIT_HARTS)/cells.txt
+
+# =============================================================================
+# Netlist runs from unknown state, outside CI
+# =============================================================================
+NETLIST_HARTS := 4
+NETLIST       := $(BUILD)/synth/hyp-$(NETLIST_HARTS)/pt_top.v
+NETLIST_TB    := $(PT_ROOT)/rtl/pkg/pt_cfg_pkg.sv $(PT_ROOT)/dv/netlist/tb_fakeram.sv $(NETLIST)
+RTL_SOURCES   := $(shell find $(PT_ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+$(NETLIST): $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top.sdc
+	$(MAKE) synth-hyp SYNTH_HARTS=$(NETLIST_HARTS)
+
+netlist-reset: $(NETLIST)
+	mkdir -p $(BUILD)/netlist
+	$(call sim_netlist,$(NETLIST_TB) $(PT_ROOT)/dv/netlist/tb_netlist_reset.sv,tb_netlist_reset,$(BUILD)/netlist/reset.log)
+	@tail -1 $(BUILD)/netlist/reset.log
+
+# One top-level test on the netlist, in the C++ harness
+NETLIST_TEST  ?= page_sizes
+NETLIST_CPP   := $(wildcard $(PT_ROOT)/dv/tb/*.cpp) \
+                 $(filter-out %/model_selftest.cpp,$(wildcard $(PT_ROOT)/dv/model/*.cpp))
+NETLIST_FLAGS := --cc --exe --build -j 2 -O1 -Wno-fatal --top-module pt_top \
+                 -CFLAGS "-std=c++17 -O1 -I$(PT_ROOT)/dv/model -I$(PT_ROOT)/dv/tb -DTB_NUM_HARTS=$(NETLIST_HARTS)"
+
+netlist-test: $(NETLIST)
+	mkdir -p $(BUILD)/netlist/tb
+	$(call sim_cpp_build,$(BUILD)/netlist/tb,$(NETLIST_FLAGS) $(ASAP7_CELL_MODELS) $(PT_ROOT)/dv/netlist/tb_fakeram.sv $(NETLIST) $(NETLIST_CPP)) \
+	  > $(BUILD)/netlist/tb/build.log 2>&1 || { tail -40 $(BUILD)/netlist/tb/build.log; exit 1; }
+	$(BUILD)/netlist/tb/Vpt_top +test=$(NETLIST_TEST) +seed=1 > $(BUILD)/netlist/test.log 2>&1 \
+	  || { tail -20 $(BUILD)/netlist/test.log; exit 1; }
+	@tail -1 $(BUILD)/netlist/test.log
 
 # =============================================================================
 # Tests
