@@ -379,22 +379,20 @@ module pt_walker
   // ===========================================================================
   // Memory requests, one outstanding per slot
   // ===========================================================================
-  logic      [    NSLOT-1:0] mem_cand;
-  // verilator lint_off UNUSEDSIGNAL
-  logic      [    NSLOT-1:0] mem_grant;
-  // verilator lint_on UNUSEDSIGNAL
-  logic      [SLOT_ID_W-1:0] mem_arb_slot;
-  logic      [SLOT_ID_W-1:0] mem_sel;
-  logic                      mem_fire;
-  // verilator lint_off UNUSEDSIGNAL
-  pt_wslot_t                 mem_state;
-  // verilator lint_on UNUSEDSIGNAL
+  logic             [    NSLOT-1:0] mem_cand;
+  logic             [    NSLOT-1:0] mem_grant;
+  logic             [    NSLOT-1:0] mem_pick;
+  logic             [    NSLOT-1:0] mem_lock_pick_q;
+  logic             [SLOT_ID_W-1:0] mem_arb_slot;
+  logic             [SLOT_ID_W-1:0] mem_sel;
+  logic                           mem_fire;
+  pt_walk_mem_req_t [    NSLOT-1:0] slot_req;
 
   assign mem_cand    = mem_pend_q & ~ended_q;
   assign mem_sel     = mem_lock_q ? mem_lock_slot_q : mem_arb_slot;
+  assign mem_pick    = mem_lock_q ? mem_lock_pick_q : mem_grant;
   assign mem_valid_o = mem_lock_q || mem_cand != '0;
   assign mem_fire    = mem_valid_o && mem_ready_i;
-  assign mem_state   = slot_q[mem_sel];
 
   pt_rr_arb #(
       .N(NSLOT)
@@ -407,23 +405,35 @@ module pt_walker
       .grant_index_o(mem_arb_slot)
   );
 
+  // Each slot's request is formed beside the arbiter and then picked by the
+  // one-hot grant, because the request goes on to the AXI AR outputs in the
+  // same cycle.
   always_comb begin
-    logic dirty;
-    mem_o         = '0;
-    mem_o.slot    = mem_sel;
-    mem_o.addr    = mem_state.vs_pte_pa;
-    mem_o.compare = mem_state.vs_pte;
-    dirty         = mem_state.req.access == ACC_STORE;
-    if (mem_state.phase == PH_G_PTE || mem_state.phase == PH_G_AD) begin
-      mem_o.addr    = mem_state.g_pte_pa;
-      mem_o.compare = mem_state.g_pte;
-      dirty         = mem_state.gpur == GP_VSAD || (mem_state.gpur == GP_LEAF && dirty);
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      logic dirty;
+      slot_req[s]         = '0;
+      slot_req[s].slot    = SLOT_ID_W'(s);
+      slot_req[s].addr    = slot_q[s].vs_pte_pa;
+      slot_req[s].compare = slot_q[s].vs_pte;
+      dirty               = slot_q[s].req.access == ACC_STORE;
+      if (slot_q[s].phase == PH_G_PTE || slot_q[s].phase == PH_G_AD) begin
+        slot_req[s].addr    = slot_q[s].g_pte_pa;
+        slot_req[s].compare = slot_q[s].g_pte;
+        dirty = slot_q[s].gpur == GP_VSAD || (slot_q[s].gpur == GP_LEAF && dirty);
+      end
+      slot_req[s].atomic = slot_q[s].phase == PH_VS_AD || slot_q[s].phase == PH_G_AD;
+      slot_req[s].swap   = slot_req[s].compare | pt_ad_bits(dirty);
+      if (!slot_req[s].atomic) begin
+        slot_req[s].compare = '0;
+        slot_req[s].swap    = '0;
+      end
     end
-    mem_o.atomic = mem_state.phase == PH_VS_AD || mem_state.phase == PH_G_AD;
-    mem_o.swap   = mem_o.compare | pt_ad_bits(dirty);
-    if (!mem_o.atomic) begin
-      mem_o.compare = '0;
-      mem_o.swap    = '0;
+  end
+
+  always_comb begin
+    mem_o = '0;
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      mem_o |= mem_pick[s] ? slot_req[s] : '0;
     end
   end
 
@@ -431,9 +441,11 @@ module pt_walker
     if (!rst_ni) begin
       mem_lock_q      <= 1'b0;
       mem_lock_slot_q <= '0;
+      mem_lock_pick_q <= '0;
     end else begin
       mem_lock_q      <= mem_valid_o && !mem_ready_i;
       mem_lock_slot_q <= mem_sel;
+      mem_lock_pick_q <= mem_pick;
     end
   end
 
@@ -597,6 +609,7 @@ module pt_walker
       pwc_fill_right,
       (u_pwc.fill_vs_i || u_pwc.fill_g_i || u_pwc.fill_nest_i) |-> fill_right_q[s2_slot_q] && !ended_q[s2_slot_q])
   `PT_ASSERT(ended_no_issue, mem_valid_o && !mem_lock_q |-> !ended_q[mem_sel])
+  `PT_ASSERT(mem_pick_matches_sel, mem_valid_o |-> mem_pick == NSLOT'(1) << mem_sel)
   `PT_COVER(walk_restarted, s2_live && step_restart)
   `PT_COVER(walk_ended_in_flight, purge_fire && (busy_q & targeted & mem_out_q) != '0)
   `PT_ASSERT_STABLE(mem_req_stable, mem_valid_o, mem_ready_i, mem_o)
