@@ -30,7 +30,7 @@ pt_pwc         1            Non-leaf walk caches, inside the walker
 pt_axi         1            AXI5 manager, read credits, write budget
 pt_sd_init     1            Command pages, 32-slot table, payload fetch
 pt_sd_dist     1            Dispatch, ack collection, status writes
-pt_regs        1            APB4 registers, error log, interrupt
+pt_regs        1            APB4 registers, error log, counters, interrupt
 pt_xc          1            Inter-cluster links (not built)
 =============  ===========  ==================================================
 
@@ -655,8 +655,47 @@ by the default mask before it reaches the walker. Error reports reach the
 16-entry log (``pt_errlog``) through merge stages that hold one pending report
 per source (one per hart for its ITLB, DTLB and L2, one across the harts) and
 through the initiator's and distributor's own queues. A report that meets a
-full merge stage or a full log is counted as lost. The event counters are not
-built.
+full merge stage or a full log is counted as lost, one count per report.
+
+11.1 Event counters
+-------------------
+
+``pt_counters`` holds eight programmable 48-bit counters, each with an event
+select and a hart filter. Eight counters with a select cost fewer flops than
+one fixed counter per event, and the per-hart events can still be counted
+for one hart or for the cluster. The events reach the bank through a
+pipeline, so no adder or multiplexer spans the 16 harts within one cycle.
+
+=====  ======================  ===============================================
+Stage  Place                   Work
+=====  ======================  ===============================================
+E0     unit or ``pt_top``      every event is registered beside its source,
+                               one event vector per hart
+E1     ``pt_counters``         per counter, the event of the selected hart;
+                               per event, sums of four harts
+E2     ``pt_counters``         per event, the sum over the cluster
+E3     ``pt_counters``         per counter, the increment of the selected
+                               event, registered
+E4     ``pt_counters``         counter update, unless frozen
+=====  ======================  ===============================================
+
+The event vector of a hart holds one bit per single event and a count for
+the entries purged and overpurged. The ITLB, DTLB and L2 slice each register
+their own purge counts, and ``pt_top`` adds the three into the hart's vector.
+WALK_CYCLES is formed in ``pt_counters`` from a count of walks in flight,
+raised by each walk the walker accepts and lowered by each result a slice
+takes.
+
+An L1 purge clears any subset of its 48 entries in one cycle, so the L1
+counts its clear vector with a popcount over the registered vector in the
+following cycle. The L2 slice clears whole classes of valid flops in one
+cycle (ALL, scope S, fragments, the GPA hash), which would need a popcount
+over 2,304 flops. The slice instead keeps running counts of its valid
+entries by class: all entries, V=0 entries, fragments by scope and global
+bit, V=1 entries whose G-stage page is larger than the entry, and V=1
+entries by guest-page hash. A wide clear adds the counts of the classes it
+clears. Probe and sweep clears touch one set of 12 ways and are counted
+directly.
 
 12. Walk epoch and quiesce window
 =================================

@@ -305,6 +305,14 @@ Offset         Name                 Access  Fields
 0x080          PART_VS_DEFAULT      RW      Reset 0xFFFF_FFFF
 0x084          PART_G_DEFAULT       RW      Reset 0xFFFF_FFFF
 0x088          PART_NEST_DEFAULT    RW      [15:0], reset 0xFFFF
+0x100 + 16*n   CNT_SEL[n]           RW      [4:0] event, [11:8] hart, [12] sum
+                                            over the cluster. Reset 0
+0x104 + 16*n   CNT_LO[n]            RO      bits 31:0 of counter n. Reading
+                                            latches bits 47:32 into CNT_HI
+0x108 + 16*n   CNT_HI[n]            RO      [15:0] bits 47:32 latched by the
+                                            last CNT_LO read of any counter
+0x180          CNT_CTRL             RW      [0] freeze every counter, [1] clear
+                                            every counter (reads 0). Reset 0
 0x1000 + 64*h  command page of h    RW      Section 7.2
 =============  ===================  ======  ====================================
 
@@ -334,7 +342,83 @@ Kind   Event                Detail
 5      Malformed action     [15:0] sequence number, [20:16] slot
 6      Payload read error   [15:0] sequence number, [20:16] slot
 7      Write error          [15:0] sequence number, [20:16] slot
+9      L2 multiple hit      First two hits in way order: [0] superpage array,
+                            [15:8] set, [19:16] way of the first, [32]
+                            superpage array, [47:40] set, [51:48] way of the
+                            second
 =====  ===================  ===================================================
+
+The hart field of kinds 1, 2, 3 and 9 holds the hart whose TLB reported the
+error. A parity error is reported by every L1 lookup, L2 lookup, fill, probe
+and sweep that reads the entry, and the entry is invalidated. Two hits in one
+L1 lookup, or in one L2 lookup across both arrays, invalidate every entry that
+hit, and the request misses. An L2 operation that finds both a parity error
+and two hits reports the parity error. Each array of a hart reports at most
+one error per cycle. A report that meets an earlier report of the same array
+still waiting for the log is dropped and counted as lost, as is a report that
+meets a full log. The lost-entry count adds every dropped report, up to 255.
+
+Event counters
+^^^^^^^^^^^^^^
+
+There are eight 48-bit event counters (n = 0 to 7). CNT_SEL[n] selects the
+event that counter n counts. For an event counted per hart, the counter
+counts the events of the hart in CNT_SEL[11:8], or of every hart of the
+cluster when CNT_SEL[12] is set. A hart number of NUM_HARTS or above counts
+nothing. Events counted per cluster ignore both fields. Event 0 counts
+nothing, and so does an event number above 20. A counter wraps to zero after
+2^48 - 1.
+
+A 48-bit counter is read with CNT_LO[n] and then CNT_HI[n]. The CNT_LO read
+latches the upper 16 bits of the same counter, so the pair is consistent
+even while the counter runs. CNT_HI returns the latch, whatever n is.
+Writing CNT_CTRL[1] clears every counter and the latch. While CNT_CTRL[0] is
+set no counter changes. An event is counted between 4 and 8 cycles after it
+occurs, so events that occurred within 8 cycles before a write of CNT_CTRL
+may be counted on either side of it. Changing CNT_SEL[n] takes effect for
+events from the same point. The following table lists the events. "Hart"
+marks events counted per hart. The last column gives the most events that
+one hart, or the cluster, can add in one cycle.
+
+=====  =============  =======  ===============================================  =====
+Event  Name           Counted  Counted when                                     Most
+=====  =============  =======  ===============================================  =====
+1      ITLB_LOOKUP    Hart     the ITLB port accepts a request                  1
+2      ITLB_MISS      Hart     the ITLB sends a miss to the L2 slice            1
+3      DTLB_LOOKUP    Hart     the DTLB port accepts a request                  1
+4      DTLB_MISS      Hart     the DTLB sends a miss to the L2 slice            1
+5      L2_LOOKUP      Hart     the L2 slice looks up a miss from either L1      1
+6      L2_MISS        Hart     an L2 lookup is not answered from the arrays     1
+7      MERGED_MISS    Hart     an L2 miss joins a miss already waiting for a    1
+                               walk of the same page
+8      WALK           Hart     the walker accepts a walk request of the slice   1
+9      WALK_CYCLES    Cluster  each cycle, by the number of walks accepted by   8
+                               the walker whose result the slice has not yet
+                               taken
+10     WALK_RESTART   Cluster  a walk restarts after a failed A/D update         1
+11     STALE_FILL     Hart     the slice drops a walk result because a          1
+                               shootdown made it stale
+12     SD_REQUEST     Cluster  the cluster dispatches a request                 1
+13     SD_ACTION      Hart     an action is dispatched to the hart's agent      1
+                               while the hart is online
+14     HOLD_CYCLES    Hart     each cycle the agent holds the hart's TLBs       1
+15     PURGED         Hart     an action removes a valid ITLB, DTLB or L2       2384
+                               entry, once per entry
+16     OVERPURGED     Hart     a purged entry is an overpurge (section 8.2)     2384
+17     ARRAY_ERROR    Hart     the ITLB, DTLB or L2 slice reports an error of   3
+                               kind 1, 2, 3 or 9
+18     SD_TIMEOUT     Cluster  a request times out                              1
+19     ACK_DROPPED    Cluster  an acknowledgement from another cluster matches  1
+                               no live request and is dropped
+20     CYCLES         Cluster  every cycle                                      1
+=====  =============  =======  ===============================================  =====
+
+An L2 lookup is made for every miss that an L1 TLB sends, so L2_LOOKUP
+equals the sum of ITLB_MISS and DTLB_MISS. An L2 miss either joins a
+waiting miss or takes a free miss entry of its own. PURGED does not count entries removed by a parity error, a
+multiple hit, a fill that replaces a copy of its page, or the flush of a hart
+that goes offline. ACK_DROPPED counts nothing in a block built without the
+inter-cluster link.
 
 7.2 Command pages
 -----------------
@@ -460,11 +544,28 @@ an ASID, VMID or ALL action, as the privileged architecture requires a
 fence without an address in that case.
 
 The block may also remove whole entries that are not covered (an
-overpurge). This happens for a V=1 entry whose guest page is only
-approximated in the entry (GPA actions), for a combined two-stage entry that
-is smaller than its VS-stage page, and for a leaf larger than 1 GiB held in
-the L2 TLB as 1 GiB pieces (ADDR actions of the same scope). An overpurge
-never leaves part of an entry behind.
+overpurge). An overpurge never leaves part of an entry behind. Two kinds of
+entry do not hold the page that the coverage rule needs:
+
+* A fragment is an entry smaller than the translation it caches: a combined
+  two-stage entry smaller than its VS-stage page, or a 1 GiB piece of a leaf
+  larger than 1 GiB in the L2 TLB. It does not hold the size of its VS-stage
+  page. Every ADDR action removes every fragment of its scope (in the L2 TLB
+  of every VMID, and with ``use_asid`` of every ASID except global entries).
+* A V=1 entry holds a 4-bit hash of its guest page, not the page. A GPA
+  action removes every V=1 entry whose hash matches that of the first or the
+  last page of the range, and every V=1 entry whose G-stage page is larger
+  than the entry (in the L2 TLB of every VMID).
+
+An entry removed by an action is counted as overpurged exactly when it is a
+fragment removed by an ADDR action, or a V=1 entry removed by a GPA action.
+This holds whether or not the entry's own page overlaps the range, because
+the hardware cannot decide coverage for these entries. OVERPURGED is
+therefore an upper bound of the entries removed without being covered, and
+it is exact for software that knows which of its translations are fragments.
+Every other removal by an action is of a covered entry and is not counted as
+overpurged. PURGED and OVERPURGED count TLB entries only, never walk-cache
+entries.
 
 8.3 Request life
 ----------------

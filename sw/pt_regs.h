@@ -25,9 +25,14 @@
 #define PT_REG_PART_VS_DEFAULT    0x080u
 #define PT_REG_PART_G_DEFAULT     0x084u
 #define PT_REG_PART_NEST_DEFAULT  0x088u
+#define PT_REG_CNT_SEL(n)         (0x100u + 0x10u * (uint32_t)(n))
+#define PT_REG_CNT_LO(n)          (0x104u + 0x10u * (uint32_t)(n))
+#define PT_REG_CNT_HI(n)          (0x108u + 0x10u * (uint32_t)(n))
+#define PT_REG_CNT_CTRL           0x180u
 
 #define PT_PARTITIONS             4u
 #define PT_ERRLOG_DEPTH           16u
+#define PT_COUNTERS               8u
 
 /* -----------------------------------------------------------------------------
  * Reset values
@@ -80,6 +85,61 @@
 #define PT_ERR_SD_MALFORM         5u
 #define PT_ERR_SD_PAYLOAD         6u
 #define PT_ERR_SD_WRITE           7u
+#define PT_ERR_L2_MULTIHIT        9u
+
+/* Array error detail */
+#define PT_ERR_DTLB               (1ull << 0)
+#define PT_ERR_L1_ENTRY_SHIFT     8u
+#define PT_ERR_L1_ENTRY_MASK      (0xFFull << PT_ERR_L1_ENTRY_SHIFT)
+#define PT_ERR_L2_SP              (1ull << 0)
+#define PT_ERR_L2_SET_SHIFT       8u
+#define PT_ERR_L2_SET_MASK        (0xFFull << PT_ERR_L2_SET_SHIFT)
+#define PT_ERR_L2_WAY_SHIFT       16u
+#define PT_ERR_L2_WAY_MASK        (0xFull << PT_ERR_L2_WAY_SHIFT)
+#define PT_ERR_L2_SECOND_SHIFT    32u   /* second hit of kind 9, same layout */
+
+/* -----------------------------------------------------------------------------
+ * Event counters
+ * -------------------------------------------------------------------------- */
+/* Read CNT_LO first: it latches bits 47:32 for the next CNT_HI read */
+#define PT_CNT_SEL_EVENT_MASK     0x1Fu
+#define PT_CNT_SEL_HART_SHIFT     8u
+#define PT_CNT_SEL_HART_MASK      (0xFu << PT_CNT_SEL_HART_SHIFT)
+#define PT_CNT_SEL_CLUSTER        (1u << 12)
+#define PT_CNT_HI_MASK            0xFFFFu
+#define PT_CNT_CTRL_FREEZE        (1u << 0)
+#define PT_CNT_CTRL_CLEAR         (1u << 1)
+#define PT_CNT_WIDTH              48u
+#define PT_CNT_LATENCY            8u
+
+#define PT_EV_NONE                0u
+#define PT_EV_ITLB_LOOKUP         1u
+#define PT_EV_ITLB_MISS           2u
+#define PT_EV_DTLB_LOOKUP         3u
+#define PT_EV_DTLB_MISS           4u
+#define PT_EV_L2_LOOKUP           5u
+#define PT_EV_L2_MISS             6u
+#define PT_EV_MERGED_MISS         7u
+#define PT_EV_WALK                8u
+#define PT_EV_WALK_CYCLES         9u
+#define PT_EV_WALK_RESTART        10u
+#define PT_EV_STALE_FILL          11u
+#define PT_EV_SD_REQUEST          12u
+#define PT_EV_SD_ACTION           13u
+#define PT_EV_HOLD_CYCLES         14u
+#define PT_EV_PURGED              15u
+#define PT_EV_OVERPURGED          16u
+#define PT_EV_ARRAY_ERROR         17u
+#define PT_EV_SD_TIMEOUT          18u
+#define PT_EV_ACK_DROPPED         19u
+#define PT_EV_CYCLES              20u
+
+static inline uint32_t pt_cnt_sel(uint32_t event, uint32_t hart, int cluster)
+{
+  return (event & PT_CNT_SEL_EVENT_MASK) |
+         ((hart << PT_CNT_SEL_HART_SHIFT) & PT_CNT_SEL_HART_MASK) |
+         (cluster ? PT_CNT_SEL_CLUSTER : 0u);
+}
 
 /* -----------------------------------------------------------------------------
  * Walk-cache partitions

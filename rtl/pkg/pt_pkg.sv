@@ -408,7 +408,8 @@ package pt_pkg;
     ERR_SD_MALFORM  = 4'd5,
     ERR_SD_PAYLOAD  = 4'd6,
     ERR_SD_WRITE    = 4'd7,
-    ERR_XC_LATE_ACK = 4'd8
+    ERR_XC_LATE_ACK = 4'd8,
+    ERR_L2_MULTIHIT = 4'd9
   } pt_err_kind_e;
 
   typedef struct packed {
@@ -416,6 +417,31 @@ package pt_pkg;
     logic [3:0]   hart;
     logic [55:0]  info;
   } pt_err_t;
+
+  // Event counter selects
+  typedef enum logic [4:0] {
+    EV_NONE         = 5'd0,
+    EV_ITLB_LOOKUP  = 5'd1,
+    EV_ITLB_MISS    = 5'd2,
+    EV_DTLB_LOOKUP  = 5'd3,
+    EV_DTLB_MISS    = 5'd4,
+    EV_L2_LOOKUP    = 5'd5,
+    EV_L2_MISS      = 5'd6,
+    EV_MERGED_MISS  = 5'd7,
+    EV_WALK         = 5'd8,
+    EV_WALK_CYCLES  = 5'd9,
+    EV_WALK_RESTART = 5'd10,
+    EV_STALE_FILL   = 5'd11,
+    EV_SD_REQUEST   = 5'd12,
+    EV_SD_ACTION    = 5'd13,
+    EV_HOLD_CYCLES  = 5'd14,
+    EV_PURGED       = 5'd15,
+    EV_OVERPURGED   = 5'd16,
+    EV_ARRAY_ERROR  = 5'd17,
+    EV_SD_TIMEOUT   = 5'd18,
+    EV_ACK_DROPPED  = 5'd19,
+    EV_CYCLES       = 5'd20
+  } pt_event_e;
 
   localparam int unsigned ERR_SRCS    = 4;
   localparam int unsigned ERR_SRC_INIT = 0;
