@@ -686,16 +686,36 @@ WALK_CYCLES is formed in ``pt_counters`` from a count of walks in flight,
 raised by each walk the walker accepts and lowered by each result a slice
 takes.
 
-An L1 purge clears any subset of its 48 entries in one cycle, so the L1
-counts its clear vector with a popcount over the registered vector in the
-following cycle. The L2 slice clears whole classes of valid flops in one
-cycle (ALL, scope S, fragments, the GPA hash), which would need a popcount
-over 2,304 flops. The slice instead keeps running counts of its valid
-entries by class: all entries, V=0 entries, fragments by scope and global
-bit, V=1 entries whose G-stage page is larger than the entry, and V=1
-entries by guest-page hash. A wide clear adds the counts of the classes it
-clears. Probe and sweep clears touch one set of 12 ways and are counted
-directly.
+An L1 purge clears any subset of its 48 entries in one cycle. The purge
+stage counts its clear vector, and the part of it that is overpurged, and
+registers the two counts. The L2 slice counts the ways that a probe or sweep
+removes in S4, one set of 12 ways per cycle, with the fragment marks read in
+S3 for the overpurge count. The slice's one-cycle clears of whole classes of
+valid flops (ALL, scope S, the fragment clear and the GPA hash) are not
+counted in this release. A popcount over 2,304 flops is too large for them.
+Counting them needs running counts of valid entries per class (all, V=0,
+fragments by scope and global bit, V=1 entries with a larger G-stage page,
+and V=1 entries by guest-page hash), kept exact across fills, evictions and
+probe clears, so that a wide clear adds the counts of the classes it clears.
+
+The following table gives the flops declared in the RTL for the counters
+at 16 harts, counted from the source and not from a netlist. Synthesis
+removes the upper bits of the L1 and probe counts, which are constant zero.
+
+==============================================  =====
+Part                                            Flops
+==============================================  =====
+Counters, 8 x 48                                384
+Increments, 8 x 17                              136
+Per-counter hart picks, 8 x 12                  96
+Cluster sums (two stages, 15 events)            450
+Walks in flight and cluster events              10
+Selects, freeze, upper-half latch (pt_regs)     100
+Per-hart event registers in pt_top, 16 x 39     624
+L1 count registers, 32 x 24                     768
+L2 event and count registers, 16 x 39           624
+Cluster events and lost reports in pt_top       20
+==============================================  =====
 
 12. Walk epoch and quiesce window
 =================================

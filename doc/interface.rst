@@ -396,8 +396,9 @@ Event  Name           Counted  Counted when                                     
                                the walker whose result the slice has not yet
                                taken
 10     WALK_RESTART   Cluster  a walk restarts after a failed A/D update         1
-11     STALE_FILL     Hart     the slice drops a walk result because a          1
-                               shootdown made it stale
+11     STALE_FILL     Hart     the slice retires a miss that a shootdown made   1
+                               stale, when its walk result arrives or, for a
+                               walk not yet asked for, on its own
 12     SD_REQUEST     Cluster  the cluster dispatches a request                 1
 13     SD_ACTION      Hart     an action is dispatched to the hart's agent      1
                                while the hart is online
@@ -417,8 +418,12 @@ An L2 lookup is made for every miss that an L1 TLB sends, so L2_LOOKUP
 equals the sum of ITLB_MISS and DTLB_MISS. An L2 miss either joins a
 waiting miss or takes a free miss entry of its own. PURGED does not count entries removed by a parity error, a
 multiple hit, a fill that replaces a copy of its page, or the flush of a hart
-that goes offline. ACK_DROPPED counts nothing in a block built without the
-inter-cluster link.
+that goes offline. In this release PURGED and OVERPURGED also leave out the
+L2 entries removed by a one-cycle clear of the slice's valid flops: every
+L2 entry removed by a GPA action, by an ALL action in scope S or with
+``every``, and the L2 fragments removed by an ADDR action. L2 entries removed
+by ADDR probes and by sweeps (ASID, VMID and ALL in scope VS) are counted.
+ACK_DROPPED counts nothing in a block built without the inter-cluster link.
 
 7.2 Command pages
 -----------------

@@ -45,7 +45,10 @@ module pt_l1tlb
 
     // Error log
     output logic    err_valid_o,
-    output pt_err_t err_o
+    output pt_err_t err_o,
+
+    // Entries removed by actions
+    output pt_purge_count_t purge_count_o
 );
 
   // verilog_format: off
@@ -495,7 +498,8 @@ module pt_l1tlb
       .valid_i      (entry_valid),
       .entries_i    (entries),
       .clear_o      (purge_clear),
-      .busy_o       (purge_busy)
+      .busy_o       (purge_busy),
+      .count_o      (purge_count_o)
   );
 
   pt_l1tlb_miss u_miss (

@@ -23,7 +23,10 @@ module pt_l1tlb_purge
     input  logic          [ENTRIES-1:0] valid_i,
     input  pt_tlb_entry_t [ENTRIES-1:0] entries_i,
     output logic          [ENTRIES-1:0] clear_o,
-    output logic                        busy_o
+    output logic                        busy_o,
+
+    // Entries removed, for the event counters
+    output pt_purge_count_t count_o
 );
 
   localparam int unsigned CHUNKS = VPN_W / 9;
@@ -145,6 +148,36 @@ module pt_l1tlb_purge
 
   assign clear_o = a_valid_q ? covered & valid_i : '0;
   assign busy_o  = a_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Removal counts
+  // ---------------------------------------------------------------------------
+  // A fragment removed by ADDR and any entry removed by GPA count as overpurges
+  logic [ENTRIES-1:0] frag;
+  logic [ENTRIES-1:0] over;
+  pt_purge_count_t    count_q;
+
+  always_comb begin
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      frag[index] = entries_i[index].frag;
+    end
+    unique case (action.kind)
+      SD_ADDR: over = clear_o & frag;
+      SD_GPA:  over = clear_o;
+      default: over = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q.purged     <= PURGE_CNT_W'($countones(clear_o));
+      count_q.overpurged <= PURGE_CNT_W'($countones(over));
+    end
+  end
+
+  assign count_o = count_q;
 
   // ---------------------------------------------------------------------------
   // Done pulse, once the clear has been written

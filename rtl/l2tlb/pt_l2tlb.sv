@@ -51,7 +51,13 @@ module pt_l2tlb
 
     // Error log
     output logic    err_valid_o,
-    output pt_err_t err_o
+    output pt_err_t err_o,
+
+    // Events
+    output logic            miss_event_o,
+    output logic            merge_event_o,
+    output logic            stale_event_o,
+    output pt_purge_count_t purge_count_o
 );
 
   // ===========================================================================
@@ -123,6 +129,7 @@ module pt_l2tlb
   logic           [   ALL_WAYS-1:0] s4_hit_q;
   logic           [   ALL_WAYS-1:0] s4_clear_q;
   logic           [   ALL_WAYS-1:0] s4_perr_q;
+  logic           [   ALL_WAYS-1:0] s4_frag_q;
   logic           [  ALL_WAY_W-1:0] s4_hit_way_q;
   logic           [  ALL_WAY_W-1:0] s4_write_way_q;
   pt_tlb_entry_t                    s4_answer_q;
@@ -137,6 +144,7 @@ module pt_l2tlb
   logic                             s4_stale;
   logic                             s4_write;
   logic           [   ALL_WAYS-1:0] s4_clear;
+  logic                             s4_join;
   logic           [  L1_MISSES-1:0] fill_iwait;
   logic           [  L1_MISSES-1:0] fill_dwait;
   pt_access_e     [  L1_MISSES-1:0] iwait_access;
@@ -481,6 +489,9 @@ module pt_l2tlb
   always_ff @(posedge clk_i) begin
     s4_hit_q       <= s3_hit;
     s4_perr_q      <= s3_perr;
+    for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+      s4_frag_q[way] <= s3_entry[way].frag;
+    end
     s4_clear_q     <= s3_cover | s3_perr;
     s4_hit_way_q   <= s3_hit_way;
     s4_write_way_q <= s3_victim;
@@ -521,6 +532,7 @@ module pt_l2tlb
       .miss_valid_i  (s4_to_mshr),
       .miss_port_d_i (s4_op.port_d),
       .miss_i        (s4_op.miss),
+      .miss_join_o   (s4_join),
       .fill_valid_i  (s4_fill),
       .fill_id_i     (s4_op.mshr),
       .fill_iwait_o  (fill_iwait),
@@ -649,43 +661,92 @@ module pt_l2tlb
   assign drained_o = !s2_to_s4_request && !ianswer_pending && !danswer_pending;
   assign busy_o = mshr_busy || s2_to_s4_any || ianswer_pending || danswer_pending;
 
-  // Error detail: [0] superpage array, [15:8] set, [19:16] way in its array
-  localparam int unsigned ERR_SET_LSB = 8;
-  localparam int unsigned ERR_WAY_LSB = 16;
+  // Error detail: [0] superpage array, [15:8] set, [19:16] way in its array.
+  // A multiple hit adds the second hit at bit 32.
+  localparam int unsigned ERR_SET_LSB    = 8;
+  localparam int unsigned ERR_WAY_LSB    = 16;
+  localparam int unsigned ERR_SECOND_LSB = 32;
+
+  function automatic logic [ERR_WAY_LSB+3:0] way_detail(input logic [ALL_WAY_W-1:0] way);
+    logic [ERR_WAY_LSB+3:0] detail;
+    logic                   sp;
+    sp                                = way >= ALL_WAY_W'(SP_BASE);
+    detail                            = '0;
+    detail[0]                         = sp;
+    detail[ERR_SET_LSB+:SET_W]        = !sp ? s4_op.set
+                                      : way == ALL_WAY_W'(BIG_INDEX) ? SET_W'(s4_op.big_set)
+                                      : SET_W'(s4_op.mid_set);
+    detail[ERR_WAY_LSB+:ALL_WAY_W]    = sp ? way - ALL_WAY_W'(SP_BASE) : way;
+    return detail;
+  endfunction
 
   logic                    err_valid_q;
   pt_err_t                 err_q;
-  logic    [ALL_WAY_W-1:0] perr_way;
-  logic                    perr_sp;
-  logic    [    SET_W-1:0] perr_set;
-  logic    [ALL_WAY_W-1:0] perr_array_way;
+  logic                    err_parity;
+  logic                    err_multi;
+  logic    [ALL_WAY_W-1:0] multi_first;
+  logic    [ALL_WAY_W-1:0] multi_second;
 
-  assign perr_way = first_way(s4_perr_q);
-  assign perr_sp = perr_way >= ALL_WAY_W'(SP_BASE);
-  assign perr_set       = !perr_sp ? s4_op.set
-                        : perr_way == ALL_WAY_W'(BIG_INDEX) ? SET_W'(s4_op.big_set)
-                        : SET_W'(s4_op.mid_set);
-  assign perr_array_way = perr_sp ? perr_way - ALL_WAY_W'(SP_BASE) : perr_way;
+  assign err_parity   = s4_op.kind != OP_NONE && s4_perr_q != '0;
+  assign err_multi    = s4_lookup && s4_hit_q != '0 && !s4_hit_one;
+  assign multi_first  = first_way(s4_hit_q);
+  assign multi_second = first_way(s4_hit_q & ~(ALL_WAYS'(1) << multi_first));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_q       <= '0;
     end else begin
-      err_valid_q <= s4_op.kind != OP_NONE && s4_perr_q != '0;
-      if (s4_op.kind != OP_NONE && s4_perr_q != '0) begin
-        err_q.kind                         <= ERR_L2_PARITY;
-        err_q.hart                         <= '0;
-        err_q.info                         <= '0;
-        err_q.info[0]                      <= perr_sp;
-        err_q.info[ERR_SET_LSB+:SET_W]     <= perr_set;
-        err_q.info[ERR_WAY_LSB+:ALL_WAY_W] <= perr_array_way;
+      err_valid_q <= err_parity || err_multi;
+      if (err_parity) begin
+        err_q.kind <= ERR_L2_PARITY;
+        err_q.hart <= '0;
+        err_q.info <= 56'(way_detail(first_way(s4_perr_q)));
+      end else if (err_multi) begin
+        err_q.kind                              <= ERR_L2_MULTIHIT;
+        err_q.hart                              <= '0;
+        err_q.info                              <= 56'(way_detail(multi_first));
+        err_q.info[ERR_SECOND_LSB+:ERR_WAY_LSB+4] <= way_detail(multi_second);
       end
     end
   end
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  // Probes serve ADDR actions only, so a fragment that a probe removes is an
+  // overpurge. Sweeps remove covered entries only.
+  logic            miss_event_q;
+  logic            merge_event_q;
+  logic            stale_event_q;
+  pt_purge_count_t probe_count_q;
+  logic [ALL_WAYS-1:0] op_removed;
+
+  assign op_removed = s4_op.kind inside {OP_PROBE, OP_SWEEP} ? s4_clear_q & ~s4_perr_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_event_q  <= 1'b0;
+      merge_event_q <= 1'b0;
+      stale_event_q <= 1'b0;
+      probe_count_q <= '0;
+    end else begin
+      miss_event_q             <= s4_to_mshr;
+      merge_event_q            <= s4_join;
+      stale_event_q            <= s4_fill && s4_stale;
+      probe_count_q.purged     <= PURGE_CNT_W'($countones(op_removed));
+      probe_count_q.overpurged <= s4_op.kind == OP_PROBE ?
+          PURGE_CNT_W'($countones(op_removed & s4_frag_q)) : '0;
+    end
+  end
+
+  assign miss_event_o  = miss_event_q;
+  assign merge_event_o = merge_event_q;
+  assign stale_event_o = stale_event_q;
+  assign purge_count_o = probe_count_q;
 
   // The MSHR number travels in the op
   logic unused_fill_id;

@@ -26,6 +26,7 @@ module pt_l2tlb_mshr
     input logic         miss_valid_i,
     input logic         miss_port_d_i,
     input pt_miss_req_t miss_i,
+    output logic        miss_join_o,
 
     // S4 fill
     input  logic                       fill_valid_i,
@@ -131,6 +132,7 @@ module pt_l2tlb_mshr
 
   assign do_join          = miss_valid_i && join_match != '0;
   assign do_alloc         = miss_valid_i && join_match == '0;
+  assign miss_join_o      = do_join;
   assign target_id        = do_join ? join_id : alloc_id;
 
   // ---------------------------------------------------------------------------

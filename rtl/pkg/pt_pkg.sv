@@ -443,6 +443,35 @@ package pt_pkg;
     EV_CYCLES       = 5'd20
   } pt_event_e;
 
+  localparam int unsigned COUNTERS    = 8;
+  localparam int unsigned COUNTER_W   = 48;
+  localparam int unsigned PURGE_CNT_W = 12;
+
+  // Events of one hart in one cycle, registered at their source
+  typedef struct packed {
+    logic                   itlb_lookup;
+    logic                   itlb_miss;
+    logic                   dtlb_lookup;
+    logic                   dtlb_miss;
+    logic [1:0]             l2_lookup;
+    logic                   l2_miss;
+    logic                   merged_miss;
+    logic                   walk;
+    logic                   walk_done;
+    logic                   stale_fill;
+    logic                   sd_action;
+    logic                   hold;
+    logic [1:0]             array_error;
+    logic [PURGE_CNT_W-1:0] purged;
+    logic [PURGE_CNT_W-1:0] overpurged;
+  } pt_hart_event_t;
+
+  // Entries removed by one purge step, and how many of them are overpurges
+  typedef struct packed {
+    logic [PURGE_CNT_W-1:0] purged;
+    logic [PURGE_CNT_W-1:0] overpurged;
+  } pt_purge_count_t;
+
   localparam int unsigned ERR_SRCS    = 4;
   localparam int unsigned ERR_SRC_INIT = 0;
   localparam int unsigned ERR_SRC_DIST = 1;

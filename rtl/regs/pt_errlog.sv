@@ -9,8 +9,9 @@ module pt_errlog
   import pt_pkg::*;
 #(
   parameter  int unsigned N     = ERR_SRCS,
-  parameter  int unsigned DEPTH = ERRLOG_DEPTH,
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+  parameter  int unsigned DEPTH  = ERRLOG_DEPTH,
+  parameter  int unsigned LOST_W = 1,
+  localparam int unsigned CNT_W  = $clog2(DEPTH + 1)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -19,7 +20,7 @@ module pt_errlog
   input  logic    [N-1:0] err_valid_i,
   output logic    [N-1:0] err_ready_o,
   input  pt_err_t [N-1:0] err_i,
-  input  logic            err_lost_i,
+  input  logic [LOST_W-1:0] err_lost_i,
 
   // Register side
   input  logic                pop_i,
@@ -36,8 +37,8 @@ module pt_errlog
   logic [IDX_W-1:0] grant_index;
   logic             take;
   logic             push_ready;
-  logic [1:0]       lost_inc;
-  logic [8:0]       lost_sum;
+  logic [LOST_W:0]  lost_inc;
+  logic [LOST_W+8:0] lost_sum;
   logic [7:0]       lost_q;
 
   // ---------------------------------------------------------------------------
@@ -81,8 +82,8 @@ module pt_errlog
   // ---------------------------------------------------------------------------
   // Lost-entry count, saturating
   // ---------------------------------------------------------------------------
-  assign lost_inc = 2'(take && !push_ready) + 2'(err_lost_i);
-  assign lost_sum = {1'b0, lost_q} + 9'(lost_inc);
+  assign lost_inc = (LOST_W + 1)'(take && !push_ready) + (LOST_W + 1)'(err_lost_i);
+  assign lost_sum = (LOST_W + 9)'(lost_q) + (LOST_W + 9)'(lost_inc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,7 +91,7 @@ module pt_errlog
     end else if (lost_clear_i) begin
       lost_q <= 8'(lost_inc);
     end else begin
-      lost_q <= lost_sum[8] ? 8'hFF : lost_sum[7:0];
+      lost_q <= lost_sum[LOST_W+8:8] != '0 ? 8'hFF : lost_sum[7:0];
     end
   end
 

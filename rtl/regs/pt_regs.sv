@@ -9,7 +9,8 @@ module pt_regs
   import pt_pkg::*;
 #(
   parameter int unsigned NUM_HARTS = 16,
-  parameter int unsigned NUM_ERR   = ERR_SRCS
+  parameter int unsigned NUM_ERR   = ERR_SRCS,
+  parameter int unsigned LOST_W    = 5
 ) (
   input logic       clk_i,
   input logic       rst_ni,
@@ -43,8 +44,15 @@ module pt_regs
   input  logic    [NUM_ERR-1:0] err_valid_i,
   output logic    [NUM_ERR-1:0] err_ready_o,
   input  pt_err_t [NUM_ERR-1:0] err_i,
-  input  logic                  err_lost_i,
-  output logic                  irq_o
+  input  logic    [ LOST_W-1:0] err_lost_i,
+  output logic                  irq_o,
+
+  // Events, registered at their source
+  input pt_hart_event_t [NUM_HARTS-1:0] hart_event_i,
+  input logic                           walk_restart_i,
+  input logic                           sd_request_i,
+  input logic                           sd_timeout_i,
+  input logic                           ack_dropped_i
 );
 
   // ===========================================================================
@@ -56,6 +64,8 @@ module pt_regs
   localparam logic [31:0] TIMEOUT_RESET  = 32'h0001_0000;
   localparam int unsigned ERR_CNT_W      = $clog2(ERRLOG_DEPTH + 1);
   localparam int unsigned PART_IX_W      = $clog2(PARTITIONS);
+  localparam int unsigned CNT_IX_W       = $clog2(COUNTERS);
+  localparam int unsigned CNT_HI_W       = COUNTER_W - 32;
 
   // Global registers by word offset
   localparam logic [11:0] OFS_ID           = 12'h000;
@@ -69,11 +79,12 @@ module pt_regs
   localparam logic [11:0] OFS_VS_DEFAULT   = 12'h080;
   localparam logic [11:0] OFS_G_DEFAULT    = 12'h084;
   localparam logic [11:0] OFS_NEST_DEFAULT = 12'h088;
+  localparam logic [11:0] OFS_CNT_CTRL     = 12'h180;
   localparam logic [3:0]  PAGE_GLOBAL      = 4'h0;
   localparam logic [5:0]  PAGE_CMD         = 6'b0001_00;
   // verilog_format: on
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     REG_NONE,
     REG_ID,
     REG_BUILD,
@@ -89,7 +100,11 @@ module pt_regs
     REG_PART_NEST,
     REG_VS_DEFAULT,
     REG_G_DEFAULT,
-    REG_NEST_DEFAULT
+    REG_NEST_DEFAULT,
+    REG_CNT_SEL,
+    REG_CNT_LO,
+    REG_CNT_HI,
+    REG_CNT_CTRL
   } reg_e;
 
   // ===========================================================================
@@ -100,6 +115,7 @@ module pt_regs
   logic                         access_done;
   reg_e                         decode_reg;
   logic [PART_IX_W-1:0]         decode_part;
+  logic [CNT_IX_W-1:0]          decode_counter;
   logic                         decode_cmd;
   logic                         decode_read_only;
   logic [31:0]                  read_data;
@@ -110,6 +126,7 @@ module pt_regs
   logic [31:0]                  prdata_q;
   reg_e                         sel_q;
   logic [PART_IX_W-1:0]         sel_part_q;
+  logic [CNT_IX_W-1:0]          sel_counter_q;
   logic                         pop_ok_q;
   logic                         cmd_valid_q;
   pt_cmd_req_t                  cmd_q;
@@ -132,6 +149,14 @@ module pt_regs
   logic [ERR_CNT_W-1:0]         log_count;
   logic [7:0]                   log_lost;
 
+  pt_event_e [COUNTERS-1:0]             cnt_event_q;
+  logic      [COUNTERS-1:0][3:0]        cnt_hart_q;
+  logic      [COUNTERS-1:0]             cnt_cluster_q;
+  logic                                 cnt_freeze_q;
+  logic      [CNT_HI_W-1:0]             cnt_hi_q;
+  logic                                 cnt_clear;
+  logic      [COUNTERS-1:0][COUNTER_W-1:0] cnt_value;
+
   // ===========================================================================
   // Decode
   // ===========================================================================
@@ -145,6 +170,7 @@ module pt_regs
   always_comb begin
     decode_reg  = REG_NONE;
     decode_part = PART_IX_W'(paddr_i[5:4]);
+    decode_counter = CNT_IX_W'(paddr_i[6:4]);
     decode_cmd  = paddr_i[15:10] == PAGE_CMD && 32'(paddr_i[9:6]) < NUM_HARTS;
     if (paddr_i[15:12] == PAGE_GLOBAL) begin
       unique casez (word_offset)
@@ -163,13 +189,17 @@ module pt_regs
         OFS_VS_DEFAULT:     decode_reg = REG_VS_DEFAULT;
         OFS_G_DEFAULT:      decode_reg = REG_G_DEFAULT;
         OFS_NEST_DEFAULT:   decode_reg = REG_NEST_DEFAULT;
+        12'b0001_0???_0000: decode_reg = REG_CNT_SEL;
+        12'b0001_0???_0100: decode_reg = REG_CNT_LO;
+        12'b0001_0???_1000: decode_reg = REG_CNT_HI;
+        OFS_CNT_CTRL:       decode_reg = REG_CNT_CTRL;
         default:            decode_reg = REG_NONE;
       endcase
     end
   end
 
   assign decode_read_only = decode_reg inside {REG_ID, REG_BUILD, REG_ERR_STATUS, REG_ERR_LO,
-                                               REG_ERR_HI};
+                                               REG_ERR_HI, REG_CNT_LO, REG_CNT_HI};
 
   // ---------------------------------------------------------------------------
   // Read data
@@ -191,6 +221,13 @@ module pt_regs
       REG_VS_DEFAULT:   read_data = vs_default_q;
       REG_G_DEFAULT:    read_data = g_default_q;
       REG_NEST_DEFAULT: read_data = 32'(nest_default_q);
+      REG_CNT_SEL: begin
+        read_data = {19'd0, cnt_cluster_q[decode_counter], cnt_hart_q[decode_counter], 3'd0,
+                     cnt_event_q[decode_counter]};
+      end
+      REG_CNT_LO:       read_data = cnt_value[decode_counter][31:0];
+      REG_CNT_HI:       read_data = 32'(cnt_hi_q);
+      REG_CNT_CTRL:     read_data = 32'(cnt_freeze_q);
       default:          read_data = '0;
     endcase
   end
@@ -207,6 +244,7 @@ module pt_regs
       prdata_q    <= '0;
       sel_q       <= REG_NONE;
       sel_part_q  <= '0;
+      sel_counter_q <= '0;
       pop_ok_q    <= 1'b0;
       cmd_valid_q <= 1'b0;
       cmd_q       <= '0;
@@ -218,6 +256,7 @@ module pt_regs
       if (setup) begin
         sel_q      <= pwrite_i ? decode_reg : REG_NONE;
         sel_part_q <= decode_part;
+        sel_counter_q <= decode_counter;
         pop_ok_q   <= !pwrite_i && decode_reg == REG_ERR_HI && log_valid;
         prdata_q   <= pwrite_i ? '0 : read_data;
         if (decode_cmd) begin
@@ -333,6 +372,60 @@ module pt_regs
   end
 
   // ===========================================================================
+  // Event counters
+  // ===========================================================================
+  // The CNT_LO read and the latch of the upper bits sample the counter in the
+  // same setup cycle, so the two halves always belong together.
+  assign cnt_clear = access_done && sel_q == REG_CNT_CTRL && pstrb_i[0] && pwdata_i[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_event_q   <= '{default: EV_NONE};
+      cnt_hart_q    <= '0;
+      cnt_cluster_q <= '0;
+      cnt_freeze_q  <= 1'b0;
+      cnt_hi_q      <= '0;
+    end else begin
+      if (access_done && sel_q == REG_CNT_SEL) begin
+        if (pstrb_i[0]) begin
+          cnt_event_q[sel_counter_q] <= pt_event_e'(pwdata_i[4:0]);
+        end
+        if (pstrb_i[1]) begin
+          cnt_hart_q[sel_counter_q]    <= pwdata_i[11:8];
+          cnt_cluster_q[sel_counter_q] <= pwdata_i[12];
+        end
+      end
+      if (access_done && sel_q == REG_CNT_CTRL && pstrb_i[0]) begin
+        cnt_freeze_q <= pwdata_i[0];
+      end
+
+      if (cnt_clear) begin
+        cnt_hi_q <= '0;
+      end else if (setup && !pwrite_i && decode_reg == REG_CNT_LO) begin
+        cnt_hi_q <= cnt_value[decode_counter][COUNTER_W-1:32];
+      end
+    end
+  end
+
+  pt_counters #(
+    .NUM_HARTS(NUM_HARTS)
+  ) u_counters (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .hart_event_i  (hart_event_i),
+    .walk_restart_i(walk_restart_i),
+    .sd_request_i  (sd_request_i),
+    .sd_timeout_i  (sd_timeout_i),
+    .ack_dropped_i (ack_dropped_i),
+    .event_i       (cnt_event_q),
+    .hart_i        (cnt_hart_q),
+    .cluster_i     (cnt_cluster_q),
+    .freeze_i      (cnt_freeze_q),
+    .clear_i       (cnt_clear),
+    .count_o       (cnt_value)
+  );
+
+  // ===========================================================================
   // Error log
   // ===========================================================================
   // ERR_HI pops only an entry that was present in the setup phase, the one
@@ -341,8 +434,9 @@ module pt_regs
   assign log_lost_clear = access_done && sel_q == REG_ERR_CLEAR && pstrb_i[0] && pwdata_i[0];
 
   pt_errlog #(
-    .N    (NUM_ERR),
-    .DEPTH(ERRLOG_DEPTH)
+    .N     (NUM_ERR),
+    .DEPTH (ERRLOG_DEPTH),
+    .LOST_W(LOST_W)
   ) u_errlog (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

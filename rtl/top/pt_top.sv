@@ -144,6 +144,7 @@ module pt_top
 );
 
   localparam int unsigned NUM_ERR = ERR_SRCS;
+  localparam int unsigned LOST_W  = $clog2(NUM_HARTS + 2);
 
   logic rst_n;
 
@@ -219,6 +220,15 @@ module pt_top
   logic [NUM_HARTS-1:0]         tlb_err_ready;
   logic [NUM_HARTS-1:0]         tlb_err_lost;
   logic                         tlb_err_lost_all;
+  logic [NUM_HARTS:0]           err_lost_q;
+
+  // Event counters
+  pt_hart_event_t [NUM_HARTS-1:0] hart_event;
+  logic                         disp_xfer;
+  logic                         walk_restart_event;
+  logic                         sd_request_event_q;
+  logic                         sd_timeout_event_q;
+  logic                         ack_dropped_event;
 
   // ===========================================================================
   // Reset
@@ -264,6 +274,13 @@ module pt_top
     logic [2:0]          array_err_valid;
     pt_err_t [2:0]       array_err;
     pt_err_t [2:0]       array_err_hart;
+    pt_purge_count_t     itlb_count;
+    pt_purge_count_t     dtlb_count;
+    pt_purge_count_t     l2_count;
+    logic                l2_miss_event;
+    logic                l2_merge_event;
+    logic                l2_stale_event;
+    pt_hart_event_t      event_q;
 
     // Context and request fields
     assign csr.satp   = hart_satp_i[hart];
@@ -336,7 +353,8 @@ module pt_top
       .purge_i       (purge),
       .purge_done_o  (purge_done[0]),
       .err_valid_o   (array_err_valid[0]),
-      .err_o         (array_err[0])
+      .err_o         (array_err[0]),
+      .purge_count_o (itlb_count)
     );
 
     // -------------------------------------------------------------------------
@@ -369,7 +387,8 @@ module pt_top
       .purge_i       (purge),
       .purge_done_o  (purge_done[1]),
       .err_valid_o   (array_err_valid[1]),
-      .err_o         (array_err[1])
+      .err_o         (array_err[1]),
+      .purge_count_o (dtlb_count)
     );
 
     // -------------------------------------------------------------------------
@@ -405,7 +424,11 @@ module pt_top
       .purge_i          (purge),
       .purge_done_o     (purge_done[2]),
       .err_valid_o      (array_err_valid[2]),
-      .err_o            (array_err[2])
+      .err_o            (array_err[2]),
+      .miss_event_o     (l2_miss_event),
+      .merge_event_o    (l2_merge_event),
+      .stale_event_o    (l2_stale_event),
+      .purge_count_o    (l2_count)
     );
 
     // -------------------------------------------------------------------------
@@ -462,6 +485,32 @@ module pt_top
       .err_o       (tlb_err[hart]),
       .err_lost_o  (tlb_err_lost[hart])
     );
+
+    // Events of the hart, registered before they travel to the counters
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        event_q <= '0;
+      end else begin
+        event_q.itlb_lookup <= itlb_req_valid_i[hart] && itlb_req_ready_o[hart];
+        event_q.itlb_miss   <= imiss_valid && imiss_ready;
+        event_q.dtlb_lookup <= dtlb_req_valid_i[hart] && dtlb_req_ready_o[hart];
+        event_q.dtlb_miss   <= dmiss_valid && dmiss_ready;
+        event_q.l2_lookup   <= 2'(imiss_valid && imiss_ready) + 2'(dmiss_valid && dmiss_ready);
+        event_q.l2_miss     <= l2_miss_event;
+        event_q.merged_miss <= l2_merge_event;
+        event_q.walk        <= walk_valid[hart] && walk_ready[hart];
+        event_q.walk_done   <= walk_rsp_valid[hart] && walk_rsp_ready[hart];
+        event_q.stale_fill  <= l2_stale_event;
+        event_q.sd_action   <= disp_xfer && disp_targets[hart];
+        event_q.hold        <= hold;
+        event_q.array_error <= 2'($countones(array_err_valid));
+        event_q.purged      <= itlb_count.purged + dtlb_count.purged + l2_count.purged;
+        event_q.overpurged  <= itlb_count.overpurged + dtlb_count.overpurged
+                               + l2_count.overpurged;
+      end
+    end
+
+    assign hart_event[hart] = event_q;
   end
 
   // ===========================================================================
@@ -488,7 +537,8 @@ module pt_top
     .purge_i           (disp),
     .purge_targets_i   (disp_targets),
     .purge_done_dseq_o (walker_done_dseq),
-    .part_i            (part_cfg)
+    .part_i            (part_cfg),
+    .restart_event_o   (walk_restart_event)
   );
 
   // ===========================================================================
@@ -659,11 +709,33 @@ module pt_top
   );
 
   // ===========================================================================
+  // Cluster events and lost error reports
+  // ===========================================================================
+  assign disp_xfer = disp_valid && walker_purge_ready && (agent_ready | ~disp_targets) == '1;
+
+  // The inter-cluster link is not built, so no acknowledgement is dropped yet
+  assign ack_dropped_event = 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      sd_request_event_q <= 1'b0;
+      sd_timeout_event_q <= 1'b0;
+      err_lost_q         <= '0;
+    end else begin
+      sd_request_event_q <= disp_xfer && disp.first;
+      sd_timeout_event_q <= err_valid[ERR_SRC_DIST] && err_ready[ERR_SRC_DIST]
+                            && err[ERR_SRC_DIST].kind == ERR_SD_TIMEOUT;
+      err_lost_q         <= {tlb_err_lost_all, tlb_err_lost};
+    end
+  end
+
+  // ===========================================================================
   // Registers
   // ===========================================================================
   pt_regs #(
     .NUM_HARTS (NUM_HARTS),
-    .NUM_ERR   (NUM_ERR)
+    .NUM_ERR   (NUM_ERR),
+    .LOST_W    (LOST_W)
   ) u_regs (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -689,8 +761,13 @@ module pt_top
     .err_valid_i  (err_valid),
     .err_ready_o  (err_ready),
     .err_i        (err),
-    .err_lost_i   (tlb_err_lost != '0 || tlb_err_lost_all),
-    .irq_o        (irq_o)
+    .err_lost_i   (LOST_W'($countones(err_lost_q))),
+    .irq_o        (irq_o),
+    .hart_event_i (hart_event),
+    .walk_restart_i (walk_restart_event),
+    .sd_request_i (sd_request_event_q),
+    .sd_timeout_i (sd_timeout_event_q),
+    .ack_dropped_i (ack_dropped_event)
   );
 
   // ===========================================================================

@@ -42,7 +42,10 @@ module pt_walker
     output logic        [   DSEQ_W-1:0] purge_done_dseq_o,
 
     // Walk-cache partitions
-    input pt_part_cfg_t part_i
+    input pt_part_cfg_t part_i,
+
+    // Restarted walks, for the event counters
+    output logic restart_event_o
 );
 
   localparam int unsigned HART_W = NUM_HARTS > 1 ? $clog2(NUM_HARTS) : 1;
@@ -555,6 +558,15 @@ module pt_walker
         slot_q[free_slot].req   <= accept_req;
         slot_q[free_slot].phase <= PH_LOOK;
       end
+    end
+  end
+
+  // Restart event, registered for the counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_event_o <= 1'b0;
+    end else begin
+      restart_event_o <= s2_live && step_restart;
     end
   end
 

@@ -16,6 +16,8 @@ module tb_regs;
   localparam logic [2:0]  CLUSTER     = 3'd5;
   localparam int unsigned PAGE_WORDS  = 9;
   localparam int unsigned APB_TIMEOUT = 100;
+  localparam int unsigned LOST_W      = 5;
+  localparam int unsigned DRAIN       = 10;
   // verilog_format: on
 
   // ===========================================================================
@@ -50,8 +52,13 @@ module tb_regs;
   logic [NUM_ERR-1:0]              err_valid;
   logic [NUM_ERR-1:0]              err_ready;
   pt_err_t [NUM_ERR-1:0]           err;
-  logic                            err_lost;
+  logic [LOST_W-1:0]               err_lost;
   logic                            irq;
+  pt_hart_event_t [NUM_HARTS-1:0]  hart_event;
+  logic                            ev_restart;
+  logic                            ev_request;
+  logic                            ev_timeout;
+  logic                            ev_dropped;
 
   initial begin
     clk = 1'b0;
@@ -60,7 +67,8 @@ module tb_regs;
 
   pt_regs #(
     .NUM_HARTS(NUM_HARTS),
-    .NUM_ERR  (NUM_ERR)
+    .NUM_ERR  (NUM_ERR),
+    .LOST_W   (LOST_W)
   ) u_dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
@@ -87,7 +95,12 @@ module tb_regs;
     .err_ready_o (err_ready),
     .err_i       (err),
     .err_lost_i  (err_lost),
-    .irq_o       (irq)
+    .irq_o       (irq),
+    .hart_event_i  (hart_event),
+    .walk_restart_i(ev_restart),
+    .sd_request_i  (ev_request),
+    .sd_timeout_i  (ev_timeout),
+    .ack_dropped_i (ev_dropped)
   );
 
   // ===========================================================================
@@ -533,24 +546,31 @@ module tb_regs;
     // Lost pulses count, saturate and clear
     repeat (3) begin
       @(posedge clk);
-      #1 err_lost = 1'b1;
+      #1 err_lost = 1;
       @(posedge clk);
-      #1 err_lost = 1'b0;
+      #1 err_lost = 0;
     end
     expected_lost += 3;
+    @(posedge clk);
+    #1 err_lost = 17;
+    @(posedge clk);
+    #1 err_lost = 0;
+    expected_lost += 17;
     expect_read(16'h010, {15'd0, 1'b0, 8'(expected_lost), 3'd0, 5'd0});
     @(posedge clk);
-    #1 err_lost = 1'b1;
+    #1 err_lost = 1;
     repeat (300) @(posedge clk);
-    #1 err_lost = 1'b0;
+    #1 err_lost = 0;
     expect_read(16'h010, {15'd0, 1'b0, 8'hFF, 3'd0, 5'd0});
     apb_write(16'h01C, 32'h0, 4'hF, 1'b0);
     expect_read(16'h010, {15'd0, 1'b0, 8'hFF, 3'd0, 5'd0});
     apb_write(16'h01C, 32'h1, 4'hF, 1'b0);
     expect_read(16'h010, 32'h0);
 
-    // One entry, popped while another arrives
-    source_queue[2].push_back(make_entry(2, 100));
+    // One entry, popped while another arrives. The first is an L2 multiple hit.
+    entry      = make_entry(2, 100);
+    entry.kind = ERR_L2_MULTIHIT;
+    source_queue[2].push_back(entry);
     wait_sources_empty();
     expect_read(16'h010, {15'd0, 1'b1, 8'd0, 3'd0, 5'd1});
     entry = taken_log.pop_front();
@@ -571,6 +591,328 @@ module tb_regs;
   endtask
 
   // ===========================================================================
+  // Event counters
+  // ===========================================================================
+  localparam logic [15:0] CNT_CTRL = 16'h180;
+
+  function automatic logic [15:0] cnt_sel(input int unsigned n);
+    return 16'(16'h100 + 16 * n);
+  endfunction
+
+  function automatic logic [15:0] cnt_lo(input int unsigned n);
+    return 16'(16'h104 + 16 * n);
+  endfunction
+
+  function automatic logic [15:0] cnt_hi(input int unsigned n);
+    return 16'(16'h108 + 16 * n);
+  endfunction
+
+  // Value of an event for one hart, from the event list
+  function automatic int unsigned hart_count(input pt_hart_event_t events, input int unsigned code);
+    unique case (code)
+      1:       return events.itlb_lookup;
+      2:       return events.itlb_miss;
+      3:       return events.dtlb_lookup;
+      4:       return events.dtlb_miss;
+      5:       return events.l2_lookup;
+      6:       return events.l2_miss;
+      7:       return events.merged_miss;
+      8:       return events.walk;
+      11:      return events.stale_fill;
+      13:      return events.sd_action;
+      14:      return events.hold;
+      15:      return events.purged;
+      16:      return events.overpurged;
+      17:      return events.array_error;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Counter settings mirrored by the testbench, and expected counts
+  int unsigned    sel_event  [COUNTERS];
+  int unsigned    sel_hart   [COUNTERS];
+  bit             sel_cluster[COUNTERS];
+  longint unsigned expected  [COUNTERS];
+  bit             driving;
+  bit             manual;
+  int unsigned    walks_in_flight;
+
+  task automatic program_counter(input int unsigned n, input int unsigned code,
+                                 input int unsigned hart, input bit cluster);
+    sel_event[n]   = code;
+    sel_hart[n]    = hart;
+    sel_cluster[n] = cluster;
+    apb_write(cnt_sel(n), {19'd0, cluster, 4'(hart), 3'd0, 5'(code)}, 4'hF, 1'b0);
+  endtask
+
+  task automatic read_counter(input int unsigned n, output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    apb_read(cnt_lo(n), low, 1'b0);
+    apb_read(cnt_hi(n), high, 1'b0);
+    if (high[31:16] != '0) begin
+      fail($sformatf("CNT_HI[%0d] upper bits %h", n, high));
+    end
+    value = {16'(high), low};
+  endtask
+
+  task automatic check_counters(input string what);
+    longint unsigned value;
+    for (int unsigned n = 0; n < COUNTERS; n++) begin
+      read_counter(n, value);
+      if (value != expected[n]) begin
+        fail($sformatf("%s: counter %0d (event %0d hart %0d cluster %0b) = %0d, expected %0d",
+                       what, n, sel_event[n], sel_hart[n], sel_cluster[n], value, expected[n]));
+      end
+    end
+  endtask
+
+  task automatic clear_expected();
+    for (int unsigned n = 0; n < COUNTERS; n++) begin
+      expected[n] = 0;
+    end
+  endtask
+
+  // Random events of every hart while driving is set. Walks complete in
+  // order so the count in flight stays consistent.
+  task automatic event_step();
+    pt_hart_event_t [NUM_HARTS-1:0] next;
+    logic                           restart;
+    logic                           request;
+    logic                           timeout;
+    logic                           dropped;
+    int unsigned                    flight;
+    next    = '0;
+    restart = 1'b0;
+    request = 1'b0;
+    timeout = 1'b0;
+    dropped = 1'b0;
+    if (driving) begin
+      for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+        next[h].itlb_lookup = 1'($urandom_range(1));
+        next[h].itlb_miss   = 1'($urandom_range(1));
+        next[h].dtlb_lookup = 1'($urandom_range(1));
+        next[h].dtlb_miss   = 1'($urandom_range(1));
+        next[h].l2_lookup   = 2'($urandom_range(2));
+        next[h].l2_miss     = 1'($urandom_range(1));
+        next[h].merged_miss = 1'($urandom_range(1));
+        next[h].stale_fill  = 1'($urandom_range(1));
+        next[h].sd_action   = 1'($urandom_range(1));
+        next[h].hold        = 1'($urandom_range(1));
+        next[h].array_error = 2'($urandom_range(3));
+        next[h].purged      = PURGE_CNT_W'($urandom_range(2384));
+        next[h].overpurged  = PURGE_CNT_W'($urandom_range(int'(next[h].purged)));
+        if (walks_in_flight < 8 && $urandom_range(3) == 0) begin
+          next[h].walk = 1'b1;
+          walks_in_flight++;
+        end
+      end
+      for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+        if (walks_in_flight != 0 && !next[h].walk && $urandom_range(3) == 0) begin
+          next[h].walk_done = 1'b1;
+          walks_in_flight--;
+        end
+      end
+      restart = 1'($urandom_range(1));
+      request = 1'($urandom_range(1));
+      timeout = 1'($urandom_range(1));
+      dropped = 1'($urandom_range(1));
+    end else begin
+      // Finish the walks in flight
+      for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+        if (walks_in_flight != 0) begin
+          next[h].walk_done = 1'b1;
+          walks_in_flight--;
+        end
+      end
+    end
+    hart_event   <= next;
+    ev_restart   <= restart;
+    ev_request   <= request;
+    ev_timeout   <= timeout;
+    ev_dropped   <= dropped;
+
+    // Walk cycles count the walks in flight after each cycle's change
+    flight = walks_in_flight;
+    for (int unsigned n = 0; n < COUNTERS; n++) begin
+      unique case (sel_event[n])
+        9:  expected[n] += flight;
+        10: expected[n] += restart;
+        12: expected[n] += request;
+        18: expected[n] += timeout;
+        19: expected[n] += dropped;
+        20: expected[n] += driving;
+        default: begin
+          for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+            if (sel_cluster[n] || sel_hart[n] == h) begin
+              expected[n] += hart_count(next[h], sel_event[n]);
+            end
+          end
+        end
+      endcase
+    end
+  endtask
+
+  // Selects, controls, reset values and the upper-half latch
+  task automatic test_counter_registers();
+    for (int unsigned n = 0; n < COUNTERS; n++) begin
+      expect_read(cnt_sel(n), 32'h0);
+      expect_read(cnt_lo(n), 32'h0);
+      expect_read(cnt_hi(n), 32'h0);
+    end
+    expect_read(CNT_CTRL, 32'h0);
+    apb_write(cnt_sel(3), 32'hFFFF_FFFF, 4'hF, 1'b0);
+    expect_read(cnt_sel(3), 32'h0000_1F1F);
+    apb_write(cnt_sel(3), 32'h0000_0A05, 4'h1, 1'b0);
+    expect_read(cnt_sel(3), 32'h0000_1F05);
+    apb_write(cnt_sel(3), 32'h0000_0000, 4'hF, 1'b0);
+    expect_read(cnt_sel(3), 32'h0);
+    apb_write(CNT_CTRL, 32'h3, 4'hF, 1'b0);
+    expect_read(CNT_CTRL, 32'h1);
+    apb_write(CNT_CTRL, 32'h0, 4'hF, 1'b0);
+    expect_read(CNT_CTRL, 32'h0);
+    apb_write(cnt_lo(0), 32'h1, 4'hF, 1'b1);
+    apb_write(cnt_hi(0), 32'h1, 4'hF, 1'b1);
+    apb_write(16'h190, 32'h0, 4'hF, 1'b1);
+  endtask
+
+  // Random events against the event list, with hart filters, cluster sums,
+  // freeze and clear
+  task automatic test_counter_events();
+    int unsigned rounds;
+    rounds = 0;
+    repeat (6) begin
+      // A new selection for every counter, one of them on a hart that is absent
+      for (int unsigned n = 0; n < COUNTERS; n++) begin
+        int unsigned code;
+        code = n == 0 ? 20 : $urandom_range(21);
+        program_counter(n, code, n == 7 ? NUM_HARTS + 2 : $urandom_range(NUM_HARTS - 1),
+                        1'($urandom_range(1)));
+      end
+      repeat (DRAIN) @(posedge clk);
+      apb_write(CNT_CTRL, 32'h2, 4'hF, 1'b0);
+      repeat (DRAIN) @(posedge clk);
+      apb_write(CNT_CTRL, 32'h1, 4'hF, 1'b0);
+      repeat (DRAIN) @(posedge clk);
+      apb_write(CNT_CTRL, 32'h3, 4'hF, 1'b0);
+      repeat (DRAIN) @(posedge clk);
+      check_counters("after clear");
+
+      // Count while running, with CYCLES on counter 0 only
+      for (int unsigned n = 1; n < COUNTERS; n++) begin
+        if (sel_event[n] == 20) begin
+          program_counter(n, 0, 0, 1'b0);
+        end
+      end
+      apb_write(CNT_CTRL, 32'h0, 4'hF, 1'b0);
+      clear_expected();
+      @(posedge clk);
+      driving = 1'b1;
+      repeat (200 + $urandom_range(300)) @(posedge clk);
+      driving = 1'b0;
+      repeat (DRAIN) @(posedge clk);
+      apb_write(CNT_CTRL, 32'h1, 4'hF, 1'b0);
+
+      // Every cycle counted between the two control writes, within a few cycles
+      begin
+        longint unsigned cycles;
+        read_counter(0, cycles);
+        if (cycles < expected[0] || cycles > expected[0] + 2 * DRAIN + 10) begin
+          fail($sformatf("CYCLES %0d outside %0d to %0d", cycles, expected[0],
+                         expected[0] + 2 * DRAIN + 10));
+        end
+        expected[0] = cycles;
+      end
+      check_counters("after events");
+
+      // Frozen counters ignore events
+      driving = 1'b1;
+      repeat (100) @(posedge clk);
+      driving = 1'b0;
+      for (int unsigned n = 1; n < COUNTERS; n++) begin
+        expected[n] = 0;
+      end
+      repeat (DRAIN) @(posedge clk);
+      apb_write(CNT_CTRL, 32'h3, 4'hF, 1'b0);
+      repeat (DRAIN) @(posedge clk);
+      clear_expected();
+      check_counters("frozen and cleared");
+      rounds++;
+    end
+    if (rounds != 6) begin
+      fail("event rounds not run");
+    end
+  endtask
+
+  // Carry into the upper half and a consistent pair read while counting
+  task automatic test_counter_wide();
+    longint unsigned first;
+    longint unsigned second;
+    longint unsigned total;
+    int unsigned     cycles;
+    apb_write(CNT_CTRL, 32'h3, 4'hF, 1'b0);
+    program_counter(0, 15, 0, 1'b1);
+    program_counter(1, 15, 1, 1'b0);
+    for (int unsigned n = 2; n < COUNTERS; n++) begin
+      program_counter(n, 0, 0, 1'b0);
+    end
+    apb_write(CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    repeat (DRAIN) @(posedge clk);
+    apb_write(CNT_CTRL, 32'h0, 4'hF, 1'b0);
+
+    cycles = 270_000;
+    manual = 1'b1;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      hart_event[h].purged <= PURGE_CNT_W'('1);
+    end
+    repeat (cycles - 1000) @(posedge clk);
+    read_counter(0, first);
+    read_counter(0, second);
+    if (second <= first || second - first > 64'd20 * 64'(NUM_HARTS) * 64'(4095)) begin
+      fail($sformatf("pair reads %h then %h while counting", first, second));
+    end
+    repeat (1000 - 8) @(posedge clk);
+    hart_event <= '0;
+    manual = 1'b0;
+    repeat (DRAIN) @(posedge clk);
+
+    total = 64'(cycles) * 64'(NUM_HARTS) * 64'(4095);
+    read_counter(0, first);
+    if (first < total - 64'(2 * 20 * NUM_HARTS * 4095) || first > total + 64'(2 * 20 * NUM_HARTS * 4095)) begin
+      fail($sformatf("cluster count %0d, expected about %0d", first, total));
+    end
+    if (first[47:32] == '0) begin
+      fail("no carry into the upper half");
+    end
+    read_counter(1, second);
+    if (second * NUM_HARTS != first) begin
+      fail($sformatf("hart count %0d is not a quarter of %0d", second, first));
+    end
+    apb_write(CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    expect_read(cnt_hi(0), 32'h0);
+    expect_read(cnt_lo(0), 32'h0);
+  endtask
+
+  initial begin
+    driving         = 1'b0;
+    manual          = 1'b0;
+    walks_in_flight = 0;
+    for (int unsigned n = 0; n < COUNTERS; n++) begin
+      sel_event[n]   = 0;
+      sel_hart[n]    = 0;
+      sel_cluster[n] = 1'b0;
+      expected[n]    = 0;
+    end
+    @(posedge rst_n);
+    forever begin
+      @(posedge clk);
+      if (!manual) begin
+        event_step();
+      end
+    end
+  end
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -585,7 +927,12 @@ module tb_regs;
     pwdata       = '0;
     pstrb        = '0;
     err          = '0;
-    err_lost     = 1'b0;
+    err_lost     = '0;
+    hart_event   = '0;
+    ev_restart   = 1'b0;
+    ev_request   = 1'b0;
+    ev_timeout   = 1'b0;
+    ev_dropped   = 1'b0;
     cmd_rdata    = '0;
     cmd_err      = 1'b0;
 
@@ -609,6 +956,12 @@ module tb_regs;
     score("command_pages");
     test_error_log();
     score("error_log");
+    test_counter_registers();
+    score("counter_registers");
+    test_counter_events();
+    score("counter_events");
+    test_counter_wide();
+    score("counter_48_bits");
 
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) begin
