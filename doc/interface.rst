@@ -356,7 +356,8 @@ hit, and the request misses. An L2 operation that finds both a parity error
 and two hits reports the parity error. Each array of a hart reports at most
 one error per cycle. A report that meets an earlier report of the same array
 still waiting for the log is dropped and counted as lost, as is a report that
-meets a full log. The lost-entry count adds every dropped report, up to 255.
+meets a full log. The lost-entry count adds every dropped report, up to 255,
+except that reports of one hart dropped in the same cycle count once.
 
 Event counters
 ^^^^^^^^^^^^^^
