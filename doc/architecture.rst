@@ -688,15 +688,37 @@ takes.
 
 An L1 purge clears any subset of its 48 entries in one cycle. The purge
 stage counts its clear vector, and the part of it that is overpurged, and
-registers the two counts. The L2 slice counts the ways that a probe or sweep
-removes in S4, one set of 12 ways per cycle, with the fragment marks read in
-S3 for the overpurge count. The slice's one-cycle clears of whole classes of
-valid flops (ALL, scope S, the fragment clear and the GPA hash) are not
-counted in this release. A popcount over 2,304 flops is too large for them.
-Counting them needs running counts of valid entries per class (all, V=0,
-fragments by scope and global bit, V=1 entries with a larger G-stage page,
-and V=1 entries by guest-page hash), kept exact across fills, evictions and
-probe clears, so that a wide clear adds the counts of the classes it clears.
+registers the two counts.
+
+The L2 slice clears whole classes of valid flops in one cycle (ALL, scope S,
+the fragment clear of ADDR and the GPA hash clear), which would need a
+popcount over 2,304 flops. The slice instead keeps running counts of its
+valid entries in ``pt_l2tlb_census``, by classes chosen so that every wide
+clear removes whole classes. The following table lists the classes of the
+HYP build. The NATIVE build has the three V=0 classes only.
+
+=========================================  =======
+Class                                      Counts
+=========================================  =======
+V=0, not a fragment                        1
+V=0 fragment, by G                         2
+V=1, G-stage page larger, by fragment/G    3
+V=1 other, not a fragment, by hash         16
+V=1 other fragment, by hash and G          32
+=========================================  =======
+
+A wide clear removes the sum of the classes it hits and zeroes them. Probe,
+sweep, parity and multiple-hit clears, and the way a fill overwrites, lower
+the class of each way they remove, and a fill raises the class of its new
+entry. The marks of the ways come from the entries read in S3. They are
+brought up to date with the S4 clear, the S4 write and the wide clear of the
+same cycle when the op moves to S4, so that an entry cleared by two
+consecutive ops is counted once. A fill in the cycle of a wide clear is
+kept exactly when the array keeps it, which depends on the marks of the
+entry it replaces. Simulation checks every cycle that the class counts
+agree with the valid and mark flops (V=0 classes one by one, V=1 in total).
+A parity error in the mark bits of an entry read from RAM can make the
+counts of two classes differ from the flops by one until the next flush.
 
 The following table gives the flops declared in the RTL for the counters
 at 16 harts, counted from the source and not from a netlist. Synthesis
@@ -713,9 +735,14 @@ Walks in flight and cluster events              10
 Selects, freeze, upper-half latch (pt_regs)     100
 Per-hart event registers in pt_top, 16 x 39     624
 L1 count registers, 32 x 24                     768
-L2 event and count registers, 16 x 39           624
+L2 census, 16 x 780                             12,480
+L2 miss, merge and stale events, 16 x 3         48
 Cluster events and lost reports in pt_top       20
 ==============================================  =====
+
+The L2 census holds 54 class counts of 12 bits, the S4 valid bits and marks
+of 12 ways (108) and its registered counts (24) per hart. It is most of the
+cost, and it is the price of counting one-cycle clears exactly.
 
 12. Walk epoch and quiesce window
 =================================

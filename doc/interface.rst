@@ -419,12 +419,7 @@ An L2 lookup is made for every miss that an L1 TLB sends, so L2_LOOKUP
 equals the sum of ITLB_MISS and DTLB_MISS. An L2 miss either joins a
 waiting miss or takes a free miss entry of its own. PURGED does not count entries removed by a parity error, a
 multiple hit, a fill that replaces a copy of its page, or the flush of a hart
-that goes offline. In this release PURGED and OVERPURGED also leave out the
-L2 entries removed by a one-cycle clear of the slice's valid flops: every
-L2 entry removed by a GPA action, by an ALL action in scope S or with
-``every``, and the L2 fragments removed by an ADDR action. L2 entries removed
-by ADDR probes and by sweeps (ASID, VMID and ALL in scope VS) are counted.
-ACK_DROPPED counts nothing in a block built without the inter-cluster link.
+that goes offline. ACK_DROPPED counts nothing in a block built without the inter-cluster link.
 
 7.2 Command pages
 -----------------

@@ -19,6 +19,7 @@ ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_compare.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_mshr.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_answer.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_purge.sv
+${PT_ROOT}/rtl/l2tlb/pt_l2tlb_census.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb.sv
 ${PT_ROOT}/rtl/walker/pt_walker_pkg.sv
 ${PT_ROOT}/rtl/walker/pt_pwc_bank.sv

@@ -129,7 +129,6 @@ module pt_l2tlb
   logic           [   ALL_WAYS-1:0] s4_hit_q;
   logic           [   ALL_WAYS-1:0] s4_clear_q;
   logic           [   ALL_WAYS-1:0] s4_perr_q;
-  logic           [   ALL_WAYS-1:0] s4_frag_q;
   logic           [  ALL_WAY_W-1:0] s4_hit_way_q;
   logic           [  ALL_WAY_W-1:0] s4_write_way_q;
   pt_tlb_entry_t                    s4_answer_q;
@@ -489,9 +488,6 @@ module pt_l2tlb
   always_ff @(posedge clk_i) begin
     s4_hit_q       <= s3_hit;
     s4_perr_q      <= s3_perr;
-    for (int unsigned way = 0; way < ALL_WAYS; way++) begin
-      s4_frag_q[way] <= s3_entry[way].frag;
-    end
     s4_clear_q     <= s3_cover | s3_perr;
     s4_hit_way_q   <= s3_hit_way;
     s4_write_way_q <= s3_victim;
@@ -717,36 +713,55 @@ module pt_l2tlb
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  // Probes serve ADDR actions only, so a fragment that a probe removes is an
-  // overpurge. Sweeps remove covered entries only.
-  logic            miss_event_q;
-  logic            merge_event_q;
-  logic            stale_event_q;
-  pt_purge_count_t probe_count_q;
-  logic [ALL_WAYS-1:0] op_removed;
-
-  assign op_removed = s4_op.kind inside {OP_PROBE, OP_SWEEP} ? s4_clear_q & ~s4_perr_q : '0;
+  logic miss_event_q;
+  logic merge_event_q;
+  logic stale_event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_event_q  <= 1'b0;
       merge_event_q <= 1'b0;
       stale_event_q <= 1'b0;
-      probe_count_q <= '0;
     end else begin
-      miss_event_q             <= s4_to_mshr;
-      merge_event_q            <= s4_join;
-      stale_event_q            <= s4_fill && s4_stale;
-      probe_count_q.purged     <= PURGE_CNT_W'($countones(op_removed));
-      probe_count_q.overpurged <= s4_op.kind == OP_PROBE ?
-          PURGE_CNT_W'($countones(op_removed & s4_frag_q)) : '0;
+      miss_event_q  <= s4_to_mshr;
+      merge_event_q <= s4_join;
+      stale_event_q <= s4_fill && s4_stale;
     end
   end
 
   assign miss_event_o  = miss_event_q;
   assign merge_event_o = merge_event_q;
   assign stale_event_o = stale_event_q;
-  assign purge_count_o = probe_count_q;
+
+  // Entries removed by actions, probes and wide clears alike
+  pt_l2tlb_census u_census (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .s3_set_i          (s3_op.set),
+      .s3_mid_set_i      (s3_op.mid_set),
+      .s3_big_set_i      (s3_op.big_set),
+      .s3_valid_i        (s3_valid),
+      .s3_entry_i        (s3_entry),
+      .s4_set_i          (s4_op.set),
+      .s4_mid_set_i      (s4_op.mid_set),
+      .s4_big_set_i      (s4_op.big_set),
+      .s4_clear_i        (s4_clear),
+      .s4_write_i        (s4_write),
+      .s4_write_way_i    (s4_write_way_q),
+      .s4_write_entry_i  (s4_write_q),
+      .s4_purge_i        (s4_op.kind inside {OP_PROBE, OP_SWEEP}),
+      .s4_probe_i        (s4_op.kind == OP_PROBE),
+      .flush_i           (flush_i),
+      .all_clear_i       (all_clear),
+      .s_clear_i         (s_clear),
+      .gpa_clear_i       (gpa_clear),
+      .gpa_hash_first_i  (gpa_hash_first),
+      .gpa_hash_last_i   (gpa_hash_last),
+      .frag_clear_i      (frag_clear),
+      .frag_scope_vs_i   (frag_scope_vs),
+      .frag_keep_global_i(frag_keep_global),
+      .count_o           (purge_count_o)
+  );
 
   // The MSHR number travels in the op
   logic unused_fill_id;
@@ -784,5 +799,94 @@ module pt_l2tlb
   `PT_ASSERT_STABLE(l2_walk_rsp_stable, walk_rsp_valid_i, walk_rsp_ready_o, walk_rsp_i)
   `PT_ASSERT_STABLE(l2_purge_stable, purge_valid_i, purge_ready_o, purge_i)
   `PT_ASSERT_KNOWN(l2_ready_known, {imiss_ready_o, dmiss_ready_o, walk_rsp_ready_o})
+
+`ifdef PT_ASSERTIONS_ON
+  // The census classes match the valid and mark flops. V=0 entries are
+  // checked by class, V=1 entries in total.
+  function automatic int unsigned flop_count(input int unsigned kind);
+    int unsigned total;
+    total = 0;
+    for (int unsigned set = 0; set < L2_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        if (u_array.small_valid_q[set][way]) begin
+          total += int'(entry_kind(u_array.small_virt_q[set][way], u_array.small_frag_q[set][way],
+                                   u_array.small_glb_q[set][way]) == kind);
+        end
+      end
+    end
+    for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+        if (u_array.sp_valid_q[set][way]) begin
+          total += int'(entry_kind(u_array.sp_virt_q[set][way], u_array.sp_frag_q[set][way],
+                                   u_array.sp_glb_q[set][way]) == kind);
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  // 0 V=0 not a fragment, 1 and 2 V=0 fragment by G, 3 V=1
+  function automatic int unsigned entry_kind(input logic virt, input logic frag, input logic glb);
+    return virt ? 3 : frag ? 1 + int'(glb) : 0;
+  endfunction
+
+  function automatic int unsigned census_count(input int unsigned kind);
+    int unsigned total;
+    total = 0;
+    for (int unsigned index = 0; index < $size(u_census.count_q); index++) begin
+      if (index < 3 ? index == kind : kind == 3) begin
+        total += int'(u_census.count_q[index]);
+      end
+    end
+    return total;
+  endfunction
+
+  `PT_ASSERT(l2_census_v0, flop_count(0) == census_count(0))
+  `PT_ASSERT(l2_census_v0_frag, flop_count(1) == census_count(1))
+  `PT_ASSERT(l2_census_v0_frag_global, flop_count(2) == census_count(2))
+  `PT_ASSERT(l2_census_v1, flop_count(3) == census_count(3))
+
+  // In the HYP build every class is checked against the flops
+  if (HYP) begin : g_census_check
+    localparam int unsigned CLASSES = 6 + 3 * (1 << GHASH_W);
+
+    function automatic logic classes_agree();
+      int unsigned census[CLASSES];
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        census[index] = 0;
+      end
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        for (int unsigned way = 0; way < L2_WAYS; way++) begin
+          if (u_array.small_valid_q[set][way]) begin
+            census[u_census.class_of({u_array.small_virt_q[set][way],
+                                      u_array.small_frag_q[set][way],
+                                      u_array.small_glb_q[set][way],
+                                      u_array.g_ghash.small_gbig_q[set][way],
+                                      u_array.g_ghash.small_ghash_q[set][way]})]++;
+          end
+        end
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+          if (u_array.sp_valid_q[set][way]) begin
+            census[u_census.class_of({u_array.sp_virt_q[set][way],
+                                      u_array.sp_frag_q[set][way],
+                                      u_array.sp_glb_q[set][way],
+                                      u_array.g_ghash.sp_gbig_q[set][way],
+                                      u_array.g_ghash.sp_ghash_q[set][way]})]++;
+          end
+        end
+      end
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        if (census[index] != int'(u_census.count_q[index])) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    `PT_ASSERT(l2_census_classes, classes_agree())
+  end
+`endif
 
 endmodule

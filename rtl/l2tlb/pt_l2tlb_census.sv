@@ -1,0 +1,278 @@
+// =============================================================================
+// pt_l2tlb_census.sv : running counts of valid L2 entries by class
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_l2tlb_census
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+  import pt_l2tlb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // S3 op: its sets, valid flops and the entries it read
+    input logic         [   SET_W-1:0] s3_set_i,
+    input logic         [SP_SET_W-1:0] s3_mid_set_i,
+    input logic         [SP_SET_W-1:0] s3_big_set_i,
+    input logic         [ALL_WAYS-1:0] s3_valid_i,
+    input pt_l2_entry_t [ALL_WAYS-1:0] s3_entry_i,
+
+    // S4 op: clears and write at its sets
+    input logic         [    SET_W-1:0] s4_set_i,
+    input logic         [ SP_SET_W-1:0] s4_mid_set_i,
+    input logic         [ SP_SET_W-1:0] s4_big_set_i,
+    input logic         [ ALL_WAYS-1:0] s4_clear_i,
+    input logic                         s4_write_i,
+    input logic         [ALL_WAY_W-1:0] s4_write_way_i,
+    input pt_l2_entry_t                 s4_write_entry_i,
+    input logic                         s4_purge_i,
+    input logic                         s4_probe_i,
+
+    // Flop-wide clears, as the array sees them
+    input logic               flush_i,
+    input logic               all_clear_i,
+    input logic               s_clear_i,
+    input logic               gpa_clear_i,
+    input logic [GHASH_W-1:0] gpa_hash_first_i,
+    input logic [GHASH_W-1:0] gpa_hash_last_i,
+    input logic               frag_clear_i,
+    input logic               frag_scope_vs_i,
+    input logic               frag_keep_global_i,
+
+    // Entries removed by actions in this cycle, registered
+    output pt_purge_count_t count_o
+);
+
+  // ===========================================================================
+  // Classes
+  // ===========================================================================
+  // The classes split the entries so that every wide clear removes whole
+  // classes: V=0 by fragment and G, V=1 with a larger G-stage page by
+  // fragment and G, and the other V=1 entries by guest-page hash, fragment
+  // and G.
+  // verilog_format: off
+  localparam int unsigned HASHES   = 1 << GHASH_W;
+  localparam int unsigned C_N0     = 0;
+  localparam int unsigned C_F0     = 1;
+  localparam int unsigned C_B      = 3;
+  localparam int unsigned C_BF     = 4;
+  localparam int unsigned C_N1     = 6;
+  localparam int unsigned C_F1     = C_N1 + HASHES;
+  localparam int unsigned CLASSES  = HYP ? C_F1 + 2 * HASHES : C_B;
+  localparam int unsigned CNT_W    = PURGE_CNT_W;
+  localparam int unsigned WAY_CNT_W = $clog2(ALL_WAYS + 1);
+  localparam int unsigned SUM_W    = CNT_W + $clog2(CLASSES + 1);
+  // verilog_format: on
+
+  typedef struct packed {
+    logic               virt;
+    logic               frag;
+    logic               glb;
+    logic               gbig;
+    logic [GHASH_W-1:0] ghash;
+  } mark_t;
+
+  // Only the mark fields of an entry are read
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic mark_t mark_of(input pt_l2_entry_t entry);
+    mark_t mark;
+    mark.virt  = HYP && entry.virt;
+    mark.frag  = entry.frag;
+    mark.glb   = entry.glb;
+    mark.gbig  = HYP && entry.gbig;
+    mark.ghash = entry.ghash;
+    return mark;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic int unsigned class_of(input mark_t mark);
+    if (!mark.virt) begin
+      return mark.frag ? C_F0 + int'(mark.glb) : C_N0;
+    end else if (mark.gbig) begin
+      return mark.frag ? C_BF + int'(mark.glb) : C_B;
+    end
+    return mark.frag ? C_F1 + 2 * int'(mark.ghash) + int'(mark.glb) : C_N1 + int'(mark.ghash);
+  endfunction
+
+  // An entry of the class, for the wide clear rules
+  function automatic mark_t class_mark(input int unsigned index);
+    mark_t mark;
+    mark = '0;
+    if (index < C_B) begin
+      mark.frag = index != C_N0;
+      mark.glb  = index == C_F0 + 1;
+    end else if (index < C_N1) begin
+      mark.virt = 1'b1;
+      mark.gbig = 1'b1;
+      mark.frag = index != C_B;
+      mark.glb  = index == C_BF + 1;
+    end else if (index < C_F1) begin
+      mark.virt  = 1'b1;
+      mark.ghash = GHASH_W'(index - C_N1);
+    end else begin
+      mark.virt  = 1'b1;
+      mark.frag  = 1'b1;
+      mark.ghash = GHASH_W'((index - C_F1) / 2);
+      mark.glb   = (index - C_F1) % 2 == 1;
+    end
+    return mark;
+  endfunction
+
+  // Same rules as the array's flop-wide clear masks
+  function automatic logic wide_hit(input mark_t mark);
+    logic scope;
+    scope = frag_scope_vs_i ? mark.virt : !mark.virt;
+    return flush_i || all_clear_i
+        || (s_clear_i && !mark.virt)
+        || (gpa_clear_i && mark.virt
+            && (mark.gbig || mark.ghash == gpa_hash_first_i || mark.ghash == gpa_hash_last_i))
+        || (frag_clear_i && mark.frag && scope && !(frag_keep_global_i && mark.glb));
+  endfunction
+
+  // ===========================================================================
+  // S4 view of the op's ways
+  // ===========================================================================
+  // The S3 read is brought up to date with what S4 and the wide clears do to
+  // the same ways in the same cycle, so S4 sees the flops as they are.
+  logic  [ALL_WAYS-1:0] s4_valid_q;
+  mark_t [ALL_WAYS-1:0] s4_mark_q;
+  logic  [ALL_WAYS-1:0] write_here;
+  logic  [ALL_WAYS-1:0] same_set;
+  mark_t                write_mark;
+
+  assign write_here = s4_write_i ? ALL_WAYS'(1) << s4_write_way_i : '0;
+  assign write_mark = mark_of(s4_write_entry_i);
+
+  always_comb begin
+    for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+      if (way < SP_BASE) begin
+        same_set[way] = s3_set_i == s4_set_i;
+      end else if (way < BIG_INDEX) begin
+        same_set[way] = s3_mid_set_i == s4_mid_set_i;
+      end else begin
+        same_set[way] = s3_big_set_i == s4_big_set_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= '0;
+      s4_mark_q  <= '0;
+    end else begin
+      for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+        mark_t old_mark;
+        logic  valid;
+        old_mark = mark_of(s3_entry_i[way]);
+        valid    = s3_valid_i[way];
+        if (same_set[way]) begin
+          valid = (valid && !s4_clear_i[way]) || write_here[way];
+        end
+        s4_valid_q[way] <= valid && !wide_hit(old_mark);
+        s4_mark_q[way]  <= same_set[way] && write_here[way] ? write_mark : old_mark;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Class counts
+  // ===========================================================================
+  logic [ ALL_WAYS-1:0]            leaving;
+  logic [ ALL_WAYS-1:0]            removed;
+  logic [  CLASSES-1:0]            hit;
+  logic [  CLASSES-1:0][CNT_W-1:0] leave_count;
+  logic [  CLASSES-1:0][CNT_W-1:0] count_q;
+  logic                            write_kept;
+  logic [    SUM_W-1:0]            wide_sum;
+  logic [WAY_CNT_W-1:0]            wide_leaving;
+  logic [    CNT_W-1:0]            wide_removed;
+  logic [WAY_CNT_W-1:0]            op_removed;
+  logic [WAY_CNT_W-1:0]            op_over;
+
+  // Ways that leave in S4: cleared, or overwritten by the fill
+  assign leaving    = s4_valid_q & (s4_clear_i | write_here);
+  assign removed    = s4_valid_q & s4_clear_i;
+  assign write_kept = s4_write_i && !wide_hit(s4_mark_q[s4_write_way_i]);
+
+  always_comb begin
+    leave_count  = '0;
+    wide_leaving = '0;
+    for (int unsigned index = 0; index < CLASSES; index++) begin
+      hit[index] = wide_hit(class_mark(index));
+    end
+    for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+      if (leaving[way]) begin
+        leave_count[class_of(s4_mark_q[way])] += 1'b1;
+        wide_leaving += WAY_CNT_W'(wide_hit(s4_mark_q[way]));
+      end
+    end
+  end
+
+  // Entries a wide clear removes: its classes, less the ways S4 removes first
+  always_comb begin
+    wide_sum = '0;
+    for (int unsigned index = 0; index < CLASSES; index++) begin
+      if (hit[index]) begin
+        wide_sum += SUM_W'(count_q[index]);
+      end
+    end
+    wide_removed = CNT_W'(wide_sum - SUM_W'(wide_leaving));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        logic [CNT_W-1:0] next;
+        next = hit[index] ? '0 : count_q[index] - leave_count[index];
+        if (write_kept && class_of(write_mark) == index) begin
+          next += 1'b1;
+        end
+        count_q[index] <= next;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Removal counts
+  // ===========================================================================
+  // Probes serve ADDR actions only, so a fragment a probe removes is an
+  // overpurge. Every entry a GPA or fragment clear removes is one too.
+  always_comb begin
+    op_removed = '0;
+    op_over    = '0;
+    for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+      op_removed += WAY_CNT_W'(removed[way]);
+      op_over += WAY_CNT_W'(removed[way] && s4_mark_q[way].frag);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_o <= '0;
+    end else begin
+      count_o.purged <= (s4_purge_i ? CNT_W'(op_removed) : '0) + (flush_i ? '0 : wide_removed);
+      count_o.overpurged <= (s4_probe_i ? CNT_W'(op_over) : '0)
+                          + (!flush_i && (gpa_clear_i || frag_clear_i) ? wide_removed : '0);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  function automatic logic counts_cover_leaving();
+    for (int unsigned index = 0; index < CLASSES; index++) begin
+      if (leave_count[index] > count_q[index]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  `PT_ASSERT(census_no_underflow, counts_cover_leaving() && wide_sum >= SUM_W'(wide_leaving))
+  `PT_ASSERT(census_one_wide, $onehot0({all_clear_i, s_clear_i, gpa_clear_i, frag_clear_i}))
+
+endmodule
