@@ -350,9 +350,10 @@ Kind   Event                Detail
 
 The hart field of kinds 1, 2, 3 and 9 holds the hart whose TLB reported the
 error. A parity error is reported by every L1 lookup, L2 lookup, fill, probe
-and sweep that reads the entry, and the entry is invalidated. Two hits in one
-L1 lookup, or in one L2 lookup across both arrays, invalidate every entry that
-hit, and the request misses. An L2 operation that finds both a parity error
+and sweep that reads the entry, and the entry is invalidated. An L2 lookup
+that finds a parity error in any way it reads misses and walks, even when
+another way hits. Two hits in one L1 lookup, or in one L2 lookup across both
+arrays, invalidate every entry that hit, and the request misses. An L2 operation that finds both a parity error
 and two hits reports the parity error. Each array of a hart reports at most
 one error per cycle. A report that meets an earlier report of the same array
 still waiting for the log is dropped and counted as lost, as is a report that

@@ -505,8 +505,10 @@ module pt_l2tlb
   assign s4_hit_one    = s4_hit_q != '0 && (s4_hit_q & (s4_hit_q - 1'b1)) == '0;
 
   // A must-walk miss is never answered from the array. Two hits are both
-  // invalidated and the lookup walks.
-  assign s4_answer_hit = s4_lookup && s4_hit_one && !s4_op.miss.must_walk;
+  // invalidated and the lookup walks. A parity error anywhere in the sets read
+  // also makes the lookup walk, because the failing way may have been the
+  // true hit.
+  assign s4_answer_hit = s4_lookup && s4_hit_one && !s4_op.miss.must_walk && s4_perr_q == '0;
   assign s4_to_mshr    = s4_lookup && !s4_answer_hit;
   assign s4_write      = s4_fill && s4_op.writes && !s4_stale;
 
