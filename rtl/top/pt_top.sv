@@ -225,7 +225,6 @@ module pt_top
 
   // Event counters
   pt_hart_event_t [NUM_HARTS-1:0] hart_event;
-  logic                         disp_xfer;
   logic                         walk_restart_event;
   logic                         sd_request_event_q;
   logic                         sd_timeout_event_q;
@@ -502,7 +501,7 @@ module pt_top
         event_q.walk        <= walk_valid[hart] && walk_ready[hart];
         event_q.walk_done   <= walk_rsp_valid[hart] && walk_rsp_ready[hart];
         event_q.stale_fill  <= l2_stale_event;
-        event_q.sd_action   <= disp_xfer && disp_targets[hart];
+        event_q.sd_action   <= disp_fire && disp_targets[hart];
         event_q.hold        <= hold;
         event_q.array_error <= 2'($countones(array_err_valid));
         event_q.purged      <= itlb_count.purged + dtlb_count.purged + l2_count.purged;
@@ -720,8 +719,6 @@ module pt_top
   // ===========================================================================
   // Cluster events and lost error reports
   // ===========================================================================
-  assign disp_xfer = disp_valid && walker_purge_ready && (agent_ready | ~disp_targets) == '1;
-
   // The inter-cluster link is not built, so no acknowledgement is dropped yet
   assign ack_dropped_event = 1'b0;
 
@@ -731,7 +728,7 @@ module pt_top
       sd_timeout_event_q <= 1'b0;
       err_lost_q         <= '0;
     end else begin
-      sd_request_event_q <= disp_xfer && disp.first;
+      sd_request_event_q <= disp_fire && disp.first;
       sd_timeout_event_q <= err_valid[ERR_SRC_DIST] && err_ready[ERR_SRC_DIST]
                             && err[ERR_SRC_DIST].kind == ERR_SD_TIMEOUT;
       err_lost_q         <= {tlb_err_lost_all, tlb_err_lost};
