@@ -698,11 +698,11 @@ clear removes whole classes. The following table lists the classes of the
 HYP build. The NATIVE build has the three V=0 classes only.
 
 =========================================  =======
-Class                                      Counts
+Class                                      Counters
 =========================================  =======
 V=0, not a fragment                        1
 V=0 fragment, by G                         2
-V=1, G-stage page larger, by fragment/G    3
+V=1, larger G-stage page, by fragment, G   3
 V=1 other, not a fragment, by hash         16
 V=1 other fragment, by hash and G          32
 =========================================  =======
@@ -715,8 +715,8 @@ brought up to date with the S4 clear, the S4 write and the wide clear of the
 same cycle when the op moves to S4, so that an entry cleared by two
 consecutive ops is counted once. A fill in the cycle of a wide clear is
 kept exactly when the array keeps it, which depends on the marks of the
-entry it replaces. Simulation checks every cycle that the class counts
-agree with the valid and mark flops (V=0 classes one by one, V=1 in total).
+entry it replaces. Assertions check every cycle in simulation that each
+class count agrees with the valid and mark flops.
 A parity error in the mark bits of an entry read from RAM can make the
 counts of two classes differ from the flops by one until the next flush.
 
