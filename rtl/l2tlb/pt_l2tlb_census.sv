@@ -53,17 +53,17 @@ module pt_l2tlb_census
   // fragment and G, and the other V=1 entries by guest-page hash, fragment
   // and G.
   // verilog_format: off
-  localparam int unsigned HASHES   = 1 << GHASH_W;
-  localparam int unsigned C_N0     = 0;
-  localparam int unsigned C_F0     = 1;
-  localparam int unsigned C_B      = 3;
-  localparam int unsigned C_BF     = 4;
-  localparam int unsigned C_N1     = 6;
-  localparam int unsigned C_F1     = C_N1 + HASHES;
-  localparam int unsigned CLASSES  = HYP ? C_F1 + 2 * HASHES : C_B;
-  localparam int unsigned CNT_W    = PURGE_CNT_W;
+  localparam int unsigned HASHES    = 1 << GHASH_W;
+  localparam int unsigned C_N0      = 0;
+  localparam int unsigned C_F0      = 1;
+  localparam int unsigned C_B       = 3;
+  localparam int unsigned C_BF      = 4;
+  localparam int unsigned C_N1      = 6;
+  localparam int unsigned C_F1      = C_N1 + HASHES;
+  localparam int unsigned CLASSES   = HYP ? C_F1 + 2 * HASHES : C_B;
+  localparam int unsigned CNT_W     = PURGE_CNT_W;
   localparam int unsigned WAY_CNT_W = $clog2(ALL_WAYS + 1);
-  localparam int unsigned SUM_W    = CNT_W + $clog2(CLASSES + 1);
+  localparam int unsigned SUM_W     = CNT_W + $clog2(CLASSES + 1);
   // verilog_format: on
 
   typedef struct packed {

@@ -149,12 +149,12 @@ module pt_regs
   logic [ERR_CNT_W-1:0]         log_count;
   logic [7:0]                   log_lost;
 
-  pt_event_e [COUNTERS-1:0]             cnt_event_q;
-  logic      [COUNTERS-1:0][3:0]        cnt_hart_q;
-  logic      [COUNTERS-1:0]             cnt_cluster_q;
-  logic                                 cnt_freeze_q;
-  logic      [CNT_HI_W-1:0]             cnt_hi_q;
-  logic                                 cnt_clear;
+  pt_event_e [COUNTERS-1:0]                cnt_event_q;
+  logic      [COUNTERS-1:0][          3:0] cnt_hart_q;
+  logic      [COUNTERS-1:0]                cnt_cluster_q;
+  logic                                    cnt_freeze_q;
+  logic      [CNT_HI_W-1:0]                cnt_hi_q;
+  logic                                    cnt_clear;
   logic      [COUNTERS-1:0][COUNTER_W-1:0] cnt_value;
 
   // ===========================================================================
@@ -168,10 +168,10 @@ module pt_regs
   assign word_offset = {paddr_i[11:2], 2'b00};
 
   always_comb begin
-    decode_reg  = REG_NONE;
-    decode_part = PART_IX_W'(paddr_i[5:4]);
+    decode_reg     = REG_NONE;
+    decode_part    = PART_IX_W'(paddr_i[5:4]);
     decode_counter = CNT_IX_W'(paddr_i[6:4]);
-    decode_cmd  = paddr_i[15:10] == PAGE_CMD && 32'(paddr_i[9:6]) < NUM_HARTS;
+    decode_cmd     = paddr_i[15:10] == PAGE_CMD && 32'(paddr_i[9:6]) < NUM_HARTS;
     if (paddr_i[15:12] == PAGE_GLOBAL) begin
       unique casez (word_offset)
         OFS_ID:             decode_reg = REG_ID;
@@ -239,26 +239,26 @@ module pt_regs
   // completes the cycle after the command port answers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pready_q    <= 1'b0;
-      pslverr_q   <= 1'b0;
-      prdata_q    <= '0;
-      sel_q       <= REG_NONE;
-      sel_part_q  <= '0;
+      pready_q      <= 1'b0;
+      pslverr_q     <= 1'b0;
+      prdata_q      <= '0;
+      sel_q         <= REG_NONE;
+      sel_part_q    <= '0;
       sel_counter_q <= '0;
-      pop_ok_q    <= 1'b0;
-      cmd_valid_q <= 1'b0;
-      cmd_q       <= '0;
+      pop_ok_q      <= 1'b0;
+      cmd_valid_q   <= 1'b0;
+      cmd_q         <= '0;
     end else begin
       if (access_done) begin
         pready_q <= 1'b0;
       end
 
       if (setup) begin
-        sel_q      <= pwrite_i ? decode_reg : REG_NONE;
-        sel_part_q <= decode_part;
+        sel_q         <= pwrite_i ? decode_reg : REG_NONE;
+        sel_part_q    <= decode_part;
         sel_counter_q <= decode_counter;
-        pop_ok_q   <= !pwrite_i && decode_reg == REG_ERR_HI && log_valid;
-        prdata_q   <= pwrite_i ? '0 : read_data;
+        pop_ok_q      <= !pwrite_i && decode_reg == REG_ERR_HI && log_valid;
+        prdata_q      <= pwrite_i ? '0 : read_data;
         if (decode_cmd) begin
           cmd_valid_q <= 1'b1;
           cmd_q.write <= pwrite_i;

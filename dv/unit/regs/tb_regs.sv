@@ -786,7 +786,7 @@ module tb_regs;
       for (int unsigned n = 0; n < COUNTERS; n++) begin
         int unsigned code;
         code = n == 0 ? 20 : $urandom_range(21);
-        program_counter(n, code, n == 7 ? NUM_HARTS + 2 : $urandom_range(NUM_HARTS - 1),
+        program_counter(n, code, n == 7 && NUM_HARTS < 16 ? NUM_HARTS : $urandom_range(NUM_HARTS - 1),
                         1'($urandom_range(1)));
       end
       repeat (DRAIN) @(posedge clk);
