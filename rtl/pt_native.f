@@ -20,6 +20,7 @@ ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_compare.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_mshr.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_answer.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_purge.sv
+${PT_ROOT}/rtl/l2tlb/pt_l2tlb_census.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb.sv
 ${PT_ROOT}/rtl/walker/pt_walker_pkg.sv
 ${PT_ROOT}/rtl/walker/pt_pwc_bank.sv
@@ -34,5 +35,7 @@ ${PT_ROOT}/rtl/sd/pt_sd_dist_ctx.sv
 ${PT_ROOT}/rtl/sd/pt_sd_dist.sv
 ${PT_ROOT}/rtl/sd/pt_sd_agent.sv
 ${PT_ROOT}/rtl/regs/pt_errlog.sv
+${PT_ROOT}/rtl/regs/pt_event_sum.sv
+${PT_ROOT}/rtl/regs/pt_counters.sv
 ${PT_ROOT}/rtl/regs/pt_regs.sv
 ${PT_ROOT}/rtl/top/pt_top.sv
