@@ -33,6 +33,7 @@ ${PT_ROOT}/rtl/sd/pt_sd_dist_cpl.sv
 ${PT_ROOT}/rtl/sd/pt_sd_dist_ctx.sv
 ${PT_ROOT}/rtl/sd/pt_sd_dist.sv
 ${PT_ROOT}/rtl/sd/pt_sd_agent.sv
+${PT_ROOT}/rtl/xc/pt_xc.sv
 ${PT_ROOT}/rtl/regs/pt_errlog.sv
 ${PT_ROOT}/rtl/regs/pt_regs.sv
 ${PT_ROOT}/rtl/top/pt_top.sv
