@@ -334,6 +334,10 @@ Kind   Event                Detail
 5      Malformed action     [15:0] sequence number, [20:16] slot
 6      Payload read error   [15:0] sequence number, [20:16] slot
 7      Write error          [15:0] sequence number, [20:16] slot
+8      Late ACK             [15:0] sequence number, [16] tracker, [19:17]
+                            sending cluster, [21:20] reason: 0 before the
+                            cluster's HELLO_ACK, 1 no tracker held, 2 other
+                            sequence number, 3 request timed out
 =====  ===================  ===================================================
 
 7.2 Command pages
@@ -522,10 +526,10 @@ A per-request timer starts at dispatch. When it reaches SD_TIMEOUT, every
 target that has not acknowledged is marked timed out, an error log entry is
 written, and the request completes. The slots are checked in turn, so the
 timeout takes effect between SD_TIMEOUT and SD_TIMEOUT + 35 cycles after
-dispatch. With SD_TIMEOUT at 0, a request with a target in another cluster
-never completes in this release. A later acknowledgement for that request
-is ignored. In this release the inter-cluster link is not built, so every
-target in another cluster times out.
+dispatch. A request that times out sends none of its REQs that are still
+waiting (section 9.3), and a later acknowledgement for it is ignored. With
+SD_TIMEOUT at 0, a request with a target in a cluster that never answers
+never completes.
 
 An error response on the status vector or completion record write is
 logged, raises the interrupt, and is shown in the initiating hart's STATUS
@@ -611,10 +615,12 @@ xc_rx_credit_o     out    2      Credit returned, bit per VC
 =================  =====  =====  ============================================
 
 The fabric must deliver the messages from one cluster to another on one
-virtual channel in the order they were sent. It must reset its port of a
-cluster together with the cluster. Flits toward a cluster in reset are
-dropped, and flits already taken from a cluster before its reset are
-delivered.
+virtual channel in the order they were sent, and the flits of one message
+without flits of another message of that virtual channel in between. It must
+reset its port of a cluster together with the cluster. Flits toward a cluster
+in reset are dropped, and flits already taken from a cluster before its reset
+are delivered. The link outputs come from registers, and a flit is sent in
+every cycle that has one ready and a credit for it.
 
 9.2 Messages
 ------------
@@ -656,6 +662,13 @@ and ``2i + 2`` (bits 127:64), in the payload format of section 8.1. An action
 that the initiating cluster found malformed travels as the ALL action with
 ``every`` set that replaced it.
 
+A receiver drops a message whose destination is not its own cluster, whose
+source is its own cluster, whose type is unknown or sent on the other virtual
+channel, or whose flit count does not match its head (a one-flit message
+without its tail mark, a REQ whose tail comes early or late). It also drops
+a REQ whose action count is 0 or above 8, or whose context is still in use.
+Nothing of a dropped message takes effect.
+
 9.3 Initiating cluster
 ----------------------
 
@@ -664,41 +677,57 @@ a tracker for its destination is free, and the tracker is held until the
 ACK with the same tracker and sequence number arrives, or until the
 destination sends HELLO. Local dispatch never waits for the link, and REQs
 to different destinations are sent independently, so a silent cluster holds
-up only requests to itself. ACK messages win the transmit link over REQ
-messages between messages.
+up only requests to itself. Destinations take turns for the link, and so do
+the requests waiting for one destination. ACK messages win the transmit link
+over REQ messages between messages. A REQ head leaves the link register
+at least 5 cycles after its request is dispatched, and its actions follow at
+one flit per cycle while credits last.
 
 When a request times out (section 8.4), its REQs not yet sent are
 cancelled. A tracker that is still waiting for the ACK of a timed-out
 request stays held, so an ACK that arrives late is never taken for a newer
 request. An ACK that matches no held tracker, or whose sequence number
 differs from the tracker's, is dropped and logged. A late ACK for a
-timed-out request frees its tracker and is logged too.
+timed-out request frees its tracker and is logged too. The log entry is
+kind 8 of section 7.1, and each dropped ACK also pulses the late-ACK event.
 
 9.4 Receiving cluster
 ---------------------
 
 A cluster keeps 2 remote-origin contexts for each other cluster, one per
 tracker, so it always has a context for a REQ and takes REQ flits at once.
-A remote-origin request is dispatched in the cluster's one dispatch order,
-taking turns with local-origin requests, so every hart of the cluster sees
-the requests of one origin in the order they were sent. Offline harts are
-skipped as for a local request. One ACK is sent once every targeted hart
-has acknowledged and the cluster's walker has applied the request.
+The context of tracker ``t`` of cluster ``c`` is ``2p + t``, where ``p`` is
+``c``, less one when ``c`` is above the own cluster number. A remote-origin
+request is dispatched in the cluster's one dispatch order, taking turns with
+local-origin requests, so every hart of the cluster sees the requests of one
+origin in the order they were sent. Offline harts are skipped as for a local
+request. One ACK is sent once every targeted hart has acknowledged and the
+cluster's walker has applied the request. Its status field gives 1 for each
+targeted hart that acknowledged, 2 for each targeted hart that was skipped,
+and 0 for every other hart, including a targeted hart number that the
+cluster does not have.
 
 9.5 Reset of one cluster
 ------------------------
 
 After reset a cluster sends HELLO to every other cluster. Until the HELLO_ACK
-of a cluster arrives it sends that cluster no REQ and ignores its ACKs. A
-cluster that never answers is never sent a REQ, and requests that target it
-time out.
+of a cluster arrives it sends that cluster no REQ and ignores its ACKs, which
+are logged as late. A cluster that never answers is never sent a REQ, and
+requests that target it time out.
 
 A cluster that receives HELLO drops the sender's remote-origin contexts
 without acknowledging them, marks the sender's targets of its own
 outstanding requests as skipped (a reset cluster holds no translation), frees
 its trackers for the sender and answers HELLO_ACK behind every ACK it has
-sent before. A receiver that sees a head flit in the middle of a message
-drops the partial message.
+sent before. The skipped targets include those of requests whose REQ was
+already sent. A context whose request the cluster has already started to
+dispatch is not withdrawn. It finishes on the local harts and the walker,
+and its ACK is suppressed. HELLO_ACK is sent only once every context of the
+sender is free, so the sender's next REQ always finds one. A receiver that
+sees a head flit in the middle of a message drops the partial message.
+
+A HELLO is handled after every ACK from any cluster that was taken before
+it, so an ACK and a HELLO of one sender never both resolve one request.
 
 10. Ordering and concurrency
 ============================

@@ -32,6 +32,11 @@ ${PT_ROOT}/rtl/sd/pt_sd_dist_cpl.sv
 ${PT_ROOT}/rtl/sd/pt_sd_dist_ctx.sv
 ${PT_ROOT}/rtl/sd/pt_sd_dist.sv
 ${PT_ROOT}/rtl/sd/pt_sd_agent.sv
+${PT_ROOT}/rtl/xc/pt_xc_rx.sv
+${PT_ROOT}/rtl/xc/pt_xc_tx.sv
+${PT_ROOT}/rtl/xc/pt_xc_send.sv
+${PT_ROOT}/rtl/xc/pt_xc_track.sv
+${PT_ROOT}/rtl/xc/pt_xc_recv.sv
 ${PT_ROOT}/rtl/xc/pt_xc.sv
 ${PT_ROOT}/rtl/regs/pt_errlog.sv
 ${PT_ROOT}/rtl/regs/pt_regs.sv

@@ -29,22 +29,48 @@ module pt_sd_dist
   output logic       [  SLOT_W-1:0] done_slot_o,
   output logic                      done_wr_err_o,
 
-  // Remote-origin requests and remote destinations, for the inter-cluster unit
-  input  logic                                              rmt_valid_i,
-  output logic                                              rmt_ready_o,
-  input  pt_sd_req_t                                        rmt_i,
-  input  pt_action_t [   MAX_ACTIONS-1:0]                   rmt_actions_i,
-  output logic                                              rmt_ack_valid_o,
-  input  logic                                              rmt_ack_ready_i,
-  output logic       [        SLOT_W-1:0]                   rmt_ack_ctx_o,
-  output logic       [2*HARTS_PER_CL-1:0]                   rmt_ack_word_o,
-  output logic       [         SLOTS-1:0][MAX_CLUSTERS-1:0] rmt_pend_o,
-  input  logic                                              rmt_res_valid_i,
-  output logic                                              rmt_res_ready_o,
-  input  logic       [        SLOT_W-1:0]                   rmt_res_slot_i,
-  input  logic       [         SEQ_W-1:0]                   rmt_res_seq_i,
-  input  logic       [               2:0]                   rmt_res_cluster_i,
-  input  logic       [2*HARTS_PER_CL-1:0]                   rmt_res_word_i,
+  // Remote-origin requests, their actions and their answers
+  input  logic                                      rmt_valid_i,
+  output logic                                      rmt_ready_o,
+  input  pt_sd_req_t                                rmt_i,
+  output logic                                      rmt_rd_valid_o,
+  input  logic                                      rmt_rd_ready_i,
+  output logic       [      SLOT_W-1:0]             rmt_rd_ctx_o,
+  output logic       [    ACT_IX_W-1:0]             rmt_rd_index_o,
+  input  pt_action_t                                rmt_rd_i,
+  output logic                                      rmt_ack_valid_o,
+  input  logic                                      rmt_ack_ready_i,
+  output logic       [      SLOT_W-1:0]             rmt_ack_ctx_o,
+  output logic       [2*HARTS_PER_CL-1:0]             rmt_ack_word_o,
+
+  // REQs of this cluster's requests to other clusters
+  output logic [       SLOTS-1:0][MAX_CLUSTERS-1:0] rmt_pend_o,
+  input  logic                                      rmt_take_valid_i,
+  output logic                                      rmt_take_ready_o,
+  input  logic [      SLOT_W-1:0]                   rmt_take_slot_i,
+  input  logic [             2:0]                   rmt_take_cluster_i,
+  output logic [       SEQ_W-1:0]                   rmt_take_seq_o,
+  output logic [             3:0]                   rmt_take_origin_o,
+  output logic [      ACT_IX_W:0]                   rmt_take_count_o,
+  output logic [HARTS_PER_CL-1:0]                   rmt_take_harts_o,
+  input  logic                                      rmt_hold_valid_i,
+  input  logic [      SLOT_W-1:0]                   rmt_hold_slot_i,
+  output logic                                      rmt_cancel_valid_o,
+  output logic [      SLOT_W-1:0]                   rmt_cancel_slot_o,
+  input  logic                                      rmt_act_rd_valid_i,
+  output logic                                      rmt_act_rd_grant_o,
+  input  logic [      SLOT_W-1:0]                   rmt_act_rd_slot_i,
+  input  logic [    ACT_IX_W-1:0]                   rmt_act_rd_index_i,
+
+  // ACKs and HELLOs from other clusters
+  input  logic                      rmt_res_valid_i,
+  output logic                      rmt_res_ready_o,
+  input  logic [        SLOT_W-1:0] rmt_res_slot_i,
+  input  logic [         SEQ_W-1:0] rmt_res_seq_i,
+  input  logic [               2:0] rmt_res_cluster_i,
+  input  logic [2*HARTS_PER_CL-1:0] rmt_res_word_i,
+  input  logic                      rmt_hello_valid_i,
+  input  logic [               2:0] rmt_hello_cluster_i,
 
   // Dispatch bus to the agents and the walker
   output logic                        disp_valid_o,
@@ -107,6 +133,9 @@ module pt_sd_dist
   logic [SLOTS-1:0][NUM_HARTS-1:0]    skip_q;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] clusters_q;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] rpend_q;
+  logic [SLOTS-1:0][MAX_CLUSTERS-1:0] unsent_q;
+  logic [SLOTS-1:0][MAX_CLUSTERS-1:0] hskip_q;
+  logic [SLOTS-1:0][COUNT_W-1:0]      count_q;
   logic [SLOTS-1:0][DSEQ_W-1:0]       dseq_q;
   logic [SLOTS-1:0][TIME_W-1:0]       stamp_q;
   logic [SLOTS-1:0][SEQ_W-1:0]        seq_q;
@@ -144,7 +173,7 @@ module pt_sd_dist
   logic                 read_last;
   logic                 read_valid_q;
   disp_entry_t          read_entry_q;
-  pt_action_t           rmt_action_q;
+  logic                 own_read;
   disp_entry_t          read_entry;
 
   // Dispatch bus
@@ -168,6 +197,13 @@ module pt_sd_dist
   logic [DSEQ_W-1:0]          walker_done_q;
   logic [CONTEXTS-1:0]        ctx_live;
   logic [CTX_W-1:0]           rmt_ack_ctx;
+
+  // REQs to other clusters
+  logic                    take;
+  logic [SEQ_W-1:0]        take_seq_q;
+  logic [3:0]              take_origin_q;
+  logic [COUNT_W-1:0]      take_count_q;
+  logic [2*HARTS_PER_CL-1:0] take_word;
 
   // Timeout scan
   logic [SLOT_W-1:0]       scan_q;
@@ -247,14 +283,22 @@ module pt_sd_dist
   // reader is idle; for a request without local targets that read is wasted.
   // verilog_format: off
   assign read_credit = 32'(disp_count) + 32'(read_valid_q) < DISP_DEPTH;
-  assign read_cur    = cur_busy_q && read_credit;
+  assign read_cur    = cur_busy_q && read_credit && (!cur_remote_q || rmt_rd_ready_i);
   assign read_last   = read_cur && COUNT_W'(cur_index_q) + 1'b1 == cur_count_q;
   assign read_start  = handoff && !cur_busy_q && read_credit;
   assign read_push   = read_cur || (read_start && rq_has_local);
 
-  assign act_rd_valid_o = cur_busy_q ? read_cur && !cur_remote_q : read_start;
-  assign act_rd_slot_o  = cur_busy_q ? cur_slot_q : rq_i.slot;
-  assign act_rd_index_o = cur_busy_q ? cur_index_q : '0;
+  assign own_read       = cur_busy_q ? read_cur && !cur_remote_q : read_start;
+  assign act_rd_valid_o = own_read || rmt_act_rd_valid_i;
+  assign act_rd_slot_o  = !own_read ? rmt_act_rd_slot_i : cur_busy_q ? cur_slot_q : rq_i.slot;
+  assign act_rd_index_o = !own_read ? rmt_act_rd_index_i : cur_busy_q ? cur_index_q : '0;
+
+  // Dispatch reads first; the REQ sender takes the RAM port when it is idle
+  assign rmt_act_rd_grant_o = !own_read;
+
+  assign rmt_rd_valid_o = read_cur && cur_remote_q;
+  assign rmt_rd_ctx_o   = cur_slot_q;
+  assign rmt_rd_index_o = cur_index_q;
   // verilog_format: on
 
   // Reads left after the start, none when a one-action request was read at hand-off
@@ -314,13 +358,12 @@ module pt_sd_dist
   always_ff @(posedge clk_i) begin
     if (read_push) begin
       read_entry_q <= read_source;
-      rmt_action_q <= rmt_actions_i[cur_index_q];
     end
   end
 
   always_comb begin
     read_entry             = read_entry_q;
-    read_entry.disp.action = read_entry_q.remote ? rmt_action_q : act_rd_i;
+    read_entry.disp.action = read_entry_q.remote ? rmt_rd_i : act_rd_i;
   end
 
   // ===========================================================================
@@ -486,6 +529,8 @@ module pt_sd_dist
       skip_q        <= '0;
       clusters_q    <= '0;
       rpend_q       <= '0;
+      unsent_q      <= '0;
+      hskip_q       <= '0;
       dseq_q        <= '0;
     end else begin
       now_q <= now_q + 1'b1;
@@ -503,7 +548,23 @@ module pt_sd_dist
           skip_q[slot]        <= '0;
           clusters_q[slot]    <= rq_clusters;
           rpend_q[slot]       <= rq_clusters;
+          unsent_q[slot]      <= rq_clusters;
+          hskip_q[slot]       <= '0;
           dseq_q[slot]        <= dseq_next_q;
+        end
+
+        // REQ taken by the link
+        if (take && rmt_take_slot_i == SLOT_W'(slot)) begin
+          unsent_q[slot][rmt_take_cluster_i] <= 1'b0;
+        end
+
+        // A cluster that has been reset holds no translation, so its
+        // targets are skipped, whether or not the REQ went out.
+        if (rmt_hello_valid_i && rpend_q[slot][rmt_hello_cluster_i] &&
+            !(expire && scan2_slot_q == SLOT_W'(slot))) begin
+          rpend_q[slot][rmt_hello_cluster_i]  <= 1'b0;
+          unsent_q[slot][rmt_hello_cluster_i] <= 1'b0;
+          hskip_q[slot][rmt_hello_cluster_i]  <= 1'b1;
         end
 
         // First action sent
@@ -529,9 +590,11 @@ module pt_sd_dist
 
         // Timer fired: missing targets keep their pending bits and read as
         // timed out in the status vector.
+        // REQs not yet sent are cancelled.
         if (expire && scan2_slot_q == SLOT_W'(slot)) begin
           timed_out_q[slot] <= 1'b1;
           rpend_q[slot]     <= '0;
+          unsent_q[slot]    <= '0;
         end
 
         if (resolve && rmt_res_slot_i == SLOT_W'(slot)) begin
@@ -555,6 +618,7 @@ module pt_sd_dist
     if (handoff) begin
       seq_q[rq_i.slot]    <= rq_i.seq;
       origin_q[rq_i.slot] <= rq_i.origin;
+      count_q[rq_i.slot]  <= rq_i.count;
       if (!rq_has_local) begin
         stamp_q[rq_i.slot] <= now_q;
       end
@@ -565,12 +629,48 @@ module pt_sd_dist
   end
 
   // ---------------------------------------------------------------------------
-  // Remote clusters
+  // REQs to other clusters
   // ---------------------------------------------------------------------------
-  // An ACK resolves one remote cluster of a request still waiting on it. An
-  // ACK that comes after the timer fired, or names another request, is dropped.
+  // A REQ is offered once the status words of its request are in the RAM,
+  // because the targeted harts are read back from there. The take reads the
+  // word, so it waits for the writes of the hand-off and of an ACK.
+  always_comb begin
+    rmt_pend_o = unsent_q;
+    if (words_busy) begin
+      rmt_pend_o[words_slot] = '0;
+    end
+  end
+
+  assign rmt_take_ready_o = !words_busy && !rmt_res_valid_i && !expire;
+  assign take             = rmt_take_valid_i && rmt_take_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      take_seq_q    <= seq_q[rmt_take_slot_i];
+      take_origin_q <= origin_q[rmt_take_slot_i];
+      take_count_q  <= count_q[rmt_take_slot_i];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned hart = 0; hart < HARTS_PER_CL; hart++) begin
+      rmt_take_harts_o[hart] = take_word[2*hart+:2] != ST_NONE;
+    end
+  end
+
+  assign rmt_take_seq_o     = take_seq_q;
+  assign rmt_take_origin_o  = take_origin_q;
+  assign rmt_take_count_o   = take_count_q;
+  assign rmt_cancel_valid_o = expire;
+  assign rmt_cancel_slot_o  = scan2_slot_q;
+
+  // ---------------------------------------------------------------------------
+  // ACKs
+  // ---------------------------------------------------------------------------
+  // An ACK resolves one remote cluster of a request still waiting on it. The
+  // link drops ACKs of timed-out requests itself, so an ACK that is taken
+  // always resolves.
   // verilog_format: off
-  assign rmt_pend_o      = rpend_q;
   assign rmt_res_ready_o = !words_busy && !expire;
   // verilog_format: on
 
@@ -591,7 +691,8 @@ module pt_sd_dist
                                 !walker_pend_q[slot] &&
                                 (timed_out_q[slot] || (pend_q[slot] == '0 &&
                                                        rpend_q[slot] == '0)) &&
-                                !(words_busy && words_slot == SLOT_W'(slot));
+                                !(words_busy && words_slot == SLOT_W'(slot)) &&
+                                !(rmt_hold_valid_i && rmt_hold_slot_i == SLOT_W'(slot));
     end
   end
 
@@ -610,6 +711,11 @@ module pt_sd_dist
       .resolve_slot_i    (rmt_res_slot_i),
       .resolve_cluster_i (rmt_res_cluster_i),
       .resolve_word_i    (rmt_res_word_i),
+      .peek_i            (take),
+      .peek_slot_i       (rmt_take_slot_i),
+      .peek_cluster_i    (rmt_take_cluster_i),
+      .peek_word_o       (take_word),
+      .hskip_i           (hskip_q),
       .ready_i           (ready_to_complete),
       .room_i            (err_room),
       .pick_o            (pick),
@@ -687,7 +793,7 @@ module pt_sd_dist
                                       wr_valid_o, done_valid_o, err_valid_o})
   `PT_ASSERT_STABLE(dist_disp_stable, disp_valid_o, disp_ready, disp_o)
   `PT_ASSERT_STABLE(dist_err_stable, err_valid_o, err_ready_i, err_o)
-  `PT_ASSERT_STABLE(dist_rmt_stable, rmt_valid_i, rmt_ready_o, {rmt_i, rmt_actions_i})
+  `PT_ASSERT_STABLE(dist_rmt_stable, rmt_valid_i, rmt_ready_o, rmt_i)
   `PT_ASSERT(dist_targets_held, disp_valid_o && !disp_ready && !disp_o.first |=> $stable
                                 (disp_targets_o))
 
@@ -719,10 +825,20 @@ module pt_sd_dist
   end
   `PT_ASSERT(dist_ack_one_owner, (ack_match & ctx_match) == '0)
 
+  // Remote clusters
+  `PT_ASSERT(dist_take_unsent, take |-> unsent_q[rmt_take_slot_i][rmt_take_cluster_i] &&
+                               live_q[rmt_take_slot_i])
+  `PT_ASSERT(dist_unsent_pend, (unsent_q & ~rpend_q) == '0)
+  `PT_ASSERT(dist_res_resolves, rmt_res_valid_i && rmt_res_ready_o |-> resolve)
+  `PT_ASSERT(dist_hello_alone, rmt_hello_valid_i |-> !rmt_res_valid_i && !take)
+  `PT_ASSERT(dist_hold_live, rmt_hold_valid_i |-> live_q[rmt_hold_slot_i])
+  `PT_ASSERT(dist_act_rd_one, !(own_read && rmt_act_rd_valid_i && rmt_act_rd_grant_o))
+
   `PT_COVER(dist_ack_dropped, ack_drop != '0)
   `PT_COVER(dist_timeout, expire)
   `PT_COVER(dist_remote_start, rmt_start)
   `PT_COVER(dist_resolve, resolve)
-  `PT_COVER(dist_resolve_dropped, rmt_res_valid_i && rmt_res_ready_o && !resolve)
+  `PT_COVER(dist_take, take)
+  `PT_COVER(dist_hello_skip, rmt_hello_valid_i && rpend_q[scan_q][rmt_hello_cluster_i])
 
 endmodule

@@ -30,6 +30,15 @@ module pt_sd_dist_cpl
   input logic [               2:0] resolve_cluster_i,
   input logic [2*HARTS_PER_CL-1:0] resolve_word_i,
 
+  // Status word read for a REQ, answer the next cycle
+  input  logic                      peek_i,
+  input  logic [        SLOT_W-1:0] peek_slot_i,
+  input  logic [               2:0] peek_cluster_i,
+  output logic [2*HARTS_PER_CL-1:0] peek_word_o,
+
+  // Clusters whose targets were skipped after their reset
+  input logic [SLOTS-1:0][MAX_CLUSTERS-1:0] hskip_i,
+
   // Requests ready to complete and their state
   input  logic [SLOTS-1:0]                   ready_i,
   input  logic                               room_i,
@@ -149,6 +158,7 @@ module pt_sd_dist_cpl
   logic                    rec_substituted_q;
   logic                    rec_payload_err_q;
   logic [WORD_W-1:0]       local_word;
+  logic [WORD_W-1:0]       remote_word;
   record_t                 record;
 
   // Slot release
@@ -201,10 +211,12 @@ module pt_sd_dist_cpl
     end
   end
 
-  // Hand-off writes go first, then ACK words, and completion reads wait
+  // Hand-off writes go first, then ACK words and REQ reads, and completion
+  // reads wait
   assign read_cluster = lowest(mask_q);
-  assign word_read    = state_q == CPL_GATHER && mask_q != '0 && !word_write && !resolve_i;
-  assign ram_req      = word_write || resolve_i || word_read;
+  assign word_read    = state_q == CPL_GATHER && mask_q != '0 && !word_write && !resolve_i &&
+                        !peek_i;
+  assign ram_req      = word_write || resolve_i || peek_i || word_read;
   assign ram_we       = word_write || resolve_i;
 
   always_comb begin
@@ -215,8 +227,12 @@ module pt_sd_dist_cpl
     end else if (resolve_i) begin
       ram_addr  = {resolve_slot_i, resolve_cluster_i};
       ram_wdata = resolve_word_i;
+    end else if (peek_i) begin
+      ram_addr = {peek_slot_i, peek_cluster_i};
     end
   end
+
+  assign peek_word_o = ram_rdata;
 
   pt_ram_1rw #(
       .DEPTH(SLOTS * MAX_CLUSTERS),
@@ -312,6 +328,19 @@ module pt_sd_dist_cpl
     end
   end
 
+  // A cluster skipped after its reset still has its hand-off word, whose
+  // targets read as timed out, so they are turned into skipped here.
+  always_comb begin
+    remote_word = ram_rdata;
+    if (hskip_i[slot_q][read_cluster_q]) begin
+      for (int unsigned hart = 0; hart < HARTS_PER_CL; hart++) begin
+        if (ram_rdata[2*hart+:2] != ST_NONE) begin
+          remote_word[2*hart+:2] = ST_SKIPPED;
+        end
+      end
+    end
+  end
+
   // Status vector and tallies, local word first, then one remote word per read
   always_ff @(posedge clk_i) begin
     if (pick) begin
@@ -326,10 +355,10 @@ module pt_sd_dist_cpl
       rec_substituted_q                          <= substituted_q[slot_q];
       rec_payload_err_q                          <= payload_err_q[slot_q];
     end else if (read_q) begin
-      vector_q[{read_cluster_q, 5'b00000}+:WORD_W] <= ram_rdata;
-      done_q <= done_q + TALLY_W'(tally(ram_rdata, ST_DONE));
-      skipped_q <= skipped_q + TALLY_W'(tally(ram_rdata, ST_SKIPPED));
-      timed_out_q <= timed_out_q + TALLY_W'(tally(ram_rdata, ST_TIMEOUT));
+      vector_q[{read_cluster_q, 5'b00000}+:WORD_W] <= remote_word;
+      done_q <= done_q + TALLY_W'(tally(remote_word, ST_DONE));
+      skipped_q <= skipped_q + TALLY_W'(tally(remote_word, ST_SKIPPED));
+      timed_out_q <= timed_out_q + TALLY_W'(tally(remote_word, ST_TIMEOUT));
     end
   end
 
@@ -412,6 +441,7 @@ module pt_sd_dist_cpl
              resolve_i |-> !word_write && (state_q != CPL_GATHER || slot_q != resolve_slot_i))
   `PT_ASSERT(cpl_rsp_slot, wr_rsp_valid_i |-> wr_rsp_i.tag[SLOT_W] == b_seen_q[rsp_slot])
   `PT_ASSERT(cpl_one_read, read_q |-> !gather_first_q)
+  `PT_ASSERT(cpl_peek_alone, peek_i |-> !word_write && !resolve_i)
   `PT_ASSERT(cpl_rsp_not_picked, wr_rsp_valid_i && pick |-> rsp_slot != pick_slot)
 
   `PT_COVER(cpl_pick_in_record, pick && state_q == CPL_RECORD)

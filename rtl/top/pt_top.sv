@@ -198,14 +198,44 @@ module pt_top
   logic                         wr_rsp_valid;
   pt_sd_wr_rsp_t                wr_rsp;
 
-  // Inter-cluster side of the distributor, idle until pt_xc is built
+  // Inter-cluster unit and the distributor
+  logic                               rmt_valid;
   logic                               rmt_ready;
+  pt_sd_req_t                         rmt;
+  logic                               rmt_rd_valid;
+  logic                               rmt_rd_ready;
+  logic [SLOT_W-1:0]                  rmt_rd_ctx;
+  logic [ACT_IX_W-1:0]                rmt_rd_index;
+  pt_action_t                         rmt_rd;
   logic                               rmt_ack_valid;
+  logic                               rmt_ack_ready;
   logic [SLOT_W-1:0]                  rmt_ack_ctx;
   logic [2*HARTS_PER_CL-1:0]          rmt_ack_word;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] rmt_pend;
+  logic                               rmt_take_valid;
+  logic                               rmt_take_ready;
+  logic [SLOT_W-1:0]                  rmt_take_slot;
+  logic [2:0]                         rmt_take_cluster;
+  logic [SEQ_W-1:0]                   rmt_take_seq;
+  logic [3:0]                         rmt_take_origin;
+  logic [ACT_IX_W:0]                  rmt_take_count;
+  logic [HARTS_PER_CL-1:0]            rmt_take_harts;
+  logic                               rmt_hold_valid;
+  logic [SLOT_W-1:0]                  rmt_hold_slot;
+  logic                               rmt_cancel_valid;
+  logic [SLOT_W-1:0]                  rmt_cancel_slot;
+  logic                               rmt_act_rd_valid;
+  logic                               rmt_act_rd_grant;
+  logic [SLOT_W-1:0]                  rmt_act_rd_slot;
+  logic [ACT_IX_W-1:0]                rmt_act_rd_index;
+  logic                               rmt_res_valid;
   logic                               rmt_res_ready;
-  logic                               unused_xc;
+  logic [SLOT_W-1:0]                  rmt_res_slot;
+  logic [SEQ_W-1:0]                   rmt_res_seq;
+  logic [2:0]                         rmt_res_cluster;
+  logic [2*HARTS_PER_CL-1:0]          rmt_res_word;
+  logic                               rmt_hello_valid;
+  logic [2:0]                         rmt_hello_cluster;
 
   // Configuration and errors
   logic [NUM_HARTS-1:0]         online;
@@ -604,21 +634,43 @@ module pt_top
     .done_valid_o       (done_valid),
     .done_slot_o        (done_slot),
     .done_wr_err_o      (done_wr_err),
-    .rmt_valid_i        (1'b0),
+    .rmt_valid_i        (rmt_valid),
     .rmt_ready_o        (rmt_ready),
-    .rmt_i              ('0),
-    .rmt_actions_i      ('0),
+    .rmt_i              (rmt),
+    .rmt_rd_valid_o     (rmt_rd_valid),
+    .rmt_rd_ready_i     (rmt_rd_ready),
+    .rmt_rd_ctx_o       (rmt_rd_ctx),
+    .rmt_rd_index_o     (rmt_rd_index),
+    .rmt_rd_i           (rmt_rd),
     .rmt_ack_valid_o    (rmt_ack_valid),
-    .rmt_ack_ready_i    (1'b1),
+    .rmt_ack_ready_i    (rmt_ack_ready),
     .rmt_ack_ctx_o      (rmt_ack_ctx),
     .rmt_ack_word_o     (rmt_ack_word),
     .rmt_pend_o         (rmt_pend),
-    .rmt_res_valid_i    (1'b0),
+    .rmt_take_valid_i   (rmt_take_valid),
+    .rmt_take_ready_o   (rmt_take_ready),
+    .rmt_take_slot_i    (rmt_take_slot),
+    .rmt_take_cluster_i (rmt_take_cluster),
+    .rmt_take_seq_o     (rmt_take_seq),
+    .rmt_take_origin_o  (rmt_take_origin),
+    .rmt_take_count_o   (rmt_take_count),
+    .rmt_take_harts_o   (rmt_take_harts),
+    .rmt_hold_valid_i   (rmt_hold_valid),
+    .rmt_hold_slot_i    (rmt_hold_slot),
+    .rmt_cancel_valid_o (rmt_cancel_valid),
+    .rmt_cancel_slot_o  (rmt_cancel_slot),
+    .rmt_act_rd_valid_i (rmt_act_rd_valid),
+    .rmt_act_rd_grant_o (rmt_act_rd_grant),
+    .rmt_act_rd_slot_i  (rmt_act_rd_slot),
+    .rmt_act_rd_index_i (rmt_act_rd_index),
+    .rmt_res_valid_i    (rmt_res_valid),
     .rmt_res_ready_o    (rmt_res_ready),
-    .rmt_res_slot_i     ('0),
-    .rmt_res_seq_i      ('0),
-    .rmt_res_cluster_i  ('0),
-    .rmt_res_word_i     ('0),
+    .rmt_res_slot_i     (rmt_res_slot),
+    .rmt_res_seq_i      (rmt_res_seq),
+    .rmt_res_cluster_i  (rmt_res_cluster),
+    .rmt_res_word_i     (rmt_res_word),
+    .rmt_hello_valid_i  (rmt_hello_valid),
+    .rmt_hello_cluster_i(rmt_hello_cluster),
     .disp_valid_o       (disp_valid),
     .disp_o             (disp),
     .disp_targets_o     (disp_targets),
@@ -694,20 +746,73 @@ module pt_top
   );
 
   // ===========================================================================
-  // Inter-cluster links, idle until pt_xc is built
+  // Inter-cluster links
   // ===========================================================================
-  assign err_valid[ERR_SRC_XC] = 1'b0;
-  assign err[ERR_SRC_XC]       = '0;
-  assign xc_tx_valid_o         = 1'b0;
-  assign xc_tx_flit_o          = '0;
-  assign xc_tx_vc_o            = 1'b0;
-  assign xc_tx_head_o          = 1'b0;
-  assign xc_tx_tail_o          = 1'b0;
-  assign xc_rx_credit_o        = '0;
+  // The late-ACK event waits for its counter in the register block
+  logic xc_late_ack;
+  logic unused_xc_late_ack;
 
-  assign unused_xc = ^{xc_tx_credit_i, xc_rx_valid_i, xc_rx_flit_i, xc_rx_vc_i, xc_rx_head_i,
-                       xc_rx_tail_i, rmt_ready, rmt_ack_valid, rmt_ack_ctx, rmt_ack_word, rmt_pend,
-                       rmt_res_ready};
+  pt_xc u_xc (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_n),
+    .cluster_id_i       (cluster_id_i),
+    .xc_tx_valid_o      (xc_tx_valid_o),
+    .xc_tx_flit_o       (xc_tx_flit_o),
+    .xc_tx_vc_o         (xc_tx_vc_o),
+    .xc_tx_head_o       (xc_tx_head_o),
+    .xc_tx_tail_o       (xc_tx_tail_o),
+    .xc_tx_credit_i     (xc_tx_credit_i),
+    .xc_rx_valid_i      (xc_rx_valid_i),
+    .xc_rx_flit_i       (xc_rx_flit_i),
+    .xc_rx_vc_i         (xc_rx_vc_i),
+    .xc_rx_head_i       (xc_rx_head_i),
+    .xc_rx_tail_i       (xc_rx_tail_i),
+    .xc_rx_credit_o     (xc_rx_credit_o),
+    .req_pend_i         (rmt_pend),
+    .req_take_valid_o   (rmt_take_valid),
+    .req_take_ready_i   (rmt_take_ready),
+    .req_take_slot_o    (rmt_take_slot),
+    .req_take_cluster_o (rmt_take_cluster),
+    .req_seq_i          (rmt_take_seq),
+    .req_origin_i       (rmt_take_origin),
+    .req_count_i        (rmt_take_count),
+    .req_harts_i        (rmt_take_harts),
+    .req_hold_valid_o   (rmt_hold_valid),
+    .req_hold_slot_o    (rmt_hold_slot),
+    .req_cancel_valid_i (rmt_cancel_valid),
+    .req_cancel_slot_i  (rmt_cancel_slot),
+    .act_rd_valid_o     (rmt_act_rd_valid),
+    .act_rd_grant_i     (rmt_act_rd_grant),
+    .act_rd_slot_o      (rmt_act_rd_slot),
+    .act_rd_index_o     (rmt_act_rd_index),
+    .act_rd_i           (act_rd),
+    .res_valid_o        (rmt_res_valid),
+    .res_ready_i        (rmt_res_ready),
+    .res_slot_o         (rmt_res_slot),
+    .res_seq_o          (rmt_res_seq),
+    .res_cluster_o      (rmt_res_cluster),
+    .res_word_o         (rmt_res_word),
+    .hello_valid_o      (rmt_hello_valid),
+    .hello_cluster_o    (rmt_hello_cluster),
+    .rmt_valid_o        (rmt_valid),
+    .rmt_ready_i        (rmt_ready),
+    .rmt_o              (rmt),
+    .rmt_rd_valid_i     (rmt_rd_valid),
+    .rmt_rd_ready_o     (rmt_rd_ready),
+    .rmt_rd_ctx_i       (rmt_rd_ctx),
+    .rmt_rd_index_i     (rmt_rd_index),
+    .rmt_rd_o           (rmt_rd),
+    .rmt_ack_valid_i    (rmt_ack_valid),
+    .rmt_ack_ready_o    (rmt_ack_ready),
+    .rmt_ack_ctx_i      (rmt_ack_ctx),
+    .rmt_ack_word_i     (rmt_ack_word),
+    .err_valid_o        (err_valid[ERR_SRC_XC]),
+    .err_ready_i        (err_ready[ERR_SRC_XC]),
+    .err_o              (err[ERR_SRC_XC]),
+    .late_ack_o         (xc_late_ack)
+  );
+
+  assign unused_xc_late_ack = xc_late_ack;
 
   // ===========================================================================
   // Assertions

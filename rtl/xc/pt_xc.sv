@@ -84,43 +84,192 @@ module pt_xc
   output logic    late_ack_o
 );
 
-  // Ports only, until the unit is filled in
-  assign xc_tx_valid_o      = 1'b0;
-  assign xc_tx_flit_o       = '0;
-  assign xc_tx_vc_o         = 1'b0;
-  assign xc_tx_head_o       = 1'b0;
-  assign xc_tx_tail_o       = 1'b0;
-  assign xc_rx_credit_o     = '0;
-  assign req_take_valid_o   = 1'b0;
-  assign req_take_slot_o    = '0;
-  assign req_take_cluster_o = '0;
-  assign req_hold_valid_o   = 1'b0;
-  assign req_hold_slot_o    = '0;
-  assign act_rd_valid_o     = 1'b0;
-  assign act_rd_slot_o      = '0;
-  assign act_rd_index_o     = '0;
-  assign res_valid_o        = 1'b0;
-  assign res_slot_o         = '0;
-  assign res_seq_o          = '0;
-  assign res_cluster_o      = '0;
-  assign res_word_o         = '0;
-  assign hello_valid_o      = 1'b0;
-  assign hello_cluster_o    = '0;
-  assign rmt_valid_o        = 1'b0;
-  assign rmt_o              = '0;
-  assign rmt_rd_ready_o     = 1'b0;
-  assign rmt_rd_o           = '0;
-  assign rmt_ack_ready_o    = 1'b1;
-  assign err_valid_o        = 1'b0;
-  assign err_o              = '0;
-  assign late_ack_o         = 1'b0;
+  logic [1:0]                rx_valid;
+  logic [1:0]                rx_ready;
+  logic [1:0][XC_FLIT_W-1:0] rx_flit;
+  logic [1:0]                rx_head;
+  logic [1:0]                rx_tail;
 
-  logic unused_inputs;
-  assign unused_inputs = ^{clk_i, rst_ni, cluster_id_i, xc_tx_credit_i, xc_rx_valid_i, xc_rx_flit_i, xc_rx_vc_i,
-                           xc_rx_head_i, xc_rx_tail_i, req_pend_i, req_take_ready_i, req_seq_i,
-                           req_origin_i, req_count_i, req_harts_i, req_cancel_valid_i,
-                           req_cancel_slot_i, act_rd_grant_i, act_rd_i, res_ready_i, rmt_ready_i,
-                           rmt_rd_valid_i, rmt_rd_ctx_i, rmt_rd_index_i, rmt_ack_valid_i,
-                           rmt_ack_ctx_i, rmt_ack_word_i, err_ready_i};
+  logic                 ack_valid;
+  logic                 ack_ready;
+  logic [XC_FLIT_W-1:0] ack_flit;
+  logic                 req_valid;
+  logic                 req_ready;
+  logic [XC_FLIT_W-1:0] req_flit;
+  logic                 req_head;
+  logic                 req_tail;
+
+  logic [MAX_CLUSTERS-1:0] up;
+  logic [MAX_CLUSTERS-1:0] free;
+  logic                    alloc_valid;
+  logic [2:0]              alloc_cluster;
+  logic [SLOT_W-1:0]       alloc_slot;
+  logic                    alloc_tracker;
+  logic                    alloc_seq_valid;
+  logic [SEQ_W-1:0]        alloc_seq;
+
+  logic       hello_wait;
+  logic       hello_go;
+  logic [2:0] hello_cluster;
+  logic       track_busy;
+
+  // ===========================================================================
+  // Link
+  // ===========================================================================
+  pt_xc_rx u_rx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .xc_rx_valid_i  (xc_rx_valid_i),
+    .xc_rx_flit_i   (xc_rx_flit_i),
+    .xc_rx_vc_i     (xc_rx_vc_i),
+    .xc_rx_head_i   (xc_rx_head_i),
+    .xc_rx_tail_i   (xc_rx_tail_i),
+    .xc_rx_credit_o (xc_rx_credit_o),
+    .pop_valid_o    (rx_valid),
+    .pop_ready_i    (rx_ready),
+    .pop_flit_o     (rx_flit),
+    .pop_head_o     (rx_head),
+    .pop_tail_o     (rx_tail)
+  );
+
+  pt_xc_tx u_tx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .xc_tx_valid_o  (xc_tx_valid_o),
+    .xc_tx_flit_o   (xc_tx_flit_o),
+    .xc_tx_vc_o     (xc_tx_vc_o),
+    .xc_tx_head_o   (xc_tx_head_o),
+    .xc_tx_tail_o   (xc_tx_tail_o),
+    .xc_tx_credit_i (xc_tx_credit_i),
+    .ack_valid_i    (ack_valid),
+    .ack_ready_o    (ack_ready),
+    .ack_flit_i     (ack_flit),
+    .req_valid_i    (req_valid),
+    .req_ready_o    (req_ready),
+    .req_flit_i     (req_flit),
+    .req_head_i     (req_head),
+    .req_tail_i     (req_tail)
+  );
+
+  // ===========================================================================
+  // Requests of this cluster
+  // ===========================================================================
+  pt_xc_send u_send (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cluster_id_i      (cluster_id_i),
+    .up_i              (up),
+    .free_i            (free),
+    .alloc_valid_o     (alloc_valid),
+    .alloc_cluster_o   (alloc_cluster),
+    .alloc_slot_o      (alloc_slot),
+    .alloc_tracker_i   (alloc_tracker),
+    .alloc_seq_valid_o (alloc_seq_valid),
+    .alloc_seq_o       (alloc_seq),
+    .pend_i            (req_pend_i),
+    .take_valid_o      (req_take_valid_o),
+    .take_ready_i      (req_take_ready_i),
+    .take_slot_o       (req_take_slot_o),
+    .take_cluster_o    (req_take_cluster_o),
+    .seq_i             (req_seq_i),
+    .origin_i          (req_origin_i),
+    .count_i           (req_count_i),
+    .harts_i           (req_harts_i),
+    .hold_valid_o      (req_hold_valid_o),
+    .hold_slot_o       (req_hold_slot_o),
+    .act_rd_valid_o    (act_rd_valid_o),
+    .act_rd_grant_i    (act_rd_grant_i),
+    .act_rd_slot_o     (act_rd_slot_o),
+    .act_rd_index_o    (act_rd_index_o),
+    .act_rd_i          (act_rd_i),
+    .flit_valid_o      (req_valid),
+    .flit_ready_i      (req_ready),
+    .flit_o            (req_flit),
+    .flit_head_o       (req_head),
+    .flit_tail_o       (req_tail)
+  );
+
+  pt_xc_track u_track (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cluster_id_i      (cluster_id_i),
+    .rx_valid_i        (rx_valid[XC_VC_ACK]),
+    .rx_ready_o        (rx_ready[XC_VC_ACK]),
+    .rx_flit_i         (rx_flit[XC_VC_ACK]),
+    .rx_head_i         (rx_head[XC_VC_ACK]),
+    .rx_tail_i         (rx_tail[XC_VC_ACK]),
+    .alloc_valid_i     (alloc_valid),
+    .alloc_cluster_i   (alloc_cluster),
+    .alloc_slot_i      (alloc_slot),
+    .alloc_tracker_o   (alloc_tracker),
+    .alloc_seq_valid_i (alloc_seq_valid),
+    .alloc_seq_i       (alloc_seq),
+    .up_o              (up),
+    .free_o            (free),
+    .cancel_valid_i    (req_cancel_valid_i),
+    .cancel_slot_i     (req_cancel_slot_i),
+    .hello_wait_i      (hello_wait),
+    .hello_valid_i     (hello_go),
+    .hello_cluster_i   (hello_cluster),
+    .busy_o            (track_busy),
+    .res_valid_o       (res_valid_o),
+    .res_ready_i       (res_ready_i),
+    .res_slot_o        (res_slot_o),
+    .res_seq_o         (res_seq_o),
+    .res_cluster_o     (res_cluster_o),
+    .res_word_o        (res_word_o),
+    .err_valid_o       (err_valid_o),
+    .err_ready_i       (err_ready_i),
+    .err_o             (err_o),
+    .late_ack_o        (late_ack_o)
+  );
+
+  // ===========================================================================
+  // HELLO
+  // ===========================================================================
+  // A HELLO is handled only with no ACK answer pending and no REQ being taken,
+  // so that it resolves the sender's targets after every ACK taken before it.
+  assign hello_go        = hello_wait && !track_busy && !(req_take_valid_o && req_take_ready_i);
+  assign hello_valid_o   = hello_go;
+  assign hello_cluster_o = hello_cluster;
+
+  // ===========================================================================
+  // Requests of other clusters
+  // ===========================================================================
+  pt_xc_recv u_recv (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cluster_id_i    (cluster_id_i),
+    .rx_valid_i      (rx_valid[XC_VC_REQ]),
+    .rx_ready_o      (rx_ready[XC_VC_REQ]),
+    .rx_flit_i       (rx_flit[XC_VC_REQ]),
+    .rx_head_i       (rx_head[XC_VC_REQ]),
+    .rx_tail_i       (rx_tail[XC_VC_REQ]),
+    .hello_wait_o    (hello_wait),
+    .hello_go_i      (hello_go),
+    .hello_cluster_o (hello_cluster),
+    .rmt_valid_o     (rmt_valid_o),
+    .rmt_ready_i     (rmt_ready_i),
+    .rmt_o           (rmt_o),
+    .rmt_rd_valid_i  (rmt_rd_valid_i),
+    .rmt_rd_ready_o  (rmt_rd_ready_o),
+    .rmt_rd_ctx_i    (rmt_rd_ctx_i),
+    .rmt_rd_index_i  (rmt_rd_index_i),
+    .rmt_rd_o        (rmt_rd_o),
+    .rmt_ack_valid_i (rmt_ack_valid_i),
+    .rmt_ack_ready_o (rmt_ack_ready_o),
+    .rmt_ack_ctx_i   (rmt_ack_ctx_i),
+    .rmt_ack_word_i  (rmt_ack_word_i),
+    .ack_valid_o     (ack_valid),
+    .ack_ready_i     (ack_ready),
+    .ack_flit_o      (ack_flit)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PT_ASSERT_KNOWN(xc_link_known, {xc_tx_valid_o, xc_rx_credit_o, req_take_valid_o, res_valid_o,
+                                   rmt_valid_o, hello_valid_o})
+  `PT_ASSERT(xc_hello_alone, hello_valid_o |-> !res_valid_o && !alloc_valid)
 
 endmodule
