@@ -31,7 +31,7 @@ pt_axi         1            AXI5 manager, read credits, write budget
 pt_sd_init     1            Command pages, 32-slot table, payload fetch
 pt_sd_dist     1            Dispatch, ack collection, status writes
 pt_regs        1            APB4 registers, error log, interrupt
-pt_xc          1            Inter-cluster links (not built)
+pt_xc          1            Inter-cluster links, trackers, remote contexts
 =============  ===========  ==================================================
 
 Storage is held in flops except for the arrays in the following table, which
@@ -48,9 +48,12 @@ L2 4 KiB way        8 per hart  256 x 122   One 256 x 128
 L2 superpage way    4 per hart  64 x 122    Five 64 x 28
 Payload RAM         1           256 x 128   One 256 x 128
 Status RAM          1           256 x 32    One 256 x 32
+Remote action RAM   1           256 x 98    One 256 x 128
 ==================  ==========  ==========  ====================================
 
 The L2 entry is 115 bits wide in the NATIVE build and uses the same macros.
+The remote action RAM holds decoded actions, 85 bits wide in the NATIVE
+build, and uses only its lower 128 words.
 
 2. Unit interfaces
 ==================
@@ -573,12 +576,13 @@ RECORD     Offer the completion record (one beat) at base + 160. The next
 
 The status RAM holds one 32-bit word per slot and cluster. Each remote
 cluster with targets gets a word at hand-off with every target marked timed
-out, and an ACK from the link overwrites it. The slot is released on the
+out, and an ACK from the link overwrites it. The same word gives the
+targeted harts of a REQ when the link takes it. The slot is released on the
 second B response of the request, whichever write it is for. The error queue
 is 4 deep, with places reserved so that a timeout and a write error can
 always be logged. The remote-origin contexts (two per peer cluster, in
-``pt_sd_dist_ctx``) are present, but their inputs are tied off while
-``pt_xc`` is not built.
+``pt_sd_dist_ctx``) collect the acks of remote-origin requests and hand each
+finished one to ``pt_xc`` with its status word. Section 15 gives the link side.
 
 The paths to watch are the ack match across 16 agents and 32 slots, which the
 ack register splits, the round-robin pick over 32 slots and the per-slot
@@ -789,3 +793,117 @@ Actions               Five kinds, two scopes   GPA, VMID and scope VS
 
 In the NATIVE build ``pt_top`` ties V and HLVX of every request low, and the
 hypervisor context is ignored.
+
+15. Inter-cluster unit
+======================
+
+``pt_xc`` joins the cluster to the chip fabric through one transmit and one
+receive link. It is made of five parts, listed in the following table.
+
+==============  ==============================================================
+Part            Work
+==============  ==============================================================
+pt_xc_rx        Receive buffer of 4 flits per virtual channel, one credit
+                pulse per flit taken out, registered
+pt_xc_tx        Credit counters, channel choice, link output register
+pt_xc_send      HELLO after reset, REQ pick, take and action reads
+pt_xc_track     Trackers, ACK match, HELLO_ACK, late-ACK log and event
+pt_xc_recv      REQ intake, remote action RAM, contexts, ACK and HELLO_ACK
+==============  ==============================================================
+
+15.1 Sending a REQ
+------------------
+
+The distributor keeps a bit per slot and cluster for each REQ still to be
+sent. It is set at hand-off, cleared when the link takes the REQ or the
+request times out, and set again by the destination's HELLO while the
+request still waits for that cluster. The bits of a slot are hidden while
+its status words are being written, because the take reads the targeted
+harts from the status RAM. ``pt_xc_send`` picks a destination round-robin
+among those that answered HELLO and have a free tracker, and then the oldest
+slot among that destination's bits, into a register. Age is kept as a 32 x
+32 matrix of flops, updated in the cycle after a slot's first bit rises, so
+REQs to one destination leave in doorbell order. The pick is
+checked again when it is offered, and the take allocates the tracker. A REQ
+that is sent again after HELLO goes first and reuses its tracker.
+
+In the cycle after the take, the distributor gives the sequence number,
+initiating hart and action count of the slot and the status word, and the
+head flit is built. The actions are read from the payload RAM through the
+distributor, which grants the port in every cycle that dispatch does not
+use it. Each read is re-encoded to the payload format into a 2-deep action
+queue that feeds two flits. The slot is held by ``req_hold_valid_o`` until
+its last action has been read, so its completion cannot free the payload
+RAM under the link. Only one REQ is in progress at a time.
+
+The following table gives the cycles from the hand-off of a request with
+targets in one other cluster that has answered HELLO, with credits available
+and the sender idle. As in section 13, the counts are read from the RTL's
+registers.
+
+=====  ========================================================================
+Cycle  Step
+=====  ========================================================================
+0      Request handed off to the distributor
+1      Status word of the cluster written, pending bit hidden
+2      Pending bit visible, age recorded
+3      Pick loaded
+4      Take: tracker allocated, status word read
+5      Head flit built, first action read
+6      Head flit taken by the link register
+7      Head flit on the link
+8      First action flit on the link, then one flit per cycle
+=====  ========================================================================
+
+15.2 ACKs and trackers
+----------------------
+
+There are 2 trackers for each cluster number, each holding its slot and
+sequence number. ``pt_xc_track`` takes one flit of the ACK channel per cycle.
+An ACK that matches a held tracker of a cluster that has answered HELLO is
+loaded into the answer register toward the distributor and frees the tracker.
+Any other ACK is dropped, logged and pulses ``late_ack_o``. A timeout pulse
+from the distributor marks the trackers of its slot stale, and a stale
+tracker is freed by its ACK, which is then dropped. ACKs are taken only with
+the answer register free and the 2-deep log queue empty, so an answer whose
+request times out while it waits still finds a log place.
+
+HELLO from a cluster is handled when no answer is waiting and no REQ is being
+taken. It marks every live tracker of that cluster for sending again, frees
+its stale trackers, tells the distributor to re-arm the REQ bits of that
+cluster, and, when that cluster has not yet answered this cluster's own
+HELLO, queues another HELLO to it.
+
+An ACK that arrives on the receive link resolves its request 2 cycles later.
+With the local targets already done, the status vector write is taken 7
+cycles after the ACK arrived, and the completion record follows it.
+
+15.3 Remote-origin requests
+---------------------------
+
+REQ flits are taken from the receive buffer in every cycle. The context is
+``2p + t`` (section 9.4 of the specification), and each pair of action flits
+is decoded and written into the remote action RAM at context x 8 + index in
+the next cycle. The write takes the RAM port, so a read by the distributor
+waits for one cycle at most. A context whose tail has arrived becomes ready,
+and the ready contexts are offered to the distributor one at a time, the
+clusters taking turns and each cluster's contexts in arrival order. The
+distributor reads the actions through ``rmt_rd`` in the same way as it reads
+the payload RAM.
+
+A finished context comes back from ``pt_sd_dist_ctx`` with its status word
+and becomes an ACK in a 2-deep queue of the ACK channel, which also takes
+HELLO_ACK. A HELLO frees the sender's contexts that are still arriving or
+waiting, and marks the others so that their ACK is dropped. HELLO_ACK is
+queued once both contexts of the sender are free.
+
+15.4 Timing paths
+-----------------
+
+Every link output comes from a register. The longest paths are the REQ pick
+(OR of 32 pending bits per cluster, a round-robin arbiter over the clusters,
+the selected column and the age compare over 32 slots, into the pick
+register), the ACK match (receive buffer output, tracker select by
+cluster and tracker bit, 16-bit compare, into the answer register), and the
+action re-encoding after the payload RAM and its decoder, which ends in the
+action queue.

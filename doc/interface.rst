@@ -667,20 +667,21 @@ source is its own cluster, whose type is unknown or sent on the other virtual
 channel, or whose flit count does not match its head (a one-flit message
 without its tail mark, a REQ whose tail comes early or late). It also drops
 a REQ whose action count is 0 or above 8, or whose context is still in use.
-Nothing of a dropped message takes effect.
+Nothing of a dropped message takes effect. A head flit in the middle of a
+message drops the partial message and starts a new one.
 
 9.3 Initiating cluster
 ----------------------
 
 A cluster holds 2 trackers for each other cluster. A REQ is sent only when
 a tracker for its destination is free, and the tracker is held until the
-ACK with the same tracker and sequence number arrives, or until the
-destination sends HELLO. Local dispatch never waits for the link, and REQs
+ACK with the same tracker and sequence number arrives (section 9.5 gives
+what HELLO does to it). Local dispatch never waits for the link, and REQs
 to different destinations are sent independently, so a silent cluster holds
-up only requests to itself. Destinations take turns for the link, and so do
-the requests waiting for one destination. ACK messages win the transmit link
+up only requests to itself. Destinations take turns for the link, and the
+requests waiting for one destination are sent in doorbell order. ACK messages win the transmit link
 over REQ messages between messages. A REQ head leaves the link register
-at least 5 cycles after its request is dispatched, and its actions follow at
+7 cycles after its request is handed off for dispatch when the link is idle, and its actions follow at
 one flit per cycle while credits last.
 
 When a request times out (section 8.4), its REQs not yet sent are
@@ -713,21 +714,25 @@ cluster does not have.
 After reset a cluster sends HELLO to every other cluster. Until the HELLO_ACK
 of a cluster arrives it sends that cluster no REQ and ignores its ACKs, which
 are logged as late. A cluster that never answers is never sent a REQ, and
-requests that target it time out.
+requests that target it time out. A cluster that receives HELLO from a
+cluster whose HELLO_ACK it still awaits sends that cluster HELLO again,
+because its own HELLO may have been dropped while that cluster was in reset.
 
 A cluster that receives HELLO drops the sender's remote-origin contexts
-without acknowledging them, marks the sender's targets of its own
-outstanding requests as skipped (a reset cluster holds no translation), frees
-its trackers for the sender and answers HELLO_ACK behind every ACK it has
-sent before. The skipped targets include those of requests whose REQ was
-already sent. A context whose request the cluster has already started to
+without acknowledging them and answers HELLO_ACK behind every ACK it has
+sent before. A context whose request the cluster has already started to
 dispatch is not withdrawn. It finishes on the local harts and the walker,
 and its ACK is suppressed. HELLO_ACK is sent only once every context of the
-sender is free, so the sender's next REQ always finds one. A receiver that
-sees a head flit in the middle of a message drops the partial message.
+sender is free, so the sender's next REQ always finds one.
 
-A HELLO is handled after every ACK from any cluster that was taken before
-it, so an ACK and a HELLO of one sender never both resolve one request.
+The receiver also sends again every REQ to the sender that still waits for
+its ACK, on the tracker that it holds and with the same sequence number,
+because the sender may have lost it in its reset. The request then completes
+from the ACK as usual, and no target is marked skipped for the reset alone. A
+REQ that the sender did take after its reset holds the context of its tracker,
+so the second copy is dropped there and the request is acknowledged once. The
+tracker of a timed-out request is freed. A HELLO is handled after every ACK
+that was taken before it.
 
 10. Ordering and concurrency
 ============================

@@ -134,7 +134,6 @@ module pt_sd_dist
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] clusters_q;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] rpend_q;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] unsent_q;
-  logic [SLOTS-1:0][MAX_CLUSTERS-1:0] hskip_q;
   logic [SLOTS-1:0][COUNT_W-1:0]      count_q;
   logic [SLOTS-1:0][DSEQ_W-1:0]       dseq_q;
   logic [SLOTS-1:0][TIME_W-1:0]       stamp_q;
@@ -530,7 +529,6 @@ module pt_sd_dist
       clusters_q    <= '0;
       rpend_q       <= '0;
       unsent_q      <= '0;
-      hskip_q       <= '0;
       dseq_q        <= '0;
     end else begin
       now_q <= now_q + 1'b1;
@@ -549,7 +547,6 @@ module pt_sd_dist
           clusters_q[slot]    <= rq_clusters;
           rpend_q[slot]       <= rq_clusters;
           unsent_q[slot]      <= rq_clusters;
-          hskip_q[slot]       <= '0;
           dseq_q[slot]        <= dseq_next_q;
         end
 
@@ -558,13 +555,10 @@ module pt_sd_dist
           unsent_q[slot][rmt_take_cluster_i] <= 1'b0;
         end
 
-        // A cluster that has been reset holds no translation, so its
-        // targets are skipped, whether or not the REQ went out.
-        if (rmt_hello_valid_i && rpend_q[slot][rmt_hello_cluster_i] &&
-            !(expire && scan2_slot_q == SLOT_W'(slot))) begin
-          rpend_q[slot][rmt_hello_cluster_i]  <= 1'b0;
-          unsent_q[slot][rmt_hello_cluster_i] <= 1'b0;
-          hskip_q[slot][rmt_hello_cluster_i]  <= 1'b1;
+        // A cluster that sends HELLO may have lost every REQ it had, so
+        // each one still waiting for its ACK is sent again.
+        if (rmt_hello_valid_i && rpend_q[slot][rmt_hello_cluster_i] && !timed_out_q[slot]) begin
+          unsent_q[slot][rmt_hello_cluster_i] <= 1'b1;
         end
 
         // First action sent
@@ -598,7 +592,8 @@ module pt_sd_dist
         end
 
         if (resolve && rmt_res_slot_i == SLOT_W'(slot)) begin
-          rpend_q[slot][rmt_res_cluster_i] <= 1'b0;
+          rpend_q[slot][rmt_res_cluster_i]  <= 1'b0;
+          unsent_q[slot][rmt_res_cluster_i] <= 1'b0;
         end
 
         if (pick && pick_grant[slot]) begin
@@ -715,7 +710,6 @@ module pt_sd_dist
       .peek_slot_i       (rmt_take_slot_i),
       .peek_cluster_i    (rmt_take_cluster_i),
       .peek_word_o       (take_word),
-      .hskip_i           (hskip_q),
       .ready_i           (ready_to_complete),
       .room_i            (err_room),
       .pick_o            (pick),
@@ -829,7 +823,6 @@ module pt_sd_dist
   `PT_ASSERT(dist_take_unsent, take |-> unsent_q[rmt_take_slot_i][rmt_take_cluster_i] &&
                                live_q[rmt_take_slot_i])
   `PT_ASSERT(dist_unsent_pend, (unsent_q & ~rpend_q) == '0)
-  `PT_ASSERT(dist_res_resolves, rmt_res_valid_i && rmt_res_ready_o |-> resolve)
   `PT_ASSERT(dist_hello_alone, rmt_hello_valid_i |-> !rmt_res_valid_i && !take)
   `PT_ASSERT(dist_hold_live, rmt_hold_valid_i |-> live_q[rmt_hold_slot_i])
   `PT_ASSERT(dist_act_rd_one, !(own_read && rmt_act_rd_valid_i && rmt_act_rd_grant_o))
@@ -839,6 +832,7 @@ module pt_sd_dist
   `PT_COVER(dist_remote_start, rmt_start)
   `PT_COVER(dist_resolve, resolve)
   `PT_COVER(dist_take, take)
-  `PT_COVER(dist_hello_skip, rmt_hello_valid_i && rpend_q[scan_q][rmt_hello_cluster_i])
+  `PT_COVER(dist_hello_resend, rmt_hello_valid_i && rpend_q[scan_q][rmt_hello_cluster_i] &&
+                               !unsent_q[scan_q][rmt_hello_cluster_i])
 
 endmodule

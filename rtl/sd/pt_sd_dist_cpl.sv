@@ -36,9 +36,6 @@ module pt_sd_dist_cpl
   input  logic [               2:0] peek_cluster_i,
   output logic [2*HARTS_PER_CL-1:0] peek_word_o,
 
-  // Clusters whose targets were skipped after their reset
-  input logic [SLOTS-1:0][MAX_CLUSTERS-1:0] hskip_i,
-
   // Requests ready to complete and their state
   input  logic [SLOTS-1:0]                   ready_i,
   input  logic                               room_i,
@@ -158,7 +155,6 @@ module pt_sd_dist_cpl
   logic                    rec_substituted_q;
   logic                    rec_payload_err_q;
   logic [WORD_W-1:0]       local_word;
-  logic [WORD_W-1:0]       remote_word;
   record_t                 record;
 
   // Slot release
@@ -328,19 +324,6 @@ module pt_sd_dist_cpl
     end
   end
 
-  // A cluster skipped after its reset still has its hand-off word, whose
-  // targets read as timed out, so they are turned into skipped here.
-  always_comb begin
-    remote_word = ram_rdata;
-    if (hskip_i[slot_q][read_cluster_q]) begin
-      for (int unsigned hart = 0; hart < HARTS_PER_CL; hart++) begin
-        if (ram_rdata[2*hart+:2] != ST_NONE) begin
-          remote_word[2*hart+:2] = ST_SKIPPED;
-        end
-      end
-    end
-  end
-
   // Status vector and tallies, local word first, then one remote word per read
   always_ff @(posedge clk_i) begin
     if (pick) begin
@@ -355,10 +338,10 @@ module pt_sd_dist_cpl
       rec_substituted_q                          <= substituted_q[slot_q];
       rec_payload_err_q                          <= payload_err_q[slot_q];
     end else if (read_q) begin
-      vector_q[{read_cluster_q, 5'b00000}+:WORD_W] <= remote_word;
-      done_q <= done_q + TALLY_W'(tally(remote_word, ST_DONE));
-      skipped_q <= skipped_q + TALLY_W'(tally(remote_word, ST_SKIPPED));
-      timed_out_q <= timed_out_q + TALLY_W'(tally(remote_word, ST_TIMEOUT));
+      vector_q[{read_cluster_q, 5'b00000}+:WORD_W] <= ram_rdata;
+      done_q <= done_q + TALLY_W'(tally(ram_rdata, ST_DONE));
+      skipped_q <= skipped_q + TALLY_W'(tally(ram_rdata, ST_SKIPPED));
+      timed_out_q <= timed_out_q + TALLY_W'(tally(ram_rdata, ST_TIMEOUT));
     end
   end
 

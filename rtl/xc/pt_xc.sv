@@ -101,6 +101,8 @@ module pt_xc
 
   logic [MAX_CLUSTERS-1:0] up;
   logic [MAX_CLUSTERS-1:0] free;
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0]             resend;
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0][SLOT_W-1:0] tracker_slot;
   logic                    alloc_valid;
   logic [2:0]              alloc_cluster;
   logic [SLOT_W-1:0]       alloc_slot;
@@ -160,6 +162,10 @@ module pt_xc
     .cluster_id_i      (cluster_id_i),
     .up_i              (up),
     .free_i            (free),
+    .resend_i          (resend),
+    .tracker_slot_i    (tracker_slot),
+    .again_valid_i     (hello_go && !up[hello_cluster]),
+    .again_cluster_i   (hello_cluster),
     .alloc_valid_o     (alloc_valid),
     .alloc_cluster_o   (alloc_cluster),
     .alloc_slot_o      (alloc_slot),
@@ -206,6 +212,8 @@ module pt_xc
     .alloc_seq_i       (alloc_seq),
     .up_o              (up),
     .free_o            (free),
+    .resend_o          (resend),
+    .tracker_slot_o    (tracker_slot),
     .cancel_valid_i    (req_cancel_valid_i),
     .cancel_slot_i     (req_cancel_slot_i),
     .hello_wait_i      (hello_wait),
@@ -228,7 +236,10 @@ module pt_xc
   // HELLO
   // ===========================================================================
   // A HELLO is handled only with no ACK answer pending and no REQ being taken,
-  // so that it resolves the sender's targets after every ACK taken before it.
+  // so that every ACK taken before it has reached the distributor. A HELLO
+  // from a cluster whose HELLO_ACK is still awaited is answered by HELLO
+  // too, because this cluster's own HELLO may have been lost in that
+  // cluster's reset.
   assign hello_go        = hello_wait && !track_busy && !(req_take_valid_o && req_take_ready_i);
   assign hello_valid_o   = hello_go;
   assign hello_cluster_o = hello_cluster;

@@ -15,9 +15,15 @@ module pt_xc_send
   // verilator lint_on SYNCASYNCNET
   input logic [2:0] cluster_id_i,
 
-  // Clusters that answered HELLO and have a free tracker
-  input logic [MAX_CLUSTERS-1:0] up_i,
-  input logic [MAX_CLUSTERS-1:0] free_i,
+  // Clusters that answered HELLO, free trackers and REQs to send again
+  input logic [MAX_CLUSTERS-1:0]                               up_i,
+  input logic [MAX_CLUSTERS-1:0]                               free_i,
+  input logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0]              resend_i,
+  input logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0][SLOT_W-1:0]  tracker_slot_i,
+
+  // HELLO again to a cluster whose HELLO_ACK is still awaited
+  input logic       again_valid_i,
+  input logic [2:0] again_cluster_i,
 
   // Tracker taken with the REQ
   output logic              alloc_valid_o,
@@ -83,10 +89,22 @@ module pt_xc_send
   logic [MAX_CLUSTERS-1:0] own;
   logic [MAX_CLUSTERS-1:0] waiting;
   logic [MAX_CLUSTERS-1:0] candidates;
+  logic [MAX_CLUSTERS-1:0] resend_any;
+  logic [MAX_CLUSTERS-1:0] resends;
+  logic                    resend_pick;
+  logic [SLOTS-1:0]        resend_column;
+  logic                    pick_resend;
+
+  // Age order of the slots, by the cycle their first REQ bit rose
+  logic [SLOTS-1:0]            row_any;
+  logic [SLOTS-1:0]            row_any_q;
+  logic [SLOTS-1:0]            rise;
+  logic [SLOTS-1:0][SLOTS-1:0] older_q;
+  logic [SLOTS-1:0][MAX_CLUSTERS-1:0] aged;
+  logic [SLOTS-1:0]            oldest;
   logic [MAX_CLUSTERS-1:0] cluster_grant;
   logic [CLUSTER_W-1:0]    cluster_pick;
   logic [SLOTS-1:0]        column;
-  logic [SLOTS-1:0]        slot_grant;
   logic [SLOT_W-1:0]       slot_pick;
   logic                    pick_load;
   logic                    pick_valid_q;
@@ -135,19 +153,34 @@ module pt_xc_send
   // Pick
   // ===========================================================================
   // A REQ goes only to a cluster that answered HELLO and has a free tracker.
-  // Clusters take turns, and so do the slots waiting for one cluster.
+  // Clusters take turns, and each sends its oldest waiting request first. A
+  // REQ sent again after the destination's HELLO goes first, on its own
+  // tracker.
   always_comb begin
     own = '0;
     own[cluster_id_i] = 1'b1;
     for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
       waiting[cluster] = 1'b0;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        waiting[cluster] |= pend_i[slot][cluster];
+        waiting[cluster] |= aged[slot][cluster];
       end
     end
   end
 
-  assign candidates = waiting & up_i & free_i & ~own;
+  always_comb begin
+    for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      resend_any[cluster] = resend_i[cluster] != '0;
+      resends[cluster]    = 1'b0;
+      for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+        resends[cluster] |= resend_i[cluster][tracker] &&
+                            aged[tracker_slot_i[cluster][tracker]][cluster];
+      end
+    end
+  end
+
+  assign resend_pick = (resends & up_i & ~own) != '0;
+  assign candidates  = resend_pick ? resends & up_i & ~own :
+                                     waiting & up_i & free_i & ~resend_any & ~own;
 
   pt_rr_arb #(
     .N (MAX_CLUSTERS)
@@ -160,22 +193,65 @@ module pt_xc_send
     .grant_index_o (cluster_pick)
   );
 
+  // Slots held by a tracker that must send again
   always_comb begin
+    resend_column = '0;
+    for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+      if (resend_i[cluster_pick][tracker]) begin
+        resend_column[tracker_slot_i[cluster_pick][tracker]] = 1'b1;
+      end
+    end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      column[slot] = pend_i[slot][cluster_pick];
+      column[slot] = aged[slot][cluster_pick] && (!resend_pick || resend_column[slot]);
     end
   end
 
-  pt_rr_arb #(
-    .N (SLOTS)
-  ) u_slot_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .req_i         (column),
-    .advance_i     (pick_load),
-    .grant_o       (slot_grant),
-    .grant_index_o (slot_pick)
-  );
+  // Slots whose bits rise in one cycle are ordered by number. A slot takes
+  // part in the pick from the next cycle, once its age is recorded.
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      row_any[slot] = pend_i[slot] != '0;
+      aged[slot]    = row_any_q[slot] ? pend_i[slot] : '0;
+    end
+  end
+
+  assign rise = row_any & ~row_any_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_any_q <= '0;
+      older_q   <= '0;
+    end else begin
+      row_any_q <= row_any;
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (rise[slot]) begin
+          for (int unsigned other = 0; other < SLOTS; other++) begin
+            if (other != slot) begin
+              older_q[other][slot] <= !rise[other] || other < slot;
+              older_q[slot][other] <= rise[other] && slot < other;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      oldest[slot] = column[slot];
+      for (int unsigned other = 0; other < SLOTS; other++) begin
+        if (column[other] && older_q[other][slot]) begin
+          oldest[slot] = 1'b0;
+        end
+      end
+    end
+    slot_pick = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      if (oldest[slot]) begin
+        slot_pick = SLOT_W'(slot);
+      end
+    end
+  end
 
   assign hello_left = hello_pend_q & ~own;
   assign hello_load = !busy_q && !pick_valid_q && !head_valid_q && hello_left != '0;
@@ -184,8 +260,16 @@ module pt_xc_send
 
   // The pick is checked again when it is offered, because the request may
   // have timed out or the tracker gone meanwhile.
+  always_comb begin
+    pick_resend = 1'b0;
+    for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+      pick_resend |= resend_i[pick_cluster_q][tracker] &&
+                     tracker_slot_i[pick_cluster_q][tracker] == pick_slot_q;
+    end
+  end
+
   assign pick_live      = pend_i[pick_slot_q][pick_cluster_q] && up_i[pick_cluster_q] &&
-                          free_i[pick_cluster_q];
+                          (resend_any[pick_cluster_q] ? pick_resend : free_i[pick_cluster_q]);
   assign take_valid_o   = pick_valid_q && pick_live;
   assign take_slot_o    = pick_slot_q;
   assign take_cluster_o = pick_cluster_q;
@@ -236,8 +320,13 @@ module pt_xc_send
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hello_pend_q <= '1;
-    end else if (hello_load) begin
-      hello_pend_q[hello_cluster] <= 1'b0;
+    end else begin
+      if (hello_load) begin
+        hello_pend_q[hello_cluster] <= 1'b0;
+      end
+      if (again_valid_i) begin
+        hello_pend_q[again_cluster_i] <= 1'b1;
+      end
     end
   end
 
@@ -364,7 +453,7 @@ module pt_xc_send
 
   // The arbiters' indices are used, not their one-hot grants
   logic unused_grants;
-  assign unused_grants = ^{cluster_grant, slot_grant};
+  assign unused_grants = ^cluster_grant;
 
   // ===========================================================================
   // Assertions
@@ -374,10 +463,11 @@ module pt_xc_send
                     {flit_o, flit_head_o, flit_tail_o})
   `PT_ASSERT(send_act_room, act_push |-> act_push_ready)
   `PT_ASSERT(send_count, info_q |-> count_i != '0 && count_i <= COUNT_W'(MAX_ACTIONS))
-  `PT_ASSERT(send_up, take |-> up_i[pick_cluster_q] && free_i[pick_cluster_q] &&
-                      pick_cluster_q != cluster_id_i)
+  `PT_ASSERT(send_up, take |-> up_i[pick_cluster_q] && pick_cluster_q != cluster_id_i)
   `PT_ASSERT(send_one_message, take |-> !busy_q && !head_valid_q && !act_valid)
   `PT_ASSERT(send_actions_in_message, act_valid |-> busy_q)
+  `PT_ASSERT_ONEHOT0(send_one_oldest, oldest)
+  `PT_ASSERT(send_oldest_found, column != '0 |-> oldest != '0)
 
   `PT_COVER(send_take, take)
   `PT_COVER(send_pick_dropped, pick_valid_q && !pick_live)

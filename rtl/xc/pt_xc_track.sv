@@ -30,9 +30,11 @@ module pt_xc_track
   input  logic              alloc_seq_valid_i,
   input  logic [ SEQ_W-1:0] alloc_seq_i,
 
-  // Peer state
-  output logic [MAX_CLUSTERS-1:0] up_o,
-  output logic [MAX_CLUSTERS-1:0] free_o,
+  // Peer state, and trackers whose REQ must be sent again
+  output logic [MAX_CLUSTERS-1:0]             up_o,
+  output logic [MAX_CLUSTERS-1:0]             free_o,
+  output logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0]             resend_o,
+  output logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0][SLOT_W-1:0] tracker_slot_o,
 
   // Timeout of a request, and HELLO of a cluster
   input  logic              cancel_valid_i,
@@ -72,6 +74,8 @@ module pt_xc_track
   logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0]             held_q;
   logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0]             named_q;
   logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0]             stale_q;
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0]             resend_q;
+  logic [XC_TRACKERS-1:0]                               reuse;
   logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0][SLOT_W-1:0] slot_q;
   logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0][SEQ_W-1:0]  seq_q;
   logic [MAX_CLUSTERS-1:0]                              up_q;
@@ -149,11 +153,16 @@ module pt_xc_track
   // ===========================================================================
   // Trackers
   // ===========================================================================
+  // A REQ sent again takes the tracker it had, any other REQ the lowest free
   always_comb begin
     for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
       free_o[cluster] = held_q[cluster] != '1;
     end
-    alloc_tracker_o = held_q[alloc_cluster_i][0];
+    for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+      reuse[tracker] = resend_q[alloc_cluster_i][tracker] &&
+                       slot_q[alloc_cluster_i][tracker] == alloc_slot_i;
+    end
+    alloc_tracker_o = reuse != '0 ? !reuse[0] : held_q[alloc_cluster_i][0];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,6 +170,7 @@ module pt_xc_track
       held_q          <= '0;
       named_q         <= '0;
       stale_q         <= '0;
+      resend_q        <= '0;
       slot_q          <= '0;
       up_q            <= '0;
       named_valid_q   <= 1'b0;
@@ -174,7 +184,8 @@ module pt_xc_track
       if (alloc_valid_i) begin
         held_q[alloc_cluster_i][alloc_tracker_o]  <= 1'b1;
         named_q[alloc_cluster_i][alloc_tracker_o] <= 1'b0;
-        stale_q[alloc_cluster_i][alloc_tracker_o] <= 1'b0;
+        stale_q[alloc_cluster_i][alloc_tracker_o]  <= 1'b0;
+        resend_q[alloc_cluster_i][alloc_tracker_o] <= 1'b0;
         slot_q[alloc_cluster_i][alloc_tracker_o]  <= alloc_slot_i;
       end
       if (named_valid_q && alloc_seq_valid_i) begin
@@ -186,19 +197,29 @@ module pt_xc_track
         for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
           if (cancel_valid_i && held_q[cluster][tracker] &&
               slot_q[cluster][tracker] == cancel_slot_i) begin
-            stale_q[cluster][tracker] <= 1'b1;
+            stale_q[cluster][tracker]  <= 1'b1;
+            resend_q[cluster][tracker] <= 1'b0;
           end
         end
       end
 
       if (freed) begin
-        held_q[ack.src][ack.tracker] <= 1'b0;
+        held_q[ack.src][ack.tracker]   <= 1'b0;
+        resend_q[ack.src][ack.tracker] <= 1'b0;
       end
       if (pop && is_hello_ack) begin
         up_q[head.src] <= 1'b1;
       end
+      // After HELLO a tracker keeps its request, whose REQ is sent again,
+      // and the tracker of a timed-out request is freed.
       if (hello_valid_i) begin
-        held_q[hello_cluster_i] <= '0;
+        for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+          if (stale_q[hello_cluster_i][tracker]) begin
+            held_q[hello_cluster_i][tracker] <= 1'b0;
+          end else if (held_q[hello_cluster_i][tracker]) begin
+            resend_q[hello_cluster_i][tracker] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -209,7 +230,9 @@ module pt_xc_track
     end
   end
 
-  assign up_o = up_q;
+  assign up_o           = up_q;
+  assign resend_o       = resend_q;
+  assign tracker_slot_o = slot_q;
 
   // ===========================================================================
   // Answer to pt_sd_dist
@@ -299,7 +322,10 @@ module pt_xc_track
                     {res_slot_o, res_seq_o, res_cluster_o, res_word_o})
   `PT_ASSERT(track_err_room, err_push |-> err_push_ready)
   `PT_ASSERT(track_one_drop, !(dropped && res_cancelled))
-  `PT_ASSERT(track_alloc_free, alloc_valid_i |-> free_o[alloc_cluster_i] && up_q[alloc_cluster_i])
+  `PT_ASSERT(track_alloc_free, alloc_valid_i |-> (free_o[alloc_cluster_i] || reuse != '0) &&
+                               up_q[alloc_cluster_i])
+  `PT_ASSERT(track_resend_held, (resend_q & ~held_q) == '0 && (resend_q & stale_q) == '0)
+  `PT_ASSERT_ONEHOT0(track_reuse_one, reuse)
   `PT_ASSERT(track_alloc_alone, alloc_valid_i |-> !hello_valid_i && !cancel_valid_i)
   `PT_ASSERT(track_hello_alone, hello_valid_i |-> !res_valid_q && !pop)
   `PT_ASSERT(track_named_next, named_valid_q |-> alloc_seq_valid_i)
@@ -311,5 +337,6 @@ module pt_xc_track
   `PT_COVER(track_not_up, dropped && reason == DROP_NOT_UP)
   `PT_COVER(track_res_cancelled, res_cancelled)
   `PT_COVER(track_both_held, held_q[0] == '1 || held_q[1] == '1)
+  `PT_COVER(track_resend, alloc_valid_i && reuse != '0)
 
 endmodule

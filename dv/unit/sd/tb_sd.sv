@@ -99,6 +99,19 @@ module tb_sd
   logic [2:0]                                           rmt_res_cluster;
   logic [2*HARTS_PER_CL-1:0]                            rmt_res_word;
   logic          [         SLOTS-1:0][MAX_CLUSTERS-1:0] rmt_pend;
+  logic                                                 rmt_rd_valid;
+  logic                                                 rmt_rd_ready;
+  logic          [        SLOT_W-1:0]                   rmt_rd_ctx;
+  logic          [      ACT_IX_W-1:0]                   rmt_rd_index;
+  pt_action_t                                           rmt_rd;
+  logic                                                 rmt_take_ready;
+  logic          [         SEQ_W-1:0]                   rmt_take_seq;
+  logic          [               3:0]                   rmt_take_origin;
+  logic          [        ACT_IX_W:0]                   rmt_take_count;
+  logic          [  HARTS_PER_CL-1:0]                   rmt_take_harts;
+  logic                                                 rmt_cancel_valid;
+  logic          [        SLOT_W-1:0]                   rmt_cancel_slot;
+  logic                                                 rmt_act_rd_grant;
 
   pt_sd_init #(
       .NUM_HARTS(NUM_HARTS)
@@ -151,18 +164,40 @@ module tb_sd
       .rmt_valid_i       (rmt_valid),
       .rmt_ready_o       (rmt_ready),
       .rmt_i             (rmt_req),
-      .rmt_actions_i     (rmt_actions),
+      .rmt_rd_valid_o    (rmt_rd_valid),
+      .rmt_rd_ready_i    (rmt_rd_ready),
+      .rmt_rd_ctx_o      (rmt_rd_ctx),
+      .rmt_rd_index_o    (rmt_rd_index),
+      .rmt_rd_i          (rmt_rd),
       .rmt_ack_valid_o   (rmt_ack_valid),
       .rmt_ack_ready_i   (rmt_ack_ready),
       .rmt_ack_ctx_o     (rmt_ack_ctx),
       .rmt_ack_word_o    (rmt_ack_word),
       .rmt_pend_o        (rmt_pend),
+      .rmt_take_valid_i  (1'b0),
+      .rmt_take_ready_o  (rmt_take_ready),
+      .rmt_take_slot_i   ('0),
+      .rmt_take_cluster_i('0),
+      .rmt_take_seq_o    (rmt_take_seq),
+      .rmt_take_origin_o (rmt_take_origin),
+      .rmt_take_count_o  (rmt_take_count),
+      .rmt_take_harts_o  (rmt_take_harts),
+      .rmt_hold_valid_i  (1'b0),
+      .rmt_hold_slot_i   ('0),
+      .rmt_cancel_valid_o(rmt_cancel_valid),
+      .rmt_cancel_slot_o (rmt_cancel_slot),
+      .rmt_act_rd_valid_i(1'b0),
+      .rmt_act_rd_grant_o(rmt_act_rd_grant),
+      .rmt_act_rd_slot_i ('0),
+      .rmt_act_rd_index_i('0),
       .rmt_res_valid_i   (rmt_res_valid),
       .rmt_res_ready_o   (rmt_res_ready),
       .rmt_res_slot_i    (rmt_res_slot),
       .rmt_res_seq_i     (rmt_res_seq),
       .rmt_res_cluster_i (rmt_res_cluster),
       .rmt_res_word_i    (rmt_res_word),
+      .rmt_hello_valid_i (1'b0),
+      .rmt_hello_cluster_i('0),
       .disp_valid_o      (disp_valid),
       .disp_o            (disp),
       .disp_targets_o    (disp_targets),
@@ -503,6 +538,21 @@ module tb_sd
     if (rst_n && rmt_ack_valid && rmt_ack_ready) begin
       rmt_acks.push_back('{rmt_ack_ctx, rmt_ack_word});
     end
+  end
+
+  // ===========================================================================
+  // Link model: actions of remote-origin requests
+  // ===========================================================================
+  // Reads are answered the next cycle from the request being offered, and
+  // refused at random like a RAM busy with a write.
+  always @(posedge clk) begin
+    if (rmt_rd_valid && rmt_rd_ready) begin
+      rmt_rd <= rmt_actions[rmt_rd_index];
+    end
+  end
+
+  always @(negedge clk) begin
+    rmt_rd_ready = random_ready ? ($urandom_range(3) != 0) : 1'b1;
   end
 
   // ===========================================================================
