@@ -831,7 +831,8 @@ In the cycle after the take, the distributor gives the sequence number,
 initiating hart and action count of the slot and the status word, and the
 head flit is built. The actions are read from the payload RAM through the
 distributor, which grants the port in every cycle that dispatch does not
-use it. Each read is re-encoded to the payload format into a 2-deep action
+use it, and in every other cycle when dispatch reads too, so one action
+every two cycles keeps the link busy. Each read is re-encoded to the payload format into a 2-deep action
 queue that feeds two flits. The slot is held by ``req_hold_valid_o`` until
 its last action has been read, so its completion cannot free the payload
 RAM under the link. Only one REQ is in progress at a time.

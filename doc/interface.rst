@@ -679,10 +679,11 @@ ACK with the same tracker and sequence number arrives (section 9.5 gives
 what HELLO does to it). Local dispatch never waits for the link, and REQs
 to different destinations are sent independently, so a silent cluster holds
 up only requests to itself. Destinations take turns for the link, and the
-requests waiting for one destination are sent in doorbell order. ACK messages win the transmit link
-over REQ messages between messages. A REQ head leaves the link register
-7 cycles after its request is handed off for dispatch when the link is idle, and its actions follow at
-one flit per cycle while credits last.
+requests waiting for one destination are sent in doorbell order. ACK
+messages win the transmit link over REQ messages between messages. On an
+idle link a REQ head is on the link 7 cycles after its request is handed off
+for dispatch, and its actions follow at one flit per cycle while credits
+last.
 
 When a request times out (section 8.4), its REQs not yet sent are
 cancelled. A tracker that is still waiting for the ACK of a timed-out
@@ -696,7 +697,8 @@ kind 8 of section 7.1, and each dropped ACK also pulses the late-ACK event.
 ---------------------
 
 A cluster keeps 2 remote-origin contexts for each other cluster, one per
-tracker, so it always has a context for a REQ and takes REQ flits at once.
+tracker, so it has a context for every REQ (but see section 9.5) and takes
+REQ flits at once.
 The context of tracker ``t`` of cluster ``c`` is ``2p + t``, where ``p`` is
 ``c``, less one when ``c`` is above the own cluster number. A remote-origin
 request is dispatched in the cluster's one dispatch order, taking turns with
@@ -717,6 +719,9 @@ are logged as late. A cluster that never answers is never sent a REQ, and
 requests that target it time out. A cluster that receives HELLO from a
 cluster whose HELLO_ACK it still awaits sends that cluster HELLO again,
 because its own HELLO may have been dropped while that cluster was in reset.
+When both HELLOs had arrived, the second one only makes the other cluster
+send its waiting REQs again (below), and the second ACK of such a REQ is
+logged as late.
 
 A cluster that receives HELLO drops the sender's remote-origin contexts
 without acknowledging them and answers HELLO_ACK behind every ACK it has
@@ -733,6 +738,14 @@ REQ that the sender did take after its reset holds the context of its tracker,
 so the second copy is dropped there and the request is acknowledged once. The
 tracker of a timed-out request is freed. A HELLO is handled after every ACK
 that was taken before it.
+
+Two races with a reset can still bring a REQ to a context in use, and that
+request then times out. In the first, an ACK sent before the reset arrives
+after the HELLO and frees a tracker whose REQ the reset cluster holds again.
+In the second, the REQ of a request that has
+already timed out at its sender reaches a cluster after that cluster's
+reset, and holds the context of the tracker that the HELLO freed. Neither can complete
+a request whose targets have not applied it.
 
 10. Ordering and concurrency
 ============================

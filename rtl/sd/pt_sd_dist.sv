@@ -173,6 +173,8 @@ module pt_sd_dist
   logic                 read_valid_q;
   disp_entry_t          read_entry_q;
   logic                 own_read;
+  logic                 link_turn;
+  logic                 link_read_q;
   disp_entry_t          read_entry;
 
   // Dispatch bus
@@ -209,7 +211,11 @@ module pt_sd_dist
   logic [TIME_W-1:0]       timeout_q;
   logic                    scan1_armed_q;
   logic [SLOT_W-1:0]       scan1_slot_q;
-  logic [TIME_W-1:0]       scan1_stamp_q;
+  logic [TIME_W-1:0]       now_ahead_q;
+  logic [TIME_W/2:0]       scan1_low_q;
+  logic [TIME_W/2-1:0]     scan1_now_high_q;
+  logic [TIME_W/2-1:0]     scan1_stamp_high_q;
+  logic [TIME_W-1:0]       scan1_stamp;
   logic                    scan2_armed_q;
   logic [SLOT_W-1:0]       scan2_slot_q;
   logic [TIME_W-1:0]       scan2_age_q;
@@ -282,9 +288,10 @@ module pt_sd_dist
   // reader is idle; for a request without local targets that read is wasted.
   // verilog_format: off
   assign read_credit = 32'(disp_count) + 32'(read_valid_q) < DISP_DEPTH;
-  assign read_cur    = cur_busy_q && read_credit && (!cur_remote_q || rmt_rd_ready_i);
+  assign read_cur    = cur_busy_q && read_credit &&
+                       (cur_remote_q ? rmt_rd_ready_i : !link_turn);
   assign read_last   = read_cur && COUNT_W'(cur_index_q) + 1'b1 == cur_count_q;
-  assign read_start  = handoff && !cur_busy_q && read_credit;
+  assign read_start  = handoff && !cur_busy_q && read_credit && !link_turn;
   assign read_push   = read_cur || (read_start && rq_has_local);
 
   assign own_read       = cur_busy_q ? read_cur && !cur_remote_q : read_start;
@@ -292,8 +299,19 @@ module pt_sd_dist
   assign act_rd_slot_o  = !own_read ? rmt_act_rd_slot_i : cur_busy_q ? cur_slot_q : rq_i.slot;
   assign act_rd_index_o = !own_read ? rmt_act_rd_index_i : cur_busy_q ? cur_index_q : '0;
 
-  // Dispatch reads first; the REQ sender takes the RAM port when it is idle
+  // The REQ sender takes the payload RAM in every cycle that dispatch leaves
+  // it, and in every other cycle when both read. One action every other
+  // cycle keeps its link busy, since an action is two flits.
+  assign link_turn          = rmt_act_rd_valid_i && !link_read_q;
   assign rmt_act_rd_grant_o = !own_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_read_q <= 1'b0;
+    end else begin
+      link_read_q <= rmt_act_rd_valid_i && rmt_act_rd_grant_o;
+    end
+  end
 
   assign rmt_rd_valid_o = read_cur && cur_remote_q;
   assign rmt_rd_ctx_o   = cur_slot_q;
@@ -473,14 +491,21 @@ module pt_sd_dist
   // ===========================================================================
   // One slot is examined per cycle over a three-stage pipeline, so a request
   // times out between timeout_i and timeout_i + SLOTS + 3 cycles after dispatch.
-  // The walker term never times out.
+  // The walker term never times out. The age subtraction is split over two
+  // stages, low half first, and uses the time one cycle ahead, so the age is
+  // that of the second stage.
+  assign scan1_stamp = stamp_q[scan_q];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_q        <= '0;
       timeout_q     <= '0;
       scan1_armed_q <= 1'b0;
       scan1_slot_q  <= '0;
-      scan1_stamp_q <= '0;
+      now_ahead_q        <= TIME_W'(1);
+      scan1_low_q        <= '0;
+      scan1_now_high_q   <= '0;
+      scan1_stamp_high_q <= '0;
       scan2_armed_q <= 1'b0;
       scan2_slot_q  <= '0;
       scan2_age_q   <= '0;
@@ -489,10 +514,16 @@ module pt_sd_dist
       timeout_q     <= timeout_i;
       scan1_armed_q <= live_q[scan_q] && dispatched_q[scan_q] && !timed_out_q[scan_q];
       scan1_slot_q  <= scan_q;
-      scan1_stamp_q <= stamp_q[scan_q];
+      now_ahead_q        <= now_ahead_q + 1'b1;
+      scan1_low_q        <= {1'b0, now_ahead_q[TIME_W/2-1:0]} -
+                            {1'b0, scan1_stamp[TIME_W/2-1:0]};
+      scan1_now_high_q   <= now_ahead_q[TIME_W-1:TIME_W/2];
+      scan1_stamp_high_q <= scan1_stamp[TIME_W-1:TIME_W/2];
       scan2_armed_q <= scan1_armed_q;
       scan2_slot_q  <= scan1_slot_q;
-      scan2_age_q   <= now_q - scan1_stamp_q;
+      scan2_age_q   <= {scan1_now_high_q - scan1_stamp_high_q -
+                         (TIME_W/2)'(scan1_low_q[TIME_W/2]),
+                        scan1_low_q[TIME_W/2-1:0]};
     end
   end
 

@@ -133,6 +133,8 @@ module pt_xc_recv
   logic              shown_valid_q;
   logic [CTX_W-1:0]  shown_ctx_q;
   logic              shown_taken;
+  pt_sd_req_t        shown_req;
+  pt_sd_req_t        shown_req_q;
 
   // Answers
   logic                            ack_push;
@@ -351,6 +353,17 @@ module pt_xc_recv
   assign show_load   = (!shown_valid_q || shown_taken) && eligible != '0;
   assign show_ctx    = {peer_pick, older_q[peer_pick]};
 
+  // The offered request is registered, so the distributor's hand-off logic
+  // starts from flops.
+  always_comb begin
+    shown_req        = '0;
+    shown_req.slot   = SLOT_W'(show_ctx);
+    shown_req.seq    = seq_q[show_ctx];
+    shown_req.origin = origin_q[show_ctx];
+    shown_req.count  = count_q[show_ctx];
+    shown_req.targets[{cluster_id_i, 4'b0000}+:HARTS_PER_CL] = harts_q[show_ctx];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shown_valid_q <= 1'b0;
@@ -363,16 +376,14 @@ module pt_xc_recv
     end
   end
 
-  always_comb begin
-    rmt_o        = '0;
-    rmt_o.slot   = SLOT_W'(shown_ctx_q);
-    rmt_o.seq    = seq_q[shown_ctx_q];
-    rmt_o.origin = origin_q[shown_ctx_q];
-    rmt_o.count  = count_q[shown_ctx_q];
-    rmt_o.targets[{cluster_id_i, 4'b0000}+:HARTS_PER_CL] = harts_q[shown_ctx_q];
+  always_ff @(posedge clk_i) begin
+    if (show_load) begin
+      shown_req_q <= shown_req;
+    end
   end
 
   assign rmt_valid_o = shown_valid_q;
+  assign rmt_o       = shown_req_q;
 
   // ===========================================================================
   // ACK and HELLO_ACK
