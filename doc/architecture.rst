@@ -869,11 +869,13 @@ tracker is freed by its ACK, which is then dropped. ACKs are taken only with
 the answer register free and the 2-deep log queue empty, so an answer whose
 request times out while it waits still finds a log place.
 
-HELLO from a cluster is handled when no answer is waiting and no REQ is being
-taken. It marks every live tracker of that cluster for sending again, frees
+HELLO arrives as two copies, one on each channel. ``pt_xc_recv`` and
+``pt_xc_track`` note the copy of their channel in a flag per cluster, and
+the HELLO is handled once both flags of a cluster are set, no answer is
+waiting and no REQ is being taken. ACKs are not taken while a HELLO waits. It marks every live tracker of that cluster for sending again, frees
 its stale trackers, tells the distributor to re-arm the REQ bits of that
 cluster, and, when that cluster has not yet answered this cluster's own
-HELLO, queues another HELLO to it.
+HELLO, queues another HELLO to it on both channels.
 
 An ACK that arrives on the receive link resolves its request 2 cycles later.
 With the local targets already done, the status vector write is taken 7
@@ -894,7 +896,7 @@ the payload RAM.
 
 A finished context comes back from ``pt_sd_dist_ctx`` with its status word
 and becomes an ACK in a 2-deep queue of the ACK channel, which also takes
-HELLO_ACK. A HELLO frees the sender's contexts that are still arriving or
+HELLO_ACK and the ACK-channel copies of HELLO, in that order of priority. A HELLO frees the sender's contexts that are still arriving or
 waiting, and marks the others so that their ACK is dropped. HELLO_ACK is
 queued once both contexts of the sender are free.
 

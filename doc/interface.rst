@@ -633,7 +633,7 @@ lists the messages.
 Message      VC   Flits
 ===========  ===  =====================================================
 REQ          0    Head, then two flits per action (1 to 8 actions)
-HELLO        0    Head only
+HELLO        0,1  Head only, one copy on each virtual channel
 ACK          1    Head only
 HELLO_ACK    1    Head only
 ===========  ===  =====================================================
@@ -713,15 +713,18 @@ cluster does not have.
 9.5 Reset of one cluster
 ------------------------
 
-After reset a cluster sends HELLO to every other cluster. Until the HELLO_ACK
-of a cluster arrives it sends that cluster no REQ and ignores its ACKs, which
-are logged as late. A cluster that never answers is never sent a REQ, and
-requests that target it time out. A cluster that receives HELLO from a
-cluster whose HELLO_ACK it still awaits sends that cluster HELLO again,
-because its own HELLO may have been dropped while that cluster was in reset.
-When both HELLOs had arrived, the second one only makes the other cluster
-send its waiting REQs again (below), and the second ACK of such a REQ is
-logged as late.
+After reset a cluster sends HELLO to every other cluster, one copy on each
+virtual channel. The copy on the ACK channel follows every ACK that the
+cluster sent before its reset, and a receiver handles a HELLO only once both
+copies have arrived, so every such ACK has been taken by then. Until the
+HELLO_ACK of a cluster arrives it sends that cluster no REQ and ignores its
+ACKs, which are logged as late. A cluster that never answers is never sent a
+REQ, and requests that target it time out. A cluster that receives HELLO
+from a cluster whose HELLO_ACK it still awaits sends that cluster HELLO
+again, because its own HELLO may have been dropped while that cluster was in
+reset. When both HELLOs had arrived, the second one only makes the other
+cluster send its waiting REQs again (below), and the second ACK of such a
+REQ is logged as late.
 
 A cluster that receives HELLO drops the sender's remote-origin contexts
 without acknowledging them and answers HELLO_ACK behind every ACK it has
@@ -736,16 +739,15 @@ because the sender may have lost it in its reset. The request then completes
 from the ACK as usual, and no target is marked skipped for the reset alone. A
 REQ that the sender did take after its reset holds the context of its tracker,
 so the second copy is dropped there and the request is acknowledged once. The
-tracker of a timed-out request is freed. A HELLO is handled after every ACK
-that was taken before it.
+tracker of a timed-out request is freed. An ACK that the sender sent after
+its reset and that arrives before the HELLO is handled resolves its request
+as usual, and cancels the REQ that was to be sent again.
 
-Two races with a reset can still bring a REQ to a context in use, and that
-request then times out. In the first, an ACK sent before the reset arrives
-after the HELLO and frees a tracker whose REQ the reset cluster holds again.
-In the second, the REQ of a request that has
-already timed out at its sender reaches a cluster after that cluster's
-reset, and holds the context of the tracker that the HELLO freed. Neither can complete
-a request whose targets have not applied it.
+One race with a reset can still bring a REQ to a context in use, and that
+request then times out: the REQ of a request that has already timed out at
+its sender reaches a cluster after that cluster's reset, and holds the
+context of the tracker that the HELLO freed. It cannot complete a request
+whose targets have not applied it.
 
 10. Ordering and concurrency
 ============================

@@ -110,10 +110,18 @@ module pt_xc
   logic                    alloc_seq_valid;
   logic [SEQ_W-1:0]        alloc_seq;
 
-  logic       hello_wait;
-  logic       hello_go;
-  logic [2:0] hello_cluster;
-  logic       track_busy;
+  logic                    hello_wait;
+  logic                    hello_go;
+  logic [2:0]              hello_cluster;
+  logic                    hello_again;
+  logic                    track_busy;
+  logic                    seen_req;
+  logic [2:0]              seen_req_cluster;
+  logic                    seen_ack;
+  logic [2:0]              seen_ack_cluster;
+  logic [MAX_CLUSTERS-1:0] got_req_q;
+  logic [MAX_CLUSTERS-1:0] got_ack_q;
+  logic [MAX_CLUSTERS-1:0] got_both;
 
   // ===========================================================================
   // Link
@@ -164,7 +172,7 @@ module pt_xc
     .free_i            (free),
     .resend_i          (resend),
     .tracker_slot_i    (tracker_slot),
-    .again_valid_i     (hello_go && !up[hello_cluster]),
+    .again_valid_i     (hello_again),
     .again_cluster_i   (hello_cluster),
     .alloc_valid_o     (alloc_valid),
     .alloc_cluster_o   (alloc_cluster),
@@ -220,6 +228,8 @@ module pt_xc
     .hello_valid_i     (hello_go),
     .hello_cluster_i   (hello_cluster),
     .busy_o            (track_busy),
+    .hello_seen_o      (seen_ack),
+    .hello_seen_cluster_o(seen_ack_cluster),
     .res_valid_o       (res_valid_o),
     .res_ready_i       (res_ready_i),
     .res_slot_o        (res_slot_o),
@@ -235,14 +245,46 @@ module pt_xc
   // ===========================================================================
   // HELLO
   // ===========================================================================
-  // A HELLO is handled only with no ACK answer pending and no REQ being taken,
-  // so that every ACK taken before it has reached the distributor. A HELLO
-  // from a cluster whose HELLO_ACK is still awaited is answered by HELLO
-  // too, because this cluster's own HELLO may have been lost in that
-  // cluster's reset.
+  // HELLO comes on both channels and is handled once both copies are in, so
+  // every ACK that its sender sent before its reset has been taken. It is
+  // handled only with no ACK answer pending and no REQ being taken, so that
+  // those ACKs have reached the distributor. A HELLO from a cluster whose
+  // HELLO_ACK is still awaited is answered by HELLO too, because this
+  // cluster's own HELLO may have been lost in that cluster's reset.
+  assign got_both   = got_req_q & got_ack_q;
+  assign hello_wait = got_both != '0;
+
+  always_comb begin
+    hello_cluster = '0;
+    for (int cluster = MAX_CLUSTERS - 1; cluster >= 0; cluster--) begin
+      if (got_both[cluster]) begin
+        hello_cluster = 3'(cluster);
+      end
+    end
+  end
+
   assign hello_go        = hello_wait && !track_busy && !(req_take_valid_o && req_take_ready_i);
+  assign hello_again     = hello_go && !up[hello_cluster];
   assign hello_valid_o   = hello_go;
   assign hello_cluster_o = hello_cluster;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      got_req_q <= '0;
+      got_ack_q <= '0;
+    end else begin
+      if (hello_go) begin
+        got_req_q[hello_cluster] <= 1'b0;
+        got_ack_q[hello_cluster] <= 1'b0;
+      end
+      if (seen_req) begin
+        got_req_q[seen_req_cluster] <= 1'b1;
+      end
+      if (seen_ack) begin
+        got_ack_q[seen_ack_cluster] <= 1'b1;
+      end
+    end
+  end
 
   // ===========================================================================
   // Requests of other clusters
@@ -256,9 +298,12 @@ module pt_xc
     .rx_flit_i       (rx_flit[XC_VC_REQ]),
     .rx_head_i       (rx_head[XC_VC_REQ]),
     .rx_tail_i       (rx_tail[XC_VC_REQ]),
-    .hello_wait_o    (hello_wait),
-    .hello_go_i      (hello_go),
-    .hello_cluster_o (hello_cluster),
+    .hello_seen_o         (seen_req),
+    .hello_seen_cluster_o (seen_req_cluster),
+    .hello_i              (hello_go),
+    .hello_cluster_i      (hello_cluster),
+    .again_i              (hello_again),
+    .again_cluster_i      (hello_cluster),
     .rmt_valid_o     (rmt_valid_o),
     .rmt_ready_i     (rmt_ready_i),
     .rmt_o           (rmt_o),

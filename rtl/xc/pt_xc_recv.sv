@@ -22,10 +22,13 @@ module pt_xc_recv
   input  logic                 rx_head_i,
   input  logic                 rx_tail_i,
 
-  // HELLO at the head of the channel, handled when allowed
-  output logic       hello_wait_o,
-  input  logic       hello_go_i,
-  output logic [2:0] hello_cluster_o,
+  // HELLO copy taken from this channel, HELLO to handle, HELLO to send again
+  output logic       hello_seen_o,
+  output logic [2:0] hello_seen_cluster_o,
+  input  logic       hello_i,
+  input  logic [2:0] hello_cluster_i,
+  input  logic       again_i,
+  input  logic [2:0] again_cluster_i,
 
   // Remote-origin requests to pt_sd_dist
   output logic                      rmt_valid_o,
@@ -151,13 +154,18 @@ module pt_xc_recv
   logic [PEER_W-1:0]               hello_ack_peer;
   logic                            hello_ack_push;
   pt_xc_head_t                     hello_ack_flit;
+  logic [PEERS-1:0]                hello_out_q;
+  logic [PEER_W-1:0]               hello_out_peer;
+  logic                            hello_out_push;
+  pt_xc_head_t                     hello_out_flit;
   // verilog_format: on
 
   // ===========================================================================
   // Incoming flits
   // ===========================================================================
-  // REQ flits are taken at once, because a REQ always finds its context. A
-  // HELLO waits until the trackers and the distributor can take it.
+  // REQ flits are taken at once, because a REQ always finds its context. The
+  // HELLO copy of this channel is only noted, and the HELLO is handled once
+  // its copy on the ACK channel has arrived too.
   assign head     = pt_xc_req_head_t'(rx_flit_i);
   assign head_ok  = head.dst == cluster_id_i && head.src != cluster_id_i;
   assign src_peer = peer_of(head.src, cluster_id_i);
@@ -169,10 +177,10 @@ module pt_xc_recv
   assign req_ok   = is_req && !rx_tail_i && head.count != '0 &&
                     head.count <= 4'(MAX_ACTIONS) && ctx_free;
 
-  assign hello_wait_o    = rx_valid_i && is_hello;
-  assign hello_cluster_o = head.src;
-  assign rx_ready_o      = !is_hello || hello_go_i;
-  assign pop             = rx_valid_i && rx_ready_o;
+  assign rx_ready_o           = 1'b1;
+  assign pop                  = rx_valid_i;
+  assign hello_seen_o         = pop && is_hello;
+  assign hello_seen_cluster_o = head.src;
 
   // A head flit inside a message ends that message, which is dropped. So do a
   // tail that comes early and a message longer than its count.
@@ -182,8 +190,8 @@ module pt_xc_recv
   assign abandon   = in_message_q && !discard_q &&
                      ((pop && rx_head_i) || (body && (body_last != rx_tail_i)));
   assign start     = pop && req_ok;
-  assign hello     = pop && is_hello;
-  assign hello_peer = src_peer;
+  assign hello      = hello_i;
+  assign hello_peer = peer_of(hello_cluster_i, cluster_id_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -421,6 +429,35 @@ module pt_xc_recv
   assign hello_ack_ready = hello_ack_pend_q & peer_idle;
   assign hello_ack_push  = hello_ack_ready != '0 && !answer_sent && ack_push_ready;
 
+  // HELLO copies of this channel, after reset and when sent again
+  always_comb begin
+    hello_out_peer = '0;
+    for (int peer = PEERS - 1; peer >= 0; peer--) begin
+      if (hello_out_q[peer]) begin
+        hello_out_peer = PEER_W'(peer);
+      end
+    end
+    hello_out_flit     = '0;
+    hello_out_flit.msg = XC_MSG_HELLO;
+    hello_out_flit.src = cluster_id_i;
+    hello_out_flit.dst = cluster_of(hello_out_peer, cluster_id_i);
+  end
+
+  assign hello_out_push = hello_out_q != '0 && !answer_sent && !hello_ack_push && ack_push_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hello_out_q <= '1;
+    end else begin
+      if (hello_out_push) begin
+        hello_out_q[hello_out_peer] <= 1'b0;
+      end
+      if (again_i) begin
+        hello_out_q[peer_of(again_cluster_i, cluster_id_i)] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     hello_ack_flit     = '0;
     hello_ack_flit.msg = XC_MSG_HELLO_ACK;
@@ -441,8 +478,8 @@ module pt_xc_recv
     end
   end
 
-  assign ack_push      = answer_sent || hello_ack_push;
-  assign ack_push_flit = answer_sent ? ack_flit : hello_ack_flit;
+  assign ack_push      = answer_sent || hello_ack_push || hello_out_push;
+  assign ack_push_flit = answer_sent ? ack_flit : hello_ack_push ? hello_ack_flit : hello_out_flit;
 
   pt_fifo #(
     .DEPTH (ACK_DEPTH),
@@ -467,16 +504,16 @@ module pt_xc_recv
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PT_ASSERT_KNOWN(recv_valid_known, {rx_ready_o, rmt_valid_o, ack_valid_o, hello_wait_o})
+  `PT_ASSERT_KNOWN(recv_valid_known, {rmt_valid_o, ack_valid_o, hello_seen_o})
   `PT_ASSERT_STABLE(recv_rmt_stable, rmt_valid_o, rmt_ready_i, rmt_o)
   `PT_ASSERT(recv_shown_state, rmt_valid_o |-> state_q[shown_ctx_q] == CTX_SHOWN)
   `PT_ASSERT(recv_read_taken, rmt_rd_valid_i |-> 32'(rmt_rd_ctx_i) < CONTEXTS &&
                               state_q[CTX_W'(rmt_rd_ctx_i)] inside {CTX_SHOWN, CTX_TAKEN})
   `PT_ASSERT(recv_answer_taken, rmt_ack_valid_i |-> 32'(rmt_ack_ctx_i) < CONTEXTS &&
                                 state_q[answer_ctx] == CTX_TAKEN)
-  `PT_ASSERT(recv_hello_alone, hello |-> !start && !complete)
   `PT_ASSERT(recv_body_ctx, body |-> state_q[msg_ctx_q] == CTX_RECV)
-  `PT_ASSERT(recv_one_push, !(answer_sent && hello_ack_push))
+  `PT_ASSERT(recv_one_push, $onehot0({answer_sent, hello_ack_push, hello_out_push}))
+  `PT_ASSERT(recv_hello_peer, hello_i |-> hello_cluster_i != cluster_id_i)
 
   `PT_COVER(recv_start, start)
   `PT_COVER(recv_complete, complete)

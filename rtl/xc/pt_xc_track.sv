@@ -43,6 +43,8 @@ module pt_xc_track
   input  logic              hello_valid_i,
   input  logic [       2:0] hello_cluster_i,
   output logic              busy_o,
+  output logic              hello_seen_o,
+  output logic [       2:0] hello_seen_cluster_o,
 
   // Matched ACKs to pt_sd_dist
   output logic                      res_valid_o,
@@ -90,6 +92,7 @@ module pt_xc_track
   logic        well_formed;
   logic        is_ack;
   logic        is_hello_ack;
+  logic        is_hello;
   logic        held;
   logic        seq_match;
   logic        matched;
@@ -130,6 +133,11 @@ module pt_xc_track
                         head.src != cluster_id_i;
   assign is_ack       = well_formed && head.msg == XC_MSG_ACK;
   assign is_hello_ack = well_formed && head.msg == XC_MSG_HELLO_ACK;
+  assign is_hello     = well_formed && head.msg == XC_MSG_HELLO;
+
+  // The HELLO copy of this channel follows every ACK sent before the reset
+  assign hello_seen_o         = pop && is_hello;
+  assign hello_seen_cluster_o = head.src;
 
   assign held      = held_q[ack.src][ack.tracker];
   assign seq_match = named_q[ack.src][ack.tracker] && seq_q[ack.src][ack.tracker] == ack.seq;
