@@ -821,11 +821,13 @@ request still waits for that cluster. The bits of a slot are hidden while
 its status words are being written, because the take reads the targeted
 harts from the status RAM. ``pt_xc_send`` picks a destination round-robin
 among those that answered HELLO and have a free tracker, and then the oldest
-slot among that destination's bits, into a register. Age is kept as a 32 x
-32 matrix of flops, updated in the cycle after a slot's first bit rises, so
-REQs to one destination leave in doorbell order. The pick is
-checked again when it is offered, and the take allocates the tracker. A REQ
-that is sent again after HELLO goes first and reuses its tracker.
+slot among that destination's bits, into a register. The pick works on a
+registered copy of the bits, so the distributor's logic is not on its path.
+Age is kept as a 32 x 32 matrix of flops, updated in the cycle after a
+slot's first bit rises, so REQs to one destination leave in doorbell order.
+The pick is checked again when it is offered, and the take allocates the
+tracker. A REQ that is sent again after HELLO goes first and reuses its
+tracker.
 
 In the cycle after the take, the distributor gives the sequence number,
 initiating hart and action count of the slot and the status word, and the
@@ -847,13 +849,14 @@ Cycle  Step
 =====  ========================================================================
 0      Request handed off to the distributor
 1      Status word of the cluster written, pending bit hidden
-2      Pending bit visible, age recorded
-3      Pick loaded
-4      Take: tracker allocated, status word read
-5      Head flit built, first action read
-6      Head flit taken by the link register
-7      Head flit on the link
-8      First action flit on the link, then one flit per cycle
+2      Pending bit visible
+3      Pending bit copied into the sender, age recorded
+4      Pick loaded
+5      Take: tracker allocated, status word read
+6      Head flit built, first action read
+7      Head flit taken by the link register
+8      Head flit on the link
+9      First action flit on the link, then one flit per cycle
 =====  ========================================================================
 
 15.2 ACKs and trackers
@@ -865,7 +868,7 @@ An ACK that matches a held tracker of a cluster that has answered HELLO is
 loaded into the answer register toward the distributor and frees the tracker.
 Any other ACK is dropped, logged and pulses ``late_ack_o``. A timeout pulse
 from the distributor marks the trackers of its slot stale, and a stale
-tracker is freed by its ACK, which is then dropped. ACKs are taken only with
+tracker is freed by any ACK on it, which is then dropped. ACKs are taken only with
 the answer register free and the 2-deep log queue empty, so an answer whose
 request times out while it waits still finds a log place.
 

@@ -337,7 +337,8 @@ Kind   Event                Detail
 8      Late ACK             [15:0] sequence number, [16] tracker, [19:17]
                             sending cluster, [21:20] reason: 0 before the
                             cluster's HELLO_ACK, 1 no tracker held, 2 other
-                            sequence number, 3 request timed out
+                            sequence number, 3 tracker of a timed-out
+                            request
 =====  ===================  ===================================================
 
 7.2 Command pages
@@ -681,7 +682,7 @@ to different destinations are sent independently, so a silent cluster holds
 up only requests to itself. Destinations take turns for the link, and the
 requests waiting for one destination are sent in doorbell order. ACK
 messages win the transmit link over REQ messages between messages. On an
-idle link a REQ head is on the link 7 cycles after its request is handed off
+idle link a REQ head is on the link 8 cycles after its request is handed off
 for dispatch, and its actions follow at one flit per cycle while credits
 last.
 
@@ -689,8 +690,9 @@ When a request times out (section 8.4), its REQs not yet sent are
 cancelled. A tracker that is still waiting for the ACK of a timed-out
 request stays held, so an ACK that arrives late is never taken for a newer
 request. An ACK that matches no held tracker, or whose sequence number
-differs from the tracker's, is dropped and logged. A late ACK for a
-timed-out request frees its tracker and is logged too. The log entry is
+differs from the tracker's, is dropped and logged. An ACK on the tracker of a
+timed-out request frees that tracker, whatever its sequence number, and is
+logged too, because the request's own ACK may never come (section 9.5). The log entry is
 kind 8 of section 7.1, and each dropped ACK also pulses the late-ACK event.
 
 9.4 Receiving cluster

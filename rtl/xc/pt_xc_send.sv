@@ -101,6 +101,7 @@ module pt_xc_send
   logic [SLOTS-1:0]            rise;
   logic [SLOTS-1:0][SLOTS-1:0] older_q;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] aged;
+  logic [SLOTS-1:0][MAX_CLUSTERS-1:0] pend_q;
   logic [SLOTS-1:0]            oldest;
   logic [MAX_CLUSTERS-1:0] cluster_grant;
   logic [CLUSTER_W-1:0]    cluster_pick;
@@ -206,12 +207,14 @@ module pt_xc_send
     end
   end
 
-  // Slots whose bits rise in one cycle are ordered by number. A slot takes
-  // part in the pick from the next cycle, once its age is recorded.
+  // The pick works on a registered copy of the bits, which keeps the
+  // distributor's logic out of the path. Slots whose bits rise in one cycle
+  // are ordered by number, and a slot takes part in the pick from the cycle
+  // after its age is recorded.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      row_any[slot] = pend_i[slot] != '0;
-      aged[slot]    = row_any_q[slot] ? pend_i[slot] : '0;
+      row_any[slot] = pend_q[slot] != '0;
+      aged[slot]    = row_any_q[slot] ? pend_q[slot] : '0;
     end
   end
 
@@ -219,9 +222,11 @@ module pt_xc_send
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pend_q    <= '0;
       row_any_q <= '0;
       older_q   <= '0;
     end else begin
+      pend_q    <= pend_i;
       row_any_q <= row_any;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         if (rise[slot]) begin

@@ -143,7 +143,10 @@ module pt_xc_track
   assign seq_match = named_q[ack.src][ack.tracker] && seq_q[ack.src][ack.tracker] == ack.seq;
   assign matched   = pop && is_ack && up_q[ack.src] && held && seq_match &&
                      !stale_q[ack.src][ack.tracker];
-  assign freed     = pop && is_ack && up_q[ack.src] && held && seq_match;
+  // Any ACK on the tracker of a timed-out request frees it, because the
+  // request's own ACK may never come when its REQ met a context in use.
+  assign freed     = pop && is_ack && up_q[ack.src] && held &&
+                     (seq_match || stale_q[ack.src][ack.tracker]);
   assign dropped   = pop && is_ack && !matched;
 
   always_comb begin
@@ -151,10 +154,10 @@ module pt_xc_track
       reason = DROP_NOT_UP;
     end else if (!held) begin
       reason = DROP_NO_TRACKER;
-    end else if (!seq_match) begin
-      reason = DROP_SEQ;
-    end else begin
+    end else if (stale_q[ack.src][ack.tracker]) begin
       reason = DROP_TIMED_OUT;
+    end else begin
+      reason = DROP_SEQ;
     end
   end
 
