@@ -745,11 +745,26 @@ tracker of a timed-out request is freed. An ACK that the sender sent after
 its reset and that arrives before the HELLO is handled resolves its request
 as usual, and cancels the REQ that was to be sent again.
 
-One race with a reset can still bring a REQ to a context in use, and that
-request then times out: the REQ of a request that has already timed out at
-its sender reaches a cluster after that cluster's reset, and holds the
-context of the tracker that the HELLO freed. It cannot complete a request
-whose targets have not applied it.
+Three cases with a reset are not covered by these rules. The first two
+cannot complete a request whose targets have not applied it, but can leave a
+request without an ACK, which then times out, or never completes with
+SD_TIMEOUT at 0. The third has not been shown safe.
+
+1. A REQ sent to a cluster after its reset but before its HELLO is handled
+   is taken there, and then sent again. When the first copy is acknowledged
+   before the second arrives, the second takes the context anew, and the
+   next REQ on that tracker meets the context in use and is dropped.
+2. The REQ of a request that has already timed out at its sender reaches a
+   cluster after that cluster's reset and holds the context of the tracker
+   that the HELLO freed. The next REQ on that tracker is dropped. An ACK on
+   a timed-out tracker frees it, so the tracker serves again afterwards.
+3. A cluster that resets again before its HELLO has been handled everywhere
+   can have a copy of its first HELLO paired with a copy of its second, or
+   take a HELLO_ACK of its first HELLO as the answer to its second.
+
+Sending HELLO_ACK on both virtual channels and dropping a peer's REQs until
+the REQ-channel HELLO_ACK arrives would close the first two. This release
+does not do so.
 
 10. Ordering and concurrency
 ============================
