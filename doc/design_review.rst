@@ -7,9 +7,10 @@ porthole-tlb review
 
 The architecture was reviewed before design work by reading it against the
 requirements and working concrete cases through it. A second set of cases
-was worked on the specification later. The following table lists every
-fault found, its severity, the change made, and the test or run that covers
-it. Tests are named as in the regression list of the top-level testbench
+was worked on the specification later. Rows 24 to 29 come from the protocol
+model of the inter-cluster link, which was checked while its RTL was
+written. The following table lists every fault found, its severity, the
+change made, and the test or run that covers it. Tests are named as in the regression list of the top-level testbench
 (``dv/tests/cases/regression.list``), unit testbenches as ``unit-NAME``, and
 protocol models as ``model-NAME``.
 
@@ -187,3 +188,57 @@ protocol models as ``model-NAME``.
      - A miss sent back twice holds off the hart's next window until it is
        answered. A miss answered RETRY keeps its entry and its count.
      - review_starvation, model-sd_messages
+   * - 24
+     - A peer that reset took a REQ after its reset and refilled its TLBs
+       before applying it. Its HELLO then marked its targets skipped, so the
+       request completed while a target held a covered translation, and the
+       next REQ on the freed tracker met the busy context.
+     - Serious
+     - HELLO no longer marks targets skipped. Every REQ to the reset cluster
+       that waits for its ACK is sent again on the tracker it holds, with the
+       same sequence number, and completes from the ACK.
+     - model-xc_link, xc_cx_req_after_reset, chip_cluster_reset
+   * - 25
+     - An ACK sent before a peer's reset was overtaken by its HELLO on the
+       other channel. The HELLO freed the tracker, the resent REQ used it,
+       and the old ACK then freed it again while the peer still held the
+       resent REQ.
+     - Serious
+     - HELLO is sent on both channels, and a receiver handles it only once
+       both copies have arrived, so every ACK sent before the reset is taken
+       first.
+     - model-xc_link, xc_cx_ack_overtaken
+   * - 26
+     - An ACK that resolved a request between the HELLO and the resend left
+       the resend armed, so the request was sent a second time and
+       acknowledged twice.
+     - Minor
+     - A resolve clears the pending resend of its cluster.
+     - model-xc_link, xc_cx_ack_before_resend
+   * - 27
+     - A context whose request was already being dispatched locally could
+       not be withdrawn when its sender's HELLO arrived, and the sender's
+       next REQ on that tracker could find it busy.
+     - Serious
+     - The context finishes locally with its ACK suppressed, and HELLO_ACK is
+       sent only once every context of the sender is free.
+     - model-xc_link, unit-xc
+   * - 28
+     - A request timed out while its tracker waited for an ACK that a peer
+       reset had lost. The tracker stayed held for good, and later requests
+       to that peer had one tracker.
+     - Minor
+     - Any ACK on the tracker of a timed-out request frees it, and the peer's
+       HELLO frees it too.
+     - model-xc_link, xc_cx_timeout_reset
+   * - 29
+     - A REQ taken by a cluster after its reset and before its HELLO is
+       handled, or the REQ of an already timed-out request, can hold a
+       context that the sender believes free. The next REQ on that tracker is
+       dropped and its request times out. A cluster that resets twice before
+       its HELLO is handled everywhere has not been shown safe.
+     - Serious
+     - Open. HELLO_ACK on both channels, with a peer's REQs dropped until the
+       REQ-channel copy arrives, closes the first two cases in the protocol
+       model. It is not built. The specification lists the three cases.
+     - model-xc_link (two-reset run not finished), unit-xc reset test
