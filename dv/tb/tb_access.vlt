@@ -1,0 +1,18 @@
+`verilator_config
+// =============================================================================
+// tb_access.vlt : internal signals the testbench reads and writes
+// =============================================================================
+
+// L1 entries
+public_flat_rw -module "pt_l1tlb_array" -var "entry_q"
+public_flat_rw -module "pt_l1tlb_array" -var "parity_q"
+public_flat_rw -module "pt_l1tlb_array" -var "valid_q"
+
+// L2 way RAMs
+public_flat_rw -module "pt_ram_1rw" -var "storage_q"
+
+// Walk handshake of each slice
+public_flat_rw -module "pt_top" -var "walk_valid"
+public_flat_rw -module "pt_top" -var "walk_ready"
+public_flat_rw -module "pt_top" -var "walk_rsp_valid"
+public_flat_rw -module "pt_top" -var "walk_rsp_ready"
