@@ -2,8 +2,11 @@
 // tests_hyp.cpp : two-stage translation tests
 // =============================================================================
 
+#include <algorithm>
 #include <map>
+#include <vector>
 
+#include "tb_access.h"
 #include "tb_test.h"
 #include "tb_world.h"
 
@@ -123,6 +126,20 @@ TB_TEST(guest_walk_latency) {
   env.csr[0].hgatp = builder.hgatp(g_space, 3);
   env.axi().cfg.latency_min = env.axi().cfg.latency_max = 40;
 
+  // Walk handshake of hart 0 between its L2 slice and the walker
+  const Signal walk_valid("walk_valid");
+  const Signal walk_ready("walk_ready");
+  const Signal rsp_valid("walk_rsp_valid");
+  const Signal rsp_ready("walk_rsp_ready");
+  std::vector<uint64_t> walk_starts;
+  std::vector<uint64_t> walk_ends;
+  env.monitors.push_back([&] {
+    // Settled with the inputs of the next cycle, so these are the values at the coming edge
+    env.dut().eval();
+    if (walk_valid.bit(0) && walk_ready.bit(0)) walk_starts.push_back(env.cycle());
+    if (rsp_valid.bit(0) && rsp_ready.bit(0)) walk_ends.push_back(env.cycle());
+  });
+
   XlateReq req;
   req.virt = true;
   req.access = kLoad;
@@ -137,46 +154,56 @@ TB_TEST(guest_walk_latency) {
   world.translate(0, kDtlb, req, &l2_hit);
 
   // Pages of the same leaf tables: every non-leaf level of both stages is cached
-  uint64_t worst = 0;
-  uint64_t reads = 0;
+  uint64_t worst_port = 0;
+  uint64_t worst_walk = 0;
+  uint64_t to_first_read = 0;
+  uint64_t memory_span = 0;
+  uint64_t to_result = 0;
   uint64_t first_ar = 0;
   uint64_t last_r = 0;
-  uint64_t to_first_ar = 0;
-  uint64_t memory_span = 0;
-  uint64_t after_last_r = 0;
   env.axi().on_read_issue = [&](const ReadEvent& event) {
     if (first_ar == 0) first_ar = event.ar_cycle;
   };
   env.axi().on_read_done = [&](const ReadEvent& event) { last_r = event.last_beat_cycle; };
   for (int page = 1; page < 8; ++page) {
     req.va = 0x10'0000 + 0x1000 * page + 0x20;
-    const uint64_t before = env.axi().reads_total;
+    const uint64_t reads_before = env.axi().reads_total;
+    walk_starts.clear();
+    walk_ends.clear();
     first_ar = last_r = 0;
     uint64_t latency = 0;
     world.translate(0, kDtlb, req, &latency);
-    if (latency > worst) {
-      const CorePort& core = env.core(0, kDtlb);
-      worst = latency;
-      to_first_ar = first_ar - core.last_record.accept_cycle;
-      memory_span = last_r - first_ar;
-      after_last_r = core.last_record.accept_cycle + latency - last_r;
+    const uint64_t reads = env.axi().reads_total - reads_before;
+    if (walk_starts.size() != 1 || walk_ends.size() != 1) {
+      env.fail(format("page %d: %zu walk requests and %zu walk results, expected one of each", page,
+                      walk_starts.size(), walk_ends.size()));
     }
-    reads = std::max(reads, env.axi().reads_total - before);
+    if (reads != 2) env.fail(format("page %d: warm walk made %llu PTE reads, expected 2", page,
+                                    (unsigned long long)reads));
+    const uint64_t walk = walk_ends[0] - walk_starts[0];
+    worst_port = std::max(worst_port, latency);
+    if (walk > worst_walk) {
+      worst_walk = walk;
+      to_first_read = first_ar - walk_starts[0];
+      memory_span = last_r - first_ar;
+      to_result = walk_ends[0] - last_r;
+    }
   }
   env.axi().on_read_issue = nullptr;
   env.axi().on_read_done = nullptr;
-  report_figure("guest_warm_accept_to_first_read", double(to_first_ar), "cycles");
-  report_figure("guest_warm_first_read_to_last_data", double(memory_span), "cycles");
-  report_figure("guest_warm_last_data_to_answer", double(after_last_r), "cycles");
+  env.monitors.pop_back();
 
-  // The walk is the hart-port latency less the L1 and L2 path that an L2 hit takes
-  const double walk = double(worst) - double(l2_hit);
   report_figure("guest_cold_miss_latency", double(cold), "cycles");
   report_figure("guest_l2_hit_latency", double(l2_hit), "cycles");
-  report_figure("guest_warm_miss_latency_at_port", double(worst), "cycles");
-  report_figure("guest_warm_walk_estimate", walk, "cycles");
-  report_figure("guest_warm_walk_pte_reads", double(reads), "reads");
-  if (walk > 96) env.fail(format("warm two-stage walk took about %.0f cycles, limit 96", walk));
+  report_figure("guest_warm_miss_latency_at_port", double(worst_port), "cycles");
+  report_figure("guest_warm_walk_to_first_read", double(to_first_read), "cycles");
+  report_figure("guest_warm_walk_first_read_to_last_data", double(memory_span), "cycles");
+  report_figure("guest_warm_walk_last_data_to_result", double(to_result), "cycles");
+  report_figure("guest_warm_walk", double(worst_walk), "cycles");
+  if (worst_walk > 96) {
+    env.fail(format("warm two-stage walk took %llu cycles from request to result, limit 96",
+                    (unsigned long long)worst_walk));
+  }
 }
 
 // =============================================================================
