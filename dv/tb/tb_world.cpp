@@ -4,6 +4,7 @@
 
 #include "tb_world.h"
 
+#include <algorithm>
 #include <cstring>
 #include <deque>
 
@@ -80,7 +81,7 @@ model::XlateReq World::to_model(const XlateReq& req, int tag) {
   return out;
 }
 
-std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t) {
+std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
   if (!check_responses) return "";
   model::HartCtx ctx;
   ctx.satp = record.csr.satp;
@@ -102,6 +103,11 @@ std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t) 
   seen.implicit = rsp.implicit;
   ++responses_checked;
   const model::CheckResult result = model->check_response(record.hart, ctx, to_model(record.req, record.tag), seen);
+  if (result.ok && shadow && !rsp.fault) {
+    const model::WalkResult walk = model->walk(ctx, to_model(record.req, record.tag));
+    const bool vs_bare = record.req.virt && (ctx.vsatp >> 60) == 0;
+    shadow->note_answer(record.hart, record.port, walk, vs_bare, cycle - record.accept_cycle <= 2);
+  }
   return result.ok ? "" : result.message;
 }
 
@@ -233,10 +239,12 @@ RingResult World::ring(int initiator, const model::TargetMask& targets, const st
 
 void World::wait_complete(int index, uint64_t limit) {
   env.run_until([&] { return shootdowns[index].completed; }, limit, "shootdown completion");
+  if (shadow) check_purge_counts();
 }
 
 void World::wait_all_complete(uint64_t limit) {
   env.run_until([&] { return outstanding_shootdowns() == 0; }, limit, "shootdown completions");
+  if (shadow) check_purge_counts();
 }
 
 void World::set_online(uint32_t mask) {
@@ -244,6 +252,72 @@ void World::set_online(uint32_t mask) {
   if (result.error) env.fail("ONLINE write refused");
   online_mask = mask;
   model->note_online(mask);
+}
+
+void World::select_counter(int counter, uint32_t select) {
+  if (env.apb().write(cnt_sel_reg(counter), select).error) env.fail(format("CNT_SEL[%d] write refused", counter));
+}
+
+uint64_t World::read_counter(int counter) {
+  const ApbResult low = env.apb().read(cnt_lo_reg(counter));
+  const ApbResult high = env.apb().read(cnt_hi_reg(counter));
+  if (low.error || high.error) env.fail(format("counter %d read refused", counter));
+  return uint64_t(high.data & 0xFFFF) << 32 | low.data;
+}
+
+// =============================================================================
+// Purge counts
+// =============================================================================
+
+namespace {
+
+constexpr int kPurgedCounter = 6;
+constexpr int kOverpurgedCounter = 7;
+
+}  // namespace
+
+void World::track_purges() {
+  shadow.reset(new model::TlbShadow(build, kNumHarts));
+  select_counter(kPurgedCounter, cnt_select(kEvPurged, 0, true));
+  select_counter(kOverpurgedCounter, cnt_select(kEvOverpurged, 0, true));
+  env.final_checks.push_back([this] { check_purge_counts(); });
+}
+
+void World::check_purge_counts() {
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    if (!shadow->exact(hart)) {
+      env.note(format("hart %d may have evicted entries, purge counts not checked", hart));
+      return;
+    }
+  }
+  env.run(kCounterLatency + 2);
+  const uint64_t purged = read_counter(kPurgedCounter);
+  const uint64_t overpurged = read_counter(kOverpurgedCounter);
+  if (purged != purges_expected.purged || overpurged != purges_expected.overpurged) {
+    env.fail(format("after %d shootdowns PURGED reads %llu and OVERPURGED %llu, expected %llu and %llu",
+                    int(std::count_if(shootdowns.begin(), shootdowns.end(),
+                                      [](const Shootdown& shootdown) { return shootdown.completed; })),
+                    (unsigned long long)purged, (unsigned long long)overpurged,
+                    (unsigned long long)purges_expected.purged, (unsigned long long)purges_expected.overpurged));
+  }
+  ++purge_checks;
+}
+
+// Applies a completed request to the shadow of every hart that applied it
+void World::apply_to_shadow(const Shootdown& shootdown) {
+  const std::vector<uint8_t>& status = shootdown.status_bytes;
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    if (!model::target_bit(shootdown.request.targets, hart)) continue;
+    if (status.size() < 32 || model::status_of(status.data(), hart) != model::ST_DONE) continue;
+    if (shootdown.request.payload_error) {
+      model::Action all;
+      all.kind = static_cast<uint8_t>(model::SdKind::All);
+      all.every = true;
+      purges_expected += shadow->apply(hart, all);
+      continue;
+    }
+    for (const model::Action& action : shootdown.request.actions) purges_expected += shadow->apply(hart, action);
+  }
 }
 
 // =============================================================================
@@ -288,6 +362,7 @@ void World::on_write(const WriteEvent& event) {
       shootdown.completion_aw_cycle = event.aw_cycle;
       shootdown.completion_cycle = env.cycle();
       shootdown.completion_resp = event.resp;
+      if (shadow) apply_to_shadow(shootdown);
       if (!result.ok) env.fail(format("request %u completion: %s", shootdown.seq, result.message.c_str()));
       return;
     }

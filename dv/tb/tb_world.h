@@ -12,6 +12,7 @@
 
 #include "pt_builder.h"
 #include "pt_model.h"
+#include "pt_shadow.h"
 #include "sparse_mem.h"
 #include "tb_apb.h"
 #include "tb_axi.h"
@@ -32,6 +33,7 @@ constexpr uint32_t kRegErrLo       = 0x014;
 constexpr uint32_t kRegErrHi       = 0x018;
 constexpr uint32_t kRegErrClear    = 0x01C;
 constexpr uint32_t kRegPartCtrl    = 0x040;
+constexpr uint32_t kRegCntCtrl     = 0x180;
 constexpr uint32_t kRegCmdPage     = 0x1000;
 constexpr uint32_t kCmdPageStride  = 64;
 
@@ -50,6 +52,26 @@ constexpr uint64_t kTablePoolSize  = 0x1000'0000;
 constexpr uint64_t kPayloadArea    = 0x7000'0000;
 
 inline uint32_t cmd_reg(int hart, uint32_t offset) { return kRegCmdPage + kCmdPageStride * hart + offset; }
+
+// Event counters
+constexpr int      kCounters       = 8;
+constexpr int      kCounterLatency = 8;
+constexpr uint32_t kCntSumCluster  = 1u << 12;
+constexpr uint32_t kCntFreeze      = 1u << 0;
+constexpr uint32_t kCntClear       = 1u << 1;
+
+enum Event : uint32_t {
+  kEvItlbLookup = 1, kEvItlbMiss, kEvDtlbLookup, kEvDtlbMiss, kEvL2Lookup, kEvL2Miss, kEvMergedMiss, kEvWalk,
+  kEvWalkCycles, kEvWalkRestart, kEvStaleFill, kEvSdRequest, kEvSdAction, kEvHoldCycles, kEvPurged,
+  kEvOverpurged, kEvArrayError, kEvSdTimeout, kEvAckDropped, kEvCycles
+};
+
+inline uint32_t cnt_sel_reg(int counter) { return 0x100 + 16 * counter; }
+inline uint32_t cnt_lo_reg(int counter) { return 0x104 + 16 * counter; }
+inline uint32_t cnt_hi_reg(int counter) { return 0x108 + 16 * counter; }
+inline uint32_t cnt_select(uint32_t event, int hart, bool cluster = false) {
+  return event | uint32_t(hart & 0xF) << 8 | (cluster ? kCntSumCluster : 0);
+}
 
 // =============================================================================
 // Shootdown request as tracked by the checker
@@ -128,6 +150,17 @@ class World {
 
   // Registers
   void set_online(uint32_t mask);
+  void select_counter(int counter, uint32_t select);
+  uint64_t read_counter(int counter);
+
+  // Purge counts: the shadow follows the TLB contents from the answers, and
+  // after each completion the cluster's PURGED and OVERPURGED counters must
+  // equal its counts. Only for tests whose TLB contents the answers decide.
+  std::unique_ptr<model::TlbShadow> shadow;
+  model::PurgeCount purges_expected;
+  int purge_checks = 0;
+  void track_purges();
+  void check_purge_counts();
   uint32_t all_harts_mask() const { return kNumHarts >= 32 ? ~0u : ((1u << kNumHarts) - 1); }
 
   // Model helpers
@@ -135,6 +168,7 @@ class World {
 
  private:
   void on_write(const WriteEvent& event);
+  void apply_to_shadow(const Shootdown& shootdown);
   void on_read_done(const ReadEvent& event);
 
   // Shootdown index of each write on ID 8 awaiting its response, -1 for a status vector
