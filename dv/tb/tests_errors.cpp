@@ -21,7 +21,7 @@ namespace {
 
 constexpr int kKindL1Parity   = 1;
 constexpr int kKindL2Parity   = 3;
-constexpr int kKindL2MultiHit = 8;
+constexpr int kKindL2MultiHit = 9;
 
 constexpr int kLogDepth = 16;
 
@@ -373,7 +373,9 @@ TB_TEST(err_l2_multi_hit) {
     const Miss miss = translate_counting(world, hart, kDtlb, first);
     if (miss.reads == 0) env.fail(format("%s: doubly hit lookup answered without a walk", what.c_str()));
     const L2Slot low = kept.way < copy.way ? kept : copy;
-    expect_entry(world, log_entry(kKindL2MultiHit, hart, l2_detail(false, low.set, low.way)), what);
+    const L2Slot high = kept.way < copy.way ? copy : kept;
+    const uint64_t detail = l2_detail(false, low.set, low.way) | l2_detail(false, high.set, high.way) << 32;
+    expect_entry(world, log_entry(kKindL2MultiHit, hart, detail), what);
     expect_log_empty(world, what);
 
     // Both ways were cleared: the first page was refilled, the second walks
