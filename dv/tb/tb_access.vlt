@@ -16,3 +16,6 @@ public_flat_rw -module "pt_top" -var "walk_valid"
 public_flat_rw -module "pt_top" -var "walk_ready"
 public_flat_rw -module "pt_top" -var "walk_rsp_valid"
 public_flat_rw -module "pt_top" -var "walk_rsp_ready"
+
+// Event counter values, preloaded to reach a carry
+public_flat_rw -module "pt_counters" -var "count_q"

@@ -581,3 +581,66 @@ TB_TEST(cnt_clear_freeze) {
   bank.expect({{0, 0}, {1, 0}}, "cleared while frozen");
   bank.control(0);
 }
+
+// =============================================================================
+// 48-bit reads across the carry out of bit 31
+// =============================================================================
+
+namespace {
+
+// Counter values are preloaded in the bank's flops, because the map has no
+// write and 2^32 events take too long to simulate
+void preload(int counter, uint64_t value) {
+  const Signal counts("u_regs.u_counters.count_q");
+  counts.set_field(48 * counter, 48, value & mask_of(48));
+}
+
+}  // namespace
+
+TB_TEST(cnt_carry_48) {
+  World& world = World::create(env);
+  Bank bank(world);
+  bank.set(0, "CYCLES", cnt_select(kEvCycles, 0));
+  bank.set(1, "CYCLES", cnt_select(kEvCycles, 0));
+  bank.set(2, "CYCLES", cnt_select(kEvCycles, 0));
+  bank.clear();
+
+  const uint64_t carry = uint64_t{1} << 32;
+  const uint64_t top = uint64_t{1} << 48;
+  preload(0, carry - 150);
+  preload(1, 0x5'1234'0000);
+  preload(2, top - 150);
+
+  // Every pair is consistent: no value goes back, and none jumps further than the cycles between reads
+  uint64_t previous = 0;
+  uint64_t previous_cycle = 0;
+  bool below = false;
+  bool above = false;
+  for (int read = 0; read < 120; ++read) {
+    const uint64_t value = bank.read(0);
+    const uint64_t cycle = env.cycle();
+    below |= value < carry;
+    above |= value >= carry;
+    if (read > 0 && (value < previous || value - previous > cycle - previous_cycle + kCounterLatency)) {
+      env.fail(format("counter read 0x%012llx after 0x%012llx, %llu cycles later", (unsigned long long)value,
+                      (unsigned long long)previous, (unsigned long long)(cycle - previous_cycle)));
+    }
+    previous = value;
+    previous_cycle = cycle;
+  }
+  if (!below || !above) env.fail("the reads did not straddle the carry into bit 32");
+
+  // CNT_HI gives the latch of the last CNT_LO read, of whichever counter
+  const ApbResult low = env.apb().read(cnt_lo_reg(1));
+  const ApbResult high = env.apb().read(cnt_hi_reg(0));
+  if ((high.data & 0xFFFF) != 5 || low.data < 0x1234'0000) {
+    env.fail(format("CNT_LO[1] then CNT_HI[0] read 0x%08x and 0x%08x, expected the upper bits of counter 1",
+                    low.data, high.data));
+  }
+
+  // The top counter wraps to zero
+  const uint64_t wrapped = bank.read(2);
+  if (wrapped >= 0x1'0000'0000 || wrapped == 0) {
+    env.fail(format("counter 2 reads 0x%012llx after passing 2^48", (unsigned long long)wrapped));
+  }
+}
