@@ -134,53 +134,75 @@ void TlbShadow::check_capacity(unsigned hart) {
   }
 }
 
-PurgeCount TlbShadow::apply(unsigned hart, const Action& requested) {
-  const Action action = executed_action(requested, build_);
-  const SdKind kind = static_cast<SdKind>(action.kind);
+namespace {
+
+struct Removal {
+  bool removed = false;
+  bool over = false;
+  bool wide = false;
+};
+
+// Whether one executed action removes an entry, as an overpurge, by a wide clear
+Removal removal(const ShadowEntry& entry, const Action& action, bool l2) {
+  Removal result;
   const uint64_t first = action.address & ~uint64_t{0xFFF};
   const uint64_t last = first + uint64_t{action.pages} * 0x1000 - 1;
-  const uint8_t first_hash = guest_frame_hash(first);
-  const uint8_t last_hash = guest_frame_hash(last);
+  switch (static_cast<SdKind>(action.kind)) {
+    case SdKind::Addr: {
+      // The L2 clears fragments from flops that hold no VMID or ASID
+      result.wide = l2 && entry.frag;
+      if (!scope_matches(entry, action, result.wide)) break;
+      if (action.use_asid && (entry.global || (!result.wide && entry.asid != action.asid))) break;
+      result.removed = entry.frag || overlaps(entry, first, last);
+      result.over = entry.frag;
+      break;
+    }
+    case SdKind::Asid:
+      result.removed = scope_matches(entry, action, false) && !entry.global && entry.asid == action.asid;
+      break;
+    case SdKind::Gpa:
+      result.removed = entry.virt && (action.every || l2 || entry.vmid == action.vmid) &&
+                       (entry.gbig || entry.ghash == guest_frame_hash(first) || entry.ghash == guest_frame_hash(last));
+      result.over = result.removed;
+      result.wide = l2;
+      break;
+    case SdKind::Vmid:
+      result.removed = entry.virt && entry.vmid == action.vmid;
+      break;
+    case SdKind::All:
+      result.removed = action.every || scope_matches(entry, action, false);
+      result.wide = l2 && (action.every || !action.scope_vs);
+      break;
+  }
+  result.wide = result.wide && result.removed;
+  return result;
+}
 
+}  // namespace
+
+PurgeCount TlbShadow::apply(unsigned hart, const Action& requested, const std::vector<Action>& later) {
+  const Action action = executed_action(requested, build_);
   PurgeCount count;
   for (unsigned which = 0; which < 3; ++which) {
     const bool l2 = which == unsigned(TlbArray::L2);
     std::vector<ShadowEntry>& entries = arrays_[hart * 3 + which];
     std::vector<ShadowEntry> kept;
     for (const ShadowEntry& entry : entries) {
-      bool removed = false;
-      bool over = false;
-      switch (kind) {
-        case SdKind::Addr: {
-          // The L2 clears fragments from flops that hold no VMID or ASID
-          const bool wide = l2 && entry.frag;
-          if (!scope_matches(entry, action, wide)) break;
-          if (action.use_asid && (entry.global || (!wide && entry.asid != action.asid))) break;
-          removed = entry.frag || overlaps(entry, first, last);
-          over = entry.frag;
-          break;
-        }
-        case SdKind::Asid:
-          removed = scope_matches(entry, action, false) && !entry.global && entry.asid == action.asid;
-          break;
-        case SdKind::Gpa:
-          removed = entry.virt && (action.every || l2 || entry.vmid == action.vmid) &&
-                    (entry.gbig || entry.ghash == first_hash || entry.ghash == last_hash);
-          over = removed;
-          break;
-        case SdKind::Vmid:
-          removed = entry.virt && entry.vmid == action.vmid;
-          break;
-        case SdKind::All:
-          removed = action.every || scope_matches(entry, action, false);
-          break;
-      }
-      if (removed) {
-        ++count.purged;
-        count.overpurged += over;
-      } else {
+      const Removal result = removal(entry, action, l2);
+      if (!result.removed) {
         kept.push_back(entry);
+        continue;
       }
+      ++count.purged;
+      count.overpurged += result.over;
+      count.wide_purged += result.wide;
+      count.wide_overpurged += result.wide && result.over;
+
+      // A wide clear of a later action of the request may remove the entry first
+      bool raced = false;
+      for (const Action& next : later) raced = raced || (l2 && !result.wide && removal(entry, executed_action(next, build_), l2).wide);
+      count.raced_purged += raced;
+      count.raced_overpurged += raced && result.over;
     }
     entries.swap(kept);
   }
