@@ -20,6 +20,7 @@ namespace {
 // =============================================================================
 
 constexpr int kKindL1Parity   = 1;
+constexpr int kKindL1MultiHit = 2;
 constexpr int kKindL2Parity   = 3;
 constexpr int kKindL2MultiHit = 9;
 
@@ -71,6 +72,45 @@ void expect_log_empty(World& world, const std::string& what) {
   }
   if (env.dut().irq_o) env.fail(format("%s: irq_o high with an empty error log", what.c_str()));
 }
+
+// Errors reported by the arrays, as counted by ARRAY_ERROR for the cluster and
+// for each hart of the test, whether or not the log had room for them
+struct ErrorCounts {
+  World& world;
+  std::vector<int> harts;
+  uint64_t total = 0;
+  std::vector<uint64_t> per_hart;
+
+  ErrorCounts(World& owner, const std::vector<int>& tested) : world(owner), harts(tested), per_hart(tested.size()) {
+    world.select_counter(0, cnt_select(kEvArrayError, 0, true));
+    for (size_t index = 0; index < harts.size(); ++index) {
+      world.select_counter(int(index) + 1, cnt_select(kEvArrayError, harts[index]));
+    }
+    world.env.run(kCounterLatency + 2);
+    if (world.env.apb().write(kRegCntCtrl, kCntClear).error) world.env.fail("CNT_CTRL write refused");
+  }
+
+  void add(int hart) {
+    ++total;
+    for (size_t index = 0; index < harts.size(); ++index) per_hart[index] += harts[index] == hart;
+  }
+
+  void check(const std::string& what) {
+    world.env.run(kCounterLatency + 2);
+    const uint64_t seen = world.read_counter(0);
+    if (seen != total) {
+      world.env.fail(format("%s: ARRAY_ERROR of the cluster reads %llu, expected %llu", what.c_str(),
+                            (unsigned long long)seen, (unsigned long long)total));
+    }
+    for (size_t index = 0; index < harts.size(); ++index) {
+      const uint64_t hart_seen = world.read_counter(int(index) + 1);
+      if (hart_seen != per_hart[index]) {
+        world.env.fail(format("%s: ARRAY_ERROR of hart %d reads %llu, expected %llu", what.c_str(), harts[index],
+                              (unsigned long long)hart_seen, (unsigned long long)per_hart[index]));
+      }
+    }
+  }
+};
 
 // =============================================================================
 // Pages and arrays
@@ -209,6 +249,7 @@ TB_TEST(err_l1_parity) {
   std::vector<uint64_t> pages;
   for (int page = 0; page < 4; ++page) pages.push_back(scene.map(kVaBase + 0x1000 * page, kPaBase + 0x1000 * page));
   scene.finish();
+  ErrorCounts counts(world, test_harts());
 
   for (int hart : test_harts()) {
     for (int port = 0; port < 2; ++port) {
@@ -235,6 +276,8 @@ TB_TEST(err_l1_parity) {
         }
         expect_entry(world, log_entry(kKindL1Parity, hart, l1_detail(port, index)), what);
         expect_log_empty(world, what);
+        counts.add(hart);
+        counts.check(what);
 
         // The entry is refilled with the right translation and hits
         const int refill = find_l1(world, hart, port, va);
@@ -277,6 +320,7 @@ TB_TEST(err_l2_parity) {
       {"superpage tag parity", scene.map(0x6040'0000, 0xA040'0000, 1), 0xA040'0000, true, 0},
   };
   scene.finish();
+  ErrorCounts counts(world, test_harts());
 
   for (int hart : test_harts()) {
     for (const Case& item : cases) world.translate(hart, kItlb, request(item.va, kItlb));
@@ -291,6 +335,8 @@ TB_TEST(err_l2_parity) {
       if (miss.reads == 0) env.fail(format("%s: lookup answered without a walk", what.c_str()));
       expect_entry(world, log_entry(kKindL2Parity, hart, l2_detail(slot.superpage, slot.set, slot.way)), what);
       expect_log_empty(world, what);
+      counts.add(hart);
+      counts.check(what);
 
       // The walk refilled the L2: an L1 miss now hits it
       clear_l1(hart, kDtlb);
@@ -316,6 +362,7 @@ TB_TEST(err_purge_parity) {
   const uint64_t neighbour = scene.map(kVaBase + 0x10'3000, kPaBase + 0x10'3000);
   const uint64_t swept = scene.map(kVaBase + 0x9000, kPaBase + 0x9000);
   scene.finish();
+  ErrorCounts counts(world, test_harts());
 
   for (int hart : test_harts()) {
     for (uint64_t va : {probed, neighbour, swept}) world.translate(hart, kItlb, request(va, kItlb));
@@ -329,9 +376,11 @@ TB_TEST(err_purge_parity) {
       world.wait_complete(ring.index);
       expect_entry(world, log_entry(kKindL2Parity, hart, l2_detail(false, slot.set, slot.way)), what);
       expect_log_empty(world, what);
+      counts.add(hart);
       const Miss miss = translate_counting(world, hart, kDtlb, probed);
       if (miss.reads == 0) env.fail(format("%s: the flipped entry still hits after the probe", what.c_str()));
       expect_log_empty(world, what + " lookup");
+      counts.check(what);
     }
 
     // An ASID action of another ASID sweeps every set and covers nothing here
@@ -343,9 +392,11 @@ TB_TEST(err_purge_parity) {
       world.wait_complete(ring.index);
       expect_entry(world, log_entry(kKindL2Parity, hart, l2_detail(false, slot.set, slot.way)), what);
       expect_log_empty(world, what);
+      counts.add(hart);
       const Miss miss = translate_counting(world, hart, kDtlb, swept);
       if (miss.reads == 0) env.fail(format("%s: page answered without a walk", what.c_str()));
       expect_log_empty(world, what + " lookup");
+      counts.check(what);
     }
   }
 }
@@ -362,6 +413,7 @@ TB_TEST(err_l2_multi_hit) {
   const uint64_t first = scene.map(kVaBase + 0x7000, kPaBase + 0x7000);
   const uint64_t second = scene.map(kVaBase + 0x20'7000, kPaBase + 0x20'7000);
   scene.finish();
+  ErrorCounts counts(world, test_harts());
 
   for (int hart : test_harts()) {
     const std::string what = format("hart %d", hart);
@@ -377,6 +429,8 @@ TB_TEST(err_l2_multi_hit) {
     const uint64_t detail = l2_detail(false, low.set, low.way) | l2_detail(false, high.set, high.way) << 32;
     expect_entry(world, log_entry(kKindL2MultiHit, hart, detail), what);
     expect_log_empty(world, what);
+    counts.add(hart);
+    counts.check(what);
 
     // Both ways were cleared: the first page was refilled, the second walks
     clear_l1(hart, kDtlb);
@@ -385,6 +439,67 @@ TB_TEST(err_l2_multi_hit) {
     const Miss other = translate_counting(world, hart, kDtlb, second);
     if (other.reads == 0) env.fail(format("%s: overwritten page answered without a walk", what.c_str()));
     expect_log_empty(world, what + " after the refill");
+  }
+}
+
+// =============================================================================
+// Two hits in one L1 lookup
+// =============================================================================
+
+TB_TEST(err_l1_multi_hit) {
+  World& world = World::create(env);
+  Scene scene(world);
+  const uint64_t first = scene.map(kVaBase + 0x2000, kPaBase + 0x2000);
+  const uint64_t second = scene.map(kVaBase + 0x3000, kPaBase + 0x3000);
+  scene.finish();
+  ErrorCounts counts(world, test_harts());
+
+  for (int hart : test_harts()) {
+    for (int port = 0; port < 2; ++port) {
+      const std::string what = format("hart %d %s", hart, port == kItlb ? "ITLB" : "DTLB");
+      for (uint64_t va : {first, second}) world.translate(hart, port, request(va, port));
+
+      // The second page's entry becomes a copy of the first, parity included
+      const int kept = find_l1(world, hart, port, first);
+      const int copy = find_l1(world, hart, port, second);
+      Signal(l1_path(hart, port, format("entry_q[%d]", copy)))
+          .write(Signal(l1_path(hart, port, format("entry_q[%d]", kept))).read());
+      const Signal kept_parity(l1_path(hart, port, format("parity_q[%d]", kept)), false);
+      if (kept_parity.found()) {
+        Signal(l1_path(hart, port, format("parity_q[%d]", copy))).write(kept_parity.read());
+      } else {
+        const Signal parity(l1_path(hart, port, "parity_q"));
+        parity.set_field(copy, 1, parity.field(kept, 1));
+      }
+
+      // The lookup misses, the L2 answers, and both entries are gone
+      const Miss miss = translate_counting(world, hart, port, first);
+      if (miss.latency != 8) {
+        env.fail(format("%s: doubly hit lookup answered in %llu cycles, expected an L2 hit in 8", what.c_str(),
+                        (unsigned long long)miss.latency));
+      }
+      const uint32_t status = log_status(world);
+      if ((status & 0x1F) != 1) env.fail(format("%s: ERR_STATUS 0x%08x, expected one entry", what.c_str(), status));
+      const uint64_t entry = pop_entry(world);
+      const int logged = int(entry >> 8 & 0xFF);
+      if ((entry & ~uint64_t{0xFF00}) != log_entry(kKindL1MultiHit, hart, l1_detail(port, 0)) ||
+          (logged != kept && logged != copy)) {
+        env.fail(format("%s: error log entry 0x%016llx, expected kind 2 naming entry %d or %d", what.c_str(),
+                        (unsigned long long)entry, kept, copy));
+      }
+      expect_log_empty(world, what);
+      counts.add(hart);
+      counts.check(what);
+      const Signal valid(l1_path(hart, port, "valid_q"));
+      for (int index : {kept, copy}) {
+        if (valid.bit(index) && l1_ppn(world, hart, port, index) != (kPaBase + 0x2000) >> 12) {
+          env.fail(format("%s: entry %d still valid with a wrong translation", what.c_str(), index));
+        }
+      }
+      if (find_l1(world, hart, port, first) < 0) env.fail(format("%s: first page not refilled", what.c_str()));
+      const Miss other = translate_counting(world, hart, port, second);
+      if (other.latency != 8) env.fail(format("%s: the overwritten page did not miss to the L2", what.c_str()));
+    }
   }
 }
 
@@ -398,6 +513,10 @@ TB_TEST(err_log_overflow) {
   std::vector<uint64_t> pages;
   for (int page = 0; page < 8; ++page) pages.push_back(scene.map(kVaBase + 0x1000 * page, kPaBase + 0x1000 * page));
   scene.finish();
+
+  std::vector<int> counted;
+  for (int hart = 0; hart < std::min(kNumHarts, 4); ++hart) counted.push_back(hart);
+  ErrorCounts counts(world, counted);
 
   // One parity error at a time, spread over harts and ports
   const int errors = kLogDepth + 4;
@@ -414,11 +533,12 @@ TB_TEST(err_log_overflow) {
         flip_l1_parity(hart, port, index);
         world.translate(hart, port, request(va, port));
         expected.push_back(log_entry(kKindL1Parity, hart, l1_detail(port, index)));
+        counts.add(hart);
         ++made;
       }
     }
   }
-  env.run(20);
+  counts.check("reports beyond the log");
 
   const uint32_t full = log_status(world);
   const uint32_t lost = errors - kLogDepth;
@@ -457,4 +577,6 @@ TB_TEST(err_log_overflow) {
   world.translate(0, kItlb, request(va, kItlb));
   expect_entry(world, log_entry(kKindL1Parity, 0, l1_detail(kItlb, index)), "entry after overflow");
   expect_log_empty(world, "end");
+  counts.add(0);
+  counts.check("end");
 }
