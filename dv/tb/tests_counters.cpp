@@ -326,10 +326,14 @@ TB_TEST(cnt_hold_cycles) {
 // Purged and overpurged entries: fragment clear
 // =============================================================================
 
-TB_TEST(cnt_purge_fragments) {
+namespace {
+
+// Counted as the specification counts them in this release, or every removal
+void purge_fragments(Env& env, bool every_removal) {
   World& world = World::create(env);
   need_hyp(env);
   world.track_purges();
+  world.every_removal = every_removal;
   model::PtBuilder& builder = world.builder;
   const int hart = 1 % kNumHarts;
 
@@ -405,14 +409,22 @@ TB_TEST(cnt_purge_fragments) {
   if (world.purge_checks != int(steps.size())) env.fail("purge counts were not checked after every shootdown");
 }
 
+}  // namespace
+
+TB_TEST(cnt_purge_fragments) { purge_fragments(env, false); }
+TB_TEST(cnt_purge_fragments_all) { purge_fragments(env, true); }
+
 // =============================================================================
 // Purged and overpurged entries: guest hash collision
 // =============================================================================
 
-TB_TEST(cnt_purge_gpa_hash) {
+namespace {
+
+void purge_gpa_hash(Env& env, bool every_removal) {
   World& world = World::create(env);
   need_hyp(env);
   world.track_purges();
+  world.every_removal = every_removal;
   model::PtBuilder& builder = world.builder;
   const int hart = 0;
 
@@ -467,6 +479,11 @@ TB_TEST(cnt_purge_gpa_hash) {
   world.translate(hart, kDtlb, req, &latency);
   if (latency != 2) env.fail(format("entry of another guest hash took %llu cycles", (unsigned long long)latency));
 }
+
+}  // namespace
+
+TB_TEST(cnt_purge_gpa_hash) { purge_gpa_hash(env, false); }
+TB_TEST(cnt_purge_gpa_hash_all) { purge_gpa_hash(env, true); }
 
 // =============================================================================
 // Per hart and summed over the cluster
