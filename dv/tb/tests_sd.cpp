@@ -99,6 +99,7 @@ void stop_traffic(World& world) {
 
 TB_TEST(sd_self_single_page) {
   World& world = World::create(env);
+  world.track_purges();
   Scene scene(world, 4);
   scene.warm(1);
   scene.remap(1, kNewBase);
@@ -143,6 +144,7 @@ TB_TEST(sd_all_harts) {
 
 TB_TEST(sd_asid_latency) {
   World& world = World::create(env);
+  world.track_purges();
   Scene scene(world, 16, 7);
   scene.warm(world.all_harts_mask());
   env.axi().cfg.latency_min = env.axi().cfg.latency_max = 40;
@@ -164,6 +166,7 @@ TB_TEST(sd_asid_latency) {
 
 TB_TEST(sd_kinds) {
   World& world = World::create(env);
+  world.track_purges();
   const bool hyp = !env.native();
 
   // Single stage: two ASIDs on two spaces
@@ -299,6 +302,7 @@ TB_TEST(sd_kinds) {
 
 TB_TEST(sd_superpage_overlap) {
   World& world = World::create(env);
+  world.track_purges();
   const int space = world.builder.new_space(Mode::Sv39);
   const uint64_t mega = 0x4000'0000;     // two 2 MiB pages
   const uint64_t giga = 0x1'0000'0000;   // one 1 GiB page
@@ -351,6 +355,7 @@ TB_TEST(sd_superpage_overlap) {
 
 TB_TEST(sd_asid_global) {
   World& world = World::create(env);
+  world.track_purges();
   const int space = world.builder.new_space(Mode::Sv39);
   world.builder.map(space, 0x4000'0000, 0x9000'0000, 0, model::PTE_LEAF_RWX | model::PTE_G);
   world.builder.map(space, 0x4000'1000, 0x9000'1000, 0, model::PTE_LEAF_RWX);
@@ -430,6 +435,7 @@ TB_TEST(sd_two_initiators) {
 
 TB_TEST(sd_table_full) {
   World& world = World::create(env);
+  world.track_purges();
   Scene scene(world, 2);
 
   // Slow payload reads keep every slot busy
@@ -493,6 +499,7 @@ void expect_log(World& world, int kind, const Shootdown& shootdown) {
 
 TB_TEST(sd_malformed) {
   World& world = World::create(env);
+  world.track_purges();
   Scene scene(world, 4);
   const uint32_t harts = world.all_harts_mask();
   std::vector<Action> bad;
@@ -527,6 +534,7 @@ TB_TEST(sd_malformed) {
 
 TB_TEST(sd_payload_error) {
   World& world = World::create(env);
+  world.track_purges();
   Scene scene(world, 4);
   const uint32_t harts = world.all_harts_mask();
   scene.warm(harts);
@@ -539,6 +547,7 @@ TB_TEST(sd_payload_error) {
 
 TB_TEST(sd_write_error) {
   World& world = World::create(env);
+  world.track_purges();
   Scene scene(world, 4);
   const uint32_t harts = world.all_harts_mask();
 
@@ -704,6 +713,7 @@ TB_TEST(sd_throughput) {
 
 TB_TEST(sd_remote_timeout) {
   World& world = World::create(env);
+  world.track_purges();
   Scene scene(world, 4);
   const uint32_t harts = world.all_harts_mask();
   scene.warm(harts);
