@@ -61,9 +61,26 @@ constexpr uint32_t kCntFreeze      = 1u << 0;
 constexpr uint32_t kCntClear       = 1u << 1;
 
 enum Event : uint32_t {
-  kEvItlbLookup = 1, kEvItlbMiss, kEvDtlbLookup, kEvDtlbMiss, kEvL2Lookup, kEvL2Miss, kEvMergedMiss, kEvWalk,
-  kEvWalkCycles, kEvWalkRestart, kEvStaleFill, kEvSdRequest, kEvSdAction, kEvHoldCycles, kEvPurged,
-  kEvOverpurged, kEvArrayError, kEvSdTimeout, kEvAckDropped, kEvCycles
+  kEvItlbLookup  = 1,
+  kEvItlbMiss    = 2,
+  kEvDtlbLookup  = 3,
+  kEvDtlbMiss    = 4,
+  kEvL2Lookup    = 5,
+  kEvL2Miss      = 6,
+  kEvMergedMiss  = 7,
+  kEvWalk        = 8,
+  kEvWalkCycles  = 9,
+  kEvWalkRestart = 10,
+  kEvStaleFill   = 11,
+  kEvSdRequest   = 12,
+  kEvSdAction    = 13,
+  kEvHoldCycles  = 14,
+  kEvPurged      = 15,
+  kEvOverpurged  = 16,
+  kEvArrayError  = 17,
+  kEvSdTimeout   = 18,
+  kEvAckDropped  = 19,
+  kEvCycles      = 20
 };
 
 inline uint32_t cnt_sel_reg(int counter) { return 0x100 + 16 * counter; }
@@ -150,6 +167,7 @@ class World {
 
   // Registers
   void set_online(uint32_t mask);
+  uint32_t all_harts_mask() const { return kNumHarts >= 32 ? ~0u : ((1u << kNumHarts) - 1); }
   void select_counter(int counter, uint32_t select);
   uint64_t read_counter(int counter);
 
@@ -164,7 +182,6 @@ class World {
   bool every_removal = false;
   void track_purges();
   void check_purge_counts();
-  uint32_t all_harts_mask() const { return kNumHarts >= 32 ? ~0u : ((1u << kNumHarts) - 1); }
 
   // Model helpers
   static model::XlateReq to_model(const XlateReq& req, int tag);
