@@ -222,6 +222,54 @@ TB_TEST(cnt_walk_restart) {
 }
 
 // =============================================================================
+// Walk cycles against the walk handshake
+// =============================================================================
+
+TB_TEST(cnt_walk_cycles) {
+  World& world = World::create(env);
+  Pages pages(world, 6);
+  const int hart = kNumHarts - 1;
+
+  Bank bank(world);
+  bank.set(0, "WALK_CYCLES", cnt_select(kEvWalkCycles, 0));
+  bank.set(1, "WALK", cnt_select(kEvWalk, hart));
+  bank.clear();
+
+  // Each walk runs from its request handshake to its result handshake
+  const Signal walk_valid("walk_valid");
+  const Signal walk_ready("walk_ready");
+  const Signal rsp_valid("walk_rsp_valid");
+  const Signal rsp_ready("walk_rsp_ready");
+  uint64_t open = 0;
+  uint64_t walks = 0;
+  uint64_t in_flight = 0;
+  env.monitors.push_back([&] {
+    env.dut().eval();
+    if (walk_valid.bit(hart) && walk_ready.bit(hart)) {
+      open = env.cycle();
+      ++walks;
+    }
+    if (rsp_valid.bit(hart) && rsp_ready.bit(hart)) in_flight += env.cycle() - open;
+  });
+  for (uint64_t va : pages.va) world.translate(hart, kDtlb, request(va, kDtlb));
+  env.monitors.pop_back();
+
+  // A walk counts from the cycle after its request handshake to the cycle of its result handshake
+  env.run(kCounterLatency + 2);
+  const uint64_t cycles = bank.read(0);
+  if (walks != pages.va.size() || bank.read(1) != walks) {
+    env.fail(format("%llu walk handshakes and %llu counted, expected %zu", (unsigned long long)walks,
+                    (unsigned long long)bank.read(1), pages.va.size()));
+  }
+  if (cycles != in_flight) {
+    env.fail(format("WALK_CYCLES reads %llu, the handshakes give %llu for %llu walks", (unsigned long long)cycles,
+                    (unsigned long long)in_flight, (unsigned long long)walks));
+  }
+  report_figure("walk_cycles_counted", double(cycles), "cycles");
+  report_figure("walk_cycles_at_handshakes", double(in_flight), "cycles");
+}
+
+// =============================================================================
 // Walk results dropped as stale
 // =============================================================================
 
