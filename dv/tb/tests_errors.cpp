@@ -443,6 +443,69 @@ TB_TEST(err_l2_multi_hit) {
 }
 
 // =============================================================================
+// Two hits in one L2 lookup across the 4 KiB and superpage arrays
+// =============================================================================
+
+namespace {
+
+// Parity bits of an L2 RAM word: bit 0 over the tag half, bit 1 over the data half
+void set_l2_parity(const EntryLayout& layout, std::vector<uint32_t>& word) {
+  const int tag_half = layout.l2_ppn() + 44;
+  uint64_t tag_parity = 0;
+  uint64_t data_parity = 0;
+  for (int bit = 2; bit < layout.l2_width(); ++bit) {
+    (bit < tag_half ? data_parity : tag_parity) ^= words_field(word, bit, 1);
+  }
+  set_words_field(word, 0, 1, tag_parity);
+  set_words_field(word, 1, 1, data_parity);
+}
+
+}  // namespace
+
+TB_TEST(err_l2_multi_hit_arrays) {
+  World& world = World::create(env);
+  Scene scene(world);
+  const EntryLayout layout(world.build);
+
+  // A 4 KiB page and a 2 MiB page of the same 2 MiB set; the 2 MiB entry is
+  // retagged to cover the 4 KiB page, with its parity made good
+  const uint64_t small = scene.map(kVaBase + 0x3000, kPaBase + 0x3000);
+  const uint64_t big = scene.map(0x6000'0000, 0xA000'0000, 1);
+  scene.finish();
+  ErrorCounts counts(world, test_harts());
+
+  for (int hart : test_harts()) {
+    const std::string what = format("hart %d", hart);
+    for (uint64_t va : {small, big}) world.translate(hart, kItlb, request(va, kItlb));
+    const L2Slot first = find_l2(world, hart, small, kPaBase + 0x3000, false);
+    const L2Slot second = find_l2(world, hart, big, 0xA000'0000, true);
+    if (second.set != int(small >> 21 & 63)) env.fail("the pages do not share a 2 MiB set");
+    const Signal ram = l2_word(hart, second);
+    std::vector<uint32_t> word = ram.read();
+    const int skip = 7;
+    set_words_field(word, layout.l2_tag() + skip, layout.l2_tag_width() - skip, small >> (20 + skip));
+    set_l2_parity(layout, word);
+    ram.write(word);
+
+    const Miss miss = translate_counting(world, hart, kDtlb, small);
+    if (miss.reads == 0) env.fail(format("%s: doubly hit lookup answered without a walk", what.c_str()));
+    const uint64_t detail = l2_detail(false, first.set, first.way) | l2_detail(true, second.set, second.way) << 32;
+    expect_entry(world, log_entry(kKindL2MultiHit, hart, detail), what);
+    expect_log_empty(world, what);
+    counts.add(hart);
+    counts.check(what);
+
+    // Both were cleared: the 4 KiB page refilled, the 2 MiB page walks again
+    clear_l1(hart, kDtlb);
+    const Miss again = translate_counting(world, hart, kDtlb, small);
+    if (again.reads != 0) env.fail(format("%s: refilled page walked again", what.c_str()));
+    const Miss other = translate_counting(world, hart, kDtlb, big);
+    if (other.reads == 0) env.fail(format("%s: retagged 2 MiB entry still hit", what.c_str()));
+    expect_log_empty(world, what + " after the refill");
+  }
+}
+
+// =============================================================================
 // Two hits in one L1 lookup
 // =============================================================================
 
