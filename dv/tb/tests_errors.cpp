@@ -443,6 +443,41 @@ TB_TEST(err_l2_multi_hit) {
 }
 
 // =============================================================================
+// Two hits and a parity error in one L2 lookup
+// =============================================================================
+
+TB_TEST(err_l2_multi_hit_parity) {
+  World& world = World::create(env);
+  Scene scene(world);
+  const EntryLayout layout(world.build);
+  const uint64_t first = scene.map(kVaBase + 0x7000, kPaBase + 0x7000);
+  const uint64_t second = scene.map(kVaBase + 0x20'7000, kPaBase + 0x20'7000);
+  scene.finish();
+  ErrorCounts counts(world, test_harts());
+
+  // The planted copy also has a flipped PPN bit: the parity error is reported
+  for (int hart : test_harts()) {
+    const std::string what = format("hart %d", hart);
+    for (uint64_t va : {first, second}) world.translate(hart, kItlb, request(va, kItlb));
+    const L2Slot kept = find_l2(world, hart, first, kPaBase + 0x7000, false);
+    const L2Slot copy = find_l2(world, hart, second, kPaBase + 0x20'7000, false);
+    std::vector<uint32_t> word = l2_word(hart, kept).read();
+    set_words_field(word, layout.l2_ppn() + 1, 1, !words_field(word, layout.l2_ppn() + 1, 1));
+    l2_word(hart, copy).write(word);
+
+    const Miss miss = translate_counting(world, hart, kDtlb, first);
+    expect_entry(world, log_entry(kKindL2Parity, hart, l2_detail(false, copy.set, copy.way)), what);
+    expect_log_empty(world, what);
+    counts.add(hart);
+    counts.check(what);
+    if (miss.reads == 0) {
+      env.fail(format("%s: lookup with a parity error in a hit way answered in %llu cycles without a walk",
+                      what.c_str(), (unsigned long long)miss.latency));
+    }
+  }
+}
+
+// =============================================================================
 // Two hits in one L2 lookup across the 4 KiB and superpage arrays
 // =============================================================================
 
