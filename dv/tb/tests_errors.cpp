@@ -602,6 +602,58 @@ TB_TEST(err_l1_multi_hit) {
 }
 
 // =============================================================================
+// Two hits and a parity error in one L1 lookup
+// =============================================================================
+
+TB_TEST(err_l1_multi_hit_parity) {
+  World& world = World::create(env);
+  Scene scene(world);
+  const EntryLayout layout(world.build);
+  const uint64_t first = scene.map(kVaBase + 0x2000, kPaBase + 0x2000);
+  const uint64_t second = scene.map(kVaBase + 0x3000, kPaBase + 0x3000);
+  scene.finish();
+  ErrorCounts counts(world, test_harts());
+
+  // The copy has a flipped PPN bit and the parity of the original. The
+  // specification gives no kind for this case in an L1, so 1 and 2 are taken.
+  for (int hart : test_harts()) {
+    for (int port = 0; port < 2; ++port) {
+      const std::string what = format("hart %d %s", hart, port == kItlb ? "ITLB" : "DTLB");
+      for (uint64_t va : {first, second}) world.translate(hart, port, request(va, port));
+      const int kept = find_l1(world, hart, port, first);
+      const int copy = find_l1(world, hart, port, second);
+      std::vector<uint32_t> word = Signal(l1_path(hart, port, format("entry_q[%d]", kept))).read();
+      set_words_field(word, layout.l1_ppn() + 1, 1, !words_field(word, layout.l1_ppn() + 1, 1));
+      Signal(l1_path(hart, port, format("entry_q[%d]", copy))).write(word);
+      const Signal kept_parity(l1_path(hart, port, format("parity_q[%d]", kept)), false);
+      if (kept_parity.found()) {
+        Signal(l1_path(hart, port, format("parity_q[%d]", copy))).write(kept_parity.read());
+      } else {
+        const Signal parity(l1_path(hart, port, "parity_q"));
+        parity.set_field(copy, 1, parity.field(kept, 1));
+      }
+
+      const Miss miss = translate_counting(world, hart, port, first);
+      const uint32_t status = log_status(world);
+      const uint64_t entry = pop_entry(world);
+      const int kind = int(entry >> 60);
+      if ((status & 0x1F) != 1 || (kind != kKindL1Parity && kind != kKindL1MultiHit) ||
+          (entry & ~uint64_t{0xF00000000000FF00}) != log_entry(0, hart, l1_detail(port, 0))) {
+        env.fail(format("%s: ERR_STATUS 0x%08x and entry 0x%016llx, expected one entry of kind 1 or 2", what.c_str(),
+                        status, (unsigned long long)entry));
+      }
+      expect_log_empty(world, what);
+      counts.add(hart);
+      counts.check(what);
+      if (miss.latency != 8) {
+        env.fail(format("%s: lookup with two hits and a parity error answered in %llu cycles, expected a miss",
+                        what.c_str(), (unsigned long long)miss.latency));
+      }
+    }
+  }
+}
+
+// =============================================================================
 // More errors than the log holds
 // =============================================================================
 
