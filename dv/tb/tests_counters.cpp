@@ -314,6 +314,46 @@ TB_TEST(cnt_stale_fill) {
 }
 
 // =============================================================================
+// Shootdown requests, actions and timeouts
+// =============================================================================
+
+TB_TEST(cnt_sd_events) {
+  World& world = World::create(env);
+  if (kNumHarts < 3) env.fail("the test needs three harts");
+  Pages pages(world, 4);
+  if (env.apb().write(kRegSdTimeout, 3000).error) env.fail("SD_TIMEOUT write refused");
+
+  Bank bank(world);
+  bank.set(0, "SD_REQUEST", cnt_select(kEvSdRequest, 0));
+  bank.set(1, "SD_ACTION hart 0", cnt_select(kEvSdAction, 0));
+  bank.set(2, "SD_ACTION hart 1", cnt_select(kEvSdAction, 1));
+  bank.set(3, "SD_ACTION hart 2", cnt_select(kEvSdAction, 2));
+  bank.set(4, "SD_ACTION cluster", cnt_select(kEvSdAction, 0, true));
+  bank.set(5, "SD_TIMEOUT", cnt_select(kEvSdTimeout, 0));
+  bank.set(6, "ACK_DROPPED", cnt_select(kEvAckDropped, 0));
+  bank.clear();
+
+  // Two actions to harts 0 and 1
+  int index = world.ring(0, World::local_targets(3), {World::addr_action(pages.va[0], 1), World::asid_action(9)}).index;
+  world.wait_complete(index);
+  bank.expect({{0, 1}, {1, 2}, {2, 2}, {3, 0}, {4, 4}, {5, 0}}, "two actions to two harts");
+
+  // An action to hart 2 while it is offline is not counted for it
+  world.set_online(world.all_harts_mask() & ~4u);
+  index = world.ring(1, World::local_targets(4), {World::addr_action(pages.va[1], 1)}).index;
+  world.wait_complete(index);
+  world.set_online(world.all_harts_mask());
+  bank.expect({{0, 2}, {3, 0}, {4, 4}}, "offline target");
+
+  // Hart 0 and a hart of cluster 1, which times out
+  model::TargetMask targets = World::local_targets(1);
+  model::set_target(targets, 16 + 2);
+  index = world.ring(2, targets, {World::addr_action(pages.va[2], 1)}).index;
+  world.wait_complete(index, 20000);
+  bank.expect({{0, 3}, {1, 3}, {4, 5}, {5, 1}, {6, 0}}, "remote timeout");
+}
+
+// =============================================================================
 // Hold cycles
 // =============================================================================
 
