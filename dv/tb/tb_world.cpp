@@ -306,6 +306,7 @@ void World::check_purge_counts() {
                     (unsigned long long)high_purged, (unsigned long long)low_overpurged,
                     (unsigned long long)high_overpurged));
   }
+  env.note(format("PURGED %llu, OVERPURGED %llu", (unsigned long long)purged, (unsigned long long)overpurged));
   ++purge_checks;
 }
 
