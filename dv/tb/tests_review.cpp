@@ -226,6 +226,7 @@ TB_TEST(review_walk_after_purge) {
 
 TB_TEST(review_frag_addr) {
   World& world = World::create(env);
+  world.track_purges();
   need_hyp(env);
   const Guest guest = make_guest(world);
   const uint64_t va = 0x4000'0000;
@@ -315,6 +316,7 @@ TB_TEST(review_offline_race) {
 
 TB_TEST(review_gpa_single_page) {
   World& world = World::create(env);
+  world.track_purges();
   need_hyp(env);
   const Guest guest = make_guest(world);
   std::vector<uint64_t> addresses;
