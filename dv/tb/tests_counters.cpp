@@ -227,46 +227,68 @@ TB_TEST(cnt_walk_restart) {
 
 TB_TEST(cnt_walk_cycles) {
   World& world = World::create(env);
-  Pages pages(world, 6);
+  Pages pages(world, 16);
   const int hart = kNumHarts - 1;
 
   Bank bank(world);
   bank.set(0, "WALK_CYCLES", cnt_select(kEvWalkCycles, 0));
   bank.set(1, "WALK", cnt_select(kEvWalk, hart));
+  bank.set(2, "WALK cluster", cnt_select(kEvWalk, 0, true));
   bank.clear();
 
-  // Each walk runs from its request handshake to its result handshake
+  // A walk counts from the cycle after its request handshake to the cycle of
+  // its result handshake, so each edge adds the walks in flight before it
   const Signal walk_valid("walk_valid");
   const Signal walk_ready("walk_ready");
   const Signal rsp_valid("walk_rsp_valid");
   const Signal rsp_ready("walk_rsp_ready");
-  uint64_t open = 0;
   uint64_t walks = 0;
+  uint64_t open = 0;
   uint64_t in_flight = 0;
   env.monitors.push_back([&] {
     env.dut().eval();
-    if (walk_valid.bit(hart) && walk_ready.bit(hart)) {
-      open = env.cycle();
-      ++walks;
+    in_flight += open;
+    for (int other = 0; other < kNumHarts; ++other) {
+      if (walk_valid.bit(other) && walk_ready.bit(other)) {
+        ++open;
+        ++walks;
+      }
+      if (rsp_valid.bit(other) && rsp_ready.bit(other)) --open;
     }
-    if (rsp_valid.bit(hart) && rsp_ready.bit(hart)) in_flight += env.cycle() - open;
   });
-  for (uint64_t va : pages.va) world.translate(hart, kDtlb, request(va, kDtlb));
-  env.monitors.pop_back();
+  auto compare = [&](const char* what, uint64_t hart_walks) {
+    env.run(kCounterLatency + 2);
+    const uint64_t cycles = bank.read(0);
+    if (open != 0) env.fail(format("%s: %llu walks still open", what, (unsigned long long)open));
+    if (bank.read(2) != walks || bank.read(1) != hart_walks) {
+      env.fail(format("%s: %llu walk handshakes, WALK reads %llu for the cluster and %llu for hart %d", what,
+                      (unsigned long long)walks, (unsigned long long)bank.read(2), (unsigned long long)bank.read(1),
+                      hart));
+    }
+    if (cycles != in_flight) {
+      env.fail(format("%s: WALK_CYCLES reads %llu, the handshakes give %llu for %llu walks", what,
+                      (unsigned long long)cycles, (unsigned long long)in_flight, (unsigned long long)walks));
+    }
+    report_figure(std::string("walk_cycles_") + what, double(cycles), "cycles");
+  };
 
-  // A walk counts from the cycle after its request handshake to the cycle of its result handshake
-  env.run(kCounterLatency + 2);
-  const uint64_t cycles = bank.read(0);
-  if (walks != pages.va.size() || bank.read(1) != walks) {
-    env.fail(format("%llu walk handshakes and %llu counted, expected %zu", (unsigned long long)walks,
-                    (unsigned long long)bank.read(1), pages.va.size()));
+  // Six walks of one hart, one at a time
+  for (int page = 0; page < 6; ++page) world.translate(hart, kDtlb, request(pages.va[page], kDtlb));
+  compare("serial", 6);
+
+  // Every hart at once, fetches and loads over all pages
+  bank.clear();
+  walks = in_flight = 0;
+  for (int other = 0; other < kNumHarts; ++other) {
+    for (int page = 0; page < 16; ++page) {
+      env.core(other, kDtlb).push(request(pages.va[page] + 0x40, kDtlb));
+      env.core(other, kItlb).push(request(pages.va[15 - page] + 0x80, kItlb));
+    }
   }
-  if (cycles != in_flight) {
-    env.fail(format("WALK_CYCLES reads %llu, the handshakes give %llu for %llu walks", (unsigned long long)cycles,
-                    (unsigned long long)in_flight, (unsigned long long)walks));
-  }
-  report_figure("walk_cycles_counted", double(cycles), "cycles");
-  report_figure("walk_cycles_at_handshakes", double(in_flight), "cycles");
+  world.drain();
+  env.monitors.pop_back();
+  if (walks < uint64_t(kNumHarts)) env.fail("fewer walks than harts");
+  compare("concurrent", 10);
 }
 
 // =============================================================================
