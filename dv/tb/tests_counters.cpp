@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <array>
+#include <memory>
 #include <vector>
 
 #include "tb_access.h"
@@ -649,6 +650,66 @@ TB_TEST(cnt_per_hart_cluster) {
     bank.clear();
     for (int hart = 0; hart < harts; ++hart) world.translate(hart, kDtlb, request(pages.va[0], kDtlb));
     bank.expect({{0, 0}, {2, uint64_t(harts)}}, "hart beyond the cluster");
+  }
+}
+
+// =============================================================================
+// Identities of the event list under random traffic
+// =============================================================================
+
+TB_TEST(cnt_identities) {
+  World& world = World::create(env);
+  Pages pages(world, 96);
+  Bank bank(world);
+  bank.set(0, "ITLB_LOOKUP", cnt_select(kEvItlbLookup, 0, true));
+  bank.set(1, "DTLB_LOOKUP", cnt_select(kEvDtlbLookup, 0, true));
+  bank.set(2, "ITLB_MISS", cnt_select(kEvItlbMiss, 0, true));
+  bank.set(3, "DTLB_MISS", cnt_select(kEvDtlbMiss, 0, true));
+  bank.set(4, "L2_LOOKUP", cnt_select(kEvL2Lookup, 0, true));
+  bank.set(5, "L2_MISS", cnt_select(kEvL2Miss, 0, true));
+  bank.set(6, "MERGED_MISS", cnt_select(kEvMergedMiss, 0, true));
+  bank.set(7, "WALK", cnt_select(kEvWalk, 0, true));
+  bank.clear();
+
+  // More pages than an L1 holds, so that hits and misses mix
+  const uint64_t per_port = 1500;
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    for (int port = 0; port < 2; ++port) {
+      CorePort& core = env.core(hart, port);
+      core.rate = 0.8;
+      auto issued = std::make_shared<uint64_t>(0);
+      core.source = [&env, &pages, issued, per_port, port](XlateReq& req) {
+        if (++*issued > per_port) return false;
+        req.va = pages.va[env.random(0, pages.va.size() - 1)] + (env.random(0, 511) << 3);
+        req.access = port == kItlb ? kFetch : kLoad;
+        return true;
+      };
+    }
+  }
+  world.drain(200000);
+  uint64_t accepted[2] = {};
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    for (int port = 0; port < 2; ++port) accepted[port] += env.core(hart, port).accepted;
+  }
+  env.run(kCounterLatency + 2);
+
+  std::array<uint64_t, kCounters> count{};
+  for (int counter = 0; counter < kCounters; ++counter) count[counter] = bank.read(counter);
+  const std::string counts = format("lookups %llu/%llu, misses %llu/%llu, L2 %llu lookups %llu misses, %llu merged, %llu walks",
+                                    (unsigned long long)count[0], (unsigned long long)count[1],
+                                    (unsigned long long)count[2], (unsigned long long)count[3],
+                                    (unsigned long long)count[4], (unsigned long long)count[5],
+                                    (unsigned long long)count[6], (unsigned long long)count[7]);
+  env.note(counts);
+  if (count[0] != accepted[kItlb] || count[1] != accepted[kDtlb]) {
+    env.fail(format("lookups counted %llu and %llu, the ports accepted %llu and %llu", (unsigned long long)count[0],
+                    (unsigned long long)count[1], (unsigned long long)accepted[kItlb],
+                    (unsigned long long)accepted[kDtlb]));
+  }
+  if (count[4] != count[2] + count[3]) env.fail("L2_LOOKUP is not ITLB_MISS + DTLB_MISS: " + counts);
+  if (count[5] != count[6] + count[7]) env.fail("L2_MISS is not MERGED_MISS + WALK without shootdowns: " + counts);
+  if (count[2] == 0 || count[2] >= count[0] || count[3] == 0 || count[3] >= count[1] || count[5] >= count[4]) {
+    env.fail("the traffic did not mix hits and misses: " + counts);
   }
 }
 
