@@ -350,9 +350,10 @@ Kind   Event                Detail
 
 The hart field of kinds 1, 2, 3 and 9 holds the hart whose TLB reported the
 error. A parity error is reported by every L1 lookup, L2 lookup, fill, probe
-and sweep that reads the entry, and the entry is invalidated. Two hits in one
-L1 lookup, or in one L2 lookup across both arrays, invalidate every entry that
-hit, and the request misses. An L2 operation that finds both a parity error
+and sweep that reads the entry, and the entry is invalidated. An L2 lookup
+that finds a parity error in any way it reads misses and walks, even when
+another way hits. Two hits in one L1 lookup, or in one L2 lookup across both
+arrays, invalidate every entry that hit, and the request misses. An L2 operation that finds both a parity error
 and two hits reports the parity error. Each array of a hart reports at most
 one error per cycle. A report that meets an earlier report of the same array
 still waiting for the log is dropped and counted as lost, as is a report that
@@ -419,12 +420,7 @@ An L2 lookup is made for every miss that an L1 TLB sends, so L2_LOOKUP
 equals the sum of ITLB_MISS and DTLB_MISS. An L2 miss either joins a
 waiting miss or takes a free miss entry of its own. PURGED does not count entries removed by a parity error, a
 multiple hit, a fill that replaces a copy of its page, or the flush of a hart
-that goes offline. In this release PURGED and OVERPURGED also leave out the
-L2 entries removed by a one-cycle clear of the slice's valid flops: every
-L2 entry removed by a GPA action, by an ALL action in scope S or with
-``every``, and the L2 fragments removed by an ADDR action. L2 entries removed
-by ADDR probes and by sweeps (ASID, VMID and ALL in scope VS) are counted.
-ACK_DROPPED counts nothing in a block built without the inter-cluster link.
+that goes offline. ACK_DROPPED counts nothing in a block built without the inter-cluster link.
 
 7.2 Command pages
 -----------------

@@ -187,6 +187,7 @@ module pt_top
   pt_sd_disp_t                  disp;
   logic [NUM_HARTS-1:0]         disp_targets;
   logic [NUM_HARTS-1:0]         agent_ready;
+  logic                         disp_fire;
   logic                         walker_purge_ready;
   logic [DSEQ_W-1:0]            last_dseq;
   logic [DSEQ_W-1:0]            walker_done_dseq;
@@ -224,7 +225,6 @@ module pt_top
 
   // Event counters
   pt_hart_event_t [NUM_HARTS-1:0] hart_event;
-  logic                         disp_xfer;
   logic                         walk_restart_event;
   logic                         sd_request_event_q;
   logic                         sd_timeout_event_q;
@@ -439,7 +439,7 @@ module pt_top
       .rst_ni             (rst_n),
       .online_i           (online[hart]),
       .offline_o          (offline[hart]),
-      .disp_valid_i       (disp_valid),
+      .disp_valid_i       (disp_fire),
       .disp_i             (disp),
       .disp_target_i      (disp_targets[hart]),
       .disp_ready_o       (agent_ready[hart]),
@@ -501,7 +501,7 @@ module pt_top
         event_q.walk        <= walk_valid[hart] && walk_ready[hart];
         event_q.walk_done   <= walk_rsp_valid[hart] && walk_rsp_ready[hart];
         event_q.stale_fill  <= l2_stale_event;
-        event_q.sd_action   <= disp_xfer && disp_targets[hart];
+        event_q.sd_action   <= disp_fire && disp_targets[hart];
         event_q.hold        <= hold;
         event_q.array_error <= 2'($countones(array_err_valid));
         event_q.purged      <= itlb_count.purged + dtlb_count.purged + l2_count.purged;
@@ -512,6 +512,14 @@ module pt_top
 
     assign hart_event[hart] = event_q;
   end
+
+  // ===========================================================================
+  // Dispatch broadcast
+  // ===========================================================================
+  // An action moves only when the walker and every targeted agent can take
+  // it. Each of them sees the transfer rather than the bare valid, so that a
+  // ready agent never takes an action again while another one stalls the bus.
+  assign disp_fire = disp_valid && walker_purge_ready && (agent_ready | ~disp_targets) == '1;
 
   // ===========================================================================
   // Walker
@@ -532,7 +540,7 @@ module pt_top
     .mem_o             (mem_req),
     .mem_rsp_valid_i   (mem_rsp_valid),
     .mem_rsp_i         (mem_rsp),
-    .purge_valid_i     (disp_valid),
+    .purge_valid_i     (disp_fire),
     .purge_ready_o     (walker_purge_ready),
     .purge_i           (disp),
     .purge_targets_i   (disp_targets),
@@ -711,8 +719,6 @@ module pt_top
   // ===========================================================================
   // Cluster events and lost error reports
   // ===========================================================================
-  assign disp_xfer = disp_valid && walker_purge_ready && (agent_ready | ~disp_targets) == '1;
-
   // The inter-cluster link is not built, so no acknowledgement is dropped yet
   assign ack_dropped_event = 1'b0;
 
@@ -722,7 +728,7 @@ module pt_top
       sd_timeout_event_q <= 1'b0;
       err_lost_q         <= '0;
     end else begin
-      sd_request_event_q <= disp_xfer && disp.first;
+      sd_request_event_q <= disp_fire && disp.first;
       sd_timeout_event_q <= err_valid[ERR_SRC_DIST] && err_ready[ERR_SRC_DIST]
                             && err[ERR_SRC_DIST].kind == ERR_SD_TIMEOUT;
       err_lost_q         <= {tlb_err_lost_all, tlb_err_lost};
