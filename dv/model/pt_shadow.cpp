@@ -139,10 +139,9 @@ namespace {
 struct Removal {
   bool removed = false;
   bool over = false;
-  bool wide = false;
 };
 
-// Whether one executed action removes an entry, as an overpurge, by a wide clear
+// Whether one executed action removes an entry, and whether as an overpurge
 Removal removal(const ShadowEntry& entry, const Action& action, bool l2) {
   Removal result;
   const uint64_t first = action.address & ~uint64_t{0xFFF};
@@ -150,9 +149,9 @@ Removal removal(const ShadowEntry& entry, const Action& action, bool l2) {
   switch (static_cast<SdKind>(action.kind)) {
     case SdKind::Addr: {
       // The L2 clears fragments from flops that hold no VMID or ASID
-      result.wide = l2 && entry.frag;
-      if (!scope_matches(entry, action, result.wide)) break;
-      if (action.use_asid && (entry.global || (!result.wide && entry.asid != action.asid))) break;
+      const bool any_context = l2 && entry.frag;
+      if (!scope_matches(entry, action, any_context)) break;
+      if (action.use_asid && (entry.global || (!any_context && entry.asid != action.asid))) break;
       result.removed = entry.frag || overlaps(entry, first, last);
       result.over = entry.frag;
       break;
@@ -164,23 +163,20 @@ Removal removal(const ShadowEntry& entry, const Action& action, bool l2) {
       result.removed = entry.virt && (action.every || l2 || entry.vmid == action.vmid) &&
                        (entry.gbig || entry.ghash == guest_frame_hash(first) || entry.ghash == guest_frame_hash(last));
       result.over = result.removed;
-      result.wide = l2;
       break;
     case SdKind::Vmid:
       result.removed = entry.virt && entry.vmid == action.vmid;
       break;
     case SdKind::All:
       result.removed = action.every || scope_matches(entry, action, false);
-      result.wide = l2 && (action.every || !action.scope_vs);
       break;
   }
-  result.wide = result.wide && result.removed;
   return result;
 }
 
 }  // namespace
 
-PurgeCount TlbShadow::apply(unsigned hart, const Action& requested, const std::vector<Action>& later) {
+PurgeCount TlbShadow::apply(unsigned hart, const Action& requested) {
   const Action action = executed_action(requested, build_);
   PurgeCount count;
   for (unsigned which = 0; which < 3; ++which) {
@@ -195,14 +191,6 @@ PurgeCount TlbShadow::apply(unsigned hart, const Action& requested, const std::v
       }
       ++count.purged;
       count.overpurged += result.over;
-      count.wide_purged += result.wide;
-      count.wide_overpurged += result.wide && result.over;
-
-      // A wide clear of a later action of the request may remove the entry first
-      bool raced = false;
-      for (const Action& next : later) raced = raced || (l2 && !result.wide && removal(entry, executed_action(next, build_), l2).wide);
-      count.raced_purged += raced;
-      count.raced_overpurged += raced && result.over;
     }
     entries.swap(kept);
   }

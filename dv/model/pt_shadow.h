@@ -34,23 +34,9 @@ struct PurgeCount {
   uint64_t purged = 0;
   uint64_t overpurged = 0;
 
-  // The part of both removed from the L2 by a one-cycle clear of its valid
-  // flops (GPA, ALL in scope S or with every, fragments for ADDR)
-  uint64_t wide_purged = 0;
-  uint64_t wide_overpurged = 0;
-
-  // L2 entries removed by a probe or sweep that a wide clear of a later action
-  // of the same request also removes; either may take the entry first
-  uint64_t raced_purged = 0;
-  uint64_t raced_overpurged = 0;
-
   PurgeCount& operator+=(const PurgeCount& other) {
     purged += other.purged;
     overpurged += other.overpurged;
-    wide_purged += other.wide_purged;
-    wide_overpurged += other.wide_overpurged;
-    raced_purged += other.raced_purged;
-    raced_overpurged += other.raced_overpurged;
     return *this;
   }
 };
@@ -75,9 +61,8 @@ class TlbShadow {
   // A successful answer on a port (0 ITLB, 1 DTLB); an L1 hit leaves the L2 alone
   void note_answer(unsigned hart, int port, const WalkResult& walk, bool vs_bare, bool l1_hit);
 
-  // One action on one hart, followed by the later actions of its request:
-  // removes the covered entries and counts them
-  PurgeCount apply(unsigned hart, const Action& action, const std::vector<Action>& later = {});
+  // One executed action on one hart: removes the covered entries and counts them
+  PurgeCount apply(unsigned hart, const Action& action);
 
   // Every entry of the hart is gone (reset, offline flush)
   void clear(unsigned hart);

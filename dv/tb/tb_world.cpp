@@ -293,18 +293,12 @@ void World::check_purge_counts() {
   env.run(kCounterLatency + 2);
   const uint64_t purged = read_counter(kPurgedCounter);
   const uint64_t overpurged = read_counter(kOverpurgedCounter);
-  const model::PurgeCount& count = purges_expected;
-  const uint64_t high_purged = count.purged - (every_removal ? 0 : count.wide_purged);
-  const uint64_t high_overpurged = count.overpurged - (every_removal ? 0 : count.wide_overpurged);
-  const uint64_t low_purged = high_purged - (every_removal ? 0 : count.raced_purged);
-  const uint64_t low_overpurged = high_overpurged - (every_removal ? 0 : count.raced_overpurged);
-  if (purged < low_purged || purged > high_purged || overpurged < low_overpurged || overpurged > high_overpurged) {
-    env.fail(format("after %d shootdowns PURGED reads %llu and OVERPURGED %llu, expected %llu to %llu and %llu to %llu",
+  if (purged != purges_expected.purged || overpurged != purges_expected.overpurged) {
+    env.fail(format("after %d shootdowns PURGED reads %llu and OVERPURGED %llu, expected %llu and %llu",
                     int(std::count_if(shootdowns.begin(), shootdowns.end(),
                                       [](const Shootdown& shootdown) { return shootdown.completed; })),
-                    (unsigned long long)purged, (unsigned long long)overpurged, (unsigned long long)low_purged,
-                    (unsigned long long)high_purged, (unsigned long long)low_overpurged,
-                    (unsigned long long)high_overpurged));
+                    (unsigned long long)purged, (unsigned long long)overpurged,
+                    (unsigned long long)purges_expected.purged, (unsigned long long)purges_expected.overpurged));
   }
   env.note(format("PURGED %llu, OVERPURGED %llu", (unsigned long long)purged, (unsigned long long)overpurged));
   ++purge_checks;
@@ -323,11 +317,7 @@ void World::apply_to_shadow(const Shootdown& shootdown) {
       purges_expected += shadow->apply(hart, all);
       continue;
     }
-    const std::vector<model::Action>& actions = shootdown.request.actions;
-    for (size_t index = 0; index < actions.size(); ++index) {
-      const std::vector<model::Action> later(actions.begin() + index + 1, actions.end());
-      purges_expected += shadow->apply(hart, actions[index], later);
-    }
+    for (const model::Action& action : shootdown.request.actions) purges_expected += shadow->apply(hart, action);
   }
 }
 

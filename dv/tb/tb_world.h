@@ -174,12 +174,9 @@ class World {
   // Purge counts: the shadow follows the TLB contents from the answers, and
   // after each completion the cluster's PURGED and OVERPURGED counters must
   // equal its counts. Only for tests whose TLB contents the answers decide.
-  // Unless every_removal is set, the L2 entries removed by one-cycle clears
-  // are left out, as the counters of this release do.
   std::unique_ptr<model::TlbShadow> shadow;
   model::PurgeCount purges_expected;
   int purge_checks = 0;
-  bool every_removal = false;
   void track_purges();
   void check_purge_counts();
 

@@ -437,14 +437,10 @@ TB_TEST(cnt_hold_cycles) {
 // Purged and overpurged entries: fragment clear
 // =============================================================================
 
-namespace {
-
-// Counted as the specification counts them in this release, or every removal
-void purge_fragments(Env& env, bool every_removal) {
+TB_TEST(cnt_purge_fragments) {
   World& world = World::create(env);
   need_hyp(env);
   world.track_purges();
-  world.every_removal = every_removal;
   model::PtBuilder& builder = world.builder;
   const int hart = 1 % kNumHarts;
 
@@ -520,22 +516,14 @@ void purge_fragments(Env& env, bool every_removal) {
   if (world.purge_checks != int(steps.size())) env.fail("purge counts were not checked after every shootdown");
 }
 
-}  // namespace
-
-TB_TEST(cnt_purge_fragments) { purge_fragments(env, false); }
-TB_TEST(cnt_purge_fragments_all) { purge_fragments(env, true); }
-
 // =============================================================================
 // Purged and overpurged entries: guest hash collision
 // =============================================================================
 
-namespace {
-
-void purge_gpa_hash(Env& env, bool every_removal) {
+TB_TEST(cnt_purge_gpa_hash) {
   World& world = World::create(env);
   need_hyp(env);
   world.track_purges();
-  world.every_removal = every_removal;
   model::PtBuilder& builder = world.builder;
   const int hart = 0;
 
@@ -590,11 +578,6 @@ void purge_gpa_hash(Env& env, bool every_removal) {
   world.translate(hart, kDtlb, req, &latency);
   if (latency != 2) env.fail(format("entry of another guest hash took %llu cycles", (unsigned long long)latency));
 }
-
-}  // namespace
-
-TB_TEST(cnt_purge_gpa_hash) { purge_gpa_hash(env, false); }
-TB_TEST(cnt_purge_gpa_hash_all) { purge_gpa_hash(env, true); }
 
 // =============================================================================
 // Per hart and summed over the cluster
