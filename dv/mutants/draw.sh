@@ -2,10 +2,10 @@
 # =============================================================================
 # draw.sh : draws mutant lines and faults for one unit
 # =============================================================================
-# Usage: draw.sh UNIT TEST COUNT SEED
-# Appends COUNT rows to mutants.tsv for the RTL files of UNIT: half from
-# control lines (valid, ready, state, hold, enables, counters) and the rest
-# from other logic. Candidates are logic lines only: no comments,
+# Usage: draw.sh UNIT TEST COUNT SEED [CONTROL]
+# Appends COUNT rows to mutants.tsv for the RTL files of UNIT: CONTROL of them
+# (half by default) from control lines (valid, ready, state, hold, enables,
+# counters) and the rest from other logic. Candidates are logic lines only: no comments,
 # declarations, port connections, assertions or constant reset values.
 set -euo pipefail
 
@@ -72,7 +72,7 @@ pattern='valid|ready|state|hold|busy|done|stall|grant|_en|flush|stale|count|take
 control="$(grep -E "$pattern" "$candidates" || true)"
 data="$(grep -v -E "$pattern" "$candidates" || true)"
 
-half=$(( (count + 1) / 2 ))
+half="${5:-$(( (count + 1) / 2 ))}"
 pick() {
   printf '%s\n' "$1" | grep -v '^$' \
     | shuf -n "$2" --random-source=<(openssl enc -aes-256-ctr -pass pass:"$seed$3" -nosalt < /dev/zero 2> /dev/null)
