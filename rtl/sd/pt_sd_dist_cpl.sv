@@ -30,6 +30,12 @@ module pt_sd_dist_cpl
   input logic [               2:0] resolve_cluster_i,
   input logic [2*HARTS_PER_CL-1:0] resolve_word_i,
 
+  // Status word read for a REQ, answer the next cycle
+  input  logic                      peek_i,
+  input  logic [        SLOT_W-1:0] peek_slot_i,
+  input  logic [               2:0] peek_cluster_i,
+  output logic [2*HARTS_PER_CL-1:0] peek_word_o,
+
   // Requests ready to complete and their state
   input  logic [SLOTS-1:0]                   ready_i,
   input  logic                               room_i,
@@ -201,10 +207,12 @@ module pt_sd_dist_cpl
     end
   end
 
-  // Hand-off writes go first, then ACK words, and completion reads wait
+  // Hand-off writes go first, then ACK words and REQ reads, and completion
+  // reads wait
   assign read_cluster = lowest(mask_q);
-  assign word_read    = state_q == CPL_GATHER && mask_q != '0 && !word_write && !resolve_i;
-  assign ram_req      = word_write || resolve_i || word_read;
+  assign word_read    = state_q == CPL_GATHER && mask_q != '0 && !word_write && !resolve_i &&
+                        !peek_i;
+  assign ram_req      = word_write || resolve_i || peek_i || word_read;
   assign ram_we       = word_write || resolve_i;
 
   always_comb begin
@@ -215,8 +223,12 @@ module pt_sd_dist_cpl
     end else if (resolve_i) begin
       ram_addr  = {resolve_slot_i, resolve_cluster_i};
       ram_wdata = resolve_word_i;
+    end else if (peek_i) begin
+      ram_addr = {peek_slot_i, peek_cluster_i};
     end
   end
+
+  assign peek_word_o = ram_rdata;
 
   pt_ram_1rw #(
       .DEPTH(SLOTS * MAX_CLUSTERS),
@@ -412,6 +424,7 @@ module pt_sd_dist_cpl
              resolve_i |-> !word_write && (state_q != CPL_GATHER || slot_q != resolve_slot_i))
   `PT_ASSERT(cpl_rsp_slot, wr_rsp_valid_i |-> wr_rsp_i.tag[SLOT_W] == b_seen_q[rsp_slot])
   `PT_ASSERT(cpl_one_read, read_q |-> !gather_first_q)
+  `PT_ASSERT(cpl_peek_alone, peek_i |-> !word_write && !resolve_i)
   `PT_ASSERT(cpl_rsp_not_picked, wr_rsp_valid_i && pick |-> rsp_slot != pick_slot)
 
   `PT_COVER(cpl_pick_in_record, pick && state_q == CPL_RECORD)
