@@ -1,0 +1,1 @@
+${PT_ROOT}/dv/unit/xc/tb_xc.sv
