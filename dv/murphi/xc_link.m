@@ -17,13 +17,15 @@ const
   CAP      : 4;       -- flits in flight per cluster pair and channel
 
   FIX_DRAIN      : true;   -- HELLO_ACK waits until the sender's contexts are free
-  FIX_HEAD_HUNT  : true;   -- receiver drops flits until a head flit
   FIX_REQ_FENCE  : true;   -- HELLO_ACK on both channels, REQs dropped until it
   FIX_RESEND     : true;   -- HELLO sends unacknowledged REQs again, not skipped
   FIX_HELLO_BOTH : true;   -- HELLO on both channels, acted on when both are in
   FIX_REHELLO    : true;   -- HELLO from a peer still to answer sends HELLO again
 
+  -- Without the fences (FIX_REQ_FENCE, FIX_HELLO_BOTH false) a receiver drops
+  -- a REQ that meets a busy context. FLUSH is for runs with two resets.
   BUSY_DROP      : false;  -- a REQ meeting a busy context is dropped, not an error
+  FLUSH          : false;  -- fabric drops flits toward a cluster left from before its reset
 
 type
   cluster_t : scalarset(CLUSTERS);
@@ -501,30 +503,28 @@ ruleset s : cluster_t; c : cluster_t do
   begin
     f := chan[s][c][VC_REQ].flit[0];
     pop_flit(s, c, VC_REQ);
-    if !cl[c].peer[s].taking & (f.kind = F_REQ | f.kind = F_BODY) then
-      -- sent before the peer saw HELLO
-    elsif !cl[c].peer[s].taking & f.kind = F_HELLO_ACK then
-      cl[c].peer[s].taking := true;
-    else
     switch f.kind
     case F_REQ:
       close_partial(c, s);
       t := f.tracker;
-      if FIX_REQ_FENCE & f.gen != gen[c] then
-        error "REQ sent before the receiver's reset accepted";
-      end;
-      if cl[c].peer[s].ctx[t].state != X_FREE then
+      if !cl[c].peer[s].taking then
+        -- sent before the peer took our HELLO
+        cl[c].peer[s].skip := true;
+      elsif cl[c].peer[s].ctx[t].state != X_FREE then
         if !BUSY_DROP then
           error "REQ with no free context";
         end;
         cl[c].peer[s].skip := true;
       else
-      cl[c].peer[s].ctx[t].state   := X_HEAD;
-      cl[c].peer[s].ctx[t].seq     := f.seq;
-      cl[c].peer[s].ctx[t].req     := f.req;
-      cl[c].peer[s].ctx[t].dropped := false;
-      cl[c].peer[s].open     := true;
-      cl[c].peer[s].open_trk := t;
+        if FIX_REQ_FENCE & f.gen != gen[c] then
+          error "REQ sent before the receiver's reset accepted";
+        end;
+        cl[c].peer[s].ctx[t].state   := X_HEAD;
+        cl[c].peer[s].ctx[t].seq     := f.seq;
+        cl[c].peer[s].ctx[t].req     := f.req;
+        cl[c].peer[s].ctx[t].dropped := false;
+        cl[c].peer[s].open     := true;
+        cl[c].peer[s].open_trk := t;
       end;
 
     case F_BODY:
@@ -534,7 +534,7 @@ ruleset s : cluster_t; c : cluster_t do
         cl[c].peer[s].ctx[cl[c].peer[s].open_trk].state := X_DISPATCH;
         cl[c].peer[s].open := false;
         undefine cl[c].peer[s].open_trk;
-      elsif !FIX_HEAD_HUNT then
+      elsif FIX_REQ_FENCE & cl[c].peer[s].taking then
         error "body flit without a head";
       end;
 
@@ -546,13 +546,13 @@ ruleset s : cluster_t; c : cluster_t do
       end;
 
     case F_HELLO_ACK:
-      if !FIX_REHELLO | !FIX_REQ_FENCE then
+      if !FIX_REQ_FENCE then
         error "HELLO_ACK on the REQ channel";
       end;
+      cl[c].peer[s].taking := true;
 
     else
       error "unexpected flit on the REQ channel";
-    end;
     end;
   end;
 
@@ -651,6 +651,12 @@ ruleset c : cluster_t do
         cl[c].peer[d].ready  := false;
         cl[c].peer[d].taking := !FIX_REQ_FENCE;
         cl[c].peer[d].hello  := true;
+        if FLUSH then
+          for vc : vc_t do
+            undefine chan[d][c][vc];
+            chan[d][c][vc].count := 0;
+          end;
+        end;
       end;
     end;
   end;
