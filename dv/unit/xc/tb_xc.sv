@@ -863,7 +863,7 @@ module tb_xc;
               if (ctx_table[u][c].state != C_FREE) ctx_table[u][c].dropped = 1'b1;
               ctx_table[u][c].spare = 1'b0;
             end
-            foreach (acks_due[u][k]) acks_due[u][k].dropped = 1'b1;
+            for (int k = 0; k < acks_due[u].size(); k++) acks_due[u][k].dropped = 1'b1;
           end else if (head.msg == XC_MSG_REQ) begin
             automatic pt_xc_req_head_t req = rx_flit[u];
             automatic int unsigned c = context_of(cluster_of(u), req.src, req.tracker);
@@ -943,7 +943,7 @@ module tb_xc;
           if (ctx_table[u][c].state != C_FREE &&
               !(ctx_table[u][c].dropped && ctx_table[u][c].state == C_ARRIVED)) busy = 1'b1;
         end
-        foreach (acks_due[u][k]) begin
+        for (int k = 0; k < acks_due[u].size(); k++) begin
           if (!acks_due[u][k].dropped) busy = 1'b1;
         end
       end
@@ -1111,6 +1111,26 @@ module tb_xc;
   initial begin
     trace          = $test$plusargs("trace");
     rst_n          = '0;
+    rx_valid       = '0;
+    rx_flit        = '0;
+    rx_vc          = '0;
+    rx_head        = '0;
+    rx_tail        = '0;
+    take_ready     = '0;
+    act_grant      = '0;
+    act_data       = '0;
+    res_ready      = '0;
+    err_ready      = '0;
+    cancel_valid   = '0;
+    cancel_slot    = '0;
+    rmt_ready      = '0;
+    rd_valid       = '0;
+    rd_ctx         = '0;
+    rd_index       = '0;
+    ack_valid      = '0;
+    ack_ctx        = '0;
+    ack_word       = '0;
+    for (int u = 0; u < UNITS; u++) credit_next[u] = '0;
     stall_ready    = 1'b0;
     fabric_delay   = 3;
     ack_delay      = 8;
