@@ -600,7 +600,13 @@ module tb_xc;
     int unsigned          ready_at;
     bit                   owed;       // a credit goes back to the sender
     bit                   extra;      // a copy the fabric added
+    bit                   junk;       // a malformed message the fabric added
   } fabric_flit_t;
+
+  typedef struct {
+    int unsigned  vc;
+    fabric_flit_t f;
+  } junk_flit_t;
 
   fabric_flit_t fabric     [UNITS][2][$];
   int unsigned  in_use     [UNITS][2];
@@ -609,6 +615,9 @@ module tb_xc;
   int unsigned  dups       [UNITS];
   int unsigned  dups_taken [UNITS];
   logic [1:0]   credit_next[UNITS];
+  bit           mid        [UNITS][2];    // the sender is inside a message
+  junk_flit_t   junk_q     [UNITS][$];    // malformed messages to add, by source
+  logic [UNITS-1:0] rx_junk;
 
   for (genvar u = 0; u < UNITS; u++) begin : g_fabric
     always_comb tx_credit[u] = credit_next[u];
@@ -620,22 +629,36 @@ module tb_xc;
         for (int vc = 0; vc < 2; vc++) begin
           for (int i = 0; i < fabric[u][vc].size(); i++) fabric[u][vc][i].owed = 1'b0;
           in_use[u][vc] = 0;
+          mid[u][vc]    = 1'b0;
         end
       end else if (tx_valid[u]) begin
         automatic int vc = tx_vc[u];
         automatic pt_xc_head_t head = tx_flit[u];
         check(in_use[u][vc] < LINK_DEPTH, $sformatf("unit %0d sent VC %0d without a credit", u, vc));
         in_use[u][vc]++;
+        mid[u][vc] = !tx_tail[u];
         fabric[u][vc].push_back('{flit: tx_flit[u], head: tx_head[u], tail: tx_tail[u],
                                   ready_at: cycle + 1 + $urandom_range(0, fabric_delay),
-                                  owed: 1'b1, extra: 1'b0});
+                                  owed: 1'b1, extra: 1'b0, junk: 1'b0});
         if (tx_head[u] && vc == XC_VC_ACK && head.msg == XC_MSG_ACK && tx_tail[u] &&
             $urandom_range(0, 99) < dup_percent) begin
           fabric[u][vc].push_back('{flit: tx_flit[u], head: 1'b1, tail: 1'b1,
                                     ready_at: cycle + 1 + $urandom_range(0, 4 * fabric_delay),
-                                    owed: 1'b0, extra: 1'b1});
+                                    owed: 1'b0, extra: 1'b1, junk: 1'b0});
           dups[u]++;
         end
+      end
+
+      // A malformed message goes in whole, between two messages of its channel
+      if (junk_q[u].size() != 0 && !mid[u][junk_q[u][0].vc]) begin
+        automatic int unsigned vc = junk_q[u][0].vc;
+        automatic bit last;
+        do begin
+          automatic junk_flit_t j = junk_q[u].pop_front();
+          j.f.ready_at = cycle + 1;
+          fabric[u][vc].push_back(j.f);
+          last = junk_q[u].size() == 0 || junk_q[u][0].f.head;
+        end while (!last);
       end
     end
   end
@@ -652,6 +675,7 @@ module tb_xc;
       rx_vc[u]    <= 1'($urandom);
       rx_head[u]  <= 1'($urandom);
       rx_tail[u]  <= 1'($urandom);
+      rx_junk[u]  <= 1'b0;
       if (!rst_n[u]) begin
         rx_credits[u][0] = LINK_DEPTH;
         rx_credits[u][1] = LINK_DEPTH;
@@ -666,7 +690,7 @@ module tb_xc;
         if (vc_pick < 0 && fabric[S][vc].size() != 0 && fabric[S][vc][0].ready_at <= cycle) begin
           automatic fabric_flit_t f = fabric[S][vc][0];
           automatic pt_xc_head_t head = f.flit;
-          if (f.head) dropping[S][vc] = head.dst != cluster_of(u);
+          if (f.head) dropping[S][vc] = head.dst != cluster_of(u) && !f.junk;
           if (dropping[S][vc] || !rst_n[u]) begin
             void'(fabric[S][vc].pop_front());
             if (f.owed && rst_n[S]) begin
@@ -686,6 +710,7 @@ module tb_xc;
         rx_vc[u]    <= 1'(vc_pick);
         rx_head[u]  <= f.head;
         rx_tail[u]  <= f.tail;
+        rx_junk[u]  <= f.junk;
         if (f.owed && rst_n[S]) begin
           credit_next[S][vc_pick] <= 1'b1;
           in_use[S][vc_pick]--;
@@ -846,7 +871,7 @@ module tb_xc;
           ctx_table[u][c].spare   = 1'b0;
         end
         acks_due[u].delete();
-      end else if (rx_valid[u]) begin
+      end else if (rx_valid[u] && !rx_junk[u]) begin
         automatic pt_xc_head_t head = rx_flit[u];
         if (trace && rx_head[u]) $display("%0d: unit %0d gets %s vc %0d flit %h", cycle, u,
                                           head.msg.name(), rx_vc[u], rx_flit[u]);
@@ -952,6 +977,83 @@ module tb_xc;
                            40 * SETTLE));
     repeat (50) @(posedge clk);
   endtask
+
+  // Malformed messages toward unit u, none of which may take effect
+  function automatic void junk_flit(input int unsigned u, input int unsigned vc,
+                                    input logic [63:0] flit, input bit head, input bit tail);
+    junk_q[1-u].push_back('{vc: vc, f: '{flit: flit, head: head, tail: tail, ready_at: 0,
+                                         owed: 1'b0, extra: 1'b0, junk: 1'b1}});
+  endfunction
+
+  function automatic logic [63:0] junk_req(input int unsigned u, input logic [2:0] src,
+                                           input logic [2:0] dst, input int unsigned count);
+    pt_xc_req_head_t req;
+    req         = '0;
+    req.msg     = XC_MSG_REQ;
+    req.src     = src;
+    req.dst     = dst;
+    req.tracker = 1'($urandom);
+    req.seq     = 16'hdead;
+    req.count   = 4'(count);
+    req.harts   = 16'h0001;
+    return req;
+  endfunction
+
+  function automatic void add_junk(input int unsigned u);
+    logic [2:0] own = cluster_of(u);
+    logic [2:0] src = peer_of(u);
+    pt_xc_ack_t ack;
+    pt_xc_head_t other;
+    ack         = '0;
+    ack.msg     = XC_MSG_ACK;
+    ack.src     = src;
+    ack.dst     = own;
+    ack.tracker = 1'($urandom);
+    ack.seq     = 16'hbeef;
+    ack.status  = '1;
+    other       = '0;
+    other.src   = src;
+    other.dst   = own;
+    case ($urandom_range(0, 10))
+      0: begin  // REQ for another cluster
+        junk_flit(u, XC_VC_REQ, junk_req(u, src, SILENT, 1), 1'b1, 1'b0);
+        junk_flit(u, XC_VC_REQ, 64'($urandom), 1'b0, 1'b0);
+        junk_flit(u, XC_VC_REQ, 64'($urandom), 1'b0, 1'b1);
+      end
+      1: begin  // REQ from the own cluster
+        junk_flit(u, XC_VC_REQ, junk_req(u, own, own, 1), 1'b1, 1'b0);
+        junk_flit(u, XC_VC_REQ, 64'($urandom), 1'b0, 1'b0);
+        junk_flit(u, XC_VC_REQ, 64'($urandom), 1'b0, 1'b1);
+      end
+      2: begin  // unknown type
+        other.msg = pt_xc_msg_e'(4'd7);
+        junk_flit(u, XC_VC_REQ, other, 1'b1, 1'b1);
+      end
+      3: junk_flit(u, XC_VC_REQ, ack, 1'b1, 1'b1);  // ACK on the REQ channel
+      4: begin  // REQ head on the ACK channel
+        junk_flit(u, XC_VC_ACK, junk_req(u, src, own, 1), 1'b1, 1'b1);
+      end
+      5: junk_flit(u, XC_VC_REQ, junk_req(u, src, own, 0), 1'b1, 1'b1);  // no action
+      6: begin  // nine actions
+        junk_flit(u, XC_VC_REQ, junk_req(u, src, own, 9), 1'b1, 1'b0);
+        for (int i = 0; i < 18; i++) junk_flit(u, XC_VC_REQ, 64'($urandom), 1'b0, i == 17);
+      end
+      7: begin  // tail early
+        junk_flit(u, XC_VC_REQ, junk_req(u, src, own, 2), 1'b1, 1'b0);
+        junk_flit(u, XC_VC_REQ, 64'($urandom), 1'b0, 1'b0);
+        junk_flit(u, XC_VC_REQ, 64'($urandom), 1'b0, 1'b1);
+      end
+      8: begin  // tail late
+        junk_flit(u, XC_VC_REQ, junk_req(u, src, own, 1), 1'b1, 1'b0);
+        for (int i = 0; i < 4; i++) junk_flit(u, XC_VC_REQ, 64'($urandom), 1'b0, i == 3);
+      end
+      9: begin  // HELLO without its tail mark
+        other.msg = XC_MSG_HELLO;
+        junk_flit(u, XC_VC_REQ, other, 1'b1, 1'b0);
+      end
+      default: junk_flit(u, XC_VC_ACK, ack, 1'b1, 1'b0);  // ACK without its tail mark
+    endcase
+  endfunction
 
   task automatic traffic(input int unsigned count, input int unsigned gap);
     int unsigned rung;
@@ -1064,6 +1166,26 @@ module tb_xc;
     finish_test("double", fails_before);
   endtask
 
+  // Malformed messages between real ones: no dispatch, answer or HELLO from them
+  task automatic test_junk();
+    int unsigned fails_before = checks_failed;
+    int unsigned hellos_before = hellos[0] + hellos[1];
+    int unsigned done_before = resolved[0] + resolved[1];
+    int unsigned issued_before = issued[0] + issued[1];
+    fork
+      traffic(40, 4);
+      for (int i = 0; i < 60; i++) begin
+        add_junk($urandom_range(0, 1));
+        repeat ($urandom_range(2, 30)) @(posedge clk);
+      end
+    join
+    drain("junk");
+    check(hellos[0] + hellos[1] == hellos_before, "junk: a malformed message acted as HELLO");
+    check(resolved[0] + resolved[1] - done_before == issued[0] + issued[1] - issued_before,
+          "junk: every request answered");
+    finish_test("junk", fails_before);
+  endtask
+
   // One unit resets under traffic; the other re-sends and completes
   task automatic test_reset(input int unsigned rounds);
     int unsigned fails_before = checks_failed;
@@ -1165,6 +1287,7 @@ module tb_xc;
       tx_asm[u].open    = 1'b0;
       rx_asm[u].open    = 1'b0;
       for (int vc = 0; vc < 2; vc++) begin
+        mid[u][vc]        = 1'b0;
         in_use[u][vc]     = 0;
         rx_credits[u][vc] = LINK_DEPTH;
         dropping[u][vc]   = 1'b0;
@@ -1193,6 +1316,7 @@ module tb_xc;
     test_silent();
     test_late();
     test_double();
+    test_junk();
     test_reset(8);
     test_both_reset(4);
 
