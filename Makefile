@@ -14,9 +14,6 @@ FLIST_native := $(PT_ROOT)/rtl/pt_native.f
 LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
-
-# Unit testbenches with open faults, listed as known issues and run alone
-UNIT_XFAIL := xc
 SEED      ?= 1
 
 .PHONY: all lint elab synth test unit refmodel top spike mutants model clean
@@ -57,7 +54,7 @@ synth-%:
 # =============================================================================
 test: unit refmodel top spike
 
-unit: $(addprefix unit-,$(filter-out $(UNIT_XFAIL),$(UNIT_TESTS)))
+unit: $(addprefix unit-,$(UNIT_TESTS))
 
 unit-%:
 	mkdir -p $(BUILD)/unit

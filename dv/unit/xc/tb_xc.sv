@@ -798,6 +798,9 @@ module tb_xc;
               if (acks_due[u][k].dropped) acks_due[u].delete(k);
             end
             answers[u]++;
+          end else if (head.msg == XC_MSG_HELLO) begin
+            // Copy of HELLO behind the ACKs sent before the reset
+            check(head.dst != cluster_of(u), $sformatf("unit %0d HELLO to itself", u));
           end else begin
             check(1'b0, $sformatf("unit %0d ACK-channel message %0d to cluster %0d", u, head.msg,
                                   head.dst));
