@@ -15,7 +15,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 
-# Unit testbenches that find a known issue, left out of make unit and run alone
+# Unit testbenches that find a known issue: run and reported, never failing
 UNIT_XFAIL := xc
 SEED      ?= 1
 
@@ -96,7 +96,14 @@ netlist-test: $(NETLIST)
 # =============================================================================
 test: unit refmodel top spike
 
-unit: $(addprefix unit-,$(filter-out $(UNIT_XFAIL),$(UNIT_TESTS)))
+unit: $(addprefix unit-,$(filter-out $(UNIT_XFAIL),$(UNIT_TESTS))) $(addprefix xfail-unit-,$(UNIT_XFAIL))
+
+xfail-unit-%:
+	@rm -f $(BUILD)/unit/$*.log
+	@-$(MAKE) -s unit-$* > /dev/null 2>&1
+	@summary="$$(grep -h -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*.log 2> /dev/null | tail -1)"; \
+	  [ -n "$$summary" ] || { echo "unit-$*: no result"; exit 1; }; \
+	  echo "unit-$* (known issue): $$summary"
 
 unit-%:
 	mkdir -p $(BUILD)/unit

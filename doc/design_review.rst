@@ -78,7 +78,7 @@ protocol models as ``model-NAME``.
      - Serious
      - End-to-end flow control with reserved remote contexts and trackers.
        Local dispatch never waits for the link.
-     - Not built yet (inter-cluster unit)
+     - xc_silent_peer, chip_blocked, model-xc_link
    * - 8
      - A late acknowledgement of a timed-out request was taken for a newer
        request with the same slot and generation.
@@ -86,7 +86,8 @@ protocol models as ``model-NAME``.
      - Trackers are freed only by their own acknowledgement. Local
        acknowledgements carry the dispatch sequence number as well as the
        slot.
-     - Not built yet (inter-cluster unit). Local acks: unit-sd
+     - xc_late_ack, xc_bad_acks, unit-xc, model-xc_link. Local acks:
+       unit-sd
    * - 9
      - Two reserved credits could not carry the writes of two overlapping
        requests within 40 cycles.
