@@ -65,6 +65,16 @@ module tb_regs;
     forever #5 clk = !clk;
   end
 
+  // The cluster sum is also checked at a hart count that is not a multiple
+  // of its group of four, where the last group is only partly filled.
+  tb_event_sum #(
+    .N(3),
+    .W(2)
+  ) u_event_sum (
+    .clk_i (clk),
+    .rst_ni(rst_n)
+  );
+
   pt_regs #(
     .NUM_HARTS(NUM_HARTS),
     .NUM_ERR  (NUM_ERR),
