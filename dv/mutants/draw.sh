@@ -68,6 +68,13 @@ for file in $files; do
   ' "$file" >> "$candidates"
 done
 
+# Lines that already hold a mutant are not drawn again
+taken="$(mktemp)"
+trap 'rm -f "$candidates" "$taken"' EXIT
+grep -v -E '^(#|id)' "$table" | awk -F'\t' '{ printf "%s:%s:%s\n", $3, $4, $6 }' > "$taken"
+grep -v -F -x -f "$taken" "$candidates" > "$candidates.new" || true
+mv "$candidates.new" "$candidates"
+
 pattern='valid|ready|state|hold|busy|done|stall|grant|_en|flush|stale|count|take|push|pop|fire|load'
 control="$(grep -E "$pattern" "$candidates" || true)"
 data="$(grep -v -E "$pattern" "$candidates" || true)"
