@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 SEED      ?= 1
 
-.PHONY: all lint elab synth test unit refmodel top spike mutants model clean
+.PHONY: all lint elab synth test unit refmodel top spike mutants model formal clean
 
 all: lint elab test
 
@@ -82,6 +82,25 @@ MUTANT_TESTS ?= unit-axi unit-regs unit-sd unit-l1tlb unit-l2tlb unit-walker uni
 
 mutants:
 	$(PT_ROOT)/dv/mutants/run.sh $(MUTANT_TESTS)
+
+# =============================================================================
+# Formal proofs, outside CI
+# =============================================================================
+FORMAL_PROOFS := $(basename $(notdir $(wildcard $(PT_ROOT)/dv/formal/*.sby)))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+
+formal-%:
+	mkdir -p $(BUILD)/formal
+	cd $(PT_ROOT) && sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	  || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
+	@grep -h -E 'DONE' $(BUILD)/formal/$*.log
+
+# The same properties as concurrent assertions, under random stimulus
+formal-sim:
+	mkdir -p $(BUILD)/formal
+	$(call sim_sv,$(FLIST_hyp) $(PT_ROOT)/dv/formal/tb_formal.f,tb_formal,$(SEED),$(BUILD)/formal/tb_formal.log)
+	@tail -1 $(BUILD)/formal/tb_formal.log
 
 # =============================================================================
 # Protocol models, outside CI
