@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 SEED      ?= 1
 
-.PHONY: all lint elab synth test unit refmodel top spike mutants model formal clean
+.PHONY: all lint elab synth test unit refmodel top spike mutants model coverage formal clean
 
 all: lint elab test
 
@@ -84,9 +84,12 @@ mutants:
 	$(PT_ROOT)/dv/mutants/run.sh $(MUTANT_TESTS)
 
 # =============================================================================
-# Formal proofs, outside CI
+# Line and branch coverage, and formal proofs, outside CI
 # =============================================================================
 FORMAL_PROOFS := $(basename $(notdir $(wildcard $(PT_ROOT)/dv/formal/*.sby)))
+
+coverage:
+	$(MAKE) -f $(PT_ROOT)/dv/coverage/coverage.mk coverage
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
 

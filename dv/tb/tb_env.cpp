@@ -6,6 +6,11 @@
 
 #include <cstdarg>
 #include <cstdio>
+#include <cstdlib>
+
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include "tb_apb.h"
 #include "tb_axi.h"
@@ -245,7 +250,17 @@ Env::Env(const Options& opts) : options(opts), rng_(opts.seed) {
   dut_->eval();
 }
 
-Env::~Env() { dut_->final(); }
+// Coverage builds write one data file a run, named by build, test and seed,
+// into PT_COVERAGE_DIR, so that parallel runs never share a file
+Env::~Env() {
+  dut_->final();
+#if VM_COVERAGE
+  const char* folder = std::getenv("PT_COVERAGE_DIR");
+  const std::string path = std::string(folder ? folder : ".") + (native_ ? "/native-" : "/hyp-") +
+                           options.test + "-" + std::to_string(options.seed) + ".dat";
+  context_->coveragep()->write(path.c_str());
+#endif
+}
 
 bool Env::chance(double probability) {
   if (probability >= 1.0) return true;

@@ -68,6 +68,8 @@ make mutants   # one-line faults against the unit testbenches
 make test      # unit testbenches, reference model, top-level regression, Spike
 make model     # protocol models (needs the rumur package), outside CI
 make synth     # synthesis at the ASAP7 slow corner, outside CI
+make coverage  # Verilator line and branch coverage of the regression, outside CI
+make formal    # SymbiYosys proofs of the FIFO, arbiter and error merge, outside CI
 ```
 
 `make test` is the test command that continuous integration runs, after
