@@ -84,7 +84,7 @@ mutants:
 	$(PT_ROOT)/dv/mutants/run.sh $(MUTANT_TESTS)
 
 # =============================================================================
-# Line and branch coverage, and formal proofs, outside CI
+# Line and branch coverage, outside CI, and formal proofs
 # =============================================================================
 FORMAL_PROOFS := $(basename $(notdir $(wildcard $(PT_ROOT)/dv/formal/*.sby)))
 
