@@ -19,7 +19,8 @@ UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 UNIT_XFAIL := xc
 SEED      ?= 1
 
-.PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top spike mutants model clean
+.PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top spike mutants \
+        model coverage formal clean
 
 all: lint elab test
 
@@ -131,6 +132,28 @@ MUTANT_TESTS ?= unit-axi unit-regs unit-sd unit-l1tlb unit-l2tlb unit-walker uni
 
 mutants:
 	$(PT_ROOT)/dv/mutants/run.sh $(MUTANT_TESTS)
+
+# =============================================================================
+# Line and branch coverage, outside CI, and formal proofs
+# =============================================================================
+FORMAL_PROOFS := $(basename $(notdir $(wildcard $(PT_ROOT)/dv/formal/*.sby)))
+
+coverage:
+	$(MAKE) -f $(PT_ROOT)/dv/coverage/coverage.mk coverage
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+
+formal-%:
+	mkdir -p $(BUILD)/formal
+	cd $(PT_ROOT) && sby -f --prefix $(BUILD)/formal/$* dv/formal/$*.sby > $(BUILD)/formal/$*.log 2>&1 \
+	  || { tail -20 $(BUILD)/formal/$*.log; exit 1; }
+	@grep -h -E 'DONE' $(BUILD)/formal/$*.log
+
+# The same properties as concurrent assertions, under random stimulus
+formal-sim:
+	mkdir -p $(BUILD)/formal
+	$(call sim_sv,$(FLIST_hyp) $(PT_ROOT)/dv/formal/tb_formal.f,tb_formal,$(SEED),$(BUILD)/formal/tb_formal.log)
+	@tail -1 $(BUILD)/formal/tb_formal.log
 
 # =============================================================================
 # Protocol models, outside CI
