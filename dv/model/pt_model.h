@@ -192,6 +192,29 @@ uint8_t doorbell_refusal(const SdRequest& request, unsigned num_harts, unsigned 
                          unsigned slots_in_use);
 
 // =============================================================================
+// Remote targets
+// =============================================================================
+
+// What the initiating cluster received from one remote cluster for a request,
+// as a mask of the outcomes its targets may show. Several bits are set where
+// the order of arrival against the timer or the link is not fixed.
+constexpr uint8_t REMOTE_ACK     = 1;          // statuses from the ACK's word
+constexpr uint8_t REMOTE_HELLO   = 2;          // the cluster reset: skipped
+constexpr uint8_t REMOTE_TIMEOUT = 4;          // no answer before SD_TIMEOUT
+
+struct RemoteOutcome {
+  uint8_t  outcomes = REMOTE_TIMEOUT;
+  uint32_t ack_status = 0;                     // 2 bits per hart, as in the ACK
+};
+
+// Narrows the allowed statuses of the targets of one remote cluster
+void expect_remote(SdExpect& expected, const SdRequest& request, unsigned cluster,
+                   const RemoteOutcome& outcome);
+
+// Status word of an ACK from a cluster whose online harts are online_mask
+uint32_t ack_status_word(uint32_t harts, uint32_t online_mask);
+
+// =============================================================================
 // Model
 // =============================================================================
 
@@ -244,6 +267,19 @@ class PtModel {
   // Local targets may also time out (a short SD_TIMEOUT)
   bool allow_local_timeout = false;
 
+  // ---------------------------------------------------------------------------
+  // Inter-cluster requests
+  // ---------------------------------------------------------------------------
+  // Outcome of one remote cluster's targets of a local request. Without one
+  // the targets time out.
+  void note_remote_outcome(int request, unsigned cluster, const RemoteOutcome& outcome);
+
+  // A request from another cluster to this cluster's harts takes no sequence
+  // number. Its ACK's status word is checked like a status vector, and the
+  // request's coverage applies from the ACK on.
+  int note_remote_request(const SdRequest& request);
+  CheckResult note_remote_ack(int request, uint32_t status_word);
+
   Build build() const { return build_; }
   unsigned num_harts() const { return num_harts_; }
   unsigned cluster_id() const { return cluster_id_; }
@@ -276,7 +312,11 @@ class PtModel {
     bool     completed = false;
     uint64_t complete_stamp = 0;
     std::array<uint8_t, SD_TARGETS> status{};
+    bool     remote_origin = false;
+    std::map<unsigned, RemoteOutcome> remote;
   };
+
+  void close_request(Request& request);
 
   WalkResult walk_with(const HartCtx& ctx, const XlateReq& req, const Overlay* overlay) const;
   bool stale_covered(unsigned hart, const WalkResult& stale, const WalkStep& step, size_t diff) const;

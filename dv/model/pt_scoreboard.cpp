@@ -588,6 +588,9 @@ SdExpect PtModel::expect(int request_id) const {
   SdExpect out = expect_statuses(request.request, build_, num_harts_, cluster_id_, request.online_at_doorbell,
                                  changed, allow_local_timeout);
   out.seq = request.seq;
+  for (const auto& entry : request.remote) {
+    expect_remote(out, request.request, entry.first, entry.second);
+  }
   return out;
 }
 
@@ -604,6 +607,11 @@ CheckResult PtModel::note_completion(int request_id, const uint8_t status[32], c
     request.status[target] = status_of(status, target);
   }
 
+  close_request(request);
+  return result;
+}
+
+void PtModel::close_request(Request& request) {
   request.completed = true;
   request.complete_stamp = ++stamp_;
 
@@ -620,6 +628,83 @@ CheckResult PtModel::note_completion(int request_id, const uint8_t status[32], c
   if (all_harts && everything && request.diff_count > horizon_) {
     horizon_ = request.diff_count;
   }
+}
+
+// =============================================================================
+// Inter-cluster requests
+// =============================================================================
+
+uint32_t ack_status_word(uint32_t harts, uint32_t online_mask) {
+  uint32_t word = 0;
+  for (unsigned hart = 0; hart < SD_CLUSTER_HARTS; ++hart) {
+    if (harts >> hart & 1) {
+      word |= uint32_t{(online_mask >> hart & 1) ? ST_DONE : ST_SKIPPED} << (2 * hart);
+    }
+  }
+  return word;
+}
+
+void expect_remote(SdExpect& expected, const SdRequest& request, unsigned cluster, const RemoteOutcome& outcome) {
+  for (unsigned hart = 0; hart < SD_CLUSTER_HARTS; ++hart) {
+    const unsigned target = SD_CLUSTER_HARTS * cluster + hart;
+    if (!target_bit(request.targets, target)) {
+      continue;
+    }
+    uint8_t allowed = 0;
+    if (outcome.outcomes & REMOTE_ACK) {
+      allowed |= static_cast<uint8_t>(1u << (outcome.ack_status >> (2 * hart) & 3));
+    }
+    if (outcome.outcomes & REMOTE_HELLO) {
+      allowed |= 1u << ST_SKIPPED;
+    }
+    if (outcome.outcomes & REMOTE_TIMEOUT) {
+      allowed |= 1u << ST_TIMEOUT;
+    }
+    expected.allowed[target] = allowed;
+  }
+}
+
+void PtModel::note_remote_outcome(int request, unsigned cluster, const RemoteOutcome& outcome) {
+  requests_.at(request).remote[cluster] = outcome;
+}
+
+int PtModel::note_remote_request(const SdRequest& request) {
+  Request entry;
+  entry.request = request;
+  entry.remote_origin = true;
+  entry.issue_stamp = ++stamp_;
+  entry.diff_count = diffs_.size();
+  entry.online_at_doorbell = online_;
+  for (const Action& action : request.actions) {
+    entry.executed.push_back(executed_action(action, build_));
+  }
+  requests_.push_back(std::move(entry));
+  return static_cast<int>(requests_.size() - 1);
+}
+
+CheckResult PtModel::note_remote_ack(int request_id, uint32_t status_word) {
+  Request& request = requests_.at(request_id);
+  CheckResult result;
+  if (request.completed) {
+    result.ok = false;
+    result.message = "remote request acknowledged twice";
+    return result;
+  }
+
+  // An ACK carries done or skipped for each targeted hart, and 0 elsewhere
+  const SdExpect expected = expect(request_id);
+  for (unsigned hart = 0; hart < SD_CLUSTER_HARTS; ++hart) {
+    const unsigned target = SD_CLUSTER_HARTS * cluster_id_ + hart;
+    const uint8_t seen = static_cast<uint8_t>(status_word >> (2 * hart) & 3);
+    const uint8_t allowed = expected.allowed[target] & static_cast<uint8_t>(~(1u << ST_TIMEOUT));
+    if (!(allowed >> seen & 1)) {
+      result.ok = false;
+      result.message += "hart " + std::to_string(hart) + " status " + std::to_string(seen) + ", allowed mask " +
+                        hex(allowed) + "; ";
+    }
+    request.status[target] = seen;
+  }
+  close_request(request);
   return result;
 }
 
