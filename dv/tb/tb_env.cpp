@@ -298,6 +298,7 @@ void Env::step() {
   axi_->sample();
   apb_->sample();
   for (CorePort& core : cores_) core.sample(*this);
+  for (auto& sampler : samplers) sampler();
 
   dut_->clk_i = 1;
   dut_->eval();

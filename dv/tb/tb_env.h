@@ -211,6 +211,9 @@ class Env {
   // Hooks that run once per cycle after the clock edge
   std::vector<std::function<void()>> monitors;
 
+  // Hooks that run once per cycle before the clock edge, with the inputs settled
+  std::vector<std::function<void()>> samplers;
+
   // End of test: every accepted request answered, then these checks
   std::vector<std::function<void()>> final_checks;
   void finish();

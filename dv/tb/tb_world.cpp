@@ -239,6 +239,18 @@ void World::wait_all_complete(uint64_t limit) {
   env.run_until([&] { return outstanding_shootdowns() == 0; }, limit, "shootdown completions");
 }
 
+void World::note_reset() {
+  for (Shootdown& shootdown : shootdowns) {
+    if (shootdown.completed) continue;
+    shootdown.completed = true;
+    shootdown.freed = true;
+    shootdown.abandoned = true;
+  }
+  sd_writes_.clear();
+  model->note_reset();
+  online_mask = all_harts_mask();
+}
+
 void World::set_online(uint32_t mask) {
   const ApbResult result = env.apb().write(kRegOnline, mask);
   if (result.error) env.fail("ONLINE write refused");
@@ -282,6 +294,7 @@ void World::on_write(const WriteEvent& event) {
                                                      shootdown.seq));
       if (event.beats != 1) env.fail("completion record write is not 1 beat");
       sd_writes_.push_back(static_cast<int>(&shootdown - shootdowns.data()));
+      if (before_completion) before_completion(shootdown);
       const model::CheckResult result =
           model->note_completion(shootdown.model_id, shootdown.status_bytes.data(), event.data.data());
       shootdown.completed = true;

@@ -72,6 +72,7 @@ struct Shootdown {
   int      status_resp = 0;
   int      completion_resp = 0;
   bool     freed = false;
+  bool     abandoned = false;
   std::vector<uint8_t> status_bytes;
 };
 
@@ -119,6 +120,12 @@ class World {
   RingResult ring(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
                   uint64_t base = 0, bool payload_error = false);
   void wait_complete(int index, uint64_t limit = 50000);
+
+  // Runs when a completion record is seen, before the model checks it
+  std::function<void(Shootdown&)> before_completion;
+
+  // The block was reset: requests in flight are abandoned and the model restarts
+  void note_reset();
   void wait_all_complete(uint64_t limit = 40000);
   int outstanding_shootdowns() const;
 
