@@ -1,0 +1,835 @@
+// =============================================================================
+// tb_xc.cpp : inter-cluster link and peer-cluster models
+// =============================================================================
+
+#include "tb_xc.h"
+
+#include <algorithm>
+
+#include "tb_apb.h"
+#include "tb_world.h"
+
+namespace tb {
+
+namespace {
+
+// Cycles within which two arrivals, or an arrival and the timer, may be taken in either order
+constexpr uint64_t kRaceMargin = 8;
+
+uint64_t field(uint64_t word, int lsb, int width) { return (word >> lsb) & ((1ull << width) - 1); }
+
+const char* type_name(int type) {
+  switch (type) {
+    case kXcReq: return "REQ";
+    case kXcAck: return "ACK";
+    case kXcHello: return "HELLO";
+    case kXcHelloAck: return "HELLO_ACK";
+    default: return "?";
+  }
+}
+
+// Fields that each kind of action uses; the rest may travel as anything
+bool same_action(const model::Action& a, const model::Action& b) {
+  if (a.kind != b.kind) return false;
+  switch (static_cast<model::SdKind>(a.kind)) {
+    case model::SdKind::Addr:
+      return a.scope_vs == b.scope_vs && a.use_asid == b.use_asid && a.pages == b.pages &&
+             (a.address >> 12) == (b.address >> 12) && (!a.use_asid || a.asid == b.asid) &&
+             (!a.scope_vs || a.vmid == b.vmid);
+    case model::SdKind::Asid:
+      return a.scope_vs == b.scope_vs && a.asid == b.asid && (!a.scope_vs || a.vmid == b.vmid);
+    case model::SdKind::Gpa:
+      return a.every == b.every && a.pages == b.pages && (a.address >> 12) == (b.address >> 12) &&
+             (a.every || a.vmid == b.vmid);
+    case model::SdKind::Vmid:
+      return a.vmid == b.vmid;
+    case model::SdKind::All:
+      return a.every == b.every && (a.every || (a.scope_vs == b.scope_vs && (!a.scope_vs || a.vmid == b.vmid)));
+  }
+  return false;
+}
+
+uint32_t cluster_harts(const model::TargetMask& targets, int cluster) {
+  uint32_t harts = 0;
+  for (int hart = 0; hart < kClusterHarts; ++hart) {
+    if (model::target_bit(targets, kClusterHarts * cluster + hart)) harts |= 1u << hart;
+  }
+  return harts;
+}
+
+}  // namespace
+
+// =============================================================================
+// Messages
+// =============================================================================
+
+std::vector<uint64_t> XcMessage::flits() const {
+  uint64_t head = uint64_t(type) | uint64_t(src) << 4 | uint64_t(dst) << 7;
+  if (type == kXcReq || type == kXcAck) head |= uint64_t(tracker) << 10 | uint64_t(seq) << 11;
+  if (type == kXcReq) head |= uint64_t(actions.size()) << 27 | uint64_t(origin) << 31 | uint64_t(harts) << 35;
+  if (type == kXcAck) head |= uint64_t(status) << 27;
+
+  std::vector<uint64_t> out{head};
+  for (const model::Action& action : actions) {
+    uint8_t bytes[16];
+    model::encode_action(action, bytes);
+    uint64_t low = 0;
+    uint64_t high = 0;
+    for (int byte = 0; byte < 8; ++byte) {
+      low |= uint64_t(bytes[byte]) << (8 * byte);
+      high |= uint64_t(bytes[byte + 8]) << (8 * byte);
+    }
+    out.push_back(low);
+    out.push_back(high);
+  }
+  return out;
+}
+
+std::string XcMessage::describe() const {
+  std::string text = format("%s %d->%d", type_name(type), src, dst);
+  if (type == kXcReq || type == kXcAck) text += format(" tracker %d seq %u", tracker, unsigned(seq));
+  if (type == kXcReq) text += format(" harts 0x%04x origin %d actions %zu", harts, origin, actions.size());
+  if (type == kXcAck) text += format(" status 0x%08x", status);
+  return text;
+}
+
+bool decode_head(uint64_t head, XcMessage& message, std::string& reason) {
+  message = XcMessage();
+  message.type = static_cast<int>(field(head, 0, 4));
+  message.src = static_cast<int>(field(head, 4, 3));
+  message.dst = static_cast<int>(field(head, 7, 3));
+  uint64_t used = 0x3FF;
+  switch (message.type) {
+    case kXcReq: {
+      message.tracker = static_cast<int>(field(head, 10, 1));
+      message.seq = static_cast<uint16_t>(field(head, 11, 16));
+      const int count = static_cast<int>(field(head, 27, 4));
+      message.origin = static_cast<int>(field(head, 31, 4));
+      message.harts = static_cast<uint32_t>(field(head, 35, 16));
+      message.actions.resize(count < 1 || count > 8 ? 0 : count);
+      used = (1ull << 51) - 1;
+      if (count < 1 || count > 8) reason = format("REQ action count %d", count);
+      break;
+    }
+    case kXcAck:
+      message.tracker = static_cast<int>(field(head, 10, 1));
+      message.seq = static_cast<uint16_t>(field(head, 11, 16));
+      message.status = static_cast<uint32_t>(field(head, 27, 32));
+      used = (1ull << 59) - 1;
+      break;
+    case kXcHello:
+    case kXcHelloAck:
+      break;
+    default:
+      reason = format("message type %d", message.type);
+  }
+  if (reason.empty() && (head & ~used) != 0) {
+    reason = format("%s head 0x%016llx has bits set outside its fields", type_name(message.type),
+                    (unsigned long long)head);
+  }
+  return reason.empty();
+}
+
+// =============================================================================
+// Peer
+// =============================================================================
+
+int XcPeer::busy_contexts() const {
+  int count = 0;
+  for (const Context& context : contexts) count += context.busy;
+  return count;
+}
+
+int XcPeer::outstanding() const {
+  int count = static_cast<int>(waiting.size());
+  for (int index : tracker_request) count += index >= 0;
+  return count;
+}
+
+// =============================================================================
+// Fabric setup
+// =============================================================================
+
+XcFabric& XcFabric::create(Env& env) {
+  auto fabric = std::make_shared<XcFabric>(env);
+  XcFabric* raw = fabric.get();
+  env.samplers.push_back([fabric] { fabric->sample(); });
+  env.monitors.push_back([raw] { raw->drive(); });
+  return *raw;
+}
+
+XcFabric::XcFabric(Env& environment) : env(environment) {
+  cluster = environment.dut().cluster_id_i & 7;
+  for (int index = 0; index < kClusters; ++index) peers_[index].cluster = index;
+}
+
+void XcFabric::bind(World& target) {
+  world = &target;
+  world->before_completion = [this](Shootdown& shootdown) { before_completion(shootdown); };
+  env.final_checks.push_back([this] {
+    wait_quiet();
+    for (int index = 0; index < kClusters; ++index) {
+      if (!present(index)) continue;
+      const XcPeer& peer = peers_[index];
+      if (peer.dut_hellos != 1) {
+        env.fail(format("cluster %d received %d HELLOs since the DUT's reset, expected 1", index, peer.dut_hellos));
+      }
+      for (const PeerRequest& request : peer.requests) {
+        if (!request.acked && !request.dropped) {
+          env.fail(format("request %u of cluster %d never acknowledged", unsigned(request.seq), index));
+        }
+      }
+    }
+  });
+}
+
+void XcFabric::configure(int index, const PeerConfig& cfg) { peers_[index].cfg = cfg; }
+
+void XcFabric::set_timeout(uint32_t cycles) {
+  if (env.apb().write(kRegSdTimeout, cycles).error) env.fail("SD_TIMEOUT write refused");
+  timeout = cycles;
+}
+
+uint64_t XcFabric::latency() { return env.random(latency_min, latency_max); }
+
+int XcFabric::bad_acks() const {
+  int count = 0;
+  for (const XcPeer& peer : peers_) count += peer.bad_acks;
+  return count;
+}
+
+const XcFabric::RemoteTrack* XcFabric::track(int shootdown, int index) const {
+  auto found = tracks_.find({shootdown, index});
+  return found == tracks_.end() ? nullptr : &found->second;
+}
+
+// =============================================================================
+// Peer requests and resets
+// =============================================================================
+
+int XcFabric::issue(int index, uint32_t harts, const std::vector<model::Action>& actions, int origin) {
+  XcPeer& peer = peers_[index];
+  PeerRequest request;
+  request.harts = harts;
+  request.actions = actions;
+  request.origin = origin;
+  peer.requests.push_back(request);
+  peer.waiting.push_back(static_cast<int>(peer.requests.size() - 1));
+  return static_cast<int>(peer.requests.size() - 1);
+}
+
+void XcFabric::reset_peer(int index) {
+  XcPeer& peer = peers_[index];
+  ++peer.resets;
+  for (XcPeer::Context& context : peer.contexts) context.busy = false;
+  ++peer.context_generation;
+  for (int& request : peer.tracker_request) {
+    if (request >= 0) {
+      peer.requests[request].dropped = true;
+      peer.requests[request].dropped_by_peer = true;
+    }
+    request = -1;
+  }
+  for (int request : peer.waiting) {
+    peer.requests[request].dropped = true;
+    peer.requests[request].dropped_by_peer = true;
+  }
+  peer.waiting.clear();
+
+  // Sequence numbers restart in a range of their own, so that an ACK for a dropped request is told apart
+  peer.next_seq = static_cast<uint16_t>(1 + 0x100 * peer.resets);
+  peer.own_hello_pending = false;
+  peer.hello_queued = true;
+  peer.reset_cycle = env.cycle();
+
+  // Flits toward a cluster in reset are dropped
+  toward_peer_[index].clear();
+  if (env.options.verbose) env.note(format("cluster %d resets", index));
+}
+
+// =============================================================================
+// Handshake and quiescence
+// =============================================================================
+
+bool XcFabric::handshake_done() const {
+  for (int index = 0; index < kClusters; ++index) {
+    if (!present(index)) continue;
+    const XcPeer& peer = peers_[index];
+    if (peer.cfg.kind == PeerKind::Silent) continue;
+    if (!peer.dut_hello_answered || !answer_delivered_[index] || !peer.ready()) return false;
+  }
+  return true;
+}
+
+void XcFabric::wait_handshake(uint64_t limit) {
+  env.run_until([this] { return handshake_done(); }, limit, "HELLO exchange with every peer");
+  env.run(kRaceMargin);
+}
+
+bool XcFabric::quiet() const {
+  for (int index = 0; index < kClusters; ++index) {
+    if (!toward_peer_[index].empty()) return false;
+    if (toward_dut_[0][index].size() + toward_dut_[1][index].size() != 0) return false;
+    const XcPeer& peer = peers_[index];
+    if (!present(index)) continue;
+    if (peer.outstanding() != 0 || peer.hello_queued) return false;
+    for (const XcPeer::Context& context : peer.contexts) {
+      if (context.busy && context.ack_at != 0) return false;
+    }
+  }
+  for (int vc = 0; vc < 2; ++vc) {
+    if (current_[vc].active || !credit_due_[vc].empty()) return false;
+    if (tx_credits_[vc] != kLinkBuffer || rx_credits_[vc] != kLinkBuffer) return false;
+  }
+  return true;
+}
+
+void XcFabric::wait_quiet(uint64_t limit) {
+  env.run_until([this] { return quiet(); }, limit, "inter-cluster traffic to drain");
+}
+
+// =============================================================================
+// Link, before the clock edge: the DUT's flits and credits
+// =============================================================================
+
+void XcFabric::reset_port() {
+  for (int vc = 0; vc < 2; ++vc) {
+    tx_credits_[vc] = kLinkBuffer;
+    rx_credits_[vc] = kLinkBuffer;
+    credit_due_[vc].clear();
+    assembly_[vc] = Assembly();
+    current_[vc] = Current();
+    for (auto& queue : toward_dut_[vc]) queue.clear();
+  }
+  timeout = 0x10000;
+  for (int index = 0; index < kClusters; ++index) {
+    any_req_seq_[index] = false;
+    answer_delivered_[index] = false;
+    XcPeer& peer = peers_[index];
+    peer.dut_hellos = 0;
+    peer.dut_hello_answered = false;
+
+    // The DUT forgot these requests; the peer learns it from the HELLO
+    for (int request : peer.tracker_request) {
+      if (request >= 0) peer.requests[request].model_id = -1;
+    }
+  }
+  was_in_reset_ = true;
+}
+
+void XcFabric::sample() {
+  Vpt_top& dut = env.dut();
+  if (env.in_reset() || env.reset_release_cycles() > 0) {
+    if (env.cycle() > 0 && dut.xc_tx_valid_o) env.fail_later("xc_tx_valid_o high during reset");
+    if (env.in_reset()) reset_port();
+    return;
+  }
+  const uint64_t now = env.cycle();
+
+  // Credits returned by the DUT's receiver
+  for (int vc = 0; vc < 2; ++vc) {
+    if (!(dut.xc_rx_credit_o >> vc & 1)) continue;
+    if (rx_credits_[vc] >= kLinkBuffer) {
+      env.fail(format("DUT returned a credit of VC %d with all %d flits free", vc, kLinkBuffer));
+    }
+    ++rx_credits_[vc];
+  }
+
+  if (!dut.xc_tx_valid_o) return;
+  const int vc = dut.xc_tx_vc_o & 1;
+  const uint64_t flit = dut.xc_tx_flit_o;
+  const bool head = dut.xc_tx_head_o & 1;
+  const bool tail = dut.xc_tx_tail_o & 1;
+  if (tx_credits_[vc] == 0) env.fail(format("DUT sent a flit on VC %d without a credit", vc));
+  --tx_credits_[vc];
+  uint64_t due = now + env.random(credit_delay_min, credit_delay_max);
+  if (!credit_due_[vc].empty()) due = std::max(due, credit_due_[vc].back());
+  credit_due_[vc].push_back(due);
+
+  Assembly& assembly = assembly_[vc];
+  if (head) {
+    if (assembly.open) env.fail(format("DUT sent a head flit on VC %d inside a message", vc));
+    assembly.open = true;
+    assembly.first_cycle = now;
+    assembly.flits.clear();
+  } else if (!assembly.open) {
+    env.fail(format("DUT sent a flit without a head on VC %d: 0x%016llx", vc, (unsigned long long)flit));
+  }
+  assembly.flits.push_back(flit);
+
+  XcMessage message;
+  std::string reason;
+  if (!decode_head(assembly.flits.front(), message, reason)) env.fail("DUT sent a malformed head: " + reason);
+  if (message.vc() != vc) env.fail(format("DUT sent %s on VC %d", type_name(message.type), vc));
+  const size_t length = 1 + 2 * message.actions.size();
+  if (assembly.flits.size() < length) {
+    if (tail) env.fail(format("DUT marked flit %zu of a %zu-flit %s as the tail", assembly.flits.size(), length,
+                              type_name(message.type)));
+    return;
+  }
+  if (!tail) env.fail(format("DUT sent no tail on the last flit of %s", type_name(message.type)));
+  for (size_t action = 0; action < message.actions.size(); ++action) {
+    uint8_t bytes[16];
+    for (int byte = 0; byte < 8; ++byte) {
+      bytes[byte] = static_cast<uint8_t>(assembly.flits[1 + 2 * action] >> (8 * byte));
+      bytes[byte + 8] = static_cast<uint8_t>(assembly.flits[2 + 2 * action] >> (8 * byte));
+    }
+    message.actions[action] = model::decode_action(bytes);
+  }
+  message.sent = assembly.first_cycle;
+  assembly.open = false;
+  from_dut(message);
+}
+
+void XcFabric::check_request(XcPeer& peer, const XcMessage& message, int& shootdown) {
+  shootdown = -1;
+  for (int index = static_cast<int>(world->shootdowns.size()) - 1; index >= 0; --index) {
+    const Shootdown& candidate = world->shootdowns[index];
+    if (!candidate.abandoned && candidate.seq == message.seq) {
+      shootdown = index;
+      break;
+    }
+  }
+  if (shootdown < 0) env.fail("DUT sent a REQ of no request: " + message.describe());
+  const Shootdown& request = world->shootdowns[shootdown];
+  if (request.status_written && message.sent > request.status_aw_cycle) {
+    env.fail("DUT sent a REQ after its request completed: " + message.describe());
+  }
+  const uint32_t harts = cluster_harts(request.request.targets, peer.cluster);
+  if (message.harts != harts) {
+    env.fail(format("REQ names harts 0x%04x, expected 0x%04x: ", message.harts, harts) + message.describe());
+  }
+  if (message.origin != request.initiator) {
+    env.fail(format("REQ names hart %d as initiator, expected %d", message.origin, request.initiator));
+  }
+
+  std::vector<model::Action> expected;
+  if (request.request.payload_error) {
+    model::Action all;
+    all.kind = static_cast<uint8_t>(model::SdKind::All);
+    all.every = true;
+    expected.push_back(all);
+  } else {
+    for (const model::Action& action : request.request.actions) {
+      expected.push_back(model::executed_action(action, world->build));
+    }
+  }
+  if (expected.size() != message.actions.size()) {
+    env.fail(format("REQ carries %zu actions, expected %zu", message.actions.size(), expected.size()));
+  }
+  for (size_t action = 0; action < expected.size(); ++action) {
+    if (!same_action(expected[action], message.actions[action])) {
+      env.fail(format("REQ action %zu differs from the payload's (kind %u, expected %u)", action,
+                      unsigned(message.actions[action].kind), unsigned(expected[action].kind)));
+    }
+  }
+
+  // Requests reach one destination in doorbell order
+  const int destination = peer.cluster;
+  if (any_req_seq_[destination]) {
+    const uint16_t step = static_cast<uint16_t>(message.seq - last_req_seq_[destination]);
+    if (step == 0 || step >= 0x8000) {
+      env.fail(format("REQ %u to cluster %d follows REQ %u", unsigned(message.seq), destination,
+                      unsigned(last_req_seq_[destination])));
+    }
+  }
+  any_req_seq_[destination] = true;
+  last_req_seq_[destination] = message.seq;
+}
+
+void XcFabric::from_dut(XcMessage message) {
+  if (env.options.verbose) env.note("link: DUT sent " + message.describe());
+  if (message.src != cluster) env.fail("DUT sent a message with a wrong source: " + message.describe());
+  if (message.dst == cluster) env.fail("DUT sent a message to its own cluster: " + message.describe());
+  XcPeer& peer = peers_[message.dst];
+
+  if (message.type == kXcReq) {
+    ++dut_reqs;
+    if (!world) env.fail("DUT sent a REQ before any request was rung");
+    check_request(peer, message, message.shootdown);
+    RemoteTrack& track = tracks_[{message.shootdown, message.dst}];
+    if (track.req_sent != 0) env.fail("DUT sent a second REQ for one request: " + message.describe());
+    track.req_sent = message.sent;
+    track.tracker = message.tracker;
+  }
+  if (message.type == kXcAck) ++dut_acks;
+
+  auto& queue = toward_peer_[message.dst];
+  message.ready = env.cycle() + latency();
+  if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);
+  queue.push_back(message);
+}
+
+// =============================================================================
+// Link, after the clock edge: peers, credits and the DUT's receive link
+// =============================================================================
+
+void XcFabric::after_release() {
+  if (powered_up_) return;
+  powered_up_ = true;
+
+  // Every cluster leaves its first reset with the DUT and says HELLO
+  for (int index = 0; index < kClusters; ++index) {
+    if (present(index) && peers_[index].cfg.kind != PeerKind::Silent) peers_[index].hello_queued = true;
+  }
+}
+
+void XcFabric::drive() {
+  Vpt_top& dut = env.dut();
+  dut.xc_tx_credit_i = 0;
+  dut.xc_rx_valid_i = 0;
+  dut.xc_rx_head_i = 0;
+  dut.xc_rx_tail_i = 0;
+  dut.xc_rx_vc_i = 0;
+  dut.xc_rx_flit_i = 0;
+  if (env.in_reset() || env.reset_release_cycles() > 0) return;
+  if (was_in_reset_) {
+    was_in_reset_ = false;
+    after_release();
+  }
+  const uint64_t now = env.cycle();
+
+  // Transmit credits back to the DUT
+  for (int vc = 0; vc < 2; ++vc) {
+    if (!credit_due_[vc].empty() && credit_due_[vc].front() <= now) {
+      credit_due_[vc].pop_front();
+      ++tx_credits_[vc];
+      dut.xc_tx_credit_i |= 1u << vc;
+    }
+  }
+
+  // Messages reach the peers, then the peers act
+  for (int index = 0; index < kClusters; ++index) {
+    auto& queue = toward_peer_[index];
+    while (!queue.empty() && queue.front().ready <= now) {
+      XcMessage message = std::move(queue.front());
+      queue.pop_front();
+      message.delivered = now;
+      deliver_to_peer(peers_[index], message);
+    }
+  }
+  for (int index = 0; index < kClusters; ++index) {
+    if (present(index)) tick_peer(peers_[index]);
+  }
+
+  // Next message of each VC, taken whole from one source
+  for (int vc = 0; vc < 2; ++vc) {
+    Current& current = current_[vc];
+    if (current.active) continue;
+    int sources[kClusters];
+    int count = 0;
+    for (int index = 0; index < kClusters; ++index) {
+      const auto& queue = toward_dut_[vc][index];
+      if (!queue.empty() && queue.front().ready <= now) sources[count++] = index;
+    }
+    if (count == 0) continue;
+    auto& queue = toward_dut_[vc][sources[env.random(0, count - 1)]];
+    current.message = std::move(queue.front());
+    queue.pop_front();
+    current.flits = current.message.flits();
+    current.next = 0;
+    current.active = true;
+  }
+
+  // One flit toward the DUT, on a VC with a credit
+  int choices[2];
+  int count = 0;
+  for (int vc = 0; vc < 2; ++vc) {
+    if (current_[vc].active && rx_credits_[vc] > 0) choices[count++] = vc;
+  }
+  if (!interleave_vcs && current_[last_vc_].active && current_[last_vc_].next > 0) {
+    count = rx_credits_[last_vc_] > 0 ? 1 : 0;
+    choices[0] = last_vc_;
+  }
+  if (count == 0 || env.chance(rx_gap)) return;
+  const int vc = choices[env.random(0, count - 1)];
+  Current& current = current_[vc];
+  const size_t flit = current.next++;
+  --rx_credits_[vc];
+  last_vc_ = vc;
+  dut.xc_rx_valid_i = 1;
+  dut.xc_rx_vc_i = vc;
+  dut.xc_rx_flit_i = current.flits[flit];
+  dut.xc_rx_head_i = flit == 0;
+  dut.xc_rx_tail_i = flit + 1 == current.flits.size();
+  if (flit == 0) {
+    current.message.delivered = now + 1;
+    delivered_to_dut(current.message);
+  }
+  if (current.next == current.flits.size()) current.active = false;
+}
+
+void XcFabric::delivered_to_dut(XcMessage& message) {
+  if (env.options.verbose) env.note("link: DUT takes " + message.describe());
+  if (message.type == kXcHello) hellos_to_dut.push_back({message.delivered, message.src});
+  if (message.type == kXcHelloAck) answer_delivered_[message.src] = true;
+  if (message.type == kXcAck && message.shootdown >= 0 && !message.injected) {
+    RemoteTrack& track = tracks_[{message.shootdown, message.src}];
+    if (track.ack_delivered == 0) {
+      track.ack_delivered = message.delivered;
+      track.status = message.status;
+    }
+  }
+}
+
+void XcFabric::emit(XcPeer& peer, XcMessage message, uint64_t delay) {
+  message.src = peer.cluster;
+  message.dst = cluster;
+  message.sent = env.cycle();
+  message.ready = env.cycle() + latency() + delay;
+  auto& queue = toward_dut_[message.vc()][peer.cluster];
+  if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);
+  if (env.options.verbose) env.note("link: peer sends " + message.describe());
+  queue.push_back(std::move(message));
+}
+
+// =============================================================================
+// Peer behaviour
+// =============================================================================
+
+void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
+  const uint64_t now = env.cycle();
+  switch (message.type) {
+    case kXcHello: {
+      if (++peer.dut_hellos > 1) env.fail(format("DUT sent a second HELLO to cluster %d", peer.cluster));
+
+      // The DUT reset: its requests are dropped unanswered, and the peer's own are skipped
+      for (XcPeer::Context& context : peer.contexts) context.busy = false;
+      ++peer.context_generation;
+      for (int& request : peer.tracker_request) {
+        if (request >= 0) peer.requests[request].dropped = true;
+        request = -1;
+      }
+      if (peer.cfg.kind != PeerKind::Silent) {
+        XcMessage answer;
+        answer.type = kXcHelloAck;
+        emit(peer, answer);
+        peer.dut_hello_answered = true;
+      }
+      break;
+    }
+
+    case kXcHelloAck:
+      if (!peer.own_hello_pending) env.fail(format("DUT sent HELLO_ACK to cluster %d, which sent no HELLO", peer.cluster));
+      peer.own_hello_pending = false;
+      peer.hello_ack_cycle = now;
+      break;
+
+    case kXcReq: {
+      if (!peer.dut_hello_answered) {
+        env.fail(format("DUT sent a REQ to cluster %d before its HELLO_ACK: ", peer.cluster) + message.describe());
+      }
+      XcPeer::Context& context = peer.contexts[message.tracker];
+      if (context.busy) {
+        // A REQ taken after the peer's reset, freed by the DUT when the HELLO reached it, may
+        // be followed by a new REQ on its tracker before the peer answers it
+        const bool after_reset = peer.resets > 0 && context.req.delivered >= peer.reset_cycle &&
+                                 (peer.own_hello_pending || context.req.delivered < peer.hello_ack_cycle);
+        if (!after_reset) {
+          env.fail(format("DUT reused tracker %d of cluster %d, which still holds REQ %u: ", message.tracker,
+                          peer.cluster, unsigned(context.req.seq)) + message.describe());
+        }
+        ++peer.replaced_after_reset;
+      }
+      context.busy = true;
+      context.req = message;
+      context.shootdown = message.shootdown;
+      context.ack_at = peer.cfg.kind == PeerKind::Silent
+                           ? 0
+                           : now + env.random(peer.cfg.ack_delay_min, peer.cfg.ack_delay_max);
+      ++peer.reqs_taken;
+      peer.max_contexts = std::max(peer.max_contexts, peer.busy_contexts());
+      max_per_destination = std::max(max_per_destination, peer.busy_contexts());
+      break;
+    }
+
+    case kXcAck: {
+      if (peer.own_hello_pending) {
+        ++peer.acks_ignored;
+        break;
+      }
+      const int index = peer.tracker_request[message.tracker];
+      if (index >= 0 && peer.requests[index].seq == message.seq) {
+        PeerRequest& request = peer.requests[index];
+        request.acked = now;
+        request.status = message.status;
+        peer.tracker_request[message.tracker] = -1;
+        if (request.model_id >= 0) {
+          const model::CheckResult result = world->model->note_remote_ack(request.model_id, message.status);
+          if (!result.ok) {
+            env.fail(format("ACK of cluster %d's request %u: ", peer.cluster, unsigned(request.seq)) +
+                     result.message);
+          }
+        }
+        break;
+      }
+
+      // An ACK of a request that the DUT's reset dropped may still arrive, as it was on its way
+      bool tolerated = false;
+      for (const PeerRequest& request : peer.requests) {
+        if (request.dropped && !request.dropped_by_peer && request.tracker == message.tracker &&
+            request.seq == message.seq) {
+          tolerated = true;
+        }
+      }
+      if (!tolerated) {
+        env.fail(format("DUT sent cluster %d an ACK that matches none of its requests: ", peer.cluster) +
+                 message.describe());
+      }
+      ++peer.acks_ignored;
+      break;
+    }
+
+    default:
+      env.fail("DUT sent " + message.describe());
+  }
+}
+
+void XcFabric::send_ack(XcPeer& peer, int tracker) {
+  XcPeer::Context& context = peer.contexts[tracker];
+  const PeerConfig& cfg = peer.cfg;
+
+  XcMessage ack;
+  ack.type = kXcAck;
+  ack.tracker = tracker;
+  ack.seq = context.req.seq;
+  ack.status = model::ack_status_word(context.req.harts, cfg.online);
+  ack.shootdown = context.shootdown;
+
+  // A wrong sequence number with every hart skipped, so that taking it would show in the statuses
+  if (env.chance(cfg.wrong_seq_rate)) {
+    XcMessage wrong = ack;
+    wrong.seq = static_cast<uint16_t>(ack.seq ^ 0x8000);
+    wrong.status = model::ack_status_word(context.req.harts, 0);
+    wrong.injected = true;
+    emit(peer, wrong);
+    ++peer.bad_acks;
+  }
+  emit(peer, ack);
+  ++peer.acks_sent;
+  if (env.chance(cfg.doubled_rate)) {
+    XcMessage copy = ack;
+    copy.injected = true;
+    emit(peer, copy, env.random(0, 60));
+    ++peer.bad_acks;
+  }
+  if (env.chance(cfg.unmatched_rate)) {
+    XcMessage stray = ack;
+    stray.tracker = tracker ^ 1;
+    stray.seq = static_cast<uint16_t>(ack.seq ^ 0x4000);
+    stray.injected = true;
+    emit(peer, stray, env.random(0, 60));
+    ++peer.bad_acks;
+  }
+  context.busy = false;
+}
+
+void XcFabric::tick_peer(XcPeer& peer) {
+  const uint64_t now = env.cycle();
+  if (peer.hello_queued) {
+    XcMessage hello;
+    hello.type = kXcHello;
+    emit(peer, hello);
+    peer.hello_queued = false;
+    peer.own_hello_pending = true;
+  }
+
+  for (int tracker = 0; tracker < kTrackers; ++tracker) {
+    const XcPeer::Context& context = peer.contexts[tracker];
+    if (context.busy && context.ack_at != 0 && context.ack_at <= now) send_ack(peer, tracker);
+  }
+
+  // Own requests, one per free tracker
+  if (!world || !peer.ready()) return;
+  for (int tracker = 0; tracker < kTrackers && !peer.waiting.empty(); ++tracker) {
+    if (peer.tracker_request[tracker] >= 0) continue;
+    const int index = peer.waiting.front();
+    peer.waiting.pop_front();
+    PeerRequest& request = peer.requests[index];
+    request.tracker = tracker;
+    request.seq = peer.next_seq;
+    peer.next_seq = peer.next_seq == 0xFFFF ? 1 : static_cast<uint16_t>(peer.next_seq + 1);
+    request.sent = now;
+
+    model::SdRequest model_request;
+    for (int hart = 0; hart < kClusterHarts; ++hart) {
+      if (request.harts >> hart & 1) model::set_target(model_request.targets, kClusterHarts * cluster + hart);
+    }
+    model_request.actions = request.actions;
+    request.model_id = world->model->note_remote_request(model_request);
+
+    XcMessage message;
+    message.type = kXcReq;
+    message.tracker = tracker;
+    message.seq = request.seq;
+    message.origin = request.origin;
+    message.harts = request.harts;
+    message.actions = request.actions;
+    emit(peer, message);
+    peer.tracker_request[tracker] = index;
+  }
+}
+
+// =============================================================================
+// Expected outcome of each remote cluster, when the completion is seen
+// =============================================================================
+
+void XcFabric::before_completion(Shootdown& shootdown) {
+  const int index = static_cast<int>(&shootdown - world->shootdowns.data());
+  const uint64_t deadline = timeout ? shootdown.doorbell_cycle + timeout : ~uint64_t(0);
+  const uint64_t written = shootdown.status_aw_cycle;
+
+  for (int remote = 0; remote < kClusters; ++remote) {
+    if (remote == cluster) continue;
+    const uint32_t harts = cluster_harts(shootdown.request.targets, remote);
+    if (harts == 0) continue;
+
+    const RemoteTrack* sent = track(index, remote);
+    const uint64_t ack = sent && sent->ack_delivered && sent->ack_delivered <= written ? sent->ack_delivered : 0;
+    uint64_t hello = 0;
+    for (const auto& entry : hellos_to_dut) {
+      if (entry.second == remote && entry.first + kRaceMargin >= shootdown.doorbell_cycle && entry.first <= written) {
+        hello = entry.first;
+        break;
+      }
+    }
+
+    model::RemoteOutcome outcome;
+    outcome.outcomes = 0;
+    uint64_t first = ~uint64_t(0);
+    if (ack && (!hello || ack < hello + kRaceMargin || sent->req_sent >= hello)) {
+      outcome.outcomes |= model::REMOTE_ACK;
+      outcome.ack_status = sent->status;
+      first = std::min(first, ack);
+    }
+    if (hello && (!ack || hello < ack + kRaceMargin)) {
+      outcome.outcomes |= model::REMOTE_HELLO;
+      first = std::min(first, hello);
+    }
+    if (outcome.outcomes == 0 || first + kRaceMargin >= deadline) outcome.outcomes |= model::REMOTE_TIMEOUT;
+    world->model->note_remote_outcome(shootdown.model_id, remote, outcome);
+
+    // One outcome for every target of the cluster
+    if (shootdown.status_bytes.size() < 32) continue;
+    bool consistent = false;
+    for (uint8_t choice : {model::REMOTE_ACK, model::REMOTE_HELLO, model::REMOTE_TIMEOUT}) {
+      if (!(outcome.outcomes & choice)) continue;
+      bool all = true;
+      for (int hart = 0; hart < kClusterHarts; ++hart) {
+        if (!(harts >> hart & 1)) continue;
+        const uint8_t seen = model::status_of(shootdown.status_bytes.data(), kClusterHarts * remote + hart);
+        const uint8_t wanted = choice == model::REMOTE_ACK      ? uint8_t(outcome.ack_status >> (2 * hart) & 3)
+                               : choice == model::REMOTE_HELLO ? model::ST_SKIPPED
+                                                               : model::ST_TIMEOUT;
+        all = all && seen == wanted;
+      }
+      consistent = consistent || all;
+    }
+    if (!consistent) {
+      env.fail(format("request %u: the targets of cluster %d do not share one outcome (allowed mask %u)",
+                      unsigned(shootdown.seq), remote, unsigned(outcome.outcomes)));
+    }
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,665 @@
+// =============================================================================
+// tests_xc.cpp : inter-cluster link tests
+// =============================================================================
+
+#include <algorithm>
+#include <initializer_list>
+#include <utility>
+
+#include "tb_test.h"
+#include "tb_world.h"
+#include "tb_xc.h"
+
+using namespace tb;
+using model::Action;
+using model::Mode;
+
+namespace {
+
+constexpr uint64_t kOldBase = 0x9000'0000;
+constexpr uint64_t kNewBase = 0xA000'0000;
+
+constexpr int kLogTimeout = 4;
+constexpr int kLogBadAck  = 8;
+
+// =============================================================================
+// Scene: one Sv39 space of 4 KiB pages shared by every hart
+// =============================================================================
+
+struct Scene {
+  World& world;
+  int space = -1;
+  std::vector<uint64_t> pages;
+  int remaps = 0;
+
+  Scene(World& target, int count) : world(target) {
+    space = world.builder.new_space(Mode::Sv39);
+    for (int page = 0; page < count; ++page) {
+      pages.push_back(0x4000'0000 + (uint64_t(page) << 12));
+      world.builder.map(space, pages.back(), kOldBase + (uint64_t(page) << 12), 0, model::PTE_LEAF_RWX);
+    }
+    world.builder.take_journal();
+    for (int hart = 0; hart < kNumHarts; ++hart) world.env.csr[hart].satp = world.builder.satp(space, 1);
+  }
+
+  void warm(uint32_t harts) {
+    for (int hart = 0; hart < kNumHarts; ++hart) {
+      if (!(harts >> hart & 1)) continue;
+      for (uint64_t page : pages) {
+        XlateReq req;
+        req.va = page + 0x80;
+        req.access = kFetch;
+        world.env.core(hart, kItlb).push(req);
+        req.access = kLoad;
+        world.env.core(hart, kDtlb).push(req);
+      }
+    }
+    world.drain();
+  }
+
+  void remap(int page) {
+    ++remaps;
+    world.builder.map(space, pages[page], kNewBase + (uint64_t(remaps) << 16) + (uint64_t(page) << 12), 0,
+                      model::PTE_LEAF_RWX);
+    world.commit_tables();
+  }
+};
+
+// Random translations on the given harts until stopped
+void start_traffic(World& world, const Scene& scene, uint32_t harts, double rate) {
+  Env& env = world.env;
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    for (int port = 0; port < 2; ++port) {
+      CorePort& core = env.core(hart, port);
+      if (!(harts >> hart & 1)) {
+        core.source = nullptr;
+        continue;
+      }
+      core.rate = rate;
+      core.source = [&env, &scene, port](XlateReq& req) {
+        req.va = scene.pages[env.random(0, scene.pages.size() - 1)] + (env.random(0, 511) << 3);
+        req.access = port == kItlb ? kFetch : (env.chance(0.3) ? kStore : kLoad);
+        return true;
+      };
+    }
+  }
+}
+
+void stop_traffic(World& world) {
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    world.env.core(hart, kItlb).source = nullptr;
+    world.env.core(hart, kDtlb).source = nullptr;
+  }
+}
+
+// =============================================================================
+// Requests and the error log
+// =============================================================================
+
+model::TargetMask targets_of(uint32_t local, std::initializer_list<std::pair<int, uint32_t>> remote) {
+  model::TargetMask mask = World::local_targets(local);
+  for (const auto& entry : remote) {
+    for (int hart = 0; hart < kClusterHarts; ++hart) {
+      if (entry.second >> hart & 1) model::set_target(mask, kClusterHarts * entry.first + hart);
+    }
+  }
+  return mask;
+}
+
+void add_cluster(model::TargetMask& mask, int cluster, uint32_t harts) {
+  for (int hart = 0; hart < kClusterHarts; ++hart) {
+    if (harts >> hart & 1) model::set_target(mask, kClusterHarts * cluster + hart);
+  }
+}
+
+int ring_checked(World& world, int initiator, const model::TargetMask& targets, const std::vector<Action>& actions) {
+  const RingResult ring = world.ring(initiator, targets, actions);
+  if (!ring.accepted) world.env.fail("doorbell refused");
+  return ring.index;
+}
+
+uint64_t doorbell_to_completion(const Shootdown& shootdown) {
+  return shootdown.completion_aw_cycle - shootdown.doorbell_cycle;
+}
+
+std::vector<uint64_t> drain_log(World& world) {
+  std::vector<uint64_t> entries;
+  for (;;) {
+    const ApbResult status = world.env.apb().read(kRegErrStatus);
+    if ((status.data >> 8 & 0xFF) != 0) world.env.fail(format("error log lost entries: ERR_STATUS 0x%08x", status.data));
+    if ((status.data & 0x1F) == 0) break;
+    const ApbResult low = world.env.apb().read(kRegErrLo);
+    const ApbResult high = world.env.apb().read(kRegErrHi);
+    entries.push_back(uint64_t(high.data) << 32 | low.data);
+  }
+  return entries;
+}
+
+int count_kind(const std::vector<uint64_t>& entries, int kind) {
+  int count = 0;
+  for (uint64_t entry : entries) count += int(entry >> 60) == kind;
+  return count;
+}
+
+// The timeout entry of a request, naming the clusters whose targets timed out
+void expect_timeout_entry(World& world, const std::vector<uint64_t>& entries, const Shootdown& shootdown,
+                          uint32_t clusters) {
+  for (uint64_t entry : entries) {
+    if (int(entry >> 60) != kLogTimeout || (entry & 0xFFFF) != shootdown.seq) continue;
+    if (int(entry >> 56 & 0xF) != shootdown.initiator || (entry >> 24 & 0xFF) != clusters) {
+      world.env.fail(format("timeout entry 0x%016llx, expected hart %d and clusters 0x%02x",
+                            (unsigned long long)entry, shootdown.initiator, clusters));
+    }
+    return;
+  }
+  world.env.fail(format("no timeout entry for request %u", unsigned(shootdown.seq)));
+}
+
+// Every target of a cluster has the given status
+void expect_cluster_status(World& world, const Shootdown& shootdown, int cluster, uint32_t harts, uint8_t status) {
+  const uint8_t* vector = shootdown.status_bytes.data();
+  for (int hart = 0; hart < kClusterHarts; ++hart) {
+    if (!(harts >> hart & 1)) continue;
+    const uint8_t seen = model::status_of(vector, kClusterHarts * cluster + hart);
+    if (seen != status) {
+      world.env.fail(format("request %u: hart %d of cluster %d has status %u, expected %u", unsigned(shootdown.seq),
+                            hart, cluster, unsigned(seen), unsigned(status)));
+    }
+  }
+}
+
+struct Bench {
+  XcFabric& fabric;
+  World& world;
+};
+
+// Peers are configured before the reset, so that a silent one never answers the first HELLO
+Bench make_bench(Env& env, const std::vector<std::pair<int, PeerConfig>>& peers) {
+  XcFabric& fabric = XcFabric::create(env);
+  for (const auto& entry : peers) fabric.configure(entry.first, entry.second);
+  World& world = World::create(env);
+  fabric.bind(world);
+  fabric.wait_handshake();
+  return Bench{fabric, world};
+}
+
+PeerConfig slow_peer(uint64_t low, uint64_t high) {
+  PeerConfig cfg;
+  cfg.kind = PeerKind::Slow;
+  cfg.ack_delay_min = low;
+  cfg.ack_delay_max = high;
+  return cfg;
+}
+
+PeerConfig silent_peer() {
+  PeerConfig cfg;
+  cfg.kind = PeerKind::Silent;
+  return cfg;
+}
+
+uint32_t random_harts(Env& env, uint32_t allowed) {
+  uint32_t harts = 0;
+  while (harts == 0) harts = static_cast<uint32_t>(env.random(0, 0xFFFF)) & allowed;
+  return harts;
+}
+
+}  // namespace
+
+// =============================================================================
+// Local harts and several normal peers
+// =============================================================================
+
+TB_TEST(xc_multi_peer) {
+  PeerConfig partly_offline;
+  partly_offline.online = 0xF0FF;
+  Bench bench = make_bench(env, {{2, partly_offline}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+
+  // Every peer at once, then random subsets of clusters and harts
+  model::TargetMask every = World::local_targets(local);
+  for (int cluster = 1; cluster < kClusters; ++cluster) add_cluster(every, cluster, 0xFFFF);
+  scene.remap(0);
+  int index = ring_checked(world, 0, every, {World::addr_action(scene.pages[0], 1)});
+  world.wait_complete(index, 5000);
+  expect_cluster_status(world, world.shootdowns[index], 1, 0xFFFF, model::ST_DONE);
+  expect_cluster_status(world, world.shootdowns[index], 2, 0x0F00, model::ST_SKIPPED);
+  expect_cluster_status(world, world.shootdowns[index], 2, 0xF0FF, model::ST_DONE);
+  report_figure("xc_every_peer_doorbell_to_completion", double(doorbell_to_completion(world.shootdowns[index])),
+                "cycles");
+
+  for (int round = 1; round < 8; ++round) {
+    model::TargetMask mask = World::local_targets(random_harts(env, local));
+    int clusters = 0;
+    for (int cluster = 1; cluster < kClusters; ++cluster) {
+      if (env.chance(0.5) || (cluster == kClusters - 1 && clusters < 2)) {
+        add_cluster(mask, cluster, random_harts(env, 0xFFFF));
+        ++clusters;
+      }
+    }
+    scene.remap(round);
+    index = ring_checked(world, round % kNumHarts, mask, {World::addr_action(scene.pages[round], 1)});
+    world.wait_complete(index, 5000);
+    for (int cluster = 1; cluster < kClusters; ++cluster) {
+      const XcFabric::RemoteTrack* track = fabric.track(index, cluster);
+      if (model::target_bit(mask, kClusterHarts * cluster) || track) {
+        if (track && track->ack_delivered == 0) env.fail(format("cluster %d never answered request %d", cluster, index));
+      }
+    }
+  }
+  scene.warm(local);
+
+  const std::vector<uint64_t> entries = drain_log(world);
+  if (!entries.empty()) env.fail(format("error log holds %zu entries, expected none", entries.size()));
+}
+
+// =============================================================================
+// A silent cluster holds up only its own targets
+// =============================================================================
+
+TB_TEST(xc_silent_peer) {
+  PeerConfig steady;
+  steady.ack_delay_min = steady.ack_delay_max = 20;
+  Bench bench = make_bench(env, {{1, steady}, {2, steady}, {3, silent_peer()}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(2000);
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  const std::vector<Action> actions{World::addr_action(scene.pages[0], 1)};
+
+  // Latency of a request to cluster 1 with nothing blocked
+  int index = ring_checked(world, 0, targets_of(local, {{1, 0x0101}}), actions);
+  world.wait_complete(index, 3000);
+  const uint64_t normal = doorbell_to_completion(world.shootdowns[index]);
+  const uint64_t bound = 2 * normal + 100;
+  report_figure("xc_remote_request_latency", double(normal), "cycles");
+
+  // A request to the silent cluster, then others behind it
+  const int blocked = ring_checked(world, 1 % kNumHarts, targets_of(local, {{3, 0x0003}, {1, 0x0100}}), actions);
+  const int remote = ring_checked(world, 2 % kNumHarts, targets_of(local, {{1, 0x8001}}), actions);
+  const int own = ring_checked(world, 3 % kNumHarts, targets_of(local, {}), actions);
+  world.wait_complete(remote, 3000);
+  world.wait_complete(own, 3000);
+  for (int later : {remote, own}) {
+    const uint64_t latency = doorbell_to_completion(world.shootdowns[later]);
+    if (latency > bound) {
+      env.fail(format("request %u behind a blocked one took %llu cycles, bound %llu", unsigned(world.shootdowns[later].seq),
+                      (unsigned long long)latency, (unsigned long long)bound));
+    }
+    if (world.shootdowns[blocked].completed) env.fail("blocked request completed before the ones behind it");
+  }
+  world.wait_complete(blocked, 5000);
+  const Shootdown& first = world.shootdowns[blocked];
+  expect_cluster_status(world, first, 3, 0x0003, model::ST_TIMEOUT);
+  expect_cluster_status(world, first, 1, 0x0100, model::ST_DONE);
+  if (doorbell_to_completion(first) < 2000) env.fail("blocked request completed before SD_TIMEOUT");
+  std::vector<uint64_t> entries = drain_log(world);
+  expect_timeout_entry(world, entries, first, 1u << 3);
+  if (entries.size() != 1) env.fail(format("error log holds %zu entries, expected 1", entries.size()));
+
+  // A second request to the blocked cluster does not stall the others either
+  const int again = ring_checked(world, 0, targets_of(local, {{3, 0x8000}, {2, 0x00F0}}), actions);
+  const int other = ring_checked(world, 1 % kNumHarts, targets_of(0, {{2, 0x0001}}), actions);
+  const int local_only = ring_checked(world, 2 % kNumHarts, targets_of(local, {}), actions);
+  world.wait_complete(other, 3000);
+  world.wait_complete(local_only, 3000);
+  for (int later : {other, local_only}) {
+    if (doorbell_to_completion(world.shootdowns[later]) > bound) env.fail("request behind the second blocked one was held up");
+  }
+  world.wait_complete(again, 5000);
+  expect_cluster_status(world, world.shootdowns[again], 3, 0x8000, model::ST_TIMEOUT);
+  expect_cluster_status(world, world.shootdowns[again], 2, 0x00F0, model::ST_DONE);
+  entries = drain_log(world);
+  expect_timeout_entry(world, entries, world.shootdowns[again], 1u << 3);
+  if (fabric.peer(3).reqs_taken != 0) env.fail("the silent cluster was sent a REQ");
+}
+
+// =============================================================================
+// Slow peers, credit backpressure and a third request waiting for a tracker
+// =============================================================================
+
+TB_TEST(xc_slow_backpressure) {
+  Bench bench = make_bench(env, {{1, slow_peer(100, 900)},
+                                 {2, slow_peer(100, 900)},
+                                 {3, slow_peer(300, 1500)},
+                                 {4, slow_peer(50, 600)}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.credit_delay_min = 1;
+  fabric.credit_delay_max = 40;
+  fabric.latency_min = 5;
+  fabric.latency_max = 60;
+  fabric.rx_gap = 0.4;
+  fabric.set_timeout(30000);
+  env.axi().cfg.latency_min = 20;
+  env.axi().cfg.latency_max = 80;
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  start_traffic(world, scene, local, 0.3);
+
+  // Every request has cluster 1 among its targets, with eight actions to stretch the REQs
+  std::vector<int> indices;
+  for (int request = 0; request < 16; ++request) {
+    model::TargetMask mask = World::local_targets(random_harts(env, local));
+    add_cluster(mask, 1, random_harts(env, 0xFFFF));
+    for (int cluster = 2; cluster <= 4; ++cluster) {
+      if (env.chance(0.6)) add_cluster(mask, cluster, random_harts(env, 0xFFFF));
+    }
+    std::vector<Action> actions;
+    const int count = request % 3 == 0 ? 8 : int(env.random(1, 3));
+    for (int action = 0; action < count; ++action) {
+      actions.push_back(World::addr_action(scene.pages[env.random(0, scene.pages.size() - 1)], 1));
+    }
+    indices.push_back(ring_checked(world, request % kNumHarts, mask, actions));
+    env.run(env.random(0, 40));
+  }
+  world.wait_all_complete(60000);
+  stop_traffic(world);
+  world.drain();
+
+  for (int index : indices) {
+    for (int cluster = 1; cluster <= 4; ++cluster) {
+      const XcFabric::RemoteTrack* track = fabric.track(index, cluster);
+      const bool targeted = model::target_bit(world.shootdowns[index].request.targets, kClusterHarts * cluster) ||
+                            track != nullptr;
+      if (targeted && (!track || track->ack_delivered == 0)) {
+        env.fail(format("request %u to cluster %d completed without its ACK", unsigned(world.shootdowns[index].seq),
+                        cluster));
+      }
+    }
+  }
+  if (fabric.peer(1).reqs_taken != 16) env.fail(format("cluster 1 took %d REQs, expected 16", fabric.peer(1).reqs_taken));
+  if (fabric.max_per_destination != kTrackers) {
+    env.fail(format("at most %d requests were held by one peer, expected %d", fabric.max_per_destination, kTrackers));
+  }
+  report_figure("xc_slow_peers_last_completion", double(env.cycle()), "cycles");
+  const std::vector<uint64_t> entries = drain_log(world);
+  if (!entries.empty()) env.fail(format("error log holds %zu entries, expected none", entries.size()));
+}
+
+// =============================================================================
+// An ACK that arrives after its request timed out
+// =============================================================================
+
+TB_TEST(xc_late_ack) {
+  Bench bench = make_bench(env, {{2, slow_peer(4000, 4000)}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(3000);
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  const std::vector<Action> actions{World::addr_action(scene.pages[1], 1)};
+
+  // Times out; its tracker stays held until the ACK
+  const int late = ring_checked(world, 0, targets_of(local, {{2, 0x000F}}), actions);
+  world.wait_complete(late, 6000);
+  expect_cluster_status(world, world.shootdowns[late], 2, 0x000F, model::ST_TIMEOUT);
+  std::vector<uint64_t> entries = drain_log(world);
+  expect_timeout_entry(world, entries, world.shootdowns[late], 1u << 2);
+
+  // The next request takes the other tracker and is answered after the late ACK has come
+  PeerConfig changed = slow_peer(2000, 2000);
+  changed.online = 0xFFFE;
+  fabric.configure(2, changed);
+  const int next = ring_checked(world, 1 % kNumHarts, targets_of(local, {{2, 0x000F}}), actions);
+  const XcFabric::RemoteTrack* first = nullptr;
+  env.run_until([&] { return (first = fabric.track(late, 2)) && first->ack_delivered != 0; }, 5000, "the late ACK");
+  if (world.shootdowns[next].completed) env.fail("the request after the timed-out one completed before the late ACK came");
+  world.wait_complete(next, 5000);
+  expect_cluster_status(world, world.shootdowns[next], 2, 0x0001, model::ST_SKIPPED);
+  expect_cluster_status(world, world.shootdowns[next], 2, 0x000E, model::ST_DONE);
+  const XcFabric::RemoteTrack* second = fabric.track(next, 2);
+  if (!first || !second || first->tracker == second->tracker) env.fail("both requests used one tracker");
+  entries = drain_log(world);
+  if (count_kind(entries, kLogBadAck) != 1 || entries.size() != 1) {
+    env.fail(format("error log holds %zu entries, %d of them for the late ACK, expected exactly that one",
+                    entries.size(), count_kind(entries, kLogBadAck)));
+  }
+
+  // Both trackers free again
+  fabric.configure(2, PeerConfig());
+  const int third = ring_checked(world, 0, targets_of(0, {{2, 0x0003}}), actions);
+  const int fourth = ring_checked(world, 0, targets_of(0, {{2, 0x0030}}), actions);
+  world.wait_complete(third, 3000);
+  world.wait_complete(fourth, 3000);
+  expect_cluster_status(world, world.shootdowns[fourth], 2, 0x0030, model::ST_DONE);
+}
+
+// =============================================================================
+// Unmatched, doubled and wrong-sequence ACKs
+// =============================================================================
+
+TB_TEST(xc_bad_acks) {
+  PeerConfig faulty;
+  faulty.kind = PeerKind::Faulty;
+  faulty.ack_delay_min = 10;
+  faulty.ack_delay_max = 80;
+  faulty.doubled_rate = 0.4;
+  faulty.wrong_seq_rate = 0.4;
+  faulty.unmatched_rate = 0.4;
+  Bench bench = make_bench(env, {{1, faulty}, {5, faulty}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+
+  int logged = 0;
+  for (int round = 0; round < 14; ++round) {
+    model::TargetMask mask = World::local_targets(random_harts(env, local));
+    add_cluster(mask, 1, random_harts(env, 0xFFFF));
+    if (env.chance(0.5)) add_cluster(mask, 5, random_harts(env, 0xFFFF));
+    if (env.chance(0.5)) add_cluster(mask, 2, random_harts(env, 0xFFFF));
+    const int first = ring_checked(world, round % kNumHarts, mask, {World::addr_action(scene.pages[round % 4], 1)});
+    const int second = ring_checked(world, (round + 1) % kNumHarts, mask, {World::addr_action(scene.pages[0], 2)});
+    world.wait_complete(first, 5000);
+    world.wait_complete(second, 5000);
+    fabric.wait_quiet(5000);
+    env.run(50);
+    const std::vector<uint64_t> entries = drain_log(world);
+    if (count_kind(entries, kLogBadAck) != int(entries.size())) env.fail("error log holds entries other than ACK faults");
+    logged += static_cast<int>(entries.size());
+    if (logged != fabric.bad_acks()) {
+      env.fail(format("%d faulty ACKs sent, %d logged", fabric.bad_acks(), logged));
+    }
+  }
+  report_figure("xc_faulty_acks_logged", double(logged), "entries");
+  if (logged < 10) env.fail(format("only %d faulty ACKs were sent", logged));
+}
+
+// =============================================================================
+// A peer that resets in mid-traffic
+// =============================================================================
+
+TB_TEST(xc_peer_reset) {
+  PeerConfig resetting = slow_peer(200, 600);
+  resetting.kind = PeerKind::Resetting;
+  Bench bench = make_bench(env, {{2, resetting}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(20000);
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  start_traffic(world, scene, local, 0.3);
+  XcPeer& peer = fabric.peer(2);
+
+  // Requests of the DUT held by the peer, and the peer's own in the DUT
+  std::vector<int> before;
+  for (int request = 0; request < 4; ++request) {
+    before.push_back(ring_checked(world, request % kNumHarts, targets_of(local, {{2, 0x0F0F}, {1, 0x0001}}),
+                                  {World::addr_action(scene.pages[request], 1)}));
+  }
+  for (int request = 0; request < 3; ++request) {
+    fabric.issue(2, random_harts(env, local), {World::addr_action(scene.pages[4 + request], 1)}, request);
+  }
+  env.run_until([&] { return peer.busy_contexts() == kTrackers && peer.tracker_request[1] >= 0; }, 3000,
+                "two REQs held by the peer");
+  fabric.reset_peer(2);
+  const uint64_t reset_cycle = env.cycle();
+
+  // Held requests see the HELLO: their targets in the peer are skipped
+  world.wait_all_complete(20000);
+  int skipped = 0;
+  for (int index : before) {
+    const Shootdown& shootdown = world.shootdowns[index];
+    const XcFabric::RemoteTrack* track = fabric.track(index, 2);
+    if (!track || track->ack_delivered == 0 || track->ack_delivered > reset_cycle) {
+      expect_cluster_status(world, shootdown, 2, 0x0F0F, model::ST_SKIPPED);
+      ++skipped;
+    }
+    expect_cluster_status(world, shootdown, 1, 0x0001, model::ST_DONE);
+  }
+  if (skipped < 2) env.fail(format("%d requests were skipped by the reset, expected at least 2", skipped));
+  env.run_until([&] { return peer.ready(); }, 3000, "HELLO_ACK to the reset peer");
+
+  // The peer works again in both directions
+  PeerConfig recovered;
+  fabric.configure(2, recovered);
+  std::vector<int> after;
+  for (int request = 0; request < 3; ++request) {
+    scene.remap(request);
+    after.push_back(ring_checked(world, request % kNumHarts, targets_of(local, {{2, 0x00FF}}),
+                                 {World::addr_action(scene.pages[request], 1)}));
+    fabric.issue(2, random_harts(env, local), {World::addr_action(scene.pages[request], 1)}, 1);
+  }
+  world.wait_all_complete(10000);
+  for (int index : after) expect_cluster_status(world, world.shootdowns[index], 2, 0x00FF, model::ST_DONE);
+  fabric.wait_quiet(10000);
+  stop_traffic(world);
+  world.drain();
+  for (const PeerRequest& request : peer.requests) {
+    if (request.seq > 0x100 && !request.acked) env.fail(format("request %u of the reset peer not acknowledged", unsigned(request.seq)));
+  }
+  report_figure("xc_peer_reset_replaced_contexts", double(peer.replaced_after_reset), "REQs");
+  const std::vector<uint64_t> entries = drain_log(world);
+  if (count_kind(entries, kLogTimeout) != 0) env.fail("a request timed out across the peer's reset");
+}
+
+// =============================================================================
+// Requests from peers to the DUT's harts
+// =============================================================================
+
+TB_TEST(xc_remote_origin) {
+  Bench bench = make_bench(env, {});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 16);
+  const uint32_t all = world.all_harts_mask();
+  const uint32_t offline = 1u << (kNumHarts - 1);
+  const uint32_t online = all & ~offline;
+  scene.warm(all);
+  world.set_online(online);
+  env.run(400);
+  start_traffic(world, scene, online, 0.5);
+
+  // Each round remaps two pages; a peer purges one and a local hart the other
+  for (int round = 0; round < 12; ++round) {
+    const int remote_page = (2 * round) % 16;
+    const int local_page = (2 * round + 1) % 16;
+    scene.remap(remote_page);
+    scene.remap(local_page);
+    const int peer = 1 + round % 3;
+    const uint32_t harts = round % 4 == 0 ? all : random_harts(env, all);
+    fabric.issue(peer, harts, {World::addr_action(scene.pages[remote_page], 1)}, round % kClusterHarts);
+    if (round % 3 == 0) {
+      Action asid = World::asid_action(1);
+      fabric.issue(1 + (round + 1) % 3, random_harts(env, all), {asid}, 0);
+    }
+    ring_checked(world, round % (kNumHarts - 1), targets_of(random_harts(env, all), {{peer, 0x0003}}),
+                 {World::addr_action(scene.pages[local_page], 1)});
+    env.run(env.random(50, 400));
+  }
+  world.wait_all_complete(20000);
+  fabric.wait_quiet(20000);
+  stop_traffic(world);
+  world.drain();
+
+  // Every page from every online hart; covered old translations fail the scoreboard
+  scene.warm(online);
+  int acked = 0;
+  int skipped_offline = 0;
+  for (int cluster = 1; cluster <= 3; ++cluster) {
+    for (const PeerRequest& request : fabric.peer(cluster).requests) {
+      acked += request.acked != 0;
+      if (request.harts & offline) skipped_offline += (request.status >> (2 * (kNumHarts - 1)) & 3) == model::ST_SKIPPED;
+    }
+  }
+  report_figure("xc_remote_requests_acked", double(acked), "requests");
+  if (skipped_offline == 0) env.fail("no ACK reported the offline hart as skipped");
+  const std::vector<uint64_t> entries = drain_log(world);
+  if (!entries.empty()) env.fail(format("error log holds %zu entries, expected none", entries.size()));
+}
+
+// =============================================================================
+// The DUT reset while its peers run
+// =============================================================================
+
+TB_TEST(xc_dut_reset) {
+  Bench bench = make_bench(env, {{2, slow_peer(100, 700)}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+
+  for (int round = 0; round < 2; ++round) {
+    fabric.set_timeout(20000);
+    start_traffic(world, scene, local, 0.5);
+    for (int request = 0; request < 4; ++request) {
+      ring_checked(world, request % kNumHarts, targets_of(local, {{1, 0x0011}, {2, 0x0F00}, {3, 0x8000}}),
+                   {World::addr_action(scene.pages[request], 1)});
+      fabric.issue(1 + request % 3, random_harts(env, local), {World::addr_action(scene.pages[request + 4], 1)}, 2);
+    }
+    env.run(env.random(100, 800));
+
+    // Reset with REQs, ACKs and walks in flight
+    env.assert_reset(true);
+    world.note_reset();
+    env.run(env.random(1, 6));
+    stop_traffic(world);
+    env.assert_reset(false);
+
+    // A translation presented during the release is accepted in the first cycle after it
+    XlateReq req;
+    req.va = scene.pages[round] + 0x18;
+    req.access = kLoad;
+    CorePort& core = env.core(0, kDtlb);
+    core.push(req);
+    const uint64_t first = env.cycle() + kResetRelease;
+    env.run(kResetRelease);
+
+    // A request to local and remote harts rung at once; its REQs wait for the HELLO_ACKs
+    const RingResult ring = world.ring(1 % kNumHarts, targets_of(local, {{1, 0x0003}, {3, 0x0100}}),
+                                       {World::addr_action(scene.pages[5], 1)});
+    if (!ring.accepted || world.shootdowns[ring.index].seq != 1) env.fail("first request after reset refused or misnumbered");
+    if (core.last_record.accept_cycle != first || core.last_record.req.va != req.va) {
+      env.fail(format("first translation after reset accepted at %llu, expected %llu",
+                      (unsigned long long)core.last_record.accept_cycle, (unsigned long long)first));
+    }
+    world.wait_complete(ring.index, 5000);
+    expect_cluster_status(world, world.shootdowns[ring.index], 1, 0x0003, model::ST_DONE);
+    expect_cluster_status(world, world.shootdowns[ring.index], 3, 0x0100, model::ST_DONE);
+    fabric.wait_handshake();
+    world.drain();
+
+    // Later requests in both directions work
+    const int later = ring_checked(world, 0, targets_of(local, {{2, 0x0001}}), {World::addr_action(scene.pages[6], 1)});
+    fabric.issue(2, local, {World::addr_action(scene.pages[7], 1)}, 0);
+    world.wait_complete(later, 5000);
+    fabric.wait_quiet(20000);
+    for (int cluster = 1; cluster < kClusters; ++cluster) {
+      if (fabric.peer(cluster).dut_hellos != 1) {
+        env.fail(format("cluster %d received %d HELLOs after the reset", cluster, fabric.peer(cluster).dut_hellos));
+      }
+    }
+    drain_log(world);
+  }
+}
