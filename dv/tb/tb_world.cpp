@@ -58,7 +58,12 @@ World::World(Env& environment, int reset_cycles)
   if (((info.data >> 8) & 0xFF) != uint32_t(kNumHarts)) {
     env.fail(format("BUILD register 0x%08x does not give %d harts", info.data, kNumHarts));
   }
-  model.reset(new model::PtModel(mem, build, kNumHarts, 0));
+  cluster = (info.data >> 16) & 7;
+  if (cluster != (env.dut().cluster_id_i & 7u)) {
+    env.fail(format("BUILD register 0x%08x gives cluster %u, the strap is %u", info.data, cluster,
+                    unsigned(env.dut().cluster_id_i)));
+  }
+  model.reset(new model::PtModel(mem, build, kNumHarts, cluster));
   env.final_checks.push_back([this] {
     this->env.run_until([this] { return outstanding_shootdowns() == 0; }, 50000, "completion of every request");
   });
@@ -133,6 +138,14 @@ model::TargetMask World::local_targets(uint32_t harts) {
   return mask;
 }
 
+model::TargetMask World::own_targets(uint32_t harts) const {
+  model::TargetMask mask{};
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    if (harts >> hart & 1) model::set_target(mask, model::SD_CLUSTER_HARTS * cluster + hart);
+  }
+  return mask;
+}
+
 model::Action World::addr_action(uint64_t va, unsigned pages, bool use_asid, uint16_t asid) {
   model::Action action;
   action.kind = static_cast<uint8_t>(model::SdKind::Addr);
@@ -181,7 +194,7 @@ RingResult World::ring(int initiator, const model::TargetMask& targets, const st
   // Slots still held: requests whose completion write has not been answered
   unsigned in_use = 0;
   for (const Shootdown& shootdown : shootdowns) in_use += !shootdown.freed;
-  const uint8_t refusal = model::doorbell_refusal(request, kNumHarts, 0, in_use);
+  const uint8_t refusal = model::doorbell_refusal(request, kNumHarts, cluster, in_use);
 
   ApbDriver& apb = env.apb();
   auto checked = [&](uint32_t addr, uint32_t data) {

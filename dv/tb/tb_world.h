@@ -99,6 +99,10 @@ class World {
   std::unique_ptr<model::PtModel> model;
   model::Build build = model::Build::Hyp;
   uint32_t online_mask = 0;
+  unsigned cluster = 0;
+
+  // Target mask of the own cluster's harts, at the cluster's place in the mask
+  model::TargetMask own_targets(uint32_t harts) const;
 
   // Translation checks
   bool check_responses = true;

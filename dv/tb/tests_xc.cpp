@@ -96,8 +96,9 @@ void stop_traffic(World& world) {
 // Requests and the error log
 // =============================================================================
 
-model::TargetMask targets_of(uint32_t local, std::initializer_list<std::pair<int, uint32_t>> remote) {
-  model::TargetMask mask = World::local_targets(local);
+model::TargetMask targets_of(const World& world, uint32_t local,
+                             std::initializer_list<std::pair<int, uint32_t>> remote) {
+  model::TargetMask mask = world.own_targets(local);
   for (const auto& entry : remote) {
     for (int hart = 0; hart < kClusterHarts; ++hart) {
       if (entry.second >> hart & 1) model::set_target(mask, kClusterHarts * entry.first + hart);
@@ -220,7 +221,7 @@ TB_TEST(xc_multi_peer) {
   scene.warm(local);
 
   // Every peer at once, then random subsets of clusters and harts
-  model::TargetMask every = World::local_targets(local);
+  model::TargetMask every = world.own_targets(local);
   for (int cluster = 1; cluster < kClusters; ++cluster) add_cluster(every, cluster, 0xFFFF);
   scene.remap(0);
   int index = ring_checked(world, 0, every, {World::addr_action(scene.pages[0], 1)});
@@ -232,7 +233,7 @@ TB_TEST(xc_multi_peer) {
                 "cycles");
 
   for (int round = 1; round < 8; ++round) {
-    model::TargetMask mask = World::local_targets(random_harts(env, local));
+    model::TargetMask mask = world.own_targets(random_harts(env, local));
     int clusters = 0;
     for (int cluster = 1; cluster < kClusters; ++cluster) {
       if (env.chance(0.5) || (cluster == kClusters - 1 && clusters < 2)) {
@@ -245,9 +246,7 @@ TB_TEST(xc_multi_peer) {
     world.wait_complete(index, 5000);
     for (int cluster = 1; cluster < kClusters; ++cluster) {
       const XcFabric::RemoteTrack* track = fabric.track(index, cluster);
-      if (model::target_bit(mask, kClusterHarts * cluster) || track) {
-        if (track && track->ack_delivered == 0) env.fail(format("cluster %d never answered request %d", cluster, index));
-      }
+      if (track && track->ack_delivered == 0) env.fail(format("cluster %d never answered request %d", cluster, index));
     }
   }
   scene.warm(local);
@@ -273,16 +272,16 @@ TB_TEST(xc_silent_peer) {
   const std::vector<Action> actions{World::addr_action(scene.pages[0], 1)};
 
   // Latency of a request to cluster 1 with nothing blocked
-  int index = ring_checked(world, 0, targets_of(local, {{1, 0x0101}}), actions);
+  int index = ring_checked(world, 0, targets_of(world, local, {{1, 0x0101}}), actions);
   world.wait_complete(index, 3000);
   const uint64_t normal = doorbell_to_completion(world.shootdowns[index]);
   const uint64_t bound = 2 * normal + 100;
   report_figure("xc_remote_request_latency", double(normal), "cycles");
 
   // A request to the silent cluster, then others behind it
-  const int blocked = ring_checked(world, 1 % kNumHarts, targets_of(local, {{3, 0x0003}, {1, 0x0100}}), actions);
-  const int remote = ring_checked(world, 2 % kNumHarts, targets_of(local, {{1, 0x8001}}), actions);
-  const int own = ring_checked(world, 3 % kNumHarts, targets_of(local, {}), actions);
+  const int blocked = ring_checked(world, 1 % kNumHarts, targets_of(world, local, {{3, 0x0003}, {1, 0x0100}}), actions);
+  const int remote = ring_checked(world, 2 % kNumHarts, targets_of(world, local, {{1, 0x8001}}), actions);
+  const int own = ring_checked(world, 3 % kNumHarts, targets_of(world, local, {}), actions);
   world.wait_complete(remote, 3000);
   world.wait_complete(own, 3000);
   for (int later : {remote, own}) {
@@ -303,9 +302,9 @@ TB_TEST(xc_silent_peer) {
   if (entries.size() != 1) env.fail(format("error log holds %zu entries, expected 1", entries.size()));
 
   // A second request to the blocked cluster does not stall the others either
-  const int again = ring_checked(world, 0, targets_of(local, {{3, 0x8000}, {2, 0x00F0}}), actions);
-  const int other = ring_checked(world, 1 % kNumHarts, targets_of(0, {{2, 0x0001}}), actions);
-  const int local_only = ring_checked(world, 2 % kNumHarts, targets_of(local, {}), actions);
+  const int again = ring_checked(world, 0, targets_of(world, local, {{3, 0x8000}, {2, 0x00F0}}), actions);
+  const int other = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{2, 0x0001}}), actions);
+  const int local_only = ring_checked(world, 2 % kNumHarts, targets_of(world, local, {}), actions);
   world.wait_complete(other, 3000);
   world.wait_complete(local_only, 3000);
   for (int later : {other, local_only}) {
@@ -346,7 +345,7 @@ TB_TEST(xc_slow_backpressure) {
   // Every request has cluster 1 among its targets, with eight actions to stretch the REQs
   std::vector<int> indices;
   for (int request = 0; request < 16; ++request) {
-    model::TargetMask mask = World::local_targets(random_harts(env, local));
+    model::TargetMask mask = world.own_targets(random_harts(env, local));
     add_cluster(mask, 1, random_harts(env, 0xFFFF));
     for (int cluster = 2; cluster <= 4; ++cluster) {
       if (env.chance(0.6)) add_cluster(mask, cluster, random_harts(env, 0xFFFF));
@@ -398,7 +397,7 @@ TB_TEST(xc_late_ack) {
   const std::vector<Action> actions{World::addr_action(scene.pages[1], 1)};
 
   // Times out; its tracker stays held until the ACK
-  const int late = ring_checked(world, 0, targets_of(local, {{2, 0x000F}}), actions);
+  const int late = ring_checked(world, 0, targets_of(world, local, {{2, 0x000F}}), actions);
   world.wait_complete(late, 6000);
   expect_cluster_status(world, world.shootdowns[late], 2, 0x000F, model::ST_TIMEOUT);
   std::vector<uint64_t> entries = drain_log(world);
@@ -408,7 +407,7 @@ TB_TEST(xc_late_ack) {
   PeerConfig changed = slow_peer(2000, 2000);
   changed.online = 0xFFFE;
   fabric.configure(2, changed);
-  const int next = ring_checked(world, 1 % kNumHarts, targets_of(local, {{2, 0x000F}}), actions);
+  const int next = ring_checked(world, 1 % kNumHarts, targets_of(world, local, {{2, 0x000F}}), actions);
   const XcFabric::RemoteTrack* first = nullptr;
   env.run_until([&] { return (first = fabric.track(late, 2)) && first->ack_delivered != 0; }, 5000, "the late ACK");
   if (world.shootdowns[next].completed) env.fail("the request after the timed-out one completed before the late ACK came");
@@ -425,8 +424,8 @@ TB_TEST(xc_late_ack) {
 
   // Both trackers free again
   fabric.configure(2, PeerConfig());
-  const int third = ring_checked(world, 0, targets_of(0, {{2, 0x0003}}), actions);
-  const int fourth = ring_checked(world, 0, targets_of(0, {{2, 0x0030}}), actions);
+  const int third = ring_checked(world, 0, targets_of(world, 0, {{2, 0x0003}}), actions);
+  const int fourth = ring_checked(world, 0, targets_of(world, 0, {{2, 0x0030}}), actions);
   world.wait_complete(third, 3000);
   world.wait_complete(fourth, 3000);
   expect_cluster_status(world, world.shootdowns[fourth], 2, 0x0030, model::ST_DONE);
@@ -453,7 +452,7 @@ TB_TEST(xc_bad_acks) {
 
   int logged = 0;
   for (int round = 0; round < 14; ++round) {
-    model::TargetMask mask = World::local_targets(random_harts(env, local));
+    model::TargetMask mask = world.own_targets(random_harts(env, local));
     add_cluster(mask, 1, random_harts(env, 0xFFFF));
     if (env.chance(0.5)) add_cluster(mask, 5, random_harts(env, 0xFFFF));
     if (env.chance(0.5)) add_cluster(mask, 2, random_harts(env, 0xFFFF));
@@ -494,7 +493,7 @@ TB_TEST(xc_peer_reset) {
   // Requests of the DUT held by the peer, and the peer's own in the DUT
   std::vector<int> before;
   for (int request = 0; request < 4; ++request) {
-    before.push_back(ring_checked(world, request % kNumHarts, targets_of(local, {{2, 0x0F0F}, {1, 0x0001}}),
+    before.push_back(ring_checked(world, request % kNumHarts, targets_of(world, local, {{2, 0x0F0F}, {1, 0x0001}}),
                                   {World::addr_action(scene.pages[request], 1)}));
   }
   for (int request = 0; request < 3; ++request) {
@@ -511,7 +510,7 @@ TB_TEST(xc_peer_reset) {
   for (int index : before) {
     const Shootdown& shootdown = world.shootdowns[index];
     const XcFabric::RemoteTrack* track = fabric.track(index, 2);
-    if (!track || track->ack_delivered == 0 || track->ack_delivered > reset_cycle) {
+    if (track && track->req_sent < reset_cycle && (track->ack_delivered == 0 || track->ack_delivered > reset_cycle)) {
       expect_cluster_status(world, shootdown, 2, 0x0F0F, model::ST_SKIPPED);
       ++skipped;
     }
@@ -526,7 +525,7 @@ TB_TEST(xc_peer_reset) {
   std::vector<int> after;
   for (int request = 0; request < 3; ++request) {
     scene.remap(request);
-    after.push_back(ring_checked(world, request % kNumHarts, targets_of(local, {{2, 0x00FF}}),
+    after.push_back(ring_checked(world, request % kNumHarts, targets_of(world, local, {{2, 0x00FF}}),
                                  {World::addr_action(scene.pages[request], 1)}));
     fabric.issue(2, random_harts(env, local), {World::addr_action(scene.pages[request], 1)}, 1);
   }
@@ -573,7 +572,7 @@ TB_TEST(xc_remote_origin) {
       Action asid = World::asid_action(1);
       fabric.issue(1 + (round + 1) % 3, random_harts(env, all), {asid}, 0);
     }
-    ring_checked(world, round % (kNumHarts - 1), targets_of(random_harts(env, all), {{peer, 0x0003}}),
+    ring_checked(world, round % (kNumHarts - 1), targets_of(world, random_harts(env, all), {{peer, 0x0003}}),
                  {World::addr_action(scene.pages[local_page], 1)});
     env.run(env.random(50, 400));
   }
@@ -614,7 +613,7 @@ TB_TEST(xc_dut_reset) {
     fabric.set_timeout(20000);
     start_traffic(world, scene, local, 0.5);
     for (int request = 0; request < 4; ++request) {
-      ring_checked(world, request % kNumHarts, targets_of(local, {{1, 0x0011}, {2, 0x0F00}, {3, 0x8000}}),
+      ring_checked(world, request % kNumHarts, targets_of(world, local, {{1, 0x0011}, {2, 0x0F00}, {3, 0x8000}}),
                    {World::addr_action(scene.pages[request], 1)});
       fabric.issue(1 + request % 3, random_harts(env, local), {World::addr_action(scene.pages[request + 4], 1)}, 2);
     }
@@ -634,10 +633,11 @@ TB_TEST(xc_dut_reset) {
     CorePort& core = env.core(0, kDtlb);
     core.push(req);
     const uint64_t first = env.cycle() + kResetRelease;
-    env.run(kResetRelease);
+    env.run(kResetRelease - 1);
 
-    // A request to local and remote harts rung at once; its REQs wait for the HELLO_ACKs
-    const RingResult ring = world.ring(1 % kNumHarts, targets_of(local, {{1, 0x0003}, {3, 0x0100}}),
+    // A request to local and remote harts, its first APB setup phase in the first cycle after
+    // the reset; its REQs wait for the HELLO_ACKs
+    const RingResult ring = world.ring(1 % kNumHarts, targets_of(world, local, {{1, 0x0003}, {3, 0x0100}}),
                                        {World::addr_action(scene.pages[5], 1)});
     if (!ring.accepted || world.shootdowns[ring.index].seq != 1) env.fail("first request after reset refused or misnumbered");
     if (core.last_record.accept_cycle != first || core.last_record.req.va != req.va) {
@@ -651,7 +651,7 @@ TB_TEST(xc_dut_reset) {
     world.drain();
 
     // Later requests in both directions work
-    const int later = ring_checked(world, 0, targets_of(local, {{2, 0x0001}}), {World::addr_action(scene.pages[6], 1)});
+    const int later = ring_checked(world, 0, targets_of(world, local, {{2, 0x0001}}), {World::addr_action(scene.pages[6], 1)});
     fabric.issue(2, local, {World::addr_action(scene.pages[7], 1)}, 0);
     world.wait_complete(later, 5000);
     fabric.wait_quiet(20000);
@@ -662,4 +662,55 @@ TB_TEST(xc_dut_reset) {
     }
     drain_log(world);
   }
+}
+
+// =============================================================================
+// A cluster in the middle of the numbering, with peers on both sides
+// =============================================================================
+
+TB_TEST(xc_cluster_five) {
+  env.dut().cluster_id_i = 5;
+  PeerConfig partly_offline;
+  partly_offline.online = 0x7FFF;
+  Bench bench = make_bench(env, {{0, partly_offline}, {6, silent_peer()}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(2500);
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  start_traffic(world, scene, local, 0.3);
+
+  // Every other cluster, the silent one included
+  model::TargetMask every = world.own_targets(local);
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    if (cluster != 5) add_cluster(every, cluster, 0xC003);
+  }
+  scene.remap(0);
+  const int index = ring_checked(world, 0, every, {World::addr_action(scene.pages[0], 1)});
+
+  // Requests from the clusters below and above, on both trackers of each
+  for (int cluster : {0, 4, 7}) {
+    for (int request = 0; request < 3; ++request) {
+      scene.remap(1 + request);
+      fabric.issue(cluster, random_harts(env, local), {World::addr_action(scene.pages[1 + request], 1)}, cluster);
+    }
+  }
+  world.wait_complete(index, 6000);
+  const Shootdown& shootdown = world.shootdowns[index];
+  expect_cluster_status(world, shootdown, 0, 0x8000, model::ST_SKIPPED);
+  expect_cluster_status(world, shootdown, 0, 0x4003, model::ST_DONE);
+  expect_cluster_status(world, shootdown, 7, 0xC003, model::ST_DONE);
+  expect_cluster_status(world, shootdown, 6, 0xC003, model::ST_TIMEOUT);
+  fabric.wait_quiet(10000);
+  stop_traffic(world);
+  world.drain();
+  scene.warm(local);
+  for (int cluster : {0, 4, 7}) {
+    for (const PeerRequest& request : fabric.peer(cluster).requests) {
+      if (!request.acked) env.fail(format("request %u of cluster %d not acknowledged", unsigned(request.seq), cluster));
+    }
+  }
+  const std::vector<uint64_t> entries = drain_log(world);
+  expect_timeout_entry(world, entries, shootdown, 1u << 6);
 }
