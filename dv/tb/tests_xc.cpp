@@ -123,11 +123,13 @@ uint64_t doorbell_to_completion(const Shootdown& shootdown) {
   return shootdown.completion_aw_cycle - shootdown.doorbell_cycle;
 }
 
-std::vector<uint64_t> drain_log(World& world) {
+std::vector<uint64_t> drain_log(World& world, bool allow_lost = false) {
   std::vector<uint64_t> entries;
   for (;;) {
     const ApbResult status = world.env.apb().read(kRegErrStatus);
-    if ((status.data >> 8 & 0xFF) != 0) world.env.fail(format("error log lost entries: ERR_STATUS 0x%08x", status.data));
+    if (!allow_lost && (status.data >> 8 & 0xFF) != 0) {
+      world.env.fail(format("error log lost entries: ERR_STATUS 0x%08x", status.data));
+    }
     if ((status.data & 0x1F) == 0) break;
     const ApbResult low = world.env.apb().read(kRegErrLo);
     const ApbResult high = world.env.apb().read(kRegErrHi);
@@ -713,4 +715,84 @@ TB_TEST(xc_cluster_five) {
   }
   const std::vector<uint64_t> entries = drain_log(world);
   expect_timeout_entry(world, entries, shootdown, 1u << 6);
+}
+
+// =============================================================================
+// Random mix of peer behaviours and requests in both directions
+// =============================================================================
+
+TB_TEST(xc_random) {
+  std::vector<std::pair<int, PeerConfig>> peers;
+  const int silent = static_cast<int>(env.random(1, kClusters - 1));
+  std::vector<int> resetting;
+  for (int cluster = 1; cluster < kClusters; ++cluster) {
+    PeerConfig cfg;
+    switch (cluster == silent ? 0 : env.random(1, 4)) {
+      case 0:
+        cfg = silent_peer();
+        break;
+      case 1:
+        cfg.online = static_cast<uint32_t>(env.random(0, 0xFFFF)) | 0x0001;
+        break;
+      case 2:
+        cfg = slow_peer(200, 2500);
+        break;
+      case 3:
+        cfg.kind = PeerKind::Faulty;
+        cfg.doubled_rate = cfg.wrong_seq_rate = cfg.unmatched_rate = 0.15;
+        break;
+      default:
+        cfg = slow_peer(20, 300);
+        cfg.kind = PeerKind::Resetting;
+        resetting.push_back(cluster);
+    }
+    peers.push_back({cluster, cfg});
+  }
+  Bench bench = make_bench(env, peers);
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(4000);
+  fabric.credit_delay_max = 20;
+  fabric.latency_max = 30;
+  fabric.rx_gap = 0.2;
+  Scene scene(world, 16);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  start_traffic(world, scene, local, 0.3);
+
+  for (int step = 0; step < 40; ++step) {
+    const int page = static_cast<int>(env.random(0, scene.pages.size() - 1));
+    scene.remap(page);
+    const std::vector<Action> actions{World::addr_action(scene.pages[page], 1)};
+    if (env.chance(0.6) && world.outstanding_shootdowns() < 24) {
+      model::TargetMask mask = world.own_targets(env.chance(0.8) ? random_harts(env, local) : 0);
+      for (int cluster = 1; cluster < kClusters; ++cluster) {
+        if (env.chance(0.35)) add_cluster(mask, cluster, random_harts(env, 0xFFFF));
+      }
+      ring_checked(world, static_cast<int>(env.random(0, kNumHarts - 1)), mask, actions);
+    }
+    const int cluster = static_cast<int>(env.random(1, kClusters - 1));
+    if (cluster != silent && fabric.peer(cluster).outstanding() < 4) {
+      fabric.issue(cluster, random_harts(env, local), actions, static_cast<int>(env.random(0, kClusterHarts - 1)));
+    }
+    if (!resetting.empty() && env.chance(0.08)) {
+      const int index = resetting[env.random(0, resetting.size() - 1)];
+      if (fabric.peer(index).ready()) fabric.reset_peer(index);
+    }
+    env.run(env.random(20, 400));
+    if (step % 8 == 7) {
+      for (uint64_t entry : drain_log(world, true)) {
+        const int kind = int(entry >> 60);
+        if (kind != kLogTimeout && kind != kLogBadAck) env.fail(format("unexpected error log entry 0x%016llx", (unsigned long long)entry));
+      }
+    }
+  }
+  world.wait_all_complete(20000);
+  fabric.wait_quiet(20000);
+  stop_traffic(world);
+  world.drain();
+  scene.warm(local);
+  report_figure("xc_random_requests", double(world.shootdowns.size()), "requests");
+  report_figure("xc_random_dut_reqs", double(fabric.dut_reqs), "REQs");
+  report_figure("xc_random_dut_acks", double(fabric.dut_acks), "ACKs");
 }
