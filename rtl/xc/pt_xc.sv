@@ -1,0 +1,275 @@
+// =============================================================================
+// pt_xc.sv : inter-cluster link unit
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_xc
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+(
+  input logic       clk_i,
+  // The reset also disables the assertions, which lint reads as a synchronous use
+  // verilator lint_off SYNCASYNCNET
+  input logic       rst_ni,
+  // verilator lint_on SYNCASYNCNET
+  input logic [2:0] cluster_id_i,
+
+  // Transmit link
+  output logic                 xc_tx_valid_o,
+  output logic [XC_FLIT_W-1:0] xc_tx_flit_o,
+  output logic                 xc_tx_vc_o,
+  output logic                 xc_tx_head_o,
+  output logic                 xc_tx_tail_o,
+  input  logic [          1:0] xc_tx_credit_i,
+
+  // Receive link
+  input  logic                 xc_rx_valid_i,
+  input  logic [XC_FLIT_W-1:0] xc_rx_flit_i,
+  input  logic                 xc_rx_vc_i,
+  input  logic                 xc_rx_head_i,
+  input  logic                 xc_rx_tail_i,
+  output logic [          1:0] xc_rx_credit_o,
+
+  // Requests of this cluster waiting for a REQ, from pt_sd_dist
+  input  logic [       SLOTS-1:0][MAX_CLUSTERS-1:0] req_pend_i,
+  output logic                                      req_take_valid_o,
+  input  logic                                      req_take_ready_i,
+  output logic [      SLOT_W-1:0]                   req_take_slot_o,
+  output logic [             2:0]                   req_take_cluster_o,
+  input  logic [       SEQ_W-1:0]                   req_seq_i,
+  input  logic [             3:0]                   req_origin_i,
+  input  logic [      ACT_IX_W:0]                   req_count_i,
+  input  logic [HARTS_PER_CL-1:0]                   req_harts_i,
+  output logic                                      req_hold_valid_o,
+  output logic [      SLOT_W-1:0]                   req_hold_slot_o,
+  input  logic                                      req_cancel_valid_i,
+  input  logic [      SLOT_W-1:0]                   req_cancel_slot_i,
+
+  // Payload RAM reads for REQ actions, granted by pt_sd_dist, data a cycle later
+  output logic                      act_rd_valid_o,
+  input  logic                      act_rd_grant_i,
+  output logic       [  SLOT_W-1:0] act_rd_slot_o,
+  output logic       [ACT_IX_W-1:0] act_rd_index_o,
+  input  pt_action_t                act_rd_i,
+
+  // ACKs and HELLOs that resolve requests of this cluster
+  output logic                      res_valid_o,
+  input  logic                      res_ready_i,
+  output logic [        SLOT_W-1:0] res_slot_o,
+  output logic [         SEQ_W-1:0] res_seq_o,
+  output logic [               2:0] res_cluster_o,
+  output logic [2*HARTS_PER_CL-1:0] res_word_o,
+  output logic                      hello_valid_o,
+  output logic [               2:0] hello_cluster_o,
+
+  // Remote-origin requests, dispatched by pt_sd_dist
+  output logic                      rmt_valid_o,
+  input  logic                      rmt_ready_i,
+  output pt_sd_req_t                rmt_o,
+  input  logic                      rmt_rd_valid_i,
+  output logic                      rmt_rd_ready_o,
+  input  logic       [  SLOT_W-1:0] rmt_rd_ctx_i,
+  input  logic       [ACT_IX_W-1:0] rmt_rd_index_i,
+  output pt_action_t                rmt_rd_o,
+  input  logic                      rmt_ack_valid_i,
+  output logic                      rmt_ack_ready_o,
+  input  logic [        SLOT_W-1:0] rmt_ack_ctx_i,
+  input  logic [2*HARTS_PER_CL-1:0] rmt_ack_word_i,
+
+  // Error log and event
+  output logic    err_valid_o,
+  input  logic    err_ready_i,
+  output pt_err_t err_o,
+  output logic    late_ack_o
+);
+
+  logic [1:0]                rx_valid;
+  logic [1:0]                rx_ready;
+  logic [1:0][XC_FLIT_W-1:0] rx_flit;
+  logic [1:0]                rx_head;
+  logic [1:0]                rx_tail;
+
+  logic                 ack_valid;
+  logic                 ack_ready;
+  logic [XC_FLIT_W-1:0] ack_flit;
+  logic                 req_valid;
+  logic                 req_ready;
+  logic [XC_FLIT_W-1:0] req_flit;
+  logic                 req_head;
+  logic                 req_tail;
+
+  logic [MAX_CLUSTERS-1:0] up;
+  logic [MAX_CLUSTERS-1:0] free;
+  logic                    alloc_valid;
+  logic [2:0]              alloc_cluster;
+  logic [SLOT_W-1:0]       alloc_slot;
+  logic                    alloc_tracker;
+  logic                    alloc_seq_valid;
+  logic [SEQ_W-1:0]        alloc_seq;
+
+  logic       hello_wait;
+  logic       hello_go;
+  logic [2:0] hello_cluster;
+  logic       track_busy;
+
+  // ===========================================================================
+  // Link
+  // ===========================================================================
+  pt_xc_rx u_rx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .xc_rx_valid_i  (xc_rx_valid_i),
+    .xc_rx_flit_i   (xc_rx_flit_i),
+    .xc_rx_vc_i     (xc_rx_vc_i),
+    .xc_rx_head_i   (xc_rx_head_i),
+    .xc_rx_tail_i   (xc_rx_tail_i),
+    .xc_rx_credit_o (xc_rx_credit_o),
+    .pop_valid_o    (rx_valid),
+    .pop_ready_i    (rx_ready),
+    .pop_flit_o     (rx_flit),
+    .pop_head_o     (rx_head),
+    .pop_tail_o     (rx_tail)
+  );
+
+  pt_xc_tx u_tx (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .xc_tx_valid_o  (xc_tx_valid_o),
+    .xc_tx_flit_o   (xc_tx_flit_o),
+    .xc_tx_vc_o     (xc_tx_vc_o),
+    .xc_tx_head_o   (xc_tx_head_o),
+    .xc_tx_tail_o   (xc_tx_tail_o),
+    .xc_tx_credit_i (xc_tx_credit_i),
+    .ack_valid_i    (ack_valid),
+    .ack_ready_o    (ack_ready),
+    .ack_flit_i     (ack_flit),
+    .req_valid_i    (req_valid),
+    .req_ready_o    (req_ready),
+    .req_flit_i     (req_flit),
+    .req_head_i     (req_head),
+    .req_tail_i     (req_tail)
+  );
+
+  // ===========================================================================
+  // Requests of this cluster
+  // ===========================================================================
+  pt_xc_send u_send (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cluster_id_i      (cluster_id_i),
+    .up_i              (up),
+    .free_i            (free),
+    .alloc_valid_o     (alloc_valid),
+    .alloc_cluster_o   (alloc_cluster),
+    .alloc_slot_o      (alloc_slot),
+    .alloc_tracker_i   (alloc_tracker),
+    .alloc_seq_valid_o (alloc_seq_valid),
+    .alloc_seq_o       (alloc_seq),
+    .pend_i            (req_pend_i),
+    .take_valid_o      (req_take_valid_o),
+    .take_ready_i      (req_take_ready_i),
+    .take_slot_o       (req_take_slot_o),
+    .take_cluster_o    (req_take_cluster_o),
+    .seq_i             (req_seq_i),
+    .origin_i          (req_origin_i),
+    .count_i           (req_count_i),
+    .harts_i           (req_harts_i),
+    .hold_valid_o      (req_hold_valid_o),
+    .hold_slot_o       (req_hold_slot_o),
+    .act_rd_valid_o    (act_rd_valid_o),
+    .act_rd_grant_i    (act_rd_grant_i),
+    .act_rd_slot_o     (act_rd_slot_o),
+    .act_rd_index_o    (act_rd_index_o),
+    .act_rd_i          (act_rd_i),
+    .flit_valid_o      (req_valid),
+    .flit_ready_i      (req_ready),
+    .flit_o            (req_flit),
+    .flit_head_o       (req_head),
+    .flit_tail_o       (req_tail)
+  );
+
+  pt_xc_track u_track (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cluster_id_i      (cluster_id_i),
+    .rx_valid_i        (rx_valid[XC_VC_ACK]),
+    .rx_ready_o        (rx_ready[XC_VC_ACK]),
+    .rx_flit_i         (rx_flit[XC_VC_ACK]),
+    .rx_head_i         (rx_head[XC_VC_ACK]),
+    .rx_tail_i         (rx_tail[XC_VC_ACK]),
+    .alloc_valid_i     (alloc_valid),
+    .alloc_cluster_i   (alloc_cluster),
+    .alloc_slot_i      (alloc_slot),
+    .alloc_tracker_o   (alloc_tracker),
+    .alloc_seq_valid_i (alloc_seq_valid),
+    .alloc_seq_i       (alloc_seq),
+    .up_o              (up),
+    .free_o            (free),
+    .cancel_valid_i    (req_cancel_valid_i),
+    .cancel_slot_i     (req_cancel_slot_i),
+    .hello_wait_i      (hello_wait),
+    .hello_valid_i     (hello_go),
+    .hello_cluster_i   (hello_cluster),
+    .busy_o            (track_busy),
+    .res_valid_o       (res_valid_o),
+    .res_ready_i       (res_ready_i),
+    .res_slot_o        (res_slot_o),
+    .res_seq_o         (res_seq_o),
+    .res_cluster_o     (res_cluster_o),
+    .res_word_o        (res_word_o),
+    .err_valid_o       (err_valid_o),
+    .err_ready_i       (err_ready_i),
+    .err_o             (err_o),
+    .late_ack_o        (late_ack_o)
+  );
+
+  // ===========================================================================
+  // HELLO
+  // ===========================================================================
+  // A HELLO is handled only with no ACK answer pending and no REQ being taken,
+  // so that it resolves the sender's targets after every ACK taken before it.
+  assign hello_go        = hello_wait && !track_busy && !(req_take_valid_o && req_take_ready_i);
+  assign hello_valid_o   = hello_go;
+  assign hello_cluster_o = hello_cluster;
+
+  // ===========================================================================
+  // Requests of other clusters
+  // ===========================================================================
+  pt_xc_recv u_recv (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cluster_id_i    (cluster_id_i),
+    .rx_valid_i      (rx_valid[XC_VC_REQ]),
+    .rx_ready_o      (rx_ready[XC_VC_REQ]),
+    .rx_flit_i       (rx_flit[XC_VC_REQ]),
+    .rx_head_i       (rx_head[XC_VC_REQ]),
+    .rx_tail_i       (rx_tail[XC_VC_REQ]),
+    .hello_wait_o    (hello_wait),
+    .hello_go_i      (hello_go),
+    .hello_cluster_o (hello_cluster),
+    .rmt_valid_o     (rmt_valid_o),
+    .rmt_ready_i     (rmt_ready_i),
+    .rmt_o           (rmt_o),
+    .rmt_rd_valid_i  (rmt_rd_valid_i),
+    .rmt_rd_ready_o  (rmt_rd_ready_o),
+    .rmt_rd_ctx_i    (rmt_rd_ctx_i),
+    .rmt_rd_index_i  (rmt_rd_index_i),
+    .rmt_rd_o        (rmt_rd_o),
+    .rmt_ack_valid_i (rmt_ack_valid_i),
+    .rmt_ack_ready_o (rmt_ack_ready_o),
+    .rmt_ack_ctx_i   (rmt_ack_ctx_i),
+    .rmt_ack_word_i  (rmt_ack_word_i),
+    .ack_valid_o     (ack_valid),
+    .ack_ready_i     (ack_ready),
+    .ack_flit_o      (ack_flit)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PT_ASSERT_KNOWN(xc_link_known, {xc_tx_valid_o, xc_rx_credit_o, req_take_valid_o, res_valid_o,
+                                   rmt_valid_o, hello_valid_o})
+  `PT_ASSERT(xc_hello_alone, hello_valid_o |-> !res_valid_o && !alloc_valid)
+
+endmodule
