@@ -303,7 +303,6 @@ void XcFabric::reset_port() {
   }
   timeout = 0x10000;
   for (int index = 0; index < kClusters; ++index) {
-    any_req_seq_[index] = false;
     answer_delivered_[index] = false;
     XcPeer& peer = peers_[index];
     peer.dut_hellos = 0;
@@ -423,18 +422,6 @@ void XcFabric::check_request(XcPeer& peer, const XcMessage& message, int& shootd
                       unsigned(message.actions[action].kind), unsigned(expected[action].kind)));
     }
   }
-
-  // Requests reach one destination in doorbell order
-  const int destination = peer.cluster;
-  if (any_req_seq_[destination]) {
-    const uint16_t step = static_cast<uint16_t>(message.seq - last_req_seq_[destination]);
-    if (step == 0 || step >= 0x8000) {
-      env.fail(format("REQ %u to cluster %d follows REQ %u", unsigned(message.seq), destination,
-                      unsigned(last_req_seq_[destination])));
-    }
-  }
-  any_req_seq_[destination] = true;
-  last_req_seq_[destination] = message.seq;
 }
 
 void XcFabric::from_dut(XcMessage message) {

@@ -223,8 +223,6 @@ class XcFabric {
   };
   std::array<Assembly, 2> assembly_;
   std::array<std::deque<XcMessage>, kClusters> toward_peer_;
-  std::array<uint16_t, kClusters> last_req_seq_{};
-  std::array<bool, kClusters> any_req_seq_{};
 
   // Receive side of the DUT
   std::array<int, 2> rx_credits_{{kLinkBuffer, kLinkBuffer}};

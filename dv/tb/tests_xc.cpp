@@ -633,6 +633,8 @@ TB_TEST(xc_dut_reset) {
     req.va = scene.pages[round] + 0x18;
     req.access = kLoad;
     CorePort& core = env.core(0, kDtlb);
+    const uint64_t answered = core.answered;
+    core.rate = 1.0;
     core.push(req);
     const uint64_t first = env.cycle() + kResetRelease;
     env.run(kResetRelease - 1);
@@ -642,6 +644,7 @@ TB_TEST(xc_dut_reset) {
     const RingResult ring = world.ring(1 % kNumHarts, targets_of(world, local, {{1, 0x0003}, {3, 0x0100}}),
                                        {World::addr_action(scene.pages[5], 1)});
     if (!ring.accepted || world.shootdowns[ring.index].seq != 1) env.fail("first request after reset refused or misnumbered");
+    env.run_until([&] { return core.answered > answered && core.inflight() == 0; }, 5000, "first translation after reset");
     if (core.last_record.accept_cycle != first || core.last_record.req.va != req.va) {
       env.fail(format("first translation after reset accepted at %llu, expected %llu",
                       (unsigned long long)core.last_record.accept_cycle, (unsigned long long)first));
