@@ -607,6 +607,10 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
         env.fail(format("DUT sent a REQ to cluster %d before its HELLO_ACK: ", peer.cluster) + message.describe());
       }
       XcPeer::Context& context = peer.contexts[message.tracker];
+      if (context.busy && context.req.seq == message.seq) {
+        ++peer.copies_dropped;
+        break;
+      }
       if (context.busy) {
         // A REQ taken after the peer's reset, freed by the DUT when the HELLO reached it, may
         // be followed by a new REQ on its tracker before the peer answers it

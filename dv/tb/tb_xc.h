@@ -126,6 +126,7 @@ class XcPeer {
   int max_contexts = 0;
   int acks_ignored = 0;              // DUT ACKs before the own HELLO_ACK
   int replaced_after_reset = 0;      // REQs that met a context taken after the own reset
+  int copies_dropped = 0;            // a REQ sent again for the request its context holds
   uint64_t hello_ack_cycle = 0;
   uint64_t reset_cycle = 0;
 

@@ -158,6 +158,17 @@ void expect_timeout_entry(World& world, const std::vector<uint64_t>& entries, co
   world.env.fail(format("no timeout entry for request %u", unsigned(shootdown.seq)));
 }
 
+// Fields of a late-ACK entry; reason is a mask of the reasons allowed
+void expect_bad_ack_entry(World& world, uint64_t entry, uint32_t clusters, unsigned reasons) {
+  const unsigned cluster = entry >> 17 & 7;
+  const unsigned reason = entry >> 20 & 3;
+  if (int(entry >> 60) != kLogBadAck || (entry >> 56 & 0xF) != 0 || !(clusters >> cluster & 1) ||
+      !(reasons >> reason & 1) || (entry >> 22 & ((1ull << 34) - 1)) != 0) {
+    world.env.fail(format("late-ACK entry 0x%016llx: expected a cluster of mask 0x%02x, a reason of mask 0x%x",
+                          (unsigned long long)entry, clusters, reasons));
+  }
+}
+
 // Every target of a cluster has the given status
 void expect_cluster_status(World& world, const Shootdown& shootdown, int cluster, uint32_t harts, uint8_t status) {
   const uint8_t* vector = shootdown.status_bytes.data();
@@ -423,6 +434,11 @@ TB_TEST(xc_late_ack) {
     env.fail(format("error log holds %zu entries, %d of them for the late ACK, expected exactly that one",
                     entries.size(), count_kind(entries, kLogBadAck)));
   }
+  expect_bad_ack_entry(world, entries[0], 1u << 2, 1u << 3);
+  if ((entries[0] & 0xFFFF) != world.shootdowns[late].seq || int(entries[0] >> 16 & 1) != first->tracker) {
+    env.fail(format("late-ACK entry 0x%016llx does not name request %u on tracker %d", (unsigned long long)entries[0],
+                    unsigned(world.shootdowns[late].seq), first->tracker));
+  }
 
   // Both trackers free again
   fabric.configure(2, PeerConfig());
@@ -465,7 +481,7 @@ TB_TEST(xc_bad_acks) {
     fabric.wait_quiet(5000);
     env.run(50);
     const std::vector<uint64_t> entries = drain_log(world);
-    if (count_kind(entries, kLogBadAck) != int(entries.size())) env.fail("error log holds entries other than ACK faults");
+    for (uint64_t entry : entries) expect_bad_ack_entry(world, entry, (1u << 1) | (1u << 5), (1u << 1) | (1u << 2));
     logged += static_cast<int>(entries.size());
     if (logged != fabric.bad_acks()) {
       env.fail(format("%d faulty ACKs sent, %d logged", fabric.bad_acks(), logged));
