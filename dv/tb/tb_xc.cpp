@@ -297,6 +297,7 @@ void XcFabric::reset_port() {
     tx_credits_[vc] = kLinkBuffer;
     rx_credits_[vc] = kLinkBuffer;
     credit_due_[vc].clear();
+    pulse_cycles_[vc].clear();
     assembly_[vc] = Assembly();
     current_[vc] = Current();
     for (auto& queue : toward_dut_[vc]) queue.clear();
@@ -332,6 +333,20 @@ void XcFabric::sample() {
       env.fail(format("DUT returned a credit of VC %d with all %d flits free", vc, kLinkBuffer));
     }
     ++rx_credits_[vc];
+  }
+
+  // Inside a message the next flit follows in every cycle that has a credit. A returned
+  // credit is usable two cycles after its pulse, so pulses of the last three cycles are left out.
+  for (int lane = 0; lane < 2; ++lane) {
+    auto& pulses = pulse_cycles_[lane];
+    while (!pulses.empty() && pulses.front() + 3 <= now) pulses.pop_front();
+    const bool sent = dut.xc_tx_valid_o && (dut.xc_tx_vc_o & 1) == lane;
+    if (assembly_[lane].open && !sent && tx_credits_[lane] - int(pulses.size()) > 0) {
+      ++flit_gaps;
+      if (check_flit_rate) {
+        env.fail(format("DUT left a cycle empty inside a message on VC %d with %d credits", lane, tx_credits_[lane]));
+      }
+    }
   }
 
   if (!dut.xc_tx_valid_o) return;
@@ -376,6 +391,7 @@ void XcFabric::sample() {
     message.actions[action] = model::decode_action(bytes);
   }
   message.sent = assembly.first_cycle;
+  last_message_cycles = now + 1 - assembly.first_cycle;
   assembly.open = false;
   from_dut(message);
 }
@@ -481,6 +497,7 @@ void XcFabric::drive() {
     if (!credit_due_[vc].empty() && credit_due_[vc].front() <= now) {
       credit_due_[vc].pop_front();
       ++tx_credits_[vc];
+      pulse_cycles_[vc].push_back(now);
       dut.xc_tx_credit_i |= 1u << vc;
     }
   }

@@ -157,6 +157,7 @@ class XcFabric {
   uint64_t latency_max = 10;
   double   rx_gap = 0.0;             // chance of an idle cycle toward the DUT
   bool     interleave_vcs = true;    // flits of the two VCs may alternate
+  bool     check_flit_rate = false;  // no empty cycle inside a message while a credit is free
 
   // SD_TIMEOUT as written by the test, for the expected outcomes
   uint64_t timeout = 0x10000;
@@ -191,6 +192,8 @@ class XcFabric {
 
   // Statistics
   int max_per_destination = 0;       // DUT requests held by one peer at once
+  uint64_t flit_gaps = 0;
+  uint64_t last_message_cycles = 0;  // head to tail of the DUT's last message
   int bad_acks() const;
   uint64_t dut_acks = 0;
   uint64_t dut_reqs = 0;
@@ -217,6 +220,7 @@ class XcFabric {
   // Transmit side of the DUT
   std::array<int, 2> tx_credits_{{kLinkBuffer, kLinkBuffer}};
   std::array<std::deque<uint64_t>, 2> credit_due_;
+  std::array<std::deque<uint64_t>, 2> pulse_cycles_;
   struct Assembly {
     bool open = false;
     uint64_t first_cycle = 0;

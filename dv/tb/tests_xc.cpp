@@ -815,3 +815,28 @@ TB_TEST(xc_random) {
   report_figure("xc_random_dut_reqs", double(fabric.dut_reqs), "REQs");
   report_figure("xc_random_dut_acks", double(fabric.dut_acks), "ACKs");
 }
+
+// =============================================================================
+// REQ flits at one per cycle while credits last
+// =============================================================================
+
+TB_TEST(xc_link_rate) {
+  Bench bench = make_bench(env, {});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.credit_delay_min = fabric.credit_delay_max = 1;
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+
+  std::vector<Action> actions;
+  for (uint64_t page : scene.pages) actions.push_back(World::addr_action(page, 1));
+  const int index = ring_checked(world, 0, targets_of(world, local, {{1, 0xFFFF}}), actions);
+  world.wait_complete(index, 3000);
+  report_figure("xc_req_8_actions_head_to_tail", double(fabric.last_message_cycles), "cycles");
+  report_figure("xc_req_empty_cycles_with_credit", double(fabric.flit_gaps), "cycles");
+  if (fabric.flit_gaps != 0) {
+    env.fail(format("%llu empty cycles inside REQs with a credit free; 17 flits took %llu cycles",
+                    (unsigned long long)fabric.flit_gaps, (unsigned long long)fabric.last_message_cycles));
+  }
+}
