@@ -451,7 +451,14 @@ void XcFabric::from_dut(XcMessage message) {
     if (!world) env.fail("DUT sent a REQ before any request was rung");
     check_request(peer, message, message.shootdown);
     RemoteTrack& track = tracks_[{message.shootdown, message.dst}];
-    if (track.req_sent != 0) env.fail("DUT sent a second REQ for one request: " + message.describe());
+    if (track.req_sent != 0) {
+      // Sent again only after a HELLO of the destination, on the tracker it holds
+      bool hello = false;
+      for (const auto& entry : hellos_to_dut) hello = hello || (entry.second == message.dst && entry.first > track.req_sent);
+      if (hello_skips || !hello || track.tracker != message.tracker) {
+        env.fail("DUT sent a second REQ for one request: " + message.describe());
+      }
+    }
     track.req_sent = message.sent;
     track.tracker = message.tracker;
   }
@@ -580,6 +587,8 @@ void XcFabric::emit(XcPeer& peer, XcMessage message, uint64_t delay) {
   message.src = peer.cluster;
   message.dst = cluster;
   message.sent = env.cycle();
+  if (message.type == kXcHello) delay += peer.cfg.hello_latency;
+  if (message.type == kXcAck) delay += peer.cfg.ack_latency;
   message.ready = env.cycle() + latency() + delay;
   auto& queue = toward_dut_[message.vc()][peer.cluster];
   if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);
@@ -795,7 +804,7 @@ void XcFabric::before_completion(Shootdown& shootdown) {
     const RemoteTrack* sent = track(index, remote);
     const uint64_t ack = sent && sent->ack_delivered && sent->ack_delivered <= written ? sent->ack_delivered : 0;
     uint64_t hello = 0;
-    for (const auto& entry : hellos_to_dut) {
+    for (const auto& entry : hello_skips ? hellos_to_dut : std::vector<std::pair<uint64_t, int>>()) {
       if (entry.second == remote && entry.first + kRaceMargin >= shootdown.doorbell_cycle && entry.first <= written) {
         hello = entry.first;
         break;
@@ -834,8 +843,13 @@ void XcFabric::before_completion(Shootdown& shootdown) {
       consistent = consistent || all;
     }
     if (!consistent) {
-      env.fail(format("request %u: the targets of cluster %d do not share one outcome (allowed mask %u)",
-                      unsigned(shootdown.seq), remote, unsigned(outcome.outcomes)));
+      uint32_t seen = 0;
+      for (int hart = 0; hart < kClusterHarts; ++hart) {
+        seen |= uint32_t(model::status_of(shootdown.status_bytes.data(), kClusterHarts * remote + hart)) << (2 * hart);
+      }
+      env.fail(format("request %u: cluster %d statuses 0x%08x, expected outcome mask %u (1 ACK 0x%08x, 2 skipped, "
+                      "4 timed out)", unsigned(shootdown.seq), remote, seen, unsigned(outcome.outcomes),
+                      outcome.ack_status));
     }
   }
 }

@@ -70,6 +70,10 @@ struct PeerConfig {
   uint64_t ack_delay_min = 4;
   uint64_t ack_delay_max = 40;
 
+  // Extra transit of the peer's HELLO and ACK messages, to let one overtake another
+  uint64_t hello_latency = 0;
+  uint64_t ack_latency = 0;
+
   // Faulty: chance per ACK of each fault
   double unmatched_rate = 0.0;       // an extra ACK on a tracker with no request
   double doubled_rate = 0.0;         // the ACK sent twice
@@ -158,6 +162,10 @@ class XcFabric {
   double   rx_gap = 0.0;             // chance of an idle cycle toward the DUT
   bool     interleave_vcs = true;    // flits of the two VCs may alternate
   bool     check_flit_rate = false;  // no empty cycle inside a message while a credit is free
+
+  // A peer's HELLO skips its targets of outstanding requests. Without it, HELLO has the
+  // outstanding REQs sent again and their targets take the ACK's statuses.
+  bool     hello_skips = true;
 
   // SD_TIMEOUT as written by the test, for the expected outcomes
   uint64_t timeout = 0x10000;

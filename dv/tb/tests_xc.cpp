@@ -840,3 +840,76 @@ TB_TEST(xc_link_rate) {
                     (unsigned long long)fabric.flit_gaps, (unsigned long long)fabric.last_message_cycles));
   }
 }
+
+// =============================================================================
+// Protocol model counterexamples
+// =============================================================================
+
+// A REQ that reaches a peer after its reset and before its HELLO reaches the block. The
+// request must complete with the peer's targets done, after the peer has applied it, and
+// no later REQ may find the peer's context still in use.
+TB_TEST(xc_cx_req_after_reset) {
+  PeerConfig peer_cfg = slow_peer(1000, 1000);
+  peer_cfg.hello_latency = 300;
+  Bench bench = make_bench(env, {{1, peer_cfg}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.hello_skips = false;
+  fabric.set_timeout(20000);
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+
+  fabric.reset_peer(1);
+  const uint64_t reset_cycle = env.cycle();
+  scene.remap(0);
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x000F}}), {World::addr_action(scene.pages[0], 1)});
+  env.run_until([&] { return peer.busy_contexts() > 0; }, 2000, "the REQ at the reset peer");
+  env.run_until([&] { return !fabric.hellos_to_dut.empty() && fabric.hellos_to_dut.back().first > reset_cycle; }, 2000,
+                "the peer's HELLO at the block");
+  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0030}}), {World::addr_action(scene.pages[1], 1)});
+  world.wait_complete(first, 10000);
+  world.wait_complete(second, 10000);
+
+  const XcFabric::RemoteTrack* track = fabric.track(first, 1);
+  expect_cluster_status(world, world.shootdowns[first], 1, 0x000F, model::ST_DONE);
+  if (!track || track->ack_delivered <= reset_cycle) env.fail("the request completed without an ACK from after the reset");
+  expect_cluster_status(world, world.shootdowns[second], 1, 0x0030, model::ST_DONE);
+  if (peer.replaced_after_reset != 0) env.fail("a REQ reached the peer on a tracker whose context was in use");
+}
+
+// A peer's ACK from before its reset, overtaken by its HELLO. The ACK is taken before the
+// HELLO, and no REQ reaches the peer on a tracker whose context holds a request sent again.
+TB_TEST(xc_cx_ack_overtaken) {
+  PeerConfig peer_cfg;
+  peer_cfg.ack_delay_min = peer_cfg.ack_delay_max = 20;
+  peer_cfg.ack_latency = 400;
+  Bench bench = make_bench(env, {{1, peer_cfg}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.hello_skips = false;
+  fabric.set_timeout(20000);
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+
+  scene.remap(0);
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}}), {World::addr_action(scene.pages[0], 1)});
+  env.run_until([&] { return peer.acks_sent > 0; }, 2000, "the peer's ACK");
+  fabric.reset_peer(1);
+  PeerConfig after = peer_cfg;
+  after.ack_delay_min = after.ack_delay_max = 300;
+  after.ack_latency = 0;
+  fabric.configure(1, after);
+  env.run_until([&] { return peer.ready(); }, 3000, "HELLO_ACK to the reset peer");
+  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0300}}), {World::addr_action(scene.pages[1], 1)});
+  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{1, 0x3000}}), {World::addr_action(scene.pages[2], 1)});
+  world.wait_all_complete(10000);
+
+  expect_cluster_status(world, world.shootdowns[first], 1, 0x0003, model::ST_DONE);
+  expect_cluster_status(world, world.shootdowns[second], 1, 0x0300, model::ST_DONE);
+  expect_cluster_status(world, world.shootdowns[third], 1, 0x3000, model::ST_DONE);
+  if (peer.replaced_after_reset != 0) env.fail("a REQ reached the peer on a tracker whose context was in use");
+}
