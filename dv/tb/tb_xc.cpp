@@ -218,6 +218,16 @@ int XcFabric::issue(int index, uint32_t harts, const std::vector<model::Action>&
   return static_cast<int>(peer.requests.size() - 1);
 }
 
+void XcFabric::inject_raw(int index, int vc, const std::vector<uint64_t>& flits, const std::vector<uint8_t>& marks) {
+  XcMessage message;
+  message.raw = true;
+  message.raw_vc = vc;
+  message.raw_flits = flits;
+  message.raw_marks = marks;
+  message.injected = true;
+  emit(peers_[index], message);
+}
+
 void XcFabric::reset_peer(int index) {
   XcPeer& peer = peers_[index];
   ++peer.resets;
@@ -537,7 +547,7 @@ void XcFabric::drive() {
     auto& queue = toward_dut_[vc][sources[env.random(0, count - 1)]];
     current.message = std::move(queue.front());
     queue.pop_front();
-    current.flits = current.message.flits();
+    current.flits = current.message.raw ? current.message.raw_flits : current.message.flits();
     current.next = 0;
     current.active = true;
   }
@@ -561,9 +571,9 @@ void XcFabric::drive() {
   dut.xc_rx_valid_i = 1;
   dut.xc_rx_vc_i = vc;
   dut.xc_rx_flit_i = current.flits[flit];
-  dut.xc_rx_head_i = flit == 0;
-  dut.xc_rx_tail_i = flit + 1 == current.flits.size();
-  if (flit == 0) {
+  dut.xc_rx_head_i = current.message.raw ? (current.message.raw_marks[flit] & 1) : flit == 0;
+  dut.xc_rx_tail_i = current.message.raw ? (current.message.raw_marks[flit] >> 1 & 1) : flit + 1 == current.flits.size();
+  if (flit == 0 && !current.message.raw) {
     current.message.delivered = now + 1;
     delivered_to_dut(current.message);
   }

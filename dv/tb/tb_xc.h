@@ -50,7 +50,13 @@ struct XcMessage {
   bool     injected = false;         // a fault of a faulty peer
   int      shootdown = -1;           // ACK of a peer: the DUT request it answers
 
-  int vc() const { return type == kXcReq || type == kXcHello ? kVcReq : kVcAck; }
+  // Raw flits with their own marks and VC, for malformed messages
+  bool     raw = false;
+  int      raw_vc = 0;
+  std::vector<uint64_t> raw_flits;
+  std::vector<uint8_t>  raw_marks;   // bit 0 head, bit 1 tail
+
+  int vc() const { return raw ? raw_vc : (type == kXcReq || type == kXcHello ? kVcReq : kVcAck); }
   std::vector<uint64_t> flits() const;
   std::string describe() const;
 };
@@ -180,6 +186,9 @@ class XcFabric {
 
   // A request from a peer to the DUT's harts; returns its index in the peer
   int issue(int index, uint32_t harts, const std::vector<model::Action>& actions, int origin = 0);
+
+  // Flits sent as they are from a peer, behind its earlier messages of that VC
+  void inject_raw(int index, int vc, const std::vector<uint64_t>& flits, const std::vector<uint8_t>& marks);
 
   // Both HELLOs answered with every peer that answers at all
   bool handshake_done() const;

@@ -913,3 +913,106 @@ TB_TEST(xc_cx_ack_overtaken) {
   expect_cluster_status(world, world.shootdowns[third], 1, 0x3000, model::ST_DONE);
   if (peer.replaced_after_reset != 0) env.fail("a REQ reached the peer on a tracker whose context was in use");
 }
+
+// =============================================================================
+// Malformed messages toward the block are dropped without effect
+// =============================================================================
+
+namespace {
+
+std::vector<uint8_t> framed(size_t flits) {
+  std::vector<uint8_t> marks(flits, 0);
+  marks.front() |= 1;
+  marks.back() |= 2;
+  return marks;
+}
+
+std::vector<uint64_t> req_flits(int src, int dst, int count, uint16_t seq, int tracker) {
+  XcMessage message;
+  message.type = kXcReq;
+  message.src = src;
+  message.dst = dst;
+  message.tracker = tracker;
+  message.seq = seq;
+  message.harts = 1;
+  message.actions.assign(std::max(count, 1), World::addr_action(0x4000'0000, 1));
+  std::vector<uint64_t> flits = message.flits();
+  flits[0] = (flits[0] & ~(uint64_t(0xF) << 27)) | uint64_t(count & 0xF) << 27;
+  if (count == 0) flits.resize(1);
+  return flits;
+}
+
+}  // namespace
+
+TB_TEST(xc_rx_malformed) {
+  PeerConfig steady;
+  steady.ack_delay_min = 20;
+  steady.ack_delay_max = 60;
+  Bench bench = make_bench(env, {{3, steady}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  const int own = fabric.cluster;
+  XcPeer& peer = fabric.peer(3);
+
+  XcMessage ack;
+  ack.type = kXcAck;
+  ack.src = 3;
+  ack.dst = own;
+  ack.seq = 0x7001;
+  XcMessage hello;
+  hello.type = kXcHello;
+  hello.src = 3;
+  hello.dst = own;
+
+  // Each is followed by a request in both directions, which must work
+  std::vector<std::pair<int, std::pair<std::vector<uint64_t>, std::vector<uint8_t>>>> cases;
+  auto add = [&](int vc, std::vector<uint64_t> flits, std::vector<uint8_t> marks) {
+    cases.push_back({vc, {std::move(flits), std::move(marks)}});
+  };
+  add(kVcReq, req_flits(3, 4, 1, 0x7000, 0), framed(3));                   // other destination
+  add(kVcReq, req_flits(own, own, 1, 0x7000, 0), framed(3));               // own cluster as source
+  add(kVcReq, {uint64_t(7) | 3 << 4 | uint64_t(own) << 7}, {3});           // unknown type
+  add(kVcReq, ack.flits(), {3});                                           // ACK on the REQ VC
+  add(kVcAck, hello.flits(), {3});                                         // HELLO on the ACK VC
+  add(kVcReq, hello.flits(), {1});                                         // no tail
+  {
+    std::vector<uint64_t> early = req_flits(3, own, 1, 0x7000, 0);
+    early.pop_back();
+    add(kVcReq, early, framed(2));                                         // tail early
+  }
+  {
+    std::vector<uint64_t> late = req_flits(3, own, 1, 0x7000, 1);
+    late.push_back(late.back());
+    add(kVcReq, late, framed(4));                                          // tail late
+  }
+  add(kVcReq, req_flits(3, own, 0, 0x7000, 0), framed(1));                 // no action
+  add(kVcReq, req_flits(3, own, 9, 0x7000, 1), framed(19));                // nine actions
+
+  for (size_t index = 0; index < cases.size(); ++index) {
+    fabric.inject_raw(3, cases[index].first, cases[index].second.first, cases[index].second.second);
+    scene.remap(index % 4);
+    const int ring = ring_checked(world, int(index) % kNumHarts, targets_of(world, local, {{3, 0x0011}}),
+                                  {World::addr_action(scene.pages[index % 4], 1)});
+    fabric.issue(3, random_harts(env, local), {World::addr_action(scene.pages[(index + 1) % 4], 1)}, 1);
+    world.wait_complete(ring, 3000);
+    fabric.wait_quiet(3000);
+  }
+
+  // A second REQ on a tracker whose context is in use, right behind the first
+  fabric.issue(3, local, {World::addr_action(scene.pages[0], 1)}, 2);
+  env.run_until([&] { return peer.tracker_request[0] >= 0; }, 1000, "the peer's REQ");
+  const PeerRequest& held = peer.requests[peer.tracker_request[0]];
+  fabric.inject_raw(3, kVcReq, req_flits(3, own, 1, static_cast<uint16_t>(held.seq + 0x1000), 0), framed(3));
+  fabric.wait_quiet(3000);
+  world.drain();
+  scene.warm(local);
+
+  const std::vector<uint64_t> entries = drain_log(world);
+  if (!entries.empty()) {
+    env.fail(format("error log holds %zu entries after malformed messages, the first 0x%016llx", entries.size(),
+                    (unsigned long long)entries.front()));
+  }
+}
