@@ -171,8 +171,9 @@ void XcFabric::bind(World& target) {
     for (int index = 0; index < kClusters; ++index) {
       if (!present(index)) continue;
       const XcPeer& peer = peers_[index];
-      if (peer.dut_hellos != 1) {
-        env.fail(format("cluster %d received %d HELLOs since the DUT's reset, expected 1", index, peer.dut_hellos));
+      if (peer.dut_hellos < 1 || peer.dut_hellos > 1 + peer_hellos_[index]) {
+        env.fail(format("cluster %d received %d HELLOs since the DUT's reset and sent %d, expected 1 and one more "
+                        "at most for each of its own", index, peer.dut_hellos, peer_hellos_[index]));
       }
       for (const PeerRequest& request : peer.requests) {
         if (!request.acked && !request.dropped) {
@@ -250,7 +251,6 @@ void XcFabric::reset_peer(int index) {
   peer.next_seq = static_cast<uint16_t>(1 + 0x100 * peer.resets);
   peer.own_hello_pending = false;
   peer.hello_queued = true;
-  peer.reset_cycle = env.cycle();
 
   // Flits toward a cluster in reset are dropped
   toward_peer_[index].clear();
@@ -315,6 +315,8 @@ void XcFabric::reset_port() {
   timeout = 0x10000;
   for (int index = 0; index < kClusters; ++index) {
     answer_delivered_[index] = false;
+    any_req_seq_[index] = false;
+    peer_hellos_[index] = 0;
     XcPeer& peer = peers_[index];
     peer.dut_hellos = 0;
     peer.dut_hello_answered = false;
@@ -465,9 +467,21 @@ void XcFabric::from_dut(XcMessage message) {
       // Sent again only after a HELLO of the destination, on the tracker it holds
       bool hello = false;
       for (const auto& entry : hellos_to_dut) hello = hello || (entry.second == message.dst && entry.first > track.req_sent);
-      if (hello_skips || !hello || track.tracker != message.tracker) {
+      if (!hello || track.tracker != message.tracker) {
         env.fail("DUT sent a second REQ for one request: " + message.describe());
       }
+      ++resent_reqs;
+    } else {
+      // First REQs reach one destination in doorbell order
+      if (any_req_seq_[message.dst]) {
+        const uint16_t step = static_cast<uint16_t>(message.seq - last_req_seq_[message.dst]);
+        if (step == 0 || step >= 0x8000) {
+          env.fail(format("REQ %u to cluster %d follows REQ %u", unsigned(message.seq), message.dst,
+                          unsigned(last_req_seq_[message.dst])));
+        }
+      }
+      any_req_seq_[message.dst] = true;
+      last_req_seq_[message.dst] = message.seq;
     }
     track.req_sent = message.sent;
     track.tracker = message.tracker;
@@ -582,7 +596,10 @@ void XcFabric::drive() {
 
 void XcFabric::delivered_to_dut(XcMessage& message) {
   if (env.options.verbose) env.note("link: DUT takes " + message.describe());
-  if (message.type == kXcHello) hellos_to_dut.push_back({message.delivered, message.src});
+  if (message.type == kXcHello) {
+    hellos_to_dut.push_back({message.delivered, message.src});
+    ++peer_hellos_[message.src];
+  }
   if (message.type == kXcHelloAck) answer_delivered_[message.src] = true;
   if (message.type == kXcAck && message.shootdown >= 0 && !message.injected) {
     RemoteTrack& track = tracks_[{message.shootdown, message.src}];
@@ -614,7 +631,10 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
   const uint64_t now = env.cycle();
   switch (message.type) {
     case kXcHello: {
-      if (++peer.dut_hellos > 1) env.fail(format("DUT sent a second HELLO to cluster %d", peer.cluster));
+      if (++peer.dut_hellos > 1 + peer_hellos_[peer.cluster]) {
+        env.fail(format("DUT sent HELLO %d to cluster %d, which sent it %d", peer.dut_hellos, peer.cluster,
+                        peer_hellos_[peer.cluster]));
+      }
 
       // The DUT reset: its requests are dropped unanswered, and the peer's own are skipped
       for (XcPeer::Context& context : peer.contexts) context.busy = false;
@@ -628,13 +648,18 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
         answer.type = kXcHelloAck;
         emit(peer, answer);
         peer.dut_hello_answered = true;
+
+        // Its own HELLO may have been dropped in the DUT's reset
+        if (peer.own_hello_pending) peer.hello_queued = true;
       }
       break;
     }
 
     case kXcHelloAck:
-      if (!peer.own_hello_pending) env.fail(format("DUT sent HELLO_ACK to cluster %d, which sent no HELLO", peer.cluster));
-      peer.own_hello_pending = false;
+      if (peer.hellos_unanswered == 0) {
+        env.fail(format("DUT sent HELLO_ACK to cluster %d, which sent no HELLO", peer.cluster));
+      }
+      peer.own_hello_pending = --peer.hellos_unanswered > 0;
       peer.hello_ack_cycle = now;
       break;
 
@@ -648,15 +673,8 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
         break;
       }
       if (context.busy) {
-        // A REQ taken after the peer's reset, freed by the DUT when the HELLO reached it, may
-        // be followed by a new REQ on its tracker before the peer answers it
-        const bool after_reset = peer.resets > 0 && context.req.delivered >= peer.reset_cycle &&
-                                 (peer.own_hello_pending || context.req.delivered < peer.hello_ack_cycle);
-        if (!after_reset) {
-          env.fail(format("DUT reused tracker %d of cluster %d, which still holds REQ %u: ", message.tracker,
-                          peer.cluster, unsigned(context.req.seq)) + message.describe());
-        }
-        ++peer.replaced_after_reset;
+        env.fail(format("DUT reused tracker %d of cluster %d, which still holds REQ %u: ", message.tracker,
+                        peer.cluster, unsigned(context.req.seq)) + message.describe());
       }
       context.busy = true;
       context.req = message;
@@ -759,6 +777,7 @@ void XcFabric::tick_peer(XcPeer& peer) {
     emit(peer, hello);
     peer.hello_queued = false;
     peer.own_hello_pending = true;
+    ++peer.hellos_unanswered;
   }
 
   for (int tracker = 0; tracker < kTrackers; ++tracker) {
@@ -813,41 +832,26 @@ void XcFabric::before_completion(Shootdown& shootdown) {
 
     const RemoteTrack* sent = track(index, remote);
     const uint64_t ack = sent && sent->ack_delivered && sent->ack_delivered <= written ? sent->ack_delivered : 0;
-    uint64_t hello = 0;
-    for (const auto& entry : hello_skips ? hellos_to_dut : std::vector<std::pair<uint64_t, int>>()) {
-      if (entry.second == remote && entry.first + kRaceMargin >= shootdown.doorbell_cycle && entry.first <= written) {
-        hello = entry.first;
-        break;
-      }
-    }
-
     model::RemoteOutcome outcome;
     outcome.outcomes = 0;
-    uint64_t first = ~uint64_t(0);
-    if (ack && (!hello || ack < hello + kRaceMargin || sent->req_sent >= hello)) {
-      outcome.outcomes |= model::REMOTE_ACK;
+    if (ack) {
+      outcome.outcomes = model::REMOTE_ACK;
       outcome.ack_status = sent->status;
-      first = std::min(first, ack);
     }
-    if (hello && (!ack || hello < ack + kRaceMargin)) {
-      outcome.outcomes |= model::REMOTE_HELLO;
-      first = std::min(first, hello);
-    }
-    if (outcome.outcomes == 0 || first + kRaceMargin >= deadline) outcome.outcomes |= model::REMOTE_TIMEOUT;
+    if (!ack || ack + kRaceMargin >= deadline) outcome.outcomes |= model::REMOTE_TIMEOUT;
     world->model->note_remote_outcome(shootdown.model_id, remote, outcome);
 
     // One outcome for every target of the cluster
     if (shootdown.status_bytes.size() < 32) continue;
     bool consistent = false;
-    for (uint8_t choice : {model::REMOTE_ACK, model::REMOTE_HELLO, model::REMOTE_TIMEOUT}) {
+    for (uint8_t choice : {model::REMOTE_ACK, model::REMOTE_TIMEOUT}) {
       if (!(outcome.outcomes & choice)) continue;
       bool all = true;
       for (int hart = 0; hart < kClusterHarts; ++hart) {
         if (!(harts >> hart & 1)) continue;
         const uint8_t seen = model::status_of(shootdown.status_bytes.data(), kClusterHarts * remote + hart);
-        const uint8_t wanted = choice == model::REMOTE_ACK      ? uint8_t(outcome.ack_status >> (2 * hart) & 3)
-                               : choice == model::REMOTE_HELLO ? model::ST_SKIPPED
-                                                               : model::ST_TIMEOUT;
+        const uint8_t wanted =
+            choice == model::REMOTE_ACK ? uint8_t(outcome.ack_status >> (2 * hart) & 3) : model::ST_TIMEOUT;
         all = all && seen == wanted;
       }
       consistent = consistent || all;
@@ -857,7 +861,7 @@ void XcFabric::before_completion(Shootdown& shootdown) {
       for (int hart = 0; hart < kClusterHarts; ++hart) {
         seen |= uint32_t(model::status_of(shootdown.status_bytes.data(), kClusterHarts * remote + hart)) << (2 * hart);
       }
-      env.fail(format("request %u: cluster %d statuses 0x%08x, expected outcome mask %u (1 ACK 0x%08x, 2 skipped, "
+      env.fail(format("request %u: cluster %d statuses 0x%08x, expected outcome mask %u (1 ACK 0x%08x, "
                       "4 timed out)", unsigned(shootdown.seq), remote, seen, unsigned(outcome.outcomes),
                       outcome.ack_status));
     }

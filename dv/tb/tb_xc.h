@@ -110,6 +110,7 @@ class XcPeer {
   int  dut_hellos = 0;               // HELLOs of the DUT since its last reset
   bool dut_hello_answered = false;   // HELLO_ACK sent for the DUT's last HELLO
   bool own_hello_pending = false;    // own HELLO sent, HELLO_ACK not yet back
+  int  hellos_unanswered = 0;
   bool hello_queued = false;
 
   // DUT requests held, one per tracker
@@ -135,10 +136,8 @@ class XcPeer {
   int resets = 0;
   int max_contexts = 0;
   int acks_ignored = 0;              // DUT ACKs before the own HELLO_ACK
-  int replaced_after_reset = 0;      // REQs that met a context taken after the own reset
   int copies_dropped = 0;            // a REQ sent again for the request its context holds
   uint64_t hello_ack_cycle = 0;
-  uint64_t reset_cycle = 0;
 
   int busy_contexts() const;
   int outstanding() const;           // own requests sent or waiting
@@ -168,10 +167,6 @@ class XcFabric {
   double   rx_gap = 0.0;             // chance of an idle cycle toward the DUT
   bool     interleave_vcs = true;    // flits of the two VCs may alternate
   bool     check_flit_rate = false;  // no empty cycle inside a message while a credit is free
-
-  // A peer's HELLO skips its targets of outstanding requests. Without it, HELLO has the
-  // outstanding REQs sent again and their targets take the ACK's statuses.
-  bool     hello_skips = true;
 
   // SD_TIMEOUT as written by the test, for the expected outcomes
   uint64_t timeout = 0x10000;
@@ -211,6 +206,7 @@ class XcFabric {
   int max_per_destination = 0;       // DUT requests held by one peer at once
   uint64_t flit_gaps = 0;
   uint64_t last_message_cycles = 0;  // head to tail of the DUT's last message
+  int resent_reqs = 0;               // REQs sent again after the destination's HELLO
   int bad_acks() const;
   uint64_t dut_acks = 0;
   uint64_t dut_reqs = 0;
@@ -261,6 +257,9 @@ class XcFabric {
   bool was_in_reset_ = true;
   bool powered_up_ = false;
   std::array<bool, kClusters> answer_delivered_{};
+  std::array<int, kClusters> peer_hellos_{};
+  std::array<uint16_t, kClusters> last_req_seq_{};
+  std::array<bool, kClusters> any_req_seq_{};
   std::map<std::pair<int, int>, RemoteTrack> tracks_;
 };
 

@@ -520,21 +520,16 @@ TB_TEST(xc_peer_reset) {
   env.run_until([&] { return peer.busy_contexts() == kTrackers && peer.tracker_request[1] >= 0; }, 3000,
                 "two REQs held by the peer");
   fabric.reset_peer(2);
-  const uint64_t reset_cycle = env.cycle();
 
-  // Held requests see the HELLO: their targets in the peer are skipped
+  // The REQs the peer lost are sent again and complete from its ACKs
   world.wait_all_complete(20000);
-  int skipped = 0;
   for (int index : before) {
-    const Shootdown& shootdown = world.shootdowns[index];
-    const XcFabric::RemoteTrack* track = fabric.track(index, 2);
-    if (track && track->req_sent < reset_cycle && (track->ack_delivered == 0 || track->ack_delivered > reset_cycle)) {
-      expect_cluster_status(world, shootdown, 2, 0x0F0F, model::ST_SKIPPED);
-      ++skipped;
-    }
-    expect_cluster_status(world, shootdown, 1, 0x0001, model::ST_DONE);
+    expect_cluster_status(world, world.shootdowns[index], 2, 0x0F0F, model::ST_DONE);
+    expect_cluster_status(world, world.shootdowns[index], 1, 0x0001, model::ST_DONE);
   }
-  if (skipped < 2) env.fail(format("%d requests were skipped by the reset, expected at least 2", skipped));
+  if (fabric.resent_reqs < kTrackers) {
+    env.fail(format("%d REQs were sent again after the HELLO, expected at least %d", fabric.resent_reqs, kTrackers));
+  }
   env.run_until([&] { return peer.ready(); }, 3000, "HELLO_ACK to the reset peer");
 
   // The peer works again in both directions
@@ -555,7 +550,7 @@ TB_TEST(xc_peer_reset) {
   for (const PeerRequest& request : peer.requests) {
     if (request.seq > 0x100 && !request.acked) env.fail(format("request %u of the reset peer not acknowledged", unsigned(request.seq)));
   }
-  report_figure("xc_peer_reset_replaced_contexts", double(peer.replaced_after_reset), "REQs");
+  report_figure("xc_peer_reset_resent_reqs", double(fabric.resent_reqs), "REQs");
   const std::vector<uint64_t> entries = drain_log(world);
   if (count_kind(entries, kLogTimeout) != 0) env.fail("a request timed out across the peer's reset");
 }
@@ -854,7 +849,6 @@ TB_TEST(xc_cx_req_after_reset) {
   Bench bench = make_bench(env, {{1, peer_cfg}});
   World& world = bench.world;
   XcFabric& fabric = bench.fabric;
-  fabric.hello_skips = false;
   fabric.set_timeout(20000);
   Scene scene(world, 4);
   const uint32_t local = world.all_harts_mask();
@@ -876,7 +870,6 @@ TB_TEST(xc_cx_req_after_reset) {
   expect_cluster_status(world, world.shootdowns[first], 1, 0x000F, model::ST_DONE);
   if (!track || track->ack_delivered <= reset_cycle) env.fail("the request completed without an ACK from after the reset");
   expect_cluster_status(world, world.shootdowns[second], 1, 0x0030, model::ST_DONE);
-  if (peer.replaced_after_reset != 0) env.fail("a REQ reached the peer on a tracker whose context was in use");
 }
 
 // A peer's ACK from before its reset, overtaken by its HELLO. The ACK is taken before the
@@ -888,7 +881,6 @@ TB_TEST(xc_cx_ack_overtaken) {
   Bench bench = make_bench(env, {{1, peer_cfg}});
   World& world = bench.world;
   XcFabric& fabric = bench.fabric;
-  fabric.hello_skips = false;
   fabric.set_timeout(20000);
   Scene scene(world, 4);
   const uint32_t local = world.all_harts_mask();
@@ -900,10 +892,15 @@ TB_TEST(xc_cx_ack_overtaken) {
   env.run_until([&] { return peer.acks_sent > 0; }, 2000, "the peer's ACK");
   fabric.reset_peer(1);
   PeerConfig after = peer_cfg;
-  after.ack_delay_min = after.ack_delay_max = 300;
+  after.ack_delay_min = after.ack_delay_max = 1500;
   after.ack_latency = 0;
   fabric.configure(1, after);
   env.run_until([&] { return peer.ready(); }, 3000, "HELLO_ACK to the reset peer");
+
+  // Two more requests once the old ACK is in, while the peer still holds the copy sent again
+  const XcFabric::RemoteTrack* old_ack = nullptr;
+  env.run_until([&] { return (old_ack = fabric.track(first, 1)) && old_ack->ack_delivered != 0; }, 3000,
+                "the ACK from before the reset");
   const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0300}}), {World::addr_action(scene.pages[1], 1)});
   const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{1, 0x3000}}), {World::addr_action(scene.pages[2], 1)});
   world.wait_all_complete(10000);
@@ -911,7 +908,6 @@ TB_TEST(xc_cx_ack_overtaken) {
   expect_cluster_status(world, world.shootdowns[first], 1, 0x0003, model::ST_DONE);
   expect_cluster_status(world, world.shootdowns[second], 1, 0x0300, model::ST_DONE);
   expect_cluster_status(world, world.shootdowns[third], 1, 0x3000, model::ST_DONE);
-  if (peer.replaced_after_reset != 0) env.fail("a REQ reached the peer on a tracker whose context was in use");
 }
 
 // =============================================================================
