@@ -196,10 +196,9 @@ uint8_t doorbell_refusal(const SdRequest& request, unsigned num_harts, unsigned 
 // =============================================================================
 
 // What the initiating cluster received from one remote cluster for a request,
-// as a mask of the outcomes its targets may show. Several bits are set where
-// the order of arrival against the timer or the link is not fixed.
+// as a mask of the outcomes its targets may show. Both bits are set where the
+// ACK arrived close to SD_TIMEOUT.
 constexpr uint8_t REMOTE_ACK     = 1;          // statuses from the ACK's word
-constexpr uint8_t REMOTE_HELLO   = 2;          // the cluster reset: skipped
 constexpr uint8_t REMOTE_TIMEOUT = 4;          // no answer before SD_TIMEOUT
 
 struct RemoteOutcome {

@@ -654,9 +654,6 @@ void expect_remote(SdExpect& expected, const SdRequest& request, unsigned cluste
     if (outcome.outcomes & REMOTE_ACK) {
       allowed |= static_cast<uint8_t>(1u << (outcome.ack_status >> (2 * hart) & 3));
     }
-    if (outcome.outcomes & REMOTE_HELLO) {
-      allowed |= 1u << ST_SKIPPED;
-    }
     if (outcome.outcomes & REMOTE_TIMEOUT) {
       allowed |= 1u << ST_TIMEOUT;
     }
