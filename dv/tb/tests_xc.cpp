@@ -1012,3 +1012,42 @@ TB_TEST(xc_rx_malformed) {
                     (unsigned long long)entries.front()));
   }
 }
+
+// =============================================================================
+// A peer's HELLO frees the tracker of a timed-out request
+// =============================================================================
+
+TB_TEST(xc_timeout_then_hello) {
+  Bench bench = make_bench(env, {{2, slow_peer(6000, 6000)}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(1500);
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  const std::vector<Action> actions{World::addr_action(scene.pages[0], 1)};
+
+  // Both trackers held by timed-out requests
+  const int first = ring_checked(world, 0, targets_of(world, local, {{2, 0x0001}}), actions);
+  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, local, {{2, 0x0002}}), actions);
+  world.wait_complete(first, 4000);
+  world.wait_complete(second, 4000);
+  expect_cluster_status(world, world.shootdowns[first], 2, 0x0001, model::ST_TIMEOUT);
+  expect_cluster_status(world, world.shootdowns[second], 2, 0x0002, model::ST_TIMEOUT);
+  std::vector<uint64_t> entries = drain_log(world);
+  if (count_kind(entries, kLogTimeout) != 2) env.fail("expected two timeout entries");
+
+  // The peer resets and loses both; its HELLO frees the trackers, and nothing is sent again
+  fabric.reset_peer(2);
+  fabric.configure(2, PeerConfig());
+  env.run_until([&] { return fabric.peer(2).ready(); }, 3000, "HELLO_ACK to the reset peer");
+  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{2, 0x0010}}), actions);
+  const int fourth = ring_checked(world, 3 % kNumHarts, targets_of(world, 0, {{2, 0x0020}}), actions);
+  world.wait_complete(third, 1000);
+  world.wait_complete(fourth, 1000);
+  expect_cluster_status(world, world.shootdowns[third], 2, 0x0010, model::ST_DONE);
+  expect_cluster_status(world, world.shootdowns[fourth], 2, 0x0020, model::ST_DONE);
+  if (fabric.resent_reqs != 0) env.fail("a timed-out request was sent again after the HELLO");
+  entries = drain_log(world);
+  if (!entries.empty()) env.fail(format("error log holds %zu entries, expected none", entries.size()));
+}
