@@ -313,6 +313,7 @@ void XcFabric::reset_port() {
     for (auto& queue : toward_dut_[vc]) queue.clear();
   }
   timeout = 0x10000;
+  dut_reset_cycle_ = env.cycle();
   for (int index = 0; index < kClusters; ++index) {
     answer_delivered_[index] = false;
     any_req_seq_[index] = false;
@@ -664,7 +665,8 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
       break;
 
     case kXcReq: {
-      if (!peer.dut_hello_answered) {
+      if (message.sent < dut_reset_cycle_) ++reqs_across_reset;
+      if (!peer.dut_hello_answered && message.sent > dut_reset_cycle_) {
         env.fail(format("DUT sent a REQ to cluster %d before its HELLO_ACK: ", peer.cluster) + message.describe());
       }
       XcPeer::Context& context = peer.contexts[message.tracker];

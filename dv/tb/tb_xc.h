@@ -207,6 +207,7 @@ class XcFabric {
   uint64_t flit_gaps = 0;
   uint64_t last_message_cycles = 0;  // head to tail of the DUT's last message
   int resent_reqs = 0;               // REQs sent again after the destination's HELLO
+  int reqs_across_reset = 0;         // REQs taken from the DUT before its reset, delivered after
   int bad_acks() const;
   uint64_t dut_acks = 0;
   uint64_t dut_reqs = 0;
@@ -255,6 +256,7 @@ class XcFabric {
   int last_vc_ = 0;
 
   bool was_in_reset_ = true;
+  uint64_t dut_reset_cycle_ = 0;     // REQs sent before it may still arrive
   bool powered_up_ = false;
   std::array<bool, kClusters> answer_delivered_{};
   std::array<int, kClusters> peer_hellos_{};

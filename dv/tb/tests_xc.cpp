@@ -622,8 +622,12 @@ TB_TEST(xc_dut_reset) {
   const uint32_t local = world.all_harts_mask();
   scene.warm(local);
 
-  for (int round = 0; round < 2; ++round) {
+  for (int round = 0; round < 3; ++round) {
     fabric.set_timeout(20000);
+
+    // Long transit in later rounds, so that messages are in flight across the reset
+    fabric.latency_min = round == 0 ? 2 : 20;
+    fabric.latency_max = round == 0 ? 10 : 120;
     start_traffic(world, scene, local, 0.5);
     for (int request = 0; request < 4; ++request) {
       ring_checked(world, request % kNumHarts, targets_of(world, local, {{1, 0x0011}, {2, 0x0F00}, {3, 0x8000}}),
@@ -678,6 +682,7 @@ TB_TEST(xc_dut_reset) {
     }
     drain_log(world);
   }
+  report_figure("xc_dut_reset_reqs_across_reset", double(fabric.reqs_across_reset), "REQs");
 }
 
 // =============================================================================
