@@ -688,12 +688,14 @@ CheckResult PtModel::note_remote_ack(int request_id, uint32_t status_word) {
     return result;
   }
 
-  // An ACK carries done or skipped for each targeted hart, and 0 elsewhere
+  // An ACK carries done or skipped for each targeted hart, and 0 elsewhere, also for a
+  // targeted hart number that the cluster does not have
   const SdExpect expected = expect(request_id);
   for (unsigned hart = 0; hart < SD_CLUSTER_HARTS; ++hart) {
     const unsigned target = SD_CLUSTER_HARTS * cluster_id_ + hart;
     const uint8_t seen = static_cast<uint8_t>(status_word >> (2 * hart) & 3);
-    const uint8_t allowed = expected.allowed[target] & static_cast<uint8_t>(~(1u << ST_TIMEOUT));
+    const uint8_t allowed = hart >= num_harts_ ? static_cast<uint8_t>(1u << ST_NONE)
+                                               : expected.allowed[target] & static_cast<uint8_t>(~(1u << ST_TIMEOUT));
     if (!(allowed >> seen & 1)) {
       result.ok = false;
       result.message += "hart " + std::to_string(hart) + " status " + std::to_string(seen) + ", allowed mask " +
