@@ -579,8 +579,16 @@ TB_TEST(xc_remote_origin) {
     scene.remap(remote_page);
     scene.remap(local_page);
     const int peer = 1 + round % 3;
-    const uint32_t harts = round % 4 == 0 ? all : random_harts(env, all);
-    fabric.issue(peer, harts, {World::addr_action(scene.pages[remote_page], 1)}, round % kClusterHarts);
+
+    // Every fourth names all sixteen hart numbers, also those the block does not have
+    const uint32_t harts = round % 4 == 0 ? 0xFFFF : random_harts(env, all);
+    std::vector<Action> remote_actions{World::addr_action(scene.pages[remote_page], 1)};
+    if (round % 5 == 2) {
+      for (int extra = 0; extra < 7; ++extra) {
+        remote_actions.push_back(World::addr_action(scene.pages[env.random(0, scene.pages.size() - 1)], 1));
+      }
+    }
+    fabric.issue(peer, harts, remote_actions, round % kClusterHarts);
     if (round % 3 == 0) {
       Action asid = World::asid_action(1);
       fabric.issue(1 + (round + 1) % 3, random_harts(env, all), {asid}, 0);
