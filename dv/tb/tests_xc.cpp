@@ -1064,3 +1064,41 @@ TB_TEST(xc_timeout_then_hello) {
   entries = drain_log(world);
   if (!entries.empty()) env.fail(format("error log holds %zu entries, expected none", entries.size()));
 }
+
+// =============================================================================
+// A timeout cancels the REQs still waiting for a tracker
+// =============================================================================
+
+TB_TEST(xc_timeout_cancels) {
+  Bench bench = make_bench(env, {{4, slow_peer(4000, 4000)}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(1500);
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  const std::vector<Action> actions{World::addr_action(scene.pages[0], 1)};
+
+  // Two REQs held by the peer, two waiting for its trackers; all four time out
+  std::vector<int> indices;
+  for (int request = 0; request < 4; ++request) {
+    indices.push_back(ring_checked(world, request % kNumHarts, targets_of(world, local, {{4, 1u << request}}), actions));
+  }
+  for (int index : indices) world.wait_complete(index, 4000);
+  for (int request = 0; request < 4; ++request) {
+    expect_cluster_status(world, world.shootdowns[indices[request]], 4, 1u << request, model::ST_TIMEOUT);
+  }
+  std::vector<uint64_t> entries = drain_log(world);
+  if (count_kind(entries, kLogTimeout) != 4) env.fail("expected four timeout entries");
+
+  // The late ACKs free the trackers and are logged; the waiting REQs are never sent
+  fabric.configure(4, PeerConfig());
+  fabric.wait_quiet(8000);
+  if (fabric.peer(4).reqs_taken != 2) env.fail(format("cluster 4 took %d REQs, expected 2", fabric.peer(4).reqs_taken));
+  entries = drain_log(world);
+  if (count_kind(entries, kLogBadAck) != 2 || entries.size() != 2) env.fail("expected two late-ACK entries");
+  for (uint64_t entry : entries) expect_bad_ack_entry(world, entry, 1u << 4, 1u << 3);
+  const int after = ring_checked(world, 0, targets_of(world, local, {{4, 0x00F0}}), actions);
+  world.wait_complete(after, 2000);
+  expect_cluster_status(world, world.shootdowns[after], 4, 0x00F0, model::ST_DONE);
+}
