@@ -593,8 +593,12 @@ TB_TEST(xc_remote_origin) {
       Action asid = World::asid_action(1);
       fabric.issue(1 + (round + 1) % 3, random_harts(env, all), {asid}, 0);
     }
-    ring_checked(world, round % (kNumHarts - 1), targets_of(world, random_harts(env, all), {{peer, 0x0003}}),
+    ring_checked(world, 1 + round % (kNumHarts - 2), targets_of(world, random_harts(env, all), {{peer, 0x0003}}),
                  {World::addr_action(scene.pages[local_page], 1)});
+
+    // Hart 0 leaves and joins while requests from peers are in flight
+    if (round == 5) world.set_online(online & ~1u);
+    if (round == 8) world.set_online(online);
     env.run(env.random(50, 400));
   }
   world.wait_all_complete(20000);
