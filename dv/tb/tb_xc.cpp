@@ -419,8 +419,11 @@ void XcFabric::check_request(XcPeer& peer, const XcMessage& message, int& shootd
     }
   }
   if (shootdown < 0) env.fail("DUT sent a REQ of no request: " + message.describe());
+  // A REQ sent again after a HELLO may cross the ACK that completes its request, but never
+  // leaves a freed slot
   const Shootdown& request = world->shootdowns[shootdown];
-  if (request.status_written && message.sent > request.status_aw_cycle) {
+  const RemoteTrack* earlier = track(shootdown, peer.cluster);
+  if (request.status_written && message.sent > request.status_aw_cycle && (!earlier || request.freed)) {
     env.fail("DUT sent a REQ after its request completed: " + message.describe());
   }
   const uint32_t harts = cluster_harts(request.request.targets, peer.cluster);
@@ -526,7 +529,7 @@ void XcFabric::drive() {
 
   // Transmit credits back to the DUT
   for (int vc = 0; vc < 2; ++vc) {
-    if (!credit_due_[vc].empty() && credit_due_[vc].front() <= now) {
+    if (!credit_due_[vc].empty() && credit_due_[vc].front() <= now && credit_hold_until[vc] <= now) {
       credit_due_[vc].pop_front();
       ++tx_credits_[vc];
       pulse_cycles_[vc].push_back(now);

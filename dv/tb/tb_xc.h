@@ -167,6 +167,7 @@ class XcFabric {
   double   rx_gap = 0.0;             // chance of an idle cycle toward the DUT
   bool     interleave_vcs = true;    // flits of the two VCs may alternate
   bool     check_flit_rate = false;  // no empty cycle inside a message while a credit is free
+  std::array<uint64_t, 2> credit_hold_until{{0, 0}};   // no DUT transmit credit back before it
 
   // SD_TIMEOUT as written by the test, for the expected outcomes
   uint64_t timeout = 0x10000;

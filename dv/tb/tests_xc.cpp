@@ -1106,3 +1106,48 @@ TB_TEST(xc_timeout_cancels) {
   world.wait_complete(after, 2000);
   expect_cluster_status(world, world.shootdowns[after], 4, 0x00F0, model::ST_DONE);
 }
+
+// A peer's ACK from before its reset, overtaken by its HELLO, reaches the block before the
+// request is sent again: the block's transmit credits are held back meanwhile. The request
+// completes once, done from that ACK; a copy sent again is answered, dropped and logged.
+TB_TEST(xc_cx_ack_before_resend) {
+  PeerConfig peer_cfg;
+  peer_cfg.ack_delay_min = peer_cfg.ack_delay_max = 20;
+  peer_cfg.ack_latency = 300;
+  Bench bench = make_bench(env, {{1, peer_cfg}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(20000);
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+
+  scene.remap(0);
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}}), {World::addr_action(scene.pages[0], 1)});
+  env.run_until([&] { return peer.acks_sent > 0; }, 2000, "the peer's ACK");
+
+  // Use up the REQ credits with a long REQ to another peer, then reset the peer
+  fabric.credit_hold_until[kVcReq] = env.cycle() + 1000;
+  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{2, 0x0001}}),
+                                  std::vector<Action>(8, World::addr_action(scene.pages[1], 1)));
+  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{3, 0x0001}}), {World::addr_action(scene.pages[1], 1)});
+  fabric.reset_peer(1);
+  PeerConfig after = peer_cfg;
+  after.ack_latency = 0;
+  fabric.configure(1, after);
+  world.wait_complete(first, 3000);
+  world.wait_complete(second, 5000);
+  world.wait_complete(third, 5000);
+  fabric.wait_quiet(5000);
+
+  expect_cluster_status(world, world.shootdowns[first], 1, 0x0003, model::ST_DONE);
+  const XcFabric::RemoteTrack* track = fabric.track(first, 1);
+  if (!track || track->ack_delivered == 0) env.fail("the request completed without the peer's ACK");
+  const std::vector<uint64_t> entries = drain_log(world);
+  if (count_kind(entries, kLogBadAck) != fabric.resent_reqs || int(entries.size()) != fabric.resent_reqs) {
+    env.fail(format("error log holds %zu entries, expected one late ACK for each of the %d REQs sent again",
+                    entries.size(), fabric.resent_reqs));
+  }
+  report_figure("xc_cx_ack_before_resend_resent", double(fabric.resent_reqs), "REQs");
+}
