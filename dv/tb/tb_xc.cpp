@@ -251,6 +251,7 @@ void XcFabric::reset_peer(int index) {
   peer.next_seq = static_cast<uint16_t>(1 + 0x100 * peer.resets);
   peer.own_hello_pending = false;
   peer.hello_queued = true;
+  peer.reset_cycle = env.cycle();
 
   // Flits toward a cluster in reset are dropped
   toward_peer_[index].clear();
@@ -678,8 +679,15 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
         break;
       }
       if (context.busy) {
-        env.fail(format("DUT reused tracker %d of cluster %d, which still holds REQ %u: ", message.tracker,
-                        peer.cluster, unsigned(context.req.seq)) + message.describe());
+        // Section 9.5 leaves two races with a reset in which a REQ meets a context taken after
+        // the reset; the receiver drops it and its request times out
+        const bool race = peer.resets > 0 && context.req.delivered >= peer.reset_cycle;
+        if (!race || strict_contexts) {
+          env.fail(format("DUT reused tracker %d of cluster %d, which still holds REQ %u: ", message.tracker,
+                          peer.cluster, unsigned(context.req.seq)) + message.describe());
+        }
+        ++peer.reqs_dropped;
+        break;
       }
       context.busy = true;
       context.req = message;

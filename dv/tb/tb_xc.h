@@ -137,6 +137,8 @@ class XcPeer {
   int max_contexts = 0;
   int acks_ignored = 0;              // DUT ACKs before the own HELLO_ACK
   int copies_dropped = 0;            // a REQ sent again for the request its context holds
+  int reqs_dropped = 0;              // a REQ onto a context taken after the own reset
+  uint64_t reset_cycle = 0;
   uint64_t hello_ack_cycle = 0;
 
   int busy_contexts() const;
@@ -168,6 +170,7 @@ class XcFabric {
   bool     interleave_vcs = true;    // flits of the two VCs may alternate
   bool     check_flit_rate = false;  // no empty cycle inside a message while a credit is free
   std::array<uint64_t, 2> credit_hold_until{{0, 0}};   // no DUT transmit credit back before it
+  bool     strict_contexts = false;  // a REQ onto a context in use fails even in the races of a reset
 
   // SD_TIMEOUT as written by the test, for the expected outcomes
   uint64_t timeout = 0x10000;

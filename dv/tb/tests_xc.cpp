@@ -898,6 +898,7 @@ TB_TEST(xc_cx_ack_overtaken) {
   Bench bench = make_bench(env, {{1, peer_cfg}});
   World& world = bench.world;
   XcFabric& fabric = bench.fabric;
+  fabric.strict_contexts = true;
   fabric.set_timeout(20000);
   Scene scene(world, 4);
   const uint32_t local = world.all_harts_mask();
