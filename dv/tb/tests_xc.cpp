@@ -811,6 +811,16 @@ TB_TEST(xc_random) {
       if (fabric.peer(index).ready()) fabric.reset_peer(index);
     }
     env.run(env.random(20, 400));
+
+    // One reset of the block itself in odd seeds
+    if (step == 20 && (env.options.seed & 1)) {
+      env.assert_reset(true);
+      world.note_reset();
+      env.run(env.random(1, 6));
+      env.assert_reset(false);
+      env.run(kResetRelease);
+      fabric.set_timeout(4000);
+    }
     if (step % 8 == 7) {
       for (uint64_t entry : drain_log(world, true)) {
         const int kind = int(entry >> 60);
