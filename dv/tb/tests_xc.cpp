@@ -664,13 +664,40 @@ TB_TEST(xc_dut_reset) {
     core.rate = 1.0;
     core.push(req);
     const uint64_t first = env.cycle() + kResetRelease;
-    env.run(kResetRelease - 1);
 
-    // A request to local and remote harts, its first APB setup phase in the first cycle after
-    // the reset; its REQs wait for the HELLO_ACKs
+    // A doorbell set up in the first cycle after the reset, on the command page that the reset
+    // cleared: one action at payload base 0 and no target
+    model::SdRequest bare;
+    bare.actions = {World::addr_action(scene.pages[4], 1)};
+    model::write_payload(world.mem, 0, bare.actions);
+    for (uint64_t offset = 128; offset < 176; offset += 8) world.mem.write64(offset, 0);
+    const int bell_hart = 2 % kNumHarts;
+    int bell_index = -1;
+    uint64_t bell_setup = 0;
+    env.run(kResetRelease - 1);
+    env.apb().post(true, cmd_reg(bell_hart, kCmdDoorbell), 1, [&](const ApbResult& result) {
+      if (result.error) env.fail("doorbell in the first cycle after reset refused");
+      bell_setup = result.cycle - 1 - result.wait_states;
+      Shootdown shootdown;
+      shootdown.model_id = world.model->note_doorbell(bare);
+      shootdown.seq = world.model->sequence(shootdown.model_id);
+      shootdown.initiator = bell_hart;
+      shootdown.base = 0;
+      shootdown.request = bare;
+      shootdown.doorbell_cycle = result.cycle;
+      world.shootdowns.push_back(shootdown);
+      bell_index = static_cast<int>(world.shootdowns.size() - 1);
+    });
+
+    // Then a request to local and remote harts; its REQs wait for the HELLO_ACKs
     const RingResult ring = world.ring(1 % kNumHarts, targets_of(world, local, {{1, 0x0003}, {3, 0x0100}}),
                                        {World::addr_action(scene.pages[5], 1)});
-    if (!ring.accepted || world.shootdowns[ring.index].seq != 1) env.fail("first request after reset refused or misnumbered");
+    if (bell_index < 0 || world.shootdowns[bell_index].seq != 1 || bell_setup != first) {
+      env.fail(format("doorbell after reset set up at %llu (expected %llu) or misnumbered",
+                      (unsigned long long)bell_setup, (unsigned long long)first));
+    }
+    if (!ring.accepted || world.shootdowns[ring.index].seq != 2) env.fail("second request after reset refused or misnumbered");
+    world.wait_complete(bell_index, 3000);
     env.run_until([&] { return core.answered > answered && core.inflight() == 0; }, 5000, "first translation after reset");
     if (core.last_record.accept_cycle != first || core.last_record.req.va != req.va) {
       env.fail(format("first translation after reset accepted at %llu, expected %llu",
