@@ -309,7 +309,10 @@ TB_TEST(xc_silent_peer) {
   const Shootdown& first = world.shootdowns[blocked];
   expect_cluster_status(world, first, 3, 0x0003, model::ST_TIMEOUT);
   expect_cluster_status(world, first, 1, 0x0100, model::ST_DONE);
-  if (doorbell_to_completion(first) < 2000) env.fail("blocked request completed before SD_TIMEOUT");
+  if (doorbell_to_completion(first) < 2000 || doorbell_to_completion(first) > 2000 + 35 + bound) {
+    env.fail(format("blocked request completed %llu cycles after its doorbell, expected SD_TIMEOUT 2000 to %llu",
+                    (unsigned long long)doorbell_to_completion(first), (unsigned long long)(2000 + 35 + bound)));
+  }
   std::vector<uint64_t> entries = drain_log(world);
   expect_timeout_entry(world, entries, first, 1u << 3);
   if (entries.size() != 1) env.fail(format("error log holds %zu entries, expected 1", entries.size()));
@@ -329,6 +332,19 @@ TB_TEST(xc_silent_peer) {
   entries = drain_log(world);
   expect_timeout_entry(world, entries, world.shootdowns[again], 1u << 3);
   if (fabric.peer(3).reqs_taken != 0) env.fail("the silent cluster was sent a REQ");
+
+  // An ACK from the cluster whose HELLO_ACK never came is dropped and logged, reason 0
+  XcMessage stray;
+  stray.type = kXcAck;
+  stray.src = 3;
+  stray.dst = fabric.cluster;
+  stray.seq = world.shootdowns[again].seq;
+  fabric.inject_raw(3, kVcAck, stray.flits(), {3});
+  fabric.wait_quiet(1000);
+  env.run(20);
+  entries = drain_log(world);
+  if (entries.size() != 1) env.fail(format("error log holds %zu entries after a stray ACK, expected 1", entries.size()));
+  expect_bad_ack_entry(world, entries[0], 1u << 3, 1u << 0);
 }
 
 // =============================================================================
