@@ -703,6 +703,18 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
 
     case kXcAck: {
       if (peer.own_hello_pending) {
+        // A request of the peer dropped by its reset is never acknowledged once the DUT has its HELLO
+        uint64_t hello_taken = 0;
+        for (const auto& entry : hellos_to_dut) {
+          if (entry.second == peer.cluster) hello_taken = entry.first;
+        }
+        for (const PeerRequest& request : peer.requests) {
+          if (request.dropped_by_peer && request.tracker == message.tracker && request.seq == message.seq &&
+              hello_taken != 0 && message.sent > hello_taken + kRaceMargin) {
+            env.fail(format("DUT acknowledged request %u of cluster %d %llu cycles after taking its HELLO",
+                            unsigned(request.seq), peer.cluster, (unsigned long long)(message.sent - hello_taken)));
+          }
+        }
         ++peer.acks_ignored;
         break;
       }

@@ -567,6 +567,10 @@ TB_TEST(xc_peer_reset) {
     if (request.seq > 0x100 && !request.acked) env.fail(format("request %u of the reset peer not acknowledged", unsigned(request.seq)));
   }
   report_figure("xc_peer_reset_resent_reqs", double(fabric.resent_reqs), "REQs");
+  int lost = 0;
+  for (const PeerRequest& request : peer.requests) lost += request.dropped_by_peer && request.sent != 0;
+  report_figure("xc_peer_reset_own_requests_lost", double(lost), "requests");
+  if (lost == 0) env.fail("the reset dropped none of the peer's own requests in flight");
   const std::vector<uint64_t> entries = drain_log(world);
   if (count_kind(entries, kLogTimeout) != 0) env.fail("a request timed out across the peer's reset");
 }
