@@ -233,7 +233,6 @@ void XcFabric::reset_peer(int index) {
   XcPeer& peer = peers_[index];
   ++peer.resets;
   for (XcPeer::Context& context : peer.contexts) context.busy = false;
-  ++peer.context_generation;
   for (int& request : peer.tracker_request) {
     if (request >= 0) {
       peer.requests[request].dropped = true;
@@ -355,12 +354,7 @@ void XcFabric::sample() {
     auto& pulses = pulse_cycles_[lane];
     while (!pulses.empty() && pulses.front() + 3 <= now) pulses.pop_front();
     const bool sent = dut.xc_tx_valid_o && (dut.xc_tx_vc_o & 1) == lane;
-    if (assembly_[lane].open && !sent && tx_credits_[lane] - int(pulses.size()) > 0) {
-      ++flit_gaps;
-      if (check_flit_rate) {
-        env.fail(format("DUT left a cycle empty inside a message on VC %d with %d credits", lane, tx_credits_[lane]));
-      }
-    }
+    if (assembly_[lane].open && !sent && tx_credits_[lane] - int(pulses.size()) > 0) ++flit_gaps;
   }
 
   if (!dut.xc_tx_valid_o) return;
@@ -577,16 +571,11 @@ void XcFabric::drive() {
   for (int vc = 0; vc < 2; ++vc) {
     if (current_[vc].active && rx_credits_[vc] > 0) choices[count++] = vc;
   }
-  if (!interleave_vcs && current_[last_vc_].active && current_[last_vc_].next > 0) {
-    count = rx_credits_[last_vc_] > 0 ? 1 : 0;
-    choices[0] = last_vc_;
-  }
   if (count == 0 || env.chance(rx_gap)) return;
   const int vc = choices[env.random(0, count - 1)];
   Current& current = current_[vc];
   const size_t flit = current.next++;
   --rx_credits_[vc];
-  last_vc_ = vc;
   dut.xc_rx_valid_i = 1;
   dut.xc_rx_vc_i = vc;
   dut.xc_rx_flit_i = current.flits[flit];
@@ -643,8 +632,7 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
 
       // The DUT reset: its requests are dropped unanswered, and the peer's own are skipped
       for (XcPeer::Context& context : peer.contexts) context.busy = false;
-      ++peer.context_generation;
-      for (int& request : peer.tracker_request) {
+          for (int& request : peer.tracker_request) {
         if (request >= 0) peer.requests[request].dropped = true;
         request = -1;
       }
@@ -665,7 +653,6 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
         env.fail(format("DUT sent HELLO_ACK to cluster %d, which sent no HELLO", peer.cluster));
       }
       peer.own_hello_pending = --peer.hellos_unanswered > 0;
-      peer.hello_ack_cycle = now;
       break;
 
     case kXcReq: {
@@ -696,7 +683,6 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
                            ? 0
                            : now + env.random(peer.cfg.ack_delay_min, peer.cfg.ack_delay_max);
       ++peer.reqs_taken;
-      peer.max_contexts = std::max(peer.max_contexts, peer.busy_contexts());
       max_per_destination = std::max(max_per_destination, peer.busy_contexts());
       break;
     }

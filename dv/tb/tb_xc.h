@@ -121,7 +121,6 @@ class XcPeer {
     int      shootdown = -1;
   };
   std::array<Context, kTrackers> contexts;
-  uint64_t context_generation = 0;
 
   // Own requests
   std::deque<int> waiting;                               // indices into requests
@@ -134,12 +133,10 @@ class XcPeer {
   int acks_sent = 0;
   int bad_acks = 0;                  // injected ACKs that the DUT must drop and log
   int resets = 0;
-  int max_contexts = 0;
   int acks_ignored = 0;              // DUT ACKs before the own HELLO_ACK
   int copies_dropped = 0;            // a REQ sent again for the request its context holds
   int reqs_dropped = 0;              // a REQ onto a context taken after the own reset
   uint64_t reset_cycle = 0;
-  uint64_t hello_ack_cycle = 0;
 
   int busy_contexts() const;
   int outstanding() const;           // own requests sent or waiting
@@ -167,8 +164,6 @@ class XcFabric {
   uint64_t latency_min = 2;          // transit of a message
   uint64_t latency_max = 10;
   double   rx_gap = 0.0;             // chance of an idle cycle toward the DUT
-  bool     interleave_vcs = true;    // flits of the two VCs may alternate
-  bool     check_flit_rate = false;  // no empty cycle inside a message while a credit is free
   std::array<uint64_t, 2> credit_hold_until{{0, 0}};   // no DUT transmit credit back before it
   bool     strict_contexts = false;  // a REQ onto a context in use fails even in the races of a reset
 
@@ -257,7 +252,6 @@ class XcFabric {
     size_t next = 0;
   };
   std::array<Current, 2> current_;
-  int last_vc_ = 0;
 
   bool was_in_reset_ = true;
   uint64_t dut_reset_cycle_ = 0;     // REQs sent before it may still arrive

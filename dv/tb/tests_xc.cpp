@@ -883,6 +883,17 @@ TB_TEST(xc_random) {
   report_figure("xc_random_requests", double(world.shootdowns.size()), "requests");
   report_figure("xc_random_dut_reqs", double(fabric.dut_reqs), "REQs");
   report_figure("xc_random_dut_acks", double(fabric.dut_acks), "ACKs");
+  int ignored = 0;
+  int copies = 0;
+  int dropped = 0;
+  for (int cluster = 1; cluster < kClusters; ++cluster) {
+    ignored += fabric.peer(cluster).acks_ignored;
+    copies += fabric.peer(cluster).copies_dropped;
+    dropped += fabric.peer(cluster).reqs_dropped;
+  }
+  report_figure("xc_random_acks_ignored_by_peers", double(ignored), "ACKs");
+  report_figure("xc_random_req_copies_dropped", double(copies), "REQs");
+  report_figure("xc_random_reqs_dropped_in_reset_races", double(dropped), "REQs");
 }
 
 // =============================================================================
