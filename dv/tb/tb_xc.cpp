@@ -168,6 +168,10 @@ void XcFabric::bind(World& target) {
   world->before_completion = [this](Shootdown& shootdown) { before_completion(shootdown); };
   env.final_checks.push_back([this] {
     wait_quiet();
+    if (flit_gaps != 0) {
+      env.fail(format("DUT left %llu cycles empty inside its messages with a credit free",
+                      (unsigned long long)flit_gaps));
+    }
     for (int index = 0; index < kClusters; ++index) {
       if (!present(index)) continue;
       const XcPeer& peer = peers_[index];

@@ -407,6 +407,7 @@ TB_TEST(xc_slow_backpressure) {
     env.fail(format("at most %d requests were held by one peer, expected %d", fabric.max_per_destination, kTrackers));
   }
   report_figure("xc_slow_peers_last_completion", double(env.cycle()), "cycles");
+  report_figure("xc_slow_peers_empty_cycles_with_credit", double(fabric.flit_gaps), "cycles");
   const std::vector<uint64_t> entries = drain_log(world);
   if (!entries.empty()) env.fail(format("error log holds %zu entries, expected none", entries.size()));
 }
@@ -892,6 +893,7 @@ TB_TEST(xc_random) {
     dropped += fabric.peer(cluster).reqs_dropped;
   }
   report_figure("xc_random_acks_ignored_by_peers", double(ignored), "ACKs");
+  report_figure("xc_random_empty_cycles_with_credit", double(fabric.flit_gaps), "cycles");
   report_figure("xc_random_req_copies_dropped", double(copies), "REQs");
   report_figure("xc_random_reqs_dropped_in_reset_races", double(dropped), "REQs");
 }
