@@ -1222,3 +1222,51 @@ TB_TEST(xc_cx_ack_before_resend) {
   }
   report_figure("xc_cx_ack_before_resend_resent", double(fabric.resent_reqs), "REQs");
 }
+
+// A REQ taken by a peer just after its reset times out at the block before the peer's HELLO
+// arrives. The next REQ on the tracker that the HELLO freed meets the context still in use,
+// a race that section 9.5 allows to time out; afterwards both trackers must serve the peer
+// again.
+TB_TEST(xc_cx_timeout_reset) {
+  PeerConfig peer_cfg = slow_peer(8000, 8000);
+  peer_cfg.hello_latency = 1500;
+  Bench bench = make_bench(env, {{1, peer_cfg}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(1000);
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+  const std::vector<Action> actions{World::addr_action(scene.pages[0], 1)};
+
+  fabric.reset_peer(1);
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0001}}), actions);
+  world.wait_complete(first, 3000);
+  expect_cluster_status(world, world.shootdowns[first], 1, 0x0001, model::ST_TIMEOUT);
+  if (peer.busy_contexts() != 1) env.fail("the reset peer does not hold the timed-out request");
+  env.run_until([&] { return peer.ready(); }, 3000, "HELLO_ACK to the reset peer");
+
+  // The race: a REQ onto the context of the timed-out request
+  PeerConfig answering = slow_peer(500, 500);
+  fabric.configure(1, answering);
+  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0002}}), actions);
+  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{1, 0x0004}}), actions);
+  world.wait_complete(second, 3000);
+  world.wait_complete(third, 3000);
+
+  // Once the old request's ACK has come, the peer holds two REQs at a time again
+  env.run_until([&] { return peer.busy_contexts() == 0; }, 10000, "the ACK of the timed-out request");
+  env.run(100);
+  const int fourth = ring_checked(world, 0, targets_of(world, 0, {{1, 0x0010}}), actions);
+  const int fifth = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0020}}), actions);
+  int most = 0;
+  env.run_until([&] {
+    most = std::max(most, peer.busy_contexts());
+    return world.shootdowns[fourth].completed && world.shootdowns[fifth].completed;
+  }, 5000, "two requests to the peer");
+  expect_cluster_status(world, world.shootdowns[fourth], 1, 0x0010, model::ST_DONE);
+  expect_cluster_status(world, world.shootdowns[fifth], 1, 0x0020, model::ST_DONE);
+  if (most != kTrackers) env.fail(format("the peer held at most %d REQs at a time, expected %d", most, kTrackers));
+  drain_log(world);
+}
