@@ -469,7 +469,9 @@ void XcFabric::from_dut(XcMessage message) {
     if (track.req_sent != 0) {
       // Sent again only after a HELLO of the destination, on the tracker it holds
       bool hello = false;
-      for (const auto& entry : hellos_to_dut) hello = hello || (entry.second == message.dst && entry.first > track.req_sent);
+      for (const auto& entry : hellos_to_dut) {
+        hello = hello || (entry.second == message.dst && entry.first > track.req_sent);
+      }
       if (!hello || track.tracker != message.tracker) {
         env.fail("DUT sent a second REQ for one request: " + message.describe());
       }
@@ -583,8 +585,9 @@ void XcFabric::drive() {
   dut.xc_rx_valid_i = 1;
   dut.xc_rx_vc_i = vc;
   dut.xc_rx_flit_i = current.flits[flit];
+  const bool last = flit + 1 == current.flits.size();
   dut.xc_rx_head_i = current.message.raw ? (current.message.raw_marks[flit] & 1) : flit == 0;
-  dut.xc_rx_tail_i = current.message.raw ? (current.message.raw_marks[flit] >> 1 & 1) : flit + 1 == current.flits.size();
+  dut.xc_rx_tail_i = current.message.raw ? (current.message.raw_marks[flit] >> 1 & 1) : last;
   if (flit == 0 && !current.message.raw) {
     current.message.delivered = now + 1;
     delivered_to_dut(current.message);

@@ -300,7 +300,8 @@ TB_TEST(xc_silent_peer) {
   for (int later : {remote, own}) {
     const uint64_t latency = doorbell_to_completion(world.shootdowns[later]);
     if (latency > bound) {
-      env.fail(format("request %u behind a blocked one took %llu cycles, bound %llu", unsigned(world.shootdowns[later].seq),
+      env.fail(format("request %u behind a blocked one took %llu cycles, bound %llu",
+                      unsigned(world.shootdowns[later].seq),
                       (unsigned long long)latency, (unsigned long long)bound));
     }
     if (world.shootdowns[blocked].completed) env.fail("blocked request completed before the ones behind it");
@@ -324,7 +325,9 @@ TB_TEST(xc_silent_peer) {
   world.wait_complete(other, 3000);
   world.wait_complete(local_only, 3000);
   for (int later : {other, local_only}) {
-    if (doorbell_to_completion(world.shootdowns[later]) > bound) env.fail("request behind the second blocked one was held up");
+    if (doorbell_to_completion(world.shootdowns[later]) > bound) {
+      env.fail("request behind the second blocked one was held up");
+    }
   }
   world.wait_complete(again, 5000);
   expect_cluster_status(world, world.shootdowns[again], 3, 0x8000, model::ST_TIMEOUT);
@@ -343,7 +346,9 @@ TB_TEST(xc_silent_peer) {
   fabric.wait_quiet(1000);
   env.run(20);
   entries = drain_log(world);
-  if (entries.size() != 1) env.fail(format("error log holds %zu entries after a stray ACK, expected 1", entries.size()));
+  if (entries.size() != 1) {
+    env.fail(format("error log holds %zu entries after a stray ACK, expected 1", entries.size()));
+  }
   expect_bad_ack_entry(world, entries[0], 1u << 3, 1u << 0);
 }
 
@@ -402,7 +407,9 @@ TB_TEST(xc_slow_backpressure) {
       }
     }
   }
-  if (fabric.peer(1).reqs_taken != 16) env.fail(format("cluster 1 took %d REQs, expected 16", fabric.peer(1).reqs_taken));
+  if (fabric.peer(1).reqs_taken != 16) {
+    env.fail(format("cluster 1 took %d REQs, expected 16", fabric.peer(1).reqs_taken));
+  }
   if (fabric.max_per_destination != kTrackers) {
     env.fail(format("at most %d requests were held by one peer, expected %d", fabric.max_per_destination, kTrackers));
   }
@@ -440,7 +447,9 @@ TB_TEST(xc_late_ack) {
   const int next = ring_checked(world, 1 % kNumHarts, targets_of(world, local, {{2, 0x000F}}), actions);
   const XcFabric::RemoteTrack* first = nullptr;
   env.run_until([&] { return (first = fabric.track(late, 2)) && first->ack_delivered != 0; }, 5000, "the late ACK");
-  if (world.shootdowns[next].completed) env.fail("the request after the timed-out one completed before the late ACK came");
+  if (world.shootdowns[next].completed) {
+    env.fail("the request after the timed-out one completed before the late ACK came");
+  }
   world.wait_complete(next, 5000);
   expect_cluster_status(world, world.shootdowns[next], 2, 0x0001, model::ST_SKIPPED);
   expect_cluster_status(world, world.shootdowns[next], 2, 0x000E, model::ST_DONE);
@@ -565,7 +574,9 @@ TB_TEST(xc_peer_reset) {
   stop_traffic(world);
   world.drain();
   for (const PeerRequest& request : peer.requests) {
-    if (request.seq > 0x100 && !request.acked) env.fail(format("request %u of the reset peer not acknowledged", unsigned(request.seq)));
+    if (request.seq > 0x100 && !request.acked) {
+      env.fail(format("request %u of the reset peer not acknowledged", unsigned(request.seq)));
+    }
   }
   report_figure("xc_peer_reset_resent_reqs", double(fabric.resent_reqs), "REQs");
   int lost = 0;
@@ -634,7 +645,8 @@ TB_TEST(xc_remote_origin) {
   for (int cluster = 1; cluster <= 3; ++cluster) {
     for (const PeerRequest& request : fabric.peer(cluster).requests) {
       acked += request.acked != 0;
-      if (request.harts & offline) skipped_offline += (request.status >> (2 * (kNumHarts - 1)) & 3) == model::ST_SKIPPED;
+      const unsigned status = request.status >> (2 * (kNumHarts - 1)) & 3;
+      if (request.harts & offline) skipped_offline += status == model::ST_SKIPPED;
     }
   }
   report_figure("xc_remote_requests_acked", double(acked), "requests");
@@ -717,9 +729,12 @@ TB_TEST(xc_dut_reset) {
       env.fail(format("doorbell after reset set up at %llu (expected %llu) or misnumbered",
                       (unsigned long long)bell_setup, (unsigned long long)first));
     }
-    if (!ring.accepted || world.shootdowns[ring.index].seq != 2) env.fail("second request after reset refused or misnumbered");
+    if (!ring.accepted || world.shootdowns[ring.index].seq != 2) {
+      env.fail("second request after reset refused or misnumbered");
+    }
     world.wait_complete(bell_index, 3000);
-    env.run_until([&] { return core.answered > answered && core.inflight() == 0; }, 5000, "first translation after reset");
+    env.run_until([&] { return core.answered > answered && core.inflight() == 0; }, 5000,
+                  "first translation after reset");
     if (core.last_record.accept_cycle != first || core.last_record.req.va != req.va) {
       env.fail(format("first translation after reset accepted at %llu, expected %llu",
                       (unsigned long long)core.last_record.accept_cycle, (unsigned long long)first));
@@ -731,7 +746,8 @@ TB_TEST(xc_dut_reset) {
     world.drain();
 
     // Later requests in both directions work
-    const int later = ring_checked(world, 0, targets_of(world, local, {{2, 0x0001}}), {World::addr_action(scene.pages[6], 1)});
+    const int later = ring_checked(world, 0, targets_of(world, local, {{2, 0x0001}}),
+                                   {World::addr_action(scene.pages[6], 1)});
     fabric.issue(2, local, {World::addr_action(scene.pages[7], 1)}, 0);
     world.wait_complete(later, 5000);
     fabric.wait_quiet(20000);
@@ -872,7 +888,9 @@ TB_TEST(xc_random) {
     if (step % 8 == 7) {
       for (uint64_t entry : drain_log(world, true)) {
         const int kind = int(entry >> 60);
-        if (kind != kLogTimeout && kind != kLogBadAck) env.fail(format("unexpected error log entry 0x%016llx", (unsigned long long)entry));
+        if (kind != kLogTimeout && kind != kLogBadAck) {
+          env.fail(format("unexpected error log entry 0x%016llx", (unsigned long long)entry));
+        }
       }
     }
   }
@@ -945,17 +963,21 @@ TB_TEST(xc_cx_req_after_reset) {
   fabric.reset_peer(1);
   const uint64_t reset_cycle = env.cycle();
   scene.remap(0);
-  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x000F}}), {World::addr_action(scene.pages[0], 1)});
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x000F}}),
+                                 {World::addr_action(scene.pages[0], 1)});
   env.run_until([&] { return peer.busy_contexts() > 0; }, 2000, "the REQ at the reset peer");
   env.run_until([&] { return !fabric.hellos_to_dut.empty() && fabric.hellos_to_dut.back().first > reset_cycle; }, 2000,
                 "the peer's HELLO at the block");
-  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0030}}), {World::addr_action(scene.pages[1], 1)});
+  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0030}}),
+                                  {World::addr_action(scene.pages[1], 1)});
   world.wait_complete(first, 10000);
   world.wait_complete(second, 10000);
 
   const XcFabric::RemoteTrack* track = fabric.track(first, 1);
   expect_cluster_status(world, world.shootdowns[first], 1, 0x000F, model::ST_DONE);
-  if (!track || track->ack_delivered <= reset_cycle) env.fail("the request completed without an ACK from after the reset");
+  if (!track || track->ack_delivered <= reset_cycle) {
+    env.fail("the request completed without an ACK from after the reset");
+  }
   expect_cluster_status(world, world.shootdowns[second], 1, 0x0030, model::ST_DONE);
 }
 
@@ -976,7 +998,8 @@ TB_TEST(xc_cx_ack_overtaken) {
   XcPeer& peer = fabric.peer(1);
 
   scene.remap(0);
-  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}}), {World::addr_action(scene.pages[0], 1)});
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}}),
+                                 {World::addr_action(scene.pages[0], 1)});
   env.run_until([&] { return peer.acks_sent > 0; }, 2000, "the peer's ACK");
   fabric.reset_peer(1);
   PeerConfig after = peer_cfg;
@@ -989,8 +1012,10 @@ TB_TEST(xc_cx_ack_overtaken) {
   const XcFabric::RemoteTrack* old_ack = nullptr;
   env.run_until([&] { return (old_ack = fabric.track(first, 1)) && old_ack->ack_delivered != 0; }, 3000,
                 "the ACK from before the reset");
-  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0300}}), {World::addr_action(scene.pages[1], 1)});
-  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{1, 0x3000}}), {World::addr_action(scene.pages[2], 1)});
+  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0300}}),
+                                  {World::addr_action(scene.pages[1], 1)});
+  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{1, 0x3000}}),
+                                 {World::addr_action(scene.pages[2], 1)});
   world.wait_all_complete(10000);
 
   expect_cluster_status(world, world.shootdowns[first], 1, 0x0003, model::ST_DONE);
@@ -1157,7 +1182,8 @@ TB_TEST(xc_timeout_cancels) {
   // Two REQs held by the peer, two waiting for its trackers; all four time out
   std::vector<int> indices;
   for (int request = 0; request < 4; ++request) {
-    indices.push_back(ring_checked(world, request % kNumHarts, targets_of(world, local, {{4, 1u << request}}), actions));
+    const model::TargetMask mask = targets_of(world, local, {{4, 1u << request}});
+    indices.push_back(ring_checked(world, request % kNumHarts, mask, actions));
   }
   for (int index : indices) world.wait_complete(index, 4000);
   for (int request = 0; request < 4; ++request) {
@@ -1195,14 +1221,16 @@ TB_TEST(xc_cx_ack_before_resend) {
   XcPeer& peer = fabric.peer(1);
 
   scene.remap(0);
-  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}}), {World::addr_action(scene.pages[0], 1)});
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}}),
+                                 {World::addr_action(scene.pages[0], 1)});
   env.run_until([&] { return peer.acks_sent > 0; }, 2000, "the peer's ACK");
 
   // Use up the REQ credits with a long REQ to another peer, then reset the peer
   fabric.credit_hold_until[kVcReq] = env.cycle() + 1000;
   const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{2, 0x0001}}),
                                   std::vector<Action>(8, World::addr_action(scene.pages[1], 1)));
-  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{3, 0x0001}}), {World::addr_action(scene.pages[1], 1)});
+  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{3, 0x0001}}),
+                                 {World::addr_action(scene.pages[1], 1)});
   fabric.reset_peer(1);
   PeerConfig after = peer_cfg;
   after.ack_latency = 0;
