@@ -521,15 +521,15 @@ void XcFabric::drive() {
   dut.xc_rx_tail_i = 0;
   dut.xc_rx_vc_i = 0;
   dut.xc_rx_flit_i = 0;
-  if (env.in_reset() || env.reset_release_cycles() > 0) return;
-  if (was_in_reset_) {
+  const bool held = env.in_reset() || env.reset_release_cycles() > 0;
+  if (!held && was_in_reset_) {
     was_in_reset_ = false;
     after_release();
   }
   const uint64_t now = env.cycle();
 
   // Transmit credits back to the DUT
-  for (int vc = 0; vc < 2; ++vc) {
+  for (int vc = 0; vc < 2 && !held; ++vc) {
     if (!credit_due_[vc].empty() && credit_due_[vc].front() <= now && credit_hold_until[vc] <= now) {
       credit_due_[vc].pop_front();
       ++tx_credits_[vc];
@@ -538,7 +538,8 @@ void XcFabric::drive() {
     }
   }
 
-  // Messages reach the peers, then the peers act
+  // Messages reach the peers, then the peers act. They run on while the DUT is in reset, and
+  // what they send it meanwhile is dropped.
   for (int index = 0; index < kClusters; ++index) {
     auto& queue = toward_peer_[index];
     while (!queue.empty() && queue.front().ready <= now) {
@@ -551,6 +552,7 @@ void XcFabric::drive() {
   for (int index = 0; index < kClusters; ++index) {
     if (present(index)) tick_peer(peers_[index]);
   }
+  if (held) return;
 
   // Next message of each VC, taken whole from one source
   for (int vc = 0; vc < 2; ++vc) {
@@ -656,10 +658,12 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
     }
 
     case kXcHelloAck:
+      // The first HELLO_ACK ends the wait, as a HELLO may have been dropped in the DUT's reset
       if (peer.hellos_unanswered == 0) {
         env.fail(format("DUT sent HELLO_ACK to cluster %d, which sent no HELLO", peer.cluster));
       }
-      peer.own_hello_pending = --peer.hellos_unanswered > 0;
+      --peer.hellos_unanswered;
+      peer.own_hello_pending = false;
       break;
 
     case kXcReq: {

@@ -1298,3 +1298,47 @@ TB_TEST(xc_cx_timeout_reset) {
   if (most != kTrackers) env.fail(format("the peer held at most %d REQs at a time, expected %d", most, kTrackers));
   drain_log(world);
 }
+
+// =============================================================================
+// A peer and the block reset together
+// =============================================================================
+
+// The peer's HELLO is sent while the block is in reset and dropped; the block's HELLO then
+// finds the peer waiting for its own HELLO_ACK, and the peer says HELLO again.
+TB_TEST(xc_both_reset) {
+  PeerConfig peer_cfg = slow_peer(50, 300);
+  Bench bench = make_bench(env, {{2, peer_cfg}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(2);
+
+  for (int request = 0; request < 3; ++request) {
+    ring_checked(world, request % kNumHarts, targets_of(world, local, {{2, 0x0003}}),
+                 {World::addr_action(scene.pages[request], 1)});
+    fabric.issue(2, local, {World::addr_action(scene.pages[3], 1)}, 1);
+  }
+  env.run(env.random(100, 300));
+
+  env.assert_reset(true);
+  world.note_reset();
+  env.run(2);
+  fabric.reset_peer(2);
+  env.run(env.random(20, 40));
+  env.assert_reset(false);
+  env.run(kResetRelease);
+  fabric.wait_handshake();
+
+  // Both directions work again
+  const int after = ring_checked(world, 0, targets_of(world, local, {{2, 0x0300}}),
+                                 {World::addr_action(scene.pages[0], 1)});
+  const int index = fabric.issue(2, local, {World::addr_action(scene.pages[1], 1)}, 3);
+  world.wait_complete(after, 5000);
+  expect_cluster_status(world, world.shootdowns[after], 2, 0x0300, model::ST_DONE);
+  fabric.wait_quiet(10000);
+  if (!peer.requests[index].acked) env.fail("the peer's request after the resets was not acknowledged");
+  report_figure("xc_both_reset_hellos_to_peer", double(peer.dut_hellos), "HELLOs");
+  drain_log(world);
+}
