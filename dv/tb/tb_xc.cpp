@@ -240,13 +240,11 @@ void XcFabric::reset_peer(int index) {
   for (int& request : peer.tracker_request) {
     if (request >= 0) {
       peer.requests[request].dropped = true;
-      peer.requests[request].dropped_by_peer = true;
     }
     request = -1;
   }
   for (int request : peer.waiting) {
     peer.requests[request].dropped = true;
-    peer.requests[request].dropped_by_peer = true;
   }
   peer.waiting.clear();
 
@@ -254,6 +252,7 @@ void XcFabric::reset_peer(int index) {
   peer.next_seq = static_cast<uint16_t>(1 + 0x100 * peer.resets);
   peer.own_hello_pending = false;
   peer.hello_queued = true;
+  peer.dut_hello_copies = {false, false};
   peer.reset_cycle = env.cycle();
 
   // Flits toward a cluster in reset are dropped
@@ -322,7 +321,9 @@ void XcFabric::reset_port() {
     answer_delivered_[index] = false;
     any_req_seq_[index] = false;
     peer_hellos_[index] = 0;
+    hello_copies_[index] = {false, false};
     XcPeer& peer = peers_[index];
+    peer.dut_hello_copies = {false, false};
     peer.dut_hellos = 0;
     peer.dut_hello_answered = false;
 
@@ -386,6 +387,7 @@ void XcFabric::sample() {
   XcMessage message;
   std::string reason;
   if (!decode_head(assembly.flits.front(), message, reason)) env.fail("DUT sent a malformed head: " + reason);
+  if (message.type == kXcHello) message.copy_vc = vc;
   if (message.vc() != vc) env.fail(format("DUT sent %s on VC %d", type_name(message.type), vc));
   const size_t length = 1 + 2 * message.actions.size();
   if (assembly.flits.size() < length) {
@@ -599,9 +601,15 @@ void XcFabric::drive() {
 
 void XcFabric::delivered_to_dut(XcMessage& message) {
   if (env.options.verbose) env.note("link: DUT takes " + message.describe());
+  // The DUT handles a HELLO once both copies are in
   if (message.type == kXcHello) {
-    hellos_to_dut.push_back({message.delivered, message.src});
-    ++peer_hellos_[message.src];
+    auto& copies = hello_copies_[message.src];
+    copies[message.copy_vc] = true;
+    if (copies[0] && copies[1]) {
+      copies = {false, false};
+      hellos_to_dut.push_back({message.delivered, message.src});
+      ++peer_hellos_[message.src];
+    }
   }
   if (message.type == kXcHelloAck) answer_delivered_[message.src] = true;
   if (message.type == kXcAck && message.shootdown >= 0 && !message.injected) {
@@ -634,16 +642,19 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
   const uint64_t now = env.cycle();
   switch (message.type) {
     case kXcHello: {
+      peer.dut_hello_copies[message.copy_vc] = true;
+      if (!peer.dut_hello_copies[0] || !peer.dut_hello_copies[1]) break;
+      peer.dut_hello_copies = {false, false};
       if (++peer.dut_hellos > 1 + peer_hellos_[peer.cluster]) {
         env.fail(format("DUT sent HELLO %d to cluster %d, which sent it %d", peer.dut_hellos, peer.cluster,
                         peer_hellos_[peer.cluster]));
       }
 
-      // The DUT reset: its requests are dropped unanswered, and the peer's own are skipped
+      // The DUT reset: its requests are dropped unanswered, and the peer's own waiting for an
+      // ACK are sent again on their trackers
       for (XcPeer::Context& context : peer.contexts) context.busy = false;
-          for (int& request : peer.tracker_request) {
-        if (request >= 0) peer.requests[request].dropped = true;
-        request = -1;
+      for (int request : peer.tracker_request) {
+        if (request >= 0) peer.requests[request].resend = true;
       }
       if (peer.cfg.kind != PeerKind::Silent) {
         XcMessage answer;
@@ -677,8 +688,8 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
         break;
       }
       if (context.busy) {
-        // Section 9.5 leaves two races with a reset in which a REQ meets a context taken after
-        // the reset; the receiver drops it and its request times out
+        // Section 9.5 leaves a race with a reset in which a REQ meets a context taken after the
+        // reset; the receiver drops it and its request times out
         const bool race = peer.resets > 0 && context.req.delivered >= peer.reset_cycle;
         if (!race || strict_contexts) {
           env.fail(format("DUT reused tracker %d of cluster %d, which still holds REQ %u: ", message.tracker,
@@ -706,7 +717,7 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
           if (entry.second == peer.cluster) hello_taken = entry.first;
         }
         for (const PeerRequest& request : peer.requests) {
-          if (request.dropped_by_peer && request.tracker == message.tracker && request.seq == message.seq &&
+          if (request.dropped && request.tracker == message.tracker && request.seq == message.seq &&
               hello_taken != 0 && message.sent > hello_taken + kRaceMargin) {
             env.fail(format("DUT acknowledged request %u of cluster %d %llu cycles after taking its HELLO",
                             unsigned(request.seq), peer.cluster, (unsigned long long)(message.sent - hello_taken)));
@@ -731,11 +742,10 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
         break;
       }
 
-      // An ACK of a request that the DUT's reset dropped may still arrive, as it was on its way
+      // A request sent again after the DUT's HELLO may be acknowledged twice
       bool tolerated = false;
       for (const PeerRequest& request : peer.requests) {
-        if (request.dropped && !request.dropped_by_peer && request.tracker == message.tracker &&
-            request.seq == message.seq) {
+        if (request.copies > 1 && request.acked && request.tracker == message.tracker && request.seq == message.seq) {
           tolerated = true;
         }
       }
@@ -797,6 +807,8 @@ void XcFabric::tick_peer(XcPeer& peer) {
     XcMessage hello;
     hello.type = kXcHello;
     emit(peer, hello);
+    hello.copy_vc = kVcAck;
+    emit(peer, hello);
     peer.hello_queued = false;
     peer.own_hello_pending = true;
     ++peer.hellos_unanswered;
@@ -807,8 +819,15 @@ void XcFabric::tick_peer(XcPeer& peer) {
     if (context.busy && context.ack_at != 0 && context.ack_at <= now) send_ack(peer, tracker);
   }
 
-  // Own requests, one per free tracker
+  // Own requests: copies after the DUT's HELLO, then new ones on free trackers
   if (!world || !peer.ready()) return;
+  for (int tracker = 0; tracker < kTrackers; ++tracker) {
+    const int index = peer.tracker_request[tracker];
+    if (index < 0 || !peer.requests[index].resend) continue;
+    PeerRequest& request = peer.requests[index];
+    request.resend = false;
+    send_request(peer, request);
+  }
   for (int tracker = 0; tracker < kTrackers && !peer.waiting.empty(); ++tracker) {
     if (peer.tracker_request[tracker] >= 0) continue;
     const int index = peer.waiting.front();
@@ -818,24 +837,31 @@ void XcFabric::tick_peer(XcPeer& peer) {
     request.seq = peer.next_seq;
     peer.next_seq = peer.next_seq == 0xFFFF ? 1 : static_cast<uint16_t>(peer.next_seq + 1);
     request.sent = now;
+    peer.tracker_request[tracker] = index;
+    send_request(peer, request);
+  }
+}
 
+void XcFabric::send_request(XcPeer& peer, PeerRequest& request) {
+  // The model forgets requests at the DUT's reset, so a copy sent after it is noted again
+  if (request.model_id < 0) {
     model::SdRequest model_request;
     for (int hart = 0; hart < kClusterHarts; ++hart) {
       if (request.harts >> hart & 1) model::set_target(model_request.targets, kClusterHarts * cluster + hart);
     }
     model_request.actions = request.actions;
     request.model_id = world->model->note_remote_request(model_request);
-
-    XcMessage message;
-    message.type = kXcReq;
-    message.tracker = tracker;
-    message.seq = request.seq;
-    message.origin = request.origin;
-    message.harts = request.harts;
-    message.actions = request.actions;
-    emit(peer, message);
-    peer.tracker_request[tracker] = index;
   }
+  ++request.copies;
+
+  XcMessage message;
+  message.type = kXcReq;
+  message.tracker = request.tracker;
+  message.seq = request.seq;
+  message.origin = request.origin;
+  message.harts = request.harts;
+  message.actions = request.actions;
+  emit(peer, message);
 }
 
 // =============================================================================

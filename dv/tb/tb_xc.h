@@ -56,7 +56,14 @@ struct XcMessage {
   std::vector<uint64_t> raw_flits;
   std::vector<uint8_t>  raw_marks;   // bit 0 head, bit 1 tail
 
-  int vc() const { return raw ? raw_vc : (type == kXcReq || type == kXcHello ? kVcReq : kVcAck); }
+  // HELLO travels as one copy on each VC
+  int      copy_vc = kVcReq;
+
+  int vc() const {
+    if (raw) return raw_vc;
+    if (type == kXcHello) return copy_vc;
+    return type == kXcReq ? kVcReq : kVcAck;
+  }
   std::vector<uint64_t> flits() const;
   std::string describe() const;
 };
@@ -97,8 +104,9 @@ struct PeerRequest {
   uint64_t sent = 0;
   uint64_t acked = 0;
   uint32_t status = 0;
-  bool     dropped = false;
-  bool     dropped_by_peer = false;  // the peer reset, rather than the DUT
+  bool     dropped = false;          // the peer reset before the ACK
+  bool     resend = false;           // to be sent again after the DUT's HELLO
+  int      copies = 0;               // times sent
 };
 
 class XcPeer {
@@ -108,6 +116,7 @@ class XcPeer {
 
   // Handshake
   int  dut_hellos = 0;               // HELLOs of the DUT since its last reset
+  std::array<bool, 2> dut_hello_copies{};   // copies of the DUT's next HELLO, per VC
   bool dut_hello_answered = false;   // HELLO_ACK sent for the DUT's last HELLO
   bool own_hello_pending = false;    // own HELLO sent, HELLO_ACK not yet back
   int  hellos_unanswered = 0;
@@ -165,7 +174,7 @@ class XcFabric {
   uint64_t latency_max = 10;
   double   rx_gap = 0.0;             // chance of an idle cycle toward the DUT
   std::array<uint64_t, 2> credit_hold_until{{0, 0}};   // no DUT transmit credit back before it
-  bool     strict_contexts = false;  // a REQ onto a context in use fails even in the races of a reset
+  bool     strict_contexts = false;  // a REQ onto a context in use fails even in the race of a reset
 
   // SD_TIMEOUT as written by the test, for the expected outcomes
   uint64_t timeout = 0x10000;
@@ -224,6 +233,7 @@ class XcFabric {
   void tick_peer(XcPeer& peer);
   void emit(XcPeer& peer, XcMessage message, uint64_t delay = 0);
   void send_ack(XcPeer& peer, int tracker);
+  void send_request(XcPeer& peer, PeerRequest& request);
   void check_request(XcPeer& peer, const XcMessage& message, int& shootdown);
   void before_completion(Shootdown& shootdown);
   uint64_t latency();
@@ -258,6 +268,7 @@ class XcFabric {
   bool powered_up_ = false;
   std::array<bool, kClusters> answer_delivered_{};
   std::array<int, kClusters> peer_hellos_{};
+  std::array<std::array<bool, 2>, kClusters> hello_copies_{};   // a peer's HELLO copies at the DUT
   std::array<uint16_t, kClusters> last_req_seq_{};
   std::array<bool, kClusters> any_req_seq_{};
   std::map<std::pair<int, int>, RemoteTrack> tracks_;

@@ -580,7 +580,7 @@ TB_TEST(xc_peer_reset) {
   }
   report_figure("xc_peer_reset_resent_reqs", double(fabric.resent_reqs), "REQs");
   int lost = 0;
-  for (const PeerRequest& request : peer.requests) lost += request.dropped_by_peer && request.sent != 0;
+  for (const PeerRequest& request : peer.requests) lost += request.dropped && request.sent != 0;
   report_figure("xc_peer_reset_own_requests_lost", double(lost), "requests");
   if (lost == 0) env.fail("the reset dropped none of the peer's own requests in flight");
   const std::vector<uint64_t> entries = drain_log(world);
@@ -759,6 +759,11 @@ TB_TEST(xc_dut_reset) {
     drain_log(world);
   }
   report_figure("xc_dut_reset_reqs_across_reset", double(fabric.reqs_across_reset), "REQs");
+  int resent = 0;
+  for (int cluster = 1; cluster < kClusters; ++cluster) {
+    for (const PeerRequest& request : fabric.peer(cluster).requests) resent += request.copies > 1;
+  }
+  report_figure("xc_dut_reset_peer_reqs_sent_again", double(resent), "REQs");
 }
 
 // =============================================================================
@@ -1085,7 +1090,6 @@ TB_TEST(xc_rx_malformed) {
   add(kVcReq, req_flits(own, own, 1, 0x7000, 0), framed(3));               // own cluster as source
   add(kVcReq, {uint64_t(7) | 3 << 4 | uint64_t(own) << 7}, {3});           // unknown type
   add(kVcReq, ack.flits(), {3});                                           // ACK on the REQ VC
-  add(kVcAck, hello.flits(), {3});                                         // HELLO on the ACK VC
   add(kVcReq, hello.flits(), {1});                                         // no tail
   {
     std::vector<uint64_t> early = req_flits(3, own, 1, 0x7000, 0);
