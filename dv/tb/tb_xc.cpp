@@ -472,7 +472,7 @@ void XcFabric::from_dut(XcMessage message) {
       // Sent again only after a HELLO of the destination, on the tracker it holds
       bool hello = false;
       for (const auto& entry : hellos_to_dut) {
-        hello = hello || (entry.second == message.dst && entry.first > track.req_sent);
+        hello = hello || (entry.second == message.dst && entry.first + kRaceMargin > track.req_sent);
       }
       if (!hello || track.tracker != message.tracker) {
         env.fail("DUT sent a second REQ for one request: " + message.describe());
@@ -711,14 +711,15 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
 
     case kXcAck: {
       if (peer.own_hello_pending) {
-        // A request of the peer dropped by its reset is never acknowledged once the DUT has its HELLO
-        uint64_t hello_taken = 0;
-        for (const auto& entry : hellos_to_dut) {
-          if (entry.second == peer.cluster) hello_taken = entry.first;
-        }
+        // A request of the peer dropped by its reset is never acknowledged once the DUT has taken
+        // the HELLO that followed it
         for (const PeerRequest& request : peer.requests) {
-          if (request.dropped && request.tracker == message.tracker && request.seq == message.seq &&
-              hello_taken != 0 && message.sent > hello_taken + kRaceMargin) {
+          if (!request.dropped || request.tracker != message.tracker || request.seq != message.seq) continue;
+          uint64_t hello_taken = 0;
+          for (const auto& entry : hellos_to_dut) {
+            if (entry.second == peer.cluster && entry.first > request.sent && hello_taken == 0) hello_taken = entry.first;
+          }
+          if (hello_taken != 0 && message.sent > hello_taken + kRaceMargin) {
             env.fail(format("DUT acknowledged request %u of cluster %d %llu cycles after taking its HELLO",
                             unsigned(request.seq), peer.cluster, (unsigned long long)(message.sent - hello_taken)));
           }

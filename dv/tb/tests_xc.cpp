@@ -1346,3 +1346,47 @@ TB_TEST(xc_both_reset) {
   report_figure("xc_both_reset_hellos_to_peer", double(peer.dut_hellos), "HELLOs");
   drain_log(world);
 }
+
+// =============================================================================
+// Peer resets under traffic with the timer off
+// =============================================================================
+
+// With SD_TIMEOUT at 0 nothing completes by timeout, so a request that a reset loses hangs.
+// The peer resets several times, twice in a row before its HELLO_ACK in some rounds.
+TB_TEST(xc_cx_reset_no_timer) {
+  PeerConfig peer_cfg = slow_peer(20, 300);
+  peer_cfg.kind = PeerKind::Resetting;
+  Bench bench = make_bench(env, {{2, peer_cfg}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(0);
+  fabric.latency_max = 40;
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  start_traffic(world, scene, local, 0.3);
+  XcPeer& peer = fabric.peer(2);
+
+  for (int round = 0; round < 6; ++round) {
+    for (int request = 0; request < 3; ++request) {
+      const int page = static_cast<int>(env.random(0, scene.pages.size() - 1));
+      const model::TargetMask mask = targets_of(world, random_harts(env, local), {{2, random_harts(env, 0xFFFF)}});
+      ring_checked(world, request % kNumHarts, mask, {World::addr_action(scene.pages[page], 1)});
+    }
+    fabric.issue(2, random_harts(env, local), {World::addr_action(scene.pages[round], 1)}, 1);
+    fabric.issue(2, random_harts(env, local), {World::addr_action(scene.pages[round + 1], 1)}, 2);
+    env.run(env.random(30, 300));
+    fabric.reset_peer(2);
+    if (round % 2 == 1) {
+      env.run(env.random(5, 30));
+      fabric.reset_peer(2);
+    }
+    env.run_until([&] { return peer.ready(); }, 5000, "HELLO_ACK to the reset peer");
+  }
+  world.wait_all_complete(20000);
+  fabric.wait_quiet(20000);
+  stop_traffic(world);
+  world.drain();
+  const std::vector<uint64_t> entries = drain_log(world, true);
+  if (count_kind(entries, kLogTimeout) != 0) env.fail("a request timed out with the timer off");
+}
