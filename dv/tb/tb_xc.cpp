@@ -90,6 +90,7 @@ std::string XcMessage::describe() const {
   if (type == kXcReq || type == kXcAck) text += format(" tracker %d seq %u", tracker, unsigned(seq));
   if (type == kXcReq) text += format(" harts 0x%04x origin %d actions %zu", harts, origin, actions.size());
   if (type == kXcAck) text += format(" status 0x%08x", status);
+  if (type == kXcHello) text += format(" on VC %d", copy_vc);
   return text;
 }
 
