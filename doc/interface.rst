@@ -337,7 +337,8 @@ Kind   Event                Detail
 8      Late ACK             [15:0] sequence number, [16] tracker, [19:17]
                             sending cluster, [21:20] reason: 0 before the
                             cluster's HELLO_ACK, 1 no tracker held, 2 other
-                            sequence number, 3 request timed out
+                            sequence number, 3 tracker of a timed-out
+                            request
 =====  ===================  ===================================================
 
 7.2 Command pages
@@ -681,7 +682,7 @@ to different destinations are sent independently, so a silent cluster holds
 up only requests to itself. Destinations take turns for the link, and the
 requests waiting for one destination are sent in doorbell order. ACK
 messages win the transmit link over REQ messages between messages. On an
-idle link a REQ head is on the link 7 cycles after its request is handed off
+idle link a REQ head is on the link 8 cycles after its request is handed off
 for dispatch, and its actions follow at one flit per cycle while credits
 last.
 
@@ -689,8 +690,9 @@ When a request times out (section 8.4), its REQs not yet sent are
 cancelled. A tracker that is still waiting for the ACK of a timed-out
 request stays held, so an ACK that arrives late is never taken for a newer
 request. An ACK that matches no held tracker, or whose sequence number
-differs from the tracker's, is dropped and logged. A late ACK for a
-timed-out request frees its tracker and is logged too. The log entry is
+differs from the tracker's, is dropped and logged. An ACK on the tracker of a
+timed-out request frees that tracker, whatever its sequence number, and is
+logged too, because the request's own ACK may never come (section 9.5). The log entry is
 kind 8 of section 7.1, and each dropped ACK also pulses the late-ACK event.
 
 9.4 Receiving cluster
@@ -743,11 +745,26 @@ tracker of a timed-out request is freed. An ACK that the sender sent after
 its reset and that arrives before the HELLO is handled resolves its request
 as usual, and cancels the REQ that was to be sent again.
 
-One race with a reset can still bring a REQ to a context in use, and that
-request then times out: the REQ of a request that has already timed out at
-its sender reaches a cluster after that cluster's reset, and holds the
-context of the tracker that the HELLO freed. It cannot complete a request
-whose targets have not applied it.
+Three cases with a reset are not covered by these rules. The first two
+cannot complete a request whose targets have not applied it, but can leave a
+request without an ACK, which then times out, or never completes with
+SD_TIMEOUT at 0. The third has not been shown safe.
+
+1. A REQ sent to a cluster after its reset but before its HELLO is handled
+   is taken there, and then sent again. When the first copy is acknowledged
+   before the second arrives, the second takes the context anew, and the
+   next REQ on that tracker meets the context in use and is dropped.
+2. The REQ of a request that has already timed out at its sender reaches a
+   cluster after that cluster's reset and holds the context of the tracker
+   that the HELLO freed. The next REQ on that tracker is dropped. An ACK on
+   a timed-out tracker frees it, so the tracker serves again afterwards.
+3. A cluster that resets again before its HELLO has been handled everywhere
+   can have a copy of its first HELLO paired with a copy of its second, or
+   take a HELLO_ACK of its first HELLO as the answer to its second.
+
+Sending HELLO_ACK on both virtual channels and dropping a peer's REQs until
+the REQ-channel HELLO_ACK arrives would close the first two. This release
+does not do so.
 
 10. Ordering and concurrency
 ============================
