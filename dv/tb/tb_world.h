@@ -111,6 +111,7 @@ struct Shootdown {
   int      status_resp = 0;
   int      completion_resp = 0;
   bool     freed = false;
+  bool     abandoned = false;
   std::vector<uint8_t> status_bytes;
 };
 
@@ -137,6 +138,10 @@ class World {
   std::unique_ptr<model::PtModel> model;
   model::Build build = model::Build::Hyp;
   uint32_t online_mask = 0;
+  unsigned cluster = 0;
+
+  // Target mask of the own cluster's harts, at the cluster's place in the mask
+  model::TargetMask own_targets(uint32_t harts) const;
 
   // Translation checks
   bool check_responses = true;
@@ -158,6 +163,12 @@ class World {
   RingResult ring(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
                   uint64_t base = 0, bool payload_error = false);
   void wait_complete(int index, uint64_t limit = 50000);
+
+  // Runs when a completion record is seen, before the model checks it
+  std::function<void(Shootdown&)> before_completion;
+
+  // The block was reset: requests in flight are abandoned and the model restarts
+  void note_reset();
   void wait_all_complete(uint64_t limit = 40000);
   int outstanding_shootdowns() const;
 

@@ -1,0 +1,921 @@
+// =============================================================================
+// tb_xc.cpp : inter-cluster link and peer-cluster models
+// =============================================================================
+
+#include "tb_xc.h"
+
+#include <algorithm>
+
+#include "tb_apb.h"
+#include "tb_world.h"
+
+namespace tb {
+
+namespace {
+
+// Cycles within which two arrivals, or an arrival and the timer, may be taken in either order
+constexpr uint64_t kRaceMargin = 8;
+
+uint64_t field(uint64_t word, int lsb, int width) { return (word >> lsb) & ((1ull << width) - 1); }
+
+const char* type_name(int type) {
+  switch (type) {
+    case kXcReq: return "REQ";
+    case kXcAck: return "ACK";
+    case kXcHello: return "HELLO";
+    case kXcHelloAck: return "HELLO_ACK";
+    default: return "?";
+  }
+}
+
+// Fields that each kind of action uses; the rest may travel as anything
+bool same_action(const model::Action& a, const model::Action& b) {
+  if (a.kind != b.kind) return false;
+  switch (static_cast<model::SdKind>(a.kind)) {
+    case model::SdKind::Addr:
+      return a.scope_vs == b.scope_vs && a.use_asid == b.use_asid && a.pages == b.pages &&
+             (a.address >> 12) == (b.address >> 12) && (!a.use_asid || a.asid == b.asid) &&
+             (!a.scope_vs || a.vmid == b.vmid);
+    case model::SdKind::Asid:
+      return a.scope_vs == b.scope_vs && a.asid == b.asid && (!a.scope_vs || a.vmid == b.vmid);
+    case model::SdKind::Gpa:
+      return a.every == b.every && a.pages == b.pages && (a.address >> 12) == (b.address >> 12) &&
+             (a.every || a.vmid == b.vmid);
+    case model::SdKind::Vmid:
+      return a.vmid == b.vmid;
+    case model::SdKind::All:
+      return a.every == b.every && (a.every || (a.scope_vs == b.scope_vs && (!a.scope_vs || a.vmid == b.vmid)));
+  }
+  return false;
+}
+
+uint32_t cluster_harts(const model::TargetMask& targets, int cluster) {
+  uint32_t harts = 0;
+  for (int hart = 0; hart < kClusterHarts; ++hart) {
+    if (model::target_bit(targets, kClusterHarts * cluster + hart)) harts |= 1u << hart;
+  }
+  return harts;
+}
+
+}  // namespace
+
+// =============================================================================
+// Messages
+// =============================================================================
+
+std::vector<uint64_t> XcMessage::flits() const {
+  uint64_t head = uint64_t(type) | uint64_t(src) << 4 | uint64_t(dst) << 7;
+  if (type == kXcReq || type == kXcAck) head |= uint64_t(tracker) << 10 | uint64_t(seq) << 11;
+  if (type == kXcReq) head |= uint64_t(actions.size()) << 27 | uint64_t(origin) << 31 | uint64_t(harts) << 35;
+  if (type == kXcAck) head |= uint64_t(status) << 27;
+
+  std::vector<uint64_t> out{head};
+  for (const model::Action& action : actions) {
+    uint8_t bytes[16];
+    model::encode_action(action, bytes);
+    uint64_t low = 0;
+    uint64_t high = 0;
+    for (int byte = 0; byte < 8; ++byte) {
+      low |= uint64_t(bytes[byte]) << (8 * byte);
+      high |= uint64_t(bytes[byte + 8]) << (8 * byte);
+    }
+    out.push_back(low);
+    out.push_back(high);
+  }
+  return out;
+}
+
+std::string XcMessage::describe() const {
+  std::string text = format("%s %d->%d", type_name(type), src, dst);
+  if (type == kXcReq || type == kXcAck) text += format(" tracker %d seq %u", tracker, unsigned(seq));
+  if (type == kXcReq) text += format(" harts 0x%04x origin %d actions %zu", harts, origin, actions.size());
+  if (type == kXcAck) text += format(" status 0x%08x", status);
+  if (type == kXcHello) text += format(" on VC %d", copy_vc);
+  return text;
+}
+
+bool decode_head(uint64_t head, XcMessage& message, std::string& reason) {
+  message = XcMessage();
+  message.type = static_cast<int>(field(head, 0, 4));
+  message.src = static_cast<int>(field(head, 4, 3));
+  message.dst = static_cast<int>(field(head, 7, 3));
+  uint64_t used = 0x3FF;
+  switch (message.type) {
+    case kXcReq: {
+      message.tracker = static_cast<int>(field(head, 10, 1));
+      message.seq = static_cast<uint16_t>(field(head, 11, 16));
+      const int count = static_cast<int>(field(head, 27, 4));
+      message.origin = static_cast<int>(field(head, 31, 4));
+      message.harts = static_cast<uint32_t>(field(head, 35, 16));
+      message.actions.resize(count < 1 || count > 8 ? 0 : count);
+      used = (1ull << 51) - 1;
+      if (count < 1 || count > 8) reason = format("REQ action count %d", count);
+      break;
+    }
+    case kXcAck:
+      message.tracker = static_cast<int>(field(head, 10, 1));
+      message.seq = static_cast<uint16_t>(field(head, 11, 16));
+      message.status = static_cast<uint32_t>(field(head, 27, 32));
+      used = (1ull << 59) - 1;
+      break;
+    case kXcHello:
+    case kXcHelloAck:
+      break;
+    default:
+      reason = format("message type %d", message.type);
+  }
+  if (reason.empty() && (head & ~used) != 0) {
+    reason = format("%s head 0x%016llx has bits set outside its fields", type_name(message.type),
+                    (unsigned long long)head);
+  }
+  return reason.empty();
+}
+
+// =============================================================================
+// Peer
+// =============================================================================
+
+int XcPeer::busy_contexts() const {
+  int count = 0;
+  for (const Context& context : contexts) count += context.busy;
+  return count;
+}
+
+int XcPeer::outstanding() const {
+  int count = static_cast<int>(waiting.size());
+  for (int index : tracker_request) count += index >= 0;
+  return count;
+}
+
+// =============================================================================
+// Fabric setup
+// =============================================================================
+
+XcFabric& XcFabric::create(Env& env) {
+  auto fabric = std::make_shared<XcFabric>(env);
+  XcFabric* raw = fabric.get();
+  env.samplers.push_back([fabric] { fabric->sample(); });
+  env.monitors.push_back([raw] { raw->drive(); });
+  return *raw;
+}
+
+XcFabric::XcFabric(Env& environment) : env(environment) {
+  cluster = environment.dut().cluster_id_i & 7;
+  for (int index = 0; index < kClusters; ++index) peers_[index].cluster = index;
+}
+
+void XcFabric::bind(World& target) {
+  world = &target;
+  world->before_completion = [this](Shootdown& shootdown) { before_completion(shootdown); };
+  env.final_checks.push_back([this] {
+    wait_quiet();
+    if (flit_gaps != 0) {
+      env.fail(format("DUT left %llu cycles empty inside its messages with a credit free",
+                      (unsigned long long)flit_gaps));
+    }
+    for (int index = 0; index < kClusters; ++index) {
+      if (!present(index)) continue;
+      const XcPeer& peer = peers_[index];
+      if (peer.dut_hellos < 1 || peer.dut_hellos > 1 + peer_hellos_[index]) {
+        env.fail(format("cluster %d received %d HELLOs since the DUT's reset and sent %d, expected 1 and one more "
+                        "at most for each of its own", index, peer.dut_hellos, peer_hellos_[index]));
+      }
+      for (const PeerRequest& request : peer.requests) {
+        if (!request.acked && !request.dropped) {
+          env.fail(format("request %u of cluster %d never acknowledged", unsigned(request.seq), index));
+        }
+      }
+    }
+  });
+}
+
+void XcFabric::configure(int index, const PeerConfig& cfg) { peers_[index].cfg = cfg; }
+
+void XcFabric::set_timeout(uint32_t cycles) {
+  if (env.apb().write(kRegSdTimeout, cycles).error) env.fail("SD_TIMEOUT write refused");
+  timeout = cycles;
+}
+
+uint64_t XcFabric::latency() { return env.random(latency_min, latency_max); }
+
+int XcFabric::bad_acks() const {
+  int count = 0;
+  for (const XcPeer& peer : peers_) count += peer.bad_acks;
+  return count;
+}
+
+const XcFabric::RemoteTrack* XcFabric::track(int shootdown, int index) const {
+  auto found = tracks_.find({shootdown, index});
+  return found == tracks_.end() ? nullptr : &found->second;
+}
+
+// =============================================================================
+// Peer requests and resets
+// =============================================================================
+
+int XcFabric::issue(int index, uint32_t harts, const std::vector<model::Action>& actions, int origin) {
+  XcPeer& peer = peers_[index];
+  PeerRequest request;
+  request.harts = harts;
+  request.actions = actions;
+  request.origin = origin;
+  peer.requests.push_back(request);
+  peer.waiting.push_back(static_cast<int>(peer.requests.size() - 1));
+  return static_cast<int>(peer.requests.size() - 1);
+}
+
+void XcFabric::inject_raw(int index, int vc, const std::vector<uint64_t>& flits, const std::vector<uint8_t>& marks) {
+  XcMessage message;
+  message.raw = true;
+  message.raw_vc = vc;
+  message.raw_flits = flits;
+  message.raw_marks = marks;
+  message.injected = true;
+  emit(peers_[index], message);
+}
+
+void XcFabric::reset_peer(int index) {
+  XcPeer& peer = peers_[index];
+  ++peer.resets;
+  for (XcPeer::Context& context : peer.contexts) context.busy = false;
+  for (int& request : peer.tracker_request) {
+    if (request >= 0) {
+      peer.requests[request].dropped = true;
+    }
+    request = -1;
+  }
+  for (int request : peer.waiting) {
+    peer.requests[request].dropped = true;
+  }
+  peer.waiting.clear();
+
+  // Sequence numbers restart in a range of their own, so that an ACK for a dropped request is told apart
+  peer.next_seq = static_cast<uint16_t>(1 + 0x100 * peer.resets);
+  peer.own_hello_pending = false;
+  peer.hello_queued = true;
+  peer.dut_hello_copies = {false, false};
+  peer.reset_cycle = env.cycle();
+
+  // Flits toward a cluster in reset are dropped
+  toward_peer_[index].clear();
+  if (env.options.verbose) env.note(format("cluster %d resets", index));
+}
+
+// =============================================================================
+// Handshake and quiescence
+// =============================================================================
+
+bool XcFabric::handshake_done() const {
+  for (int index = 0; index < kClusters; ++index) {
+    if (!present(index)) continue;
+    const XcPeer& peer = peers_[index];
+    if (peer.cfg.kind == PeerKind::Silent) continue;
+    if (!peer.dut_hello_answered || !answer_delivered_[index] || !peer.ready()) return false;
+  }
+  return true;
+}
+
+void XcFabric::wait_handshake(uint64_t limit) {
+  env.run_until([this] { return handshake_done(); }, limit, "HELLO exchange with every peer");
+  env.run(kRaceMargin);
+}
+
+bool XcFabric::quiet() const {
+  for (int index = 0; index < kClusters; ++index) {
+    if (!toward_peer_[index].empty()) return false;
+    if (toward_dut_[0][index].size() + toward_dut_[1][index].size() != 0) return false;
+    const XcPeer& peer = peers_[index];
+    if (!present(index)) continue;
+    if (peer.outstanding() != 0 || peer.hello_queued) return false;
+    for (const XcPeer::Context& context : peer.contexts) {
+      if (context.busy && context.ack_at != 0) return false;
+    }
+  }
+  for (int vc = 0; vc < 2; ++vc) {
+    if (current_[vc].active || !credit_due_[vc].empty()) return false;
+    if (tx_credits_[vc] != kLinkBuffer || rx_credits_[vc] != kLinkBuffer) return false;
+  }
+  return true;
+}
+
+void XcFabric::wait_quiet(uint64_t limit) {
+  env.run_until([this] { return quiet(); }, limit, "inter-cluster traffic to drain");
+}
+
+// =============================================================================
+// Link, before the clock edge: the DUT's flits and credits
+// =============================================================================
+
+void XcFabric::reset_port() {
+  for (int vc = 0; vc < 2; ++vc) {
+    tx_credits_[vc] = kLinkBuffer;
+    rx_credits_[vc] = kLinkBuffer;
+    credit_due_[vc].clear();
+    pulse_cycles_[vc].clear();
+    assembly_[vc] = Assembly();
+    current_[vc] = Current();
+    for (auto& queue : toward_dut_[vc]) queue.clear();
+  }
+  timeout = 0x10000;
+  dut_reset_cycle_ = env.cycle();
+  for (int index = 0; index < kClusters; ++index) {
+    answer_delivered_[index] = false;
+    any_req_seq_[index] = false;
+    peer_hellos_[index] = 0;
+    hello_copies_[index] = {false, false};
+    XcPeer& peer = peers_[index];
+    peer.dut_hello_copies = {false, false};
+    peer.dut_hellos = 0;
+    peer.dut_hello_answered = false;
+
+    // The DUT forgot these requests; the peer learns it from the HELLO
+    for (int request : peer.tracker_request) {
+      if (request >= 0) peer.requests[request].model_id = -1;
+    }
+  }
+  was_in_reset_ = true;
+}
+
+void XcFabric::sample() {
+  Vpt_top& dut = env.dut();
+  if (env.in_reset() || env.reset_release_cycles() > 0) {
+    if (env.cycle() > 0 && dut.xc_tx_valid_o) env.fail_later("xc_tx_valid_o high during reset");
+    if (env.in_reset()) reset_port();
+    return;
+  }
+  const uint64_t now = env.cycle();
+
+  // Credits returned by the DUT's receiver
+  for (int vc = 0; vc < 2; ++vc) {
+    if (!(dut.xc_rx_credit_o >> vc & 1)) continue;
+    if (rx_credits_[vc] >= kLinkBuffer) {
+      env.fail(format("DUT returned a credit of VC %d with all %d flits free", vc, kLinkBuffer));
+    }
+    ++rx_credits_[vc];
+  }
+
+  // Inside a message the next flit follows in every cycle that has a credit. A returned
+  // credit is usable two cycles after its pulse, so pulses of the last three cycles are left out.
+  for (int lane = 0; lane < 2; ++lane) {
+    auto& pulses = pulse_cycles_[lane];
+    while (!pulses.empty() && pulses.front() + 3 <= now) pulses.pop_front();
+    const bool sent = dut.xc_tx_valid_o && (dut.xc_tx_vc_o & 1) == lane;
+    if (assembly_[lane].open && !sent && tx_credits_[lane] - int(pulses.size()) > 0) ++flit_gaps;
+  }
+
+  if (!dut.xc_tx_valid_o) return;
+  const int vc = dut.xc_tx_vc_o & 1;
+  const uint64_t flit = dut.xc_tx_flit_o;
+  const bool head = dut.xc_tx_head_o & 1;
+  const bool tail = dut.xc_tx_tail_o & 1;
+  if (tx_credits_[vc] == 0) env.fail(format("DUT sent a flit on VC %d without a credit", vc));
+  --tx_credits_[vc];
+  uint64_t due = now + env.random(credit_delay_min, credit_delay_max);
+  if (!credit_due_[vc].empty()) due = std::max(due, credit_due_[vc].back());
+  credit_due_[vc].push_back(due);
+
+  Assembly& assembly = assembly_[vc];
+  if (head) {
+    if (assembly.open) env.fail(format("DUT sent a head flit on VC %d inside a message", vc));
+    assembly.open = true;
+    assembly.first_cycle = now;
+    assembly.flits.clear();
+  } else if (!assembly.open) {
+    env.fail(format("DUT sent a flit without a head on VC %d: 0x%016llx", vc, (unsigned long long)flit));
+  }
+  assembly.flits.push_back(flit);
+
+  XcMessage message;
+  std::string reason;
+  if (!decode_head(assembly.flits.front(), message, reason)) env.fail("DUT sent a malformed head: " + reason);
+  if (message.type == kXcHello) message.copy_vc = vc;
+  if (message.vc() != vc) env.fail(format("DUT sent %s on VC %d", type_name(message.type), vc));
+  const size_t length = 1 + 2 * message.actions.size();
+  if (assembly.flits.size() < length) {
+    if (tail) env.fail(format("DUT marked flit %zu of a %zu-flit %s as the tail", assembly.flits.size(), length,
+                              type_name(message.type)));
+    return;
+  }
+  if (!tail) env.fail(format("DUT sent no tail on the last flit of %s", type_name(message.type)));
+  for (size_t action = 0; action < message.actions.size(); ++action) {
+    uint8_t bytes[16];
+    for (int byte = 0; byte < 8; ++byte) {
+      bytes[byte] = static_cast<uint8_t>(assembly.flits[1 + 2 * action] >> (8 * byte));
+      bytes[byte + 8] = static_cast<uint8_t>(assembly.flits[2 + 2 * action] >> (8 * byte));
+    }
+    message.actions[action] = model::decode_action(bytes);
+  }
+  message.sent = assembly.first_cycle;
+  last_message_cycles = now + 1 - assembly.first_cycle;
+  assembly.open = false;
+  from_dut(message);
+}
+
+void XcFabric::check_request(XcPeer& peer, const XcMessage& message, int& shootdown) {
+  shootdown = -1;
+  for (int index = static_cast<int>(world->shootdowns.size()) - 1; index >= 0; --index) {
+    const Shootdown& candidate = world->shootdowns[index];
+    if (!candidate.abandoned && candidate.seq == message.seq) {
+      shootdown = index;
+      break;
+    }
+  }
+  if (shootdown < 0) env.fail("DUT sent a REQ of no request: " + message.describe());
+  // A REQ sent again after a HELLO may cross the ACK that completes its request, but never
+  // leaves a freed slot
+  const Shootdown& request = world->shootdowns[shootdown];
+  const RemoteTrack* earlier = track(shootdown, peer.cluster);
+  if (request.status_written && message.sent > request.status_aw_cycle && (!earlier || request.freed)) {
+    env.fail("DUT sent a REQ after its request completed: " + message.describe());
+  }
+  const uint32_t harts = cluster_harts(request.request.targets, peer.cluster);
+  if (message.harts != harts) {
+    env.fail(format("REQ names harts 0x%04x, expected 0x%04x: ", message.harts, harts) + message.describe());
+  }
+  if (message.origin != request.initiator) {
+    env.fail(format("REQ names hart %d as initiator, expected %d", message.origin, request.initiator));
+  }
+
+  std::vector<model::Action> expected;
+  if (request.request.payload_error) {
+    model::Action all;
+    all.kind = static_cast<uint8_t>(model::SdKind::All);
+    all.every = true;
+    expected.push_back(all);
+  } else {
+    for (const model::Action& action : request.request.actions) {
+      expected.push_back(model::executed_action(action, world->build));
+    }
+  }
+  if (expected.size() != message.actions.size()) {
+    env.fail(format("REQ carries %zu actions, expected %zu", message.actions.size(), expected.size()));
+  }
+  for (size_t action = 0; action < expected.size(); ++action) {
+    if (!same_action(expected[action], message.actions[action])) {
+      env.fail(format("REQ action %zu differs from the payload's (kind %u, expected %u)", action,
+                      unsigned(message.actions[action].kind), unsigned(expected[action].kind)));
+    }
+  }
+}
+
+void XcFabric::from_dut(XcMessage message) {
+  if (env.options.verbose) env.note("link: DUT sent " + message.describe());
+  if (message.src != cluster) env.fail("DUT sent a message with a wrong source: " + message.describe());
+  if (message.dst == cluster) env.fail("DUT sent a message to its own cluster: " + message.describe());
+  XcPeer& peer = peers_[message.dst];
+
+  if (message.type == kXcReq) {
+    ++dut_reqs;
+    if (!world) env.fail("DUT sent a REQ before any request was rung");
+    check_request(peer, message, message.shootdown);
+    RemoteTrack& track = tracks_[{message.shootdown, message.dst}];
+    if (track.req_sent != 0) {
+      // Sent again only after a HELLO of the destination, on the tracker it holds
+      bool hello = false;
+      for (const auto& entry : hellos_to_dut) {
+        hello = hello || (entry.second == message.dst && entry.first + kRaceMargin > track.req_sent);
+      }
+      if (!hello || track.tracker != message.tracker) {
+        env.fail("DUT sent a second REQ for one request: " + message.describe());
+      }
+      ++resent_reqs;
+    } else {
+      // First REQs reach one destination in doorbell order
+      if (any_req_seq_[message.dst]) {
+        const uint16_t step = static_cast<uint16_t>(message.seq - last_req_seq_[message.dst]);
+        if (step == 0 || step >= 0x8000) {
+          env.fail(format("REQ %u to cluster %d follows REQ %u", unsigned(message.seq), message.dst,
+                          unsigned(last_req_seq_[message.dst])));
+        }
+      }
+      any_req_seq_[message.dst] = true;
+      last_req_seq_[message.dst] = message.seq;
+    }
+    track.req_sent = message.sent;
+    track.tracker = message.tracker;
+  }
+  if (message.type == kXcAck) ++dut_acks;
+
+  auto& queue = toward_peer_[message.dst];
+  message.ready = env.cycle() + latency();
+  if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);
+  queue.push_back(message);
+}
+
+// =============================================================================
+// Link, after the clock edge: peers, credits and the DUT's receive link
+// =============================================================================
+
+void XcFabric::after_release() {
+  if (powered_up_) return;
+  powered_up_ = true;
+
+  // Every cluster leaves its first reset with the DUT and says HELLO
+  for (int index = 0; index < kClusters; ++index) {
+    if (present(index) && peers_[index].cfg.kind != PeerKind::Silent) peers_[index].hello_queued = true;
+  }
+}
+
+void XcFabric::drive() {
+  Vpt_top& dut = env.dut();
+  dut.xc_tx_credit_i = 0;
+  dut.xc_rx_valid_i = 0;
+  dut.xc_rx_head_i = 0;
+  dut.xc_rx_tail_i = 0;
+  dut.xc_rx_vc_i = 0;
+  dut.xc_rx_flit_i = 0;
+  const bool held = env.in_reset() || env.reset_release_cycles() > 0;
+  if (!held && was_in_reset_) {
+    was_in_reset_ = false;
+    after_release();
+  }
+  const uint64_t now = env.cycle();
+
+  // Transmit credits back to the DUT
+  for (int vc = 0; vc < 2 && !held; ++vc) {
+    if (!credit_due_[vc].empty() && credit_due_[vc].front() <= now && credit_hold_until[vc] <= now) {
+      credit_due_[vc].pop_front();
+      ++tx_credits_[vc];
+      pulse_cycles_[vc].push_back(now);
+      dut.xc_tx_credit_i |= 1u << vc;
+    }
+  }
+
+  // Messages reach the peers, then the peers act. They run on while the DUT is in reset, and
+  // what they send it meanwhile is dropped.
+  for (int index = 0; index < kClusters; ++index) {
+    auto& queue = toward_peer_[index];
+    while (!queue.empty() && queue.front().ready <= now) {
+      XcMessage message = std::move(queue.front());
+      queue.pop_front();
+      message.delivered = now;
+      deliver_to_peer(peers_[index], message);
+    }
+  }
+  for (int index = 0; index < kClusters; ++index) {
+    if (present(index)) tick_peer(peers_[index]);
+  }
+  if (held) return;
+
+  // Next message of each VC, taken whole from one source
+  for (int vc = 0; vc < 2; ++vc) {
+    Current& current = current_[vc];
+    if (current.active) continue;
+    int sources[kClusters];
+    int count = 0;
+    for (int index = 0; index < kClusters; ++index) {
+      const auto& queue = toward_dut_[vc][index];
+      if (!queue.empty() && queue.front().ready <= now) sources[count++] = index;
+    }
+    if (count == 0) continue;
+    auto& queue = toward_dut_[vc][sources[env.random(0, count - 1)]];
+    current.message = std::move(queue.front());
+    queue.pop_front();
+    current.flits = current.message.raw ? current.message.raw_flits : current.message.flits();
+    current.next = 0;
+    current.active = true;
+  }
+
+  // One flit toward the DUT, on a VC with a credit
+  int choices[2];
+  int count = 0;
+  for (int vc = 0; vc < 2; ++vc) {
+    if (current_[vc].active && rx_credits_[vc] > 0) choices[count++] = vc;
+  }
+  if (count == 0 || env.chance(rx_gap)) return;
+  const int vc = choices[env.random(0, count - 1)];
+  Current& current = current_[vc];
+  const size_t flit = current.next++;
+  --rx_credits_[vc];
+  dut.xc_rx_valid_i = 1;
+  dut.xc_rx_vc_i = vc;
+  dut.xc_rx_flit_i = current.flits[flit];
+  const bool last = flit + 1 == current.flits.size();
+  dut.xc_rx_head_i = current.message.raw ? (current.message.raw_marks[flit] & 1) : flit == 0;
+  dut.xc_rx_tail_i = current.message.raw ? (current.message.raw_marks[flit] >> 1 & 1) : last;
+  if (flit == 0 && !current.message.raw) {
+    current.message.delivered = now + 1;
+    delivered_to_dut(current.message);
+  }
+  if (current.next == current.flits.size()) current.active = false;
+}
+
+void XcFabric::delivered_to_dut(XcMessage& message) {
+  if (env.options.verbose) env.note("link: DUT takes " + message.describe());
+  // The DUT handles a HELLO once both copies are in
+  if (message.type == kXcHello) {
+    auto& copies = hello_copies_[message.src];
+    copies[message.copy_vc] = true;
+    if (copies[0] && copies[1]) {
+      copies = {false, false};
+      hellos_to_dut.push_back({message.delivered, message.src});
+      ++peer_hellos_[message.src];
+    }
+  }
+  if (message.type == kXcHelloAck) answer_delivered_[message.src] = true;
+  if (message.type == kXcAck && message.shootdown >= 0 && !message.injected) {
+    RemoteTrack& track = tracks_[{message.shootdown, message.src}];
+    if (track.ack_delivered == 0) {
+      track.ack_delivered = message.delivered;
+      track.status = message.status;
+    }
+  }
+}
+
+void XcFabric::emit(XcPeer& peer, XcMessage message, uint64_t delay) {
+  message.src = peer.cluster;
+  message.dst = cluster;
+  message.sent = env.cycle();
+  if (message.type == kXcHello) delay += peer.cfg.hello_latency;
+  if (message.type == kXcAck) delay += peer.cfg.ack_latency;
+  message.ready = env.cycle() + latency() + delay;
+  auto& queue = toward_dut_[message.vc()][peer.cluster];
+  if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);
+  if (env.options.verbose) env.note("link: peer sends " + message.describe());
+  queue.push_back(std::move(message));
+}
+
+// =============================================================================
+// Peer behaviour
+// =============================================================================
+
+void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
+  const uint64_t now = env.cycle();
+  switch (message.type) {
+    case kXcHello: {
+      peer.dut_hello_copies[message.copy_vc] = true;
+      if (!peer.dut_hello_copies[0] || !peer.dut_hello_copies[1]) break;
+      peer.dut_hello_copies = {false, false};
+      if (++peer.dut_hellos > 1 + peer_hellos_[peer.cluster]) {
+        env.fail(format("DUT sent HELLO %d to cluster %d, which sent it %d", peer.dut_hellos, peer.cluster,
+                        peer_hellos_[peer.cluster]));
+      }
+
+      // The DUT reset: its requests are dropped unanswered, and the peer's own waiting for an
+      // ACK are sent again on their trackers
+      for (XcPeer::Context& context : peer.contexts) context.busy = false;
+      for (int request : peer.tracker_request) {
+        if (request >= 0) peer.requests[request].resend = true;
+      }
+      if (peer.cfg.kind != PeerKind::Silent) {
+        XcMessage answer;
+        answer.type = kXcHelloAck;
+        emit(peer, answer);
+        peer.dut_hello_answered = true;
+
+        // Its own HELLO may have been dropped in the DUT's reset
+        if (peer.own_hello_pending) peer.hello_queued = true;
+      }
+      break;
+    }
+
+    case kXcHelloAck:
+      // The first HELLO_ACK ends the wait, as a HELLO may have been dropped in the DUT's reset
+      if (peer.hellos_unanswered == 0) {
+        env.fail(format("DUT sent HELLO_ACK to cluster %d, which sent no HELLO", peer.cluster));
+      }
+      --peer.hellos_unanswered;
+      peer.own_hello_pending = false;
+      break;
+
+    case kXcReq: {
+      if (message.sent < dut_reset_cycle_) ++reqs_across_reset;
+      if (!peer.dut_hello_answered && message.sent > dut_reset_cycle_) {
+        env.fail(format("DUT sent a REQ to cluster %d before its HELLO_ACK: ", peer.cluster) + message.describe());
+      }
+      XcPeer::Context& context = peer.contexts[message.tracker];
+      if (context.busy && context.req.seq == message.seq) {
+        ++peer.copies_dropped;
+        break;
+      }
+      if (context.busy) {
+        // Section 9.5 leaves a race with a reset in which a REQ meets a context taken after the
+        // reset; the receiver drops it and its request times out
+        const bool race = peer.resets > 0 && context.req.delivered >= peer.reset_cycle;
+        if (!race || strict_contexts) {
+          env.fail(format("DUT reused tracker %d of cluster %d, which still holds REQ %u: ", message.tracker,
+                          peer.cluster, unsigned(context.req.seq)) + message.describe());
+        }
+        ++peer.reqs_dropped;
+        break;
+      }
+      context.busy = true;
+      context.req = message;
+      context.shootdown = message.shootdown;
+      context.ack_at = peer.cfg.kind == PeerKind::Silent
+                           ? 0
+                           : now + env.random(peer.cfg.ack_delay_min, peer.cfg.ack_delay_max);
+      ++peer.reqs_taken;
+      max_per_destination = std::max(max_per_destination, peer.busy_contexts());
+      break;
+    }
+
+    case kXcAck: {
+      if (peer.own_hello_pending) {
+        // A request of the peer dropped by its reset is never acknowledged once the DUT has taken
+        // the HELLO that followed it
+        for (const PeerRequest& request : peer.requests) {
+          if (!request.dropped || request.tracker != message.tracker || request.seq != message.seq) continue;
+          uint64_t hello_taken = 0;
+          for (const auto& entry : hellos_to_dut) {
+            if (entry.second == peer.cluster && entry.first > request.sent && hello_taken == 0) hello_taken = entry.first;
+          }
+          if (hello_taken != 0 && message.sent > hello_taken + kRaceMargin) {
+            env.fail(format("DUT acknowledged request %u of cluster %d %llu cycles after taking its HELLO",
+                            unsigned(request.seq), peer.cluster, (unsigned long long)(message.sent - hello_taken)));
+          }
+        }
+        ++peer.acks_ignored;
+        break;
+      }
+      const int index = peer.tracker_request[message.tracker];
+      if (index >= 0 && peer.requests[index].seq == message.seq) {
+        PeerRequest& request = peer.requests[index];
+        request.acked = now;
+        request.status = message.status;
+        peer.tracker_request[message.tracker] = -1;
+        if (request.model_id >= 0) {
+          const model::CheckResult result = world->model->note_remote_ack(request.model_id, message.status);
+          if (!result.ok) {
+            env.fail(format("ACK of cluster %d's request %u: ", peer.cluster, unsigned(request.seq)) +
+                     result.message);
+          }
+        }
+        break;
+      }
+
+      // A request sent again after the DUT's HELLO may be acknowledged twice
+      bool tolerated = false;
+      for (const PeerRequest& request : peer.requests) {
+        if (request.copies > 1 && request.acked && request.tracker == message.tracker && request.seq == message.seq) {
+          tolerated = true;
+        }
+      }
+      if (!tolerated) {
+        env.fail(format("DUT sent cluster %d an ACK that matches none of its requests: ", peer.cluster) +
+                 message.describe());
+      }
+      ++peer.acks_ignored;
+      break;
+    }
+
+    default:
+      env.fail("DUT sent " + message.describe());
+  }
+}
+
+void XcFabric::send_ack(XcPeer& peer, int tracker) {
+  XcPeer::Context& context = peer.contexts[tracker];
+  const PeerConfig& cfg = peer.cfg;
+
+  XcMessage ack;
+  ack.type = kXcAck;
+  ack.tracker = tracker;
+  ack.seq = context.req.seq;
+  ack.status = model::ack_status_word(context.req.harts, cfg.online);
+  ack.shootdown = context.shootdown;
+
+  // A wrong sequence number with every hart skipped, so that taking it would show in the statuses
+  if (env.chance(cfg.wrong_seq_rate)) {
+    XcMessage wrong = ack;
+    wrong.seq = static_cast<uint16_t>(ack.seq ^ 0x8000);
+    wrong.status = model::ack_status_word(context.req.harts, 0);
+    wrong.injected = true;
+    emit(peer, wrong);
+    ++peer.bad_acks;
+  }
+  emit(peer, ack);
+  ++peer.acks_sent;
+  if (env.chance(cfg.doubled_rate)) {
+    XcMessage copy = ack;
+    copy.injected = true;
+    emit(peer, copy, env.random(0, 60));
+    ++peer.bad_acks;
+  }
+  if (env.chance(cfg.unmatched_rate)) {
+    XcMessage stray = ack;
+    stray.tracker = tracker ^ 1;
+    stray.seq = static_cast<uint16_t>(ack.seq ^ 0x4000);
+    stray.injected = true;
+    emit(peer, stray, env.random(0, 60));
+    ++peer.bad_acks;
+  }
+  context.busy = false;
+}
+
+void XcFabric::tick_peer(XcPeer& peer) {
+  const uint64_t now = env.cycle();
+  if (peer.hello_queued) {
+    XcMessage hello;
+    hello.type = kXcHello;
+    emit(peer, hello);
+    hello.copy_vc = kVcAck;
+    emit(peer, hello);
+    peer.hello_queued = false;
+    peer.own_hello_pending = true;
+    ++peer.hellos_unanswered;
+  }
+
+  for (int tracker = 0; tracker < kTrackers; ++tracker) {
+    const XcPeer::Context& context = peer.contexts[tracker];
+    if (context.busy && context.ack_at != 0 && context.ack_at <= now) send_ack(peer, tracker);
+  }
+
+  // Own requests: copies after the DUT's HELLO, then new ones on free trackers
+  if (!world || !peer.ready()) return;
+  for (int tracker = 0; tracker < kTrackers; ++tracker) {
+    const int index = peer.tracker_request[tracker];
+    if (index < 0 || !peer.requests[index].resend) continue;
+    PeerRequest& request = peer.requests[index];
+    request.resend = false;
+    send_request(peer, request);
+  }
+  for (int tracker = 0; tracker < kTrackers && !peer.waiting.empty(); ++tracker) {
+    if (peer.tracker_request[tracker] >= 0) continue;
+    const int index = peer.waiting.front();
+    peer.waiting.pop_front();
+    PeerRequest& request = peer.requests[index];
+    request.tracker = tracker;
+    request.seq = peer.next_seq;
+    peer.next_seq = peer.next_seq == 0xFFFF ? 1 : static_cast<uint16_t>(peer.next_seq + 1);
+    request.sent = now;
+    peer.tracker_request[tracker] = index;
+    send_request(peer, request);
+  }
+}
+
+void XcFabric::send_request(XcPeer& peer, PeerRequest& request) {
+  // The model forgets requests at the DUT's reset, so a copy sent after it is noted again
+  if (request.model_id < 0) {
+    model::SdRequest model_request;
+    for (int hart = 0; hart < kClusterHarts; ++hart) {
+      if (request.harts >> hart & 1) model::set_target(model_request.targets, kClusterHarts * cluster + hart);
+    }
+    model_request.actions = request.actions;
+    request.model_id = world->model->note_remote_request(model_request);
+  }
+  ++request.copies;
+
+  XcMessage message;
+  message.type = kXcReq;
+  message.tracker = request.tracker;
+  message.seq = request.seq;
+  message.origin = request.origin;
+  message.harts = request.harts;
+  message.actions = request.actions;
+  emit(peer, message);
+}
+
+// =============================================================================
+// Expected outcome of each remote cluster, when the completion is seen
+// =============================================================================
+
+void XcFabric::before_completion(Shootdown& shootdown) {
+  const int index = static_cast<int>(&shootdown - world->shootdowns.data());
+  const uint64_t deadline = timeout ? shootdown.doorbell_cycle + timeout : ~uint64_t(0);
+  const uint64_t written = shootdown.status_aw_cycle;
+
+  for (int remote = 0; remote < kClusters; ++remote) {
+    if (remote == cluster) continue;
+    const uint32_t harts = cluster_harts(shootdown.request.targets, remote);
+    if (harts == 0) continue;
+
+    const RemoteTrack* sent = track(index, remote);
+    const uint64_t ack = sent && sent->ack_delivered && sent->ack_delivered <= written ? sent->ack_delivered : 0;
+    model::RemoteOutcome outcome;
+    outcome.outcomes = 0;
+    if (ack) {
+      outcome.outcomes = model::REMOTE_ACK;
+      outcome.ack_status = sent->status;
+    }
+    if (!ack || ack + kRaceMargin >= deadline) outcome.outcomes |= model::REMOTE_TIMEOUT;
+    world->model->note_remote_outcome(shootdown.model_id, remote, outcome);
+
+    // One outcome for every target of the cluster
+    if (shootdown.status_bytes.size() < 32) continue;
+    bool consistent = false;
+    for (uint8_t choice : {model::REMOTE_ACK, model::REMOTE_TIMEOUT}) {
+      if (!(outcome.outcomes & choice)) continue;
+      bool all = true;
+      for (int hart = 0; hart < kClusterHarts; ++hart) {
+        if (!(harts >> hart & 1)) continue;
+        const uint8_t seen = model::status_of(shootdown.status_bytes.data(), kClusterHarts * remote + hart);
+        const uint8_t wanted =
+            choice == model::REMOTE_ACK ? uint8_t(outcome.ack_status >> (2 * hart) & 3) : model::ST_TIMEOUT;
+        all = all && seen == wanted;
+      }
+      consistent = consistent || all;
+    }
+    if (!consistent) {
+      uint32_t seen = 0;
+      for (int hart = 0; hart < kClusterHarts; ++hart) {
+        seen |= uint32_t(model::status_of(shootdown.status_bytes.data(), kClusterHarts * remote + hart)) << (2 * hart);
+      }
+      env.fail(format("request %u: cluster %d statuses 0x%08x, expected outcome mask %u (1 ACK 0x%08x, "
+                      "4 timed out)", unsigned(shootdown.seq), remote, seen, unsigned(outcome.outcomes),
+                      outcome.ack_status));
+    }
+  }
+}
+
+}  // namespace tb
