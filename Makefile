@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 SEED      ?= 1
 
-.PHONY: all lint elab synth test unit refmodel top spike mutants model clean
+.PHONY: all lint elab synth test unit refmodel top chip spike mutants model clean
 
 all: lint elab test
 
@@ -66,6 +66,9 @@ build-unit-%:
 
 top:
 	$(MAKE) -f $(PT_ROOT)/dv/tb/tb.mk run
+
+chip:
+	$(MAKE) -f $(PT_ROOT)/dv/chip/chip.mk run
 
 spike:
 	$(PT_ROOT)/dv/spike/run.sh

@@ -7,7 +7,7 @@ include $(PT_ROOT)/tools/tools.mk
 BUILD      ?= $(PT_ROOT)/build
 TB_HARTS   ?= 16
 TB_JOBS    ?= $(shell nproc)
-TB_LISTS   ?= $(wildcard $(PT_ROOT)/dv/tests/cases/*.list)
+TB_LISTS   ?= $(filter-out %/chip.list,$(wildcard $(PT_ROOT)/dv/tests/cases/*.list))
 
 TB_SOURCES := $(wildcard $(PT_ROOT)/dv/tb/*.cpp) \
               $(filter-out %/model_selftest.cpp,$(wildcard $(PT_ROOT)/dv/model/*.cpp))
