@@ -499,6 +499,7 @@ void ChipEnv::reset_cluster(int cluster, int cycles) {
   clusters_[cluster]->assert_reset(true);
   release_at_[cluster] = std::max(cycles, 1);
   ++reset_count_[cluster];
+  reset_cycle_[cluster] = cycle_;
   fabric_->cluster_reset(cluster);
   for (auto& hook : on_reset) hook(cluster);
 }

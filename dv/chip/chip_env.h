@@ -177,6 +177,7 @@ class ChipEnv {
   // Out of reset and past its release cycles
   bool live(int cluster) { return !in_reset(cluster) && cluster_ref(cluster).reset_release_cycles() == 0; }
   uint64_t reset_count(int cluster) const { return reset_count_[cluster]; }
+  uint64_t reset_cycle(int cluster) const { return reset_cycle_[cluster]; }
 
   std::vector<std::function<void()>> monitors;
   std::vector<std::function<void(int cluster)>> on_reset;
@@ -207,6 +208,7 @@ class ChipEnv {
   std::string deferred_;
   std::array<int, kClusters> release_at_{};
   std::array<uint64_t, kClusters> reset_count_{};
+  std::array<uint64_t, kClusters> reset_cycle_{};
 };
 
 }  // namespace chip

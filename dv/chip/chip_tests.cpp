@@ -56,3 +56,369 @@ CHIP_TEST(chip_smoke) {
   }
   if (world.probes_answered < 2u * kClusters * kHarts) env.fail("probes not answered");
 }
+
+// Every cluster greets every other one after reset and is answered
+CHIP_TEST(chip_hello) {
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.wait_links();
+  env.run(500);
+  for (const Message& message : env.fabric().delivered) {
+    if (message.type != kMsgHello && message.type != kMsgHelloAck) {
+      env.fail(format("message type %d from %d to %d on an idle chip", message.type, message.source, message.dest));
+    }
+  }
+  if (!env.fabric().dropped.empty()) env.fail("a message was dropped with every cluster out of reset");
+}
+
+// =============================================================================
+// Requests across the chip
+// =============================================================================
+
+// One initiator to every hart of every cluster, then every cluster at once
+CHIP_TEST(chip_eight_clusters) {
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.set_timeout(20000);
+  std::vector<uint64_t> pages;
+  for (int index = 0; index <= kClusters; ++index) pages.push_back(world.track(index));
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int hart = 0; hart < kHarts; ++hart) {
+      for (uint64_t page : pages) world.probe(cluster, hart, page);
+    }
+  }
+  world.drain();
+  world.start_traffic(0.2);
+
+  // One initiator
+  const int initiator = static_cast<int>(env.options.seed % kClusters);
+  const int hart = static_cast<int>(env.options.seed / kClusters % kHarts);
+  int gen = world.remap(pages[0]);
+  const int single = world.ring(initiator, hart, world.every_hart(), {ChipWorld::addr_action(pages[0])},
+                                {{pages[0], gen}});
+  probe_on_complete(world, single);
+  world.wait_complete(single);
+  report_figure("chip_eight_cluster_latency", double(world.requests[single].latency()), "cycles");
+
+  // Every cluster in the same cycle, each remapping its own page
+  std::vector<int> every;
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    const uint64_t page = pages[cluster + 1];
+    gen = world.remap(page);
+    every.push_back(world.ring(cluster, (cluster + hart) % kHarts, world.every_hart(),
+                               {ChipWorld::addr_action(page)}, {{page, gen}}));
+    probe_on_complete(world, every.back());
+  }
+  world.wait_all();
+  uint64_t worst = 0;
+  for (int index : every) {
+    const Request& request = world.requests[index];
+    if (request.doorbell_cycle != world.requests[every[0]].doorbell_cycle) {
+      env.fail("the eight doorbells were not rung in one cycle");
+    }
+    worst = std::max(worst, request.latency());
+  }
+  report_figure("chip_every_cluster_latency", double(worst), "cycles");
+
+  // Every hart sees every last frame
+  world.drain();
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int target = 0; target < kHarts; ++target) {
+      for (uint64_t page : pages) world.probe(cluster, target, page);
+    }
+  }
+  world.drain();
+}
+
+// Two initiators in different clusters ring overlapping requests in one cycle,
+// twice in a row. The second request of each remaps a page of the first again,
+// and the first also covers a page of its own. Every completion is followed by
+// probes of every page on its targets, so a cluster that applied one origin's
+// second request ahead of its first would return the first's old frame.
+CHIP_TEST(chip_order) {
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.set_timeout(20000);
+  world.start_traffic(0.2);
+
+  for (int round = 0; round < 3; ++round) {
+    const int first = static_cast<int>((env.options.seed + 3 * round) % kClusters);
+    const int second = (first + 1 + round) % kClusters;
+    const int shared_a = (second + 2) % kClusters == first ? (second + 3) % kClusters : (second + 2) % kClusters;
+    int shared_b = (shared_a + 1) % kClusters;
+    while (shared_b == first || shared_b == second) shared_b = (shared_b + 1) % kClusters;
+
+    // The first initiator targets itself; both target the shared clusters and the other hart of the first
+    model::TargetMask first_targets = world.every_hart(1u << first | 1u << shared_a | 1u << shared_b);
+    model::TargetMask second_targets = world.every_hart(1u << second | 1u << shared_a | 1u << shared_b);
+    model::set_target(second_targets, target_of(first, kHarts - 1));
+    model::set_target(first_targets, target_of(second, 0));
+
+    std::vector<uint64_t> pages;
+    for (int index = 0; index < 4; ++index) pages.push_back(world.track(16 + 4 * round + index));
+    for (int cluster = 0; cluster < kClusters; ++cluster) {
+      for (int hart = 0; hart < kHarts; ++hart) {
+        for (uint64_t page : pages) world.probe(cluster, hart, page);
+      }
+    }
+    world.drain();
+    world.start_traffic(0.2);
+
+    // Request 1: both pages of each initiator
+    std::map<uint64_t, int> first_pages, second_pages;
+    for (int index = 0; index < 2; ++index) {
+      first_pages[pages[index]] = world.remap(pages[index]);
+      second_pages[pages[2 + index]] = world.remap(pages[2 + index]);
+    }
+    const int first_1 = world.ring(first, 0, first_targets,
+                                   {ChipWorld::addr_action(pages[0]), ChipWorld::addr_action(pages[1])}, first_pages);
+    const int second_1 = world.ring(second, 1 % kHarts, second_targets,
+                                    {ChipWorld::addr_action(pages[2]), ChipWorld::addr_action(pages[3])},
+                                    second_pages);
+    world.wait_doorbell(first_1);
+    world.wait_doorbell(second_1);
+    if (world.requests[first_1].doorbell_cycle != world.requests[second_1].doorbell_cycle) {
+      env.fail("the two doorbells were not rung in one cycle");
+    }
+
+    // Request 2: the first page of each again
+    const int first_gen = world.remap(pages[0]);
+    const int second_gen = world.remap(pages[2]);
+    const int first_2 = world.ring(first, 0, first_targets, {ChipWorld::addr_action(pages[0])},
+                                   {{pages[0], first_gen}});
+    const int second_2 = world.ring(second, 1 % kHarts, second_targets, {ChipWorld::addr_action(pages[2])},
+                                    {{pages[2], second_gen}});
+    for (int index : {first_1, second_1, first_2, second_2}) probe_on_complete(world, index);
+    world.wait_all();
+    if (world.requests[first_2].doorbell_cycle != world.requests[second_2].doorbell_cycle) {
+      env.fail("the two second doorbells were not rung in one cycle");
+    }
+  }
+  world.drain();
+}
+
+// =============================================================================
+// A cluster that does not answer
+// =============================================================================
+
+// The receive link of one cluster is held. Its targets time out and are
+// logged by the initiator, while requests among the other clusters, from the
+// same initiator too, keep their latency. Once the link is released the late
+// acknowledgements free the trackers and the cluster is served again.
+CHIP_TEST(chip_blocked) {
+  constexpr uint32_t kTimeout = 3000;
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.set_timeout(kTimeout);
+  world.wait_links();
+  world.start_traffic(0.2);
+
+  const int blocked = static_cast<int>((env.options.seed * 5 + 1) % kClusters);
+  const int initiator = (blocked + 3) % kClusters;
+  const int other = (blocked + 6) % kClusters;
+  const uint32_t others = 0xFF & ~(1u << blocked);
+  std::vector<uint64_t> pages;
+  for (int index = 0; index < 12; ++index) pages.push_back(world.track(index));
+
+  // Latency among the other clusters before the block
+  uint64_t normal = 0;
+  for (int index = 0; index < 2; ++index) {
+    const int cluster = index ? other : initiator;
+    const int gen = world.remap(pages[index]);
+    const int ring = world.ring(cluster, 0, world.every_hart(others), {ChipWorld::addr_action(pages[index])},
+                                {{pages[index], gen}});
+    world.wait_complete(ring);
+    normal = std::max(normal, world.requests[ring].latency());
+  }
+  report_figure("chip_normal_latency", double(normal), "cycles");
+
+  // Three requests that reach the held cluster: two take the trackers, the third waits
+  env.fabric().hold[blocked] = true;
+  std::vector<int> stuck;
+  for (int index = 2; index < 5; ++index) {
+    const int gen = world.remap(pages[index]);
+    const model::TargetMask targets = index == 2 ? world.every_hart() : world.every_hart(1u << blocked);
+    stuck.push_back(world.ring(initiator, index % kHarts, targets, {ChipWorld::addr_action(pages[index])},
+                               {{pages[index], gen}}));
+    Request& request = world.requests[stuck.back()];
+    for (int hart = 0; hart < kHarts; ++hart) {
+      request.allowed[target_of(blocked, hart)] = status_bit(model::ST_TIMEOUT);
+    }
+    probe_on_complete(world, stuck.back());
+  }
+
+  // Requests among the others, from both clusters, while the held ones wait
+  uint64_t worst = 0;
+  for (int index = 5; index < 11; ++index) {
+    const int cluster = index % 2 ? other : initiator;
+    const int gen = world.remap(pages[index]);
+    const int ring = world.ring(cluster, index % kHarts, world.every_hart(others),
+                                {ChipWorld::addr_action(pages[index])}, {{pages[index], gen}});
+    probe_on_complete(world, ring);
+    world.wait_complete(ring);
+    worst = std::max(worst, world.requests[ring].latency());
+  }
+  report_figure("chip_latency_beside_blocked", double(worst), "cycles");
+  if (worst > 3 * normal) {
+    env.fail(format("requests among the other clusters took up to %llu cycles beside the held cluster, %llu before",
+                    (unsigned long long)worst, (unsigned long long)normal));
+  }
+
+  // Timeouts: within SD_TIMEOUT + 35 of dispatch, and one log entry each
+  world.wait_all(3 * kTimeout);
+  for (int index : stuck) {
+    const Request& request = world.requests[index];
+    if (request.latency() < kTimeout || request.latency() > kTimeout + 400) {
+      env.fail(format("seq %d timed out %llu cycles after its doorbell, SD_TIMEOUT %u", request.seq,
+                      (unsigned long long)request.latency(), kTimeout));
+    }
+  }
+  const std::vector<uint64_t> log = world.read_errlog(initiator);
+  for (int index : stuck) {
+    const Request& request = world.requests[index];
+    int found = 0;
+    for (uint64_t entry : log) {
+      if (int(entry >> 60) != kErrTimeout || (entry & 0xFFFF) != request.seq) continue;
+      ++found;
+      if (int(entry >> 56 & 0xF) != request.hart) env.fail(format("timeout entry 0x%016llx names the wrong hart",
+                                                                  (unsigned long long)entry));
+      if ((entry >> 24 & 0xFF) != (1u << blocked)) {
+        env.fail(format("timeout entry 0x%016llx does not name cluster %d alone", (unsigned long long)entry, blocked));
+      }
+    }
+    if (found != 1) env.fail(format("%d timeout entries for seq %d in cluster %d", found, request.seq, initiator));
+  }
+  for (uint64_t entry : log) {
+    if (int(entry >> 60) != kErrTimeout) continue;
+    bool known = false;
+    for (int index : stuck) known = known || (entry & 0xFFFF) == world.requests[index].seq;
+    if (!known) env.fail(format("timeout entry 0x%016llx for a request that completed", (unsigned long long)entry));
+  }
+
+  // Released: the held requests arrive late and the cluster is served again
+  env.fabric().hold[blocked] = false;
+  env.run(2000);
+  for (int index = 11; index < 12; ++index) {
+    const int gen = world.remap(pages[index]);
+    const int ring = world.ring(initiator, 0, world.every_hart(), {ChipWorld::addr_action(pages[index])},
+                                {{pages[index], gen}});
+    probe_on_complete(world, ring);
+    world.wait_complete(ring, 2 * kTimeout);
+  }
+  const int back = world.ring(blocked, 0, world.every_hart(), {ChipWorld::addr_action(pages[0])}, {});
+  world.wait_complete(back, 2 * kTimeout);
+  world.drain();
+}
+
+// =============================================================================
+// One cluster reset alone
+// =============================================================================
+
+// One cluster is reset while requests run both ways. The peers' requests mark
+// its targets done or skipped and complete. In the first cycle after its reset
+// ends, a translation and the first access of a doorbell are presented to it,
+// and later requests to and from it complete with every target done.
+CHIP_TEST(chip_cluster_reset) {
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.set_timeout(8000);
+  world.wait_links();
+
+  const int reset = static_cast<int>((env.options.seed * 3 + 2) % kClusters);
+  const int peer_a = (reset + 2) % kClusters;
+  const int peer_b = (reset + 5) % kClusters;
+  std::vector<uint64_t> pages;
+  for (int index = 0; index < 8; ++index) pages.push_back(world.track(index));
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int hart = 0; hart < kHarts; ++hart) {
+      for (uint64_t page : pages) world.probe(cluster, hart, page);
+    }
+  }
+  world.drain();
+  world.start_traffic(0.2);
+
+  auto allow_skip = [&](int index) {
+    for (int hart = 0; hart < kHarts; ++hart) {
+      world.requests[index].allowed[target_of(reset, hart)] = status_bit(model::ST_DONE) | status_bit(model::ST_SKIPPED);
+    }
+  };
+
+  // Requests in flight both ways
+  std::vector<int> before;
+  const int clusters[3] = {reset, peer_a, peer_b};
+  for (int index = 0; index < 3; ++index) {
+    const int gen = world.remap(pages[index]);
+    before.push_back(world.ring(clusters[index], index % kHarts, world.every_hart(),
+                                {ChipWorld::addr_action(pages[index])}, {{pages[index], gen}}));
+    probe_on_complete(world, before.back());
+    if (index > 0) allow_skip(before.back());
+  }
+  for (int index : before) world.wait_doorbell(index);
+  env.run(env.random(0, 120));
+
+  // The first cycle after the release: a translation and a doorbell
+  const uint64_t first_va = world.static_pages[3] + 0x18;
+  uint64_t live_cycle = 0;
+  uint64_t first_accept = 0;
+  uint64_t first_apb = 0;
+  int after = -1;
+  bool armed = true;
+  env.cluster(reset).core(0, tb::kDtlb).on_response = [&](const tb::Accepted& record, const tb::XlateRsp&,
+                                                          uint64_t) {
+    if (record.req.va == first_va && !first_accept) first_accept = record.accept_cycle;
+  };
+  env.monitors.push_back([&] {
+    tb::Env& node = env.cluster(reset);
+    if (!armed || node.in_reset()) return;
+    if (node.reset_release_cycles() == 1) {
+      tb::XlateReq req;
+      req.va = first_va;
+      req.access = tb::kLoad;
+      node.core(0, tb::kDtlb).push(req);
+      const int gen = world.remap(pages[3]);
+      node.apb().post(false, kRegId, 0, [&](const tb::ApbResult& result) { first_apb = result.cycle; });
+      after = world.ring(reset, 1 % kHarts, world.every_hart(), {ChipWorld::addr_action(pages[3])},
+                         {{pages[3], gen}});
+      probe_on_complete(world, after);
+    } else if (node.reset_release_cycles() == 0) {
+      live_cycle = env.cycle();
+      armed = false;
+    }
+  });
+  world.stop_traffic(1u << reset);
+  env.reset_cluster(reset, 16);
+
+  // A peer's request while the cluster comes back
+  const int gen = world.remap(pages[4]);
+  const int during = world.ring(peer_a, 0, world.every_hart(), {ChipWorld::addr_action(pages[4])}, {{pages[4], gen}});
+  probe_on_complete(world, during);
+  allow_skip(during);
+  env.run_until([&] { return !armed; }, 200, "release of the reset cluster");
+  world.start_traffic(0.2, 1u << reset);
+
+  world.wait_all();
+  if (first_apb == 0 || first_apb > live_cycle + 1) {
+    env.fail(format("first APB access after the reset ended at cycle %llu, reset over at %llu",
+                    (unsigned long long)first_apb, (unsigned long long)live_cycle));
+  }
+  world.drain();
+  if (first_accept != live_cycle) {
+    env.fail(format("translation presented in the first cycle after the reset (%llu) accepted at %llu",
+                    (unsigned long long)live_cycle, (unsigned long long)first_accept));
+  }
+  if (!world.requests[after].accepted) env.fail("doorbell after the reset refused");
+
+  // Later requests to and from the cluster: every target done
+  world.wait_links(1u << reset);
+  world.start_traffic(0.2);
+  std::vector<int> later;
+  const int from[2] = {reset, peer_b};
+  for (int index = 0; index < 2; ++index) {
+    const int next = world.remap(pages[5 + index]);
+    later.push_back(world.ring(from[index], 0, world.every_hart(), {ChipWorld::addr_action(pages[5 + index])},
+                               {{pages[5 + index], next}}));
+    probe_on_complete(world, later.back());
+  }
+  world.wait_all();
+  world.drain();
+}

@@ -140,8 +140,13 @@ void ChipWorld::apply_floors(const Request& request) {
   }
 }
 
-// A cluster leaves reset with empty TLBs, so only the current frames remain
+// A cluster leaves reset with empty TLBs, so only the current frames remain.
+// Its cores drop the requests they had queued.
 void ChipWorld::on_reset(int cluster) {
+  for (int hart = 0; hart < kHarts; ++hart) {
+    env.cluster(cluster).core(hart, tb::kItlb).clear_queue();
+    env.cluster(cluster).core(hart, tb::kDtlb).clear_queue();
+  }
   for (const auto& entry : tracked) {
     for (int hart = 0; hart < kHarts; ++hart) {
       floors_.push_back(Floor{env.cycle(), cluster, hart, entry.first, generation(entry.first)});
@@ -222,8 +227,9 @@ void ChipWorld::start_traffic(double rate, uint32_t clusters) {
   }
 }
 
-void ChipWorld::stop_traffic() {
+void ChipWorld::stop_traffic(uint32_t clusters) {
   for (int cluster = 0; cluster < kClusters; ++cluster) {
+    if (!(clusters >> cluster & 1)) continue;
     for (int hart = 0; hart < kHarts; ++hart) {
       env.cluster(cluster).core(hart, tb::kItlb).source = nullptr;
       env.cluster(cluster).core(hart, tb::kDtlb).source = nullptr;
@@ -240,7 +246,7 @@ void ChipWorld::probe(int cluster, int hart, uint64_t va) {
 
 void ChipWorld::probe_targets(const Request& request) {
   for (int cluster = 0; cluster < kClusters; ++cluster) {
-    if (env.in_reset(cluster)) continue;
+    if (!env.live(cluster)) continue;
     for (int hart = 0; hart < kHarts; ++hart) {
       if (!model::target_bit(request.targets, target_of(cluster, hart))) continue;
       for (const auto& entry : tracked) probe(cluster, hart, entry.first);
@@ -297,6 +303,33 @@ std::vector<uint64_t> ChipWorld::read_errlog(int cluster) {
     entries.push_back(high << 32 | low);
   }
   return entries;
+}
+
+void ChipWorld::set_timeout(uint32_t cycles) {
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    if (apb_write(cluster, kRegSdTimeout, cycles).error) env.fail(format("cluster %d SD_TIMEOUT refused", cluster));
+  }
+}
+
+bool ChipWorld::links_up(int cluster) const {
+  uint32_t hello = 0;
+  uint32_t answer = 0;
+  for (const Message& message : env.fabric().delivered) {
+    if (message.cycle < env.reset_cycle(cluster)) continue;
+    if (message.type == kMsgHello && message.source == cluster) hello |= 1u << message.dest;
+    if (message.type == kMsgHelloAck && message.dest == cluster) answer |= 1u << message.source;
+  }
+  const uint32_t peers = 0xFF & ~(1u << cluster);
+  return hello == peers && answer == peers;
+}
+
+void ChipWorld::wait_links(uint32_t clusters, uint64_t limit) {
+  env.run_until([&] {
+    for (int cluster = 0; cluster < kClusters; ++cluster) {
+      if ((clusters >> cluster & 1) && !links_up(cluster)) return false;
+    }
+    return true;
+  }, limit, "HELLO and HELLO_ACK between every pair of clusters");
 }
 
 // =============================================================================

@@ -126,7 +126,7 @@ class ChipWorld {
 
   // Translation traffic and probes
   void start_traffic(double rate, uint32_t clusters = 0xFF);
-  void stop_traffic();
+  void stop_traffic(uint32_t clusters = 0xFF);
   void probe(int cluster, int hart, uint64_t va);
   void probe_targets(const Request& request);
   void drain(uint64_t limit = 40000);
@@ -137,6 +137,11 @@ class ChipWorld {
   tb::ApbResult apb_read(int cluster, uint32_t addr);
   tb::ApbResult apb_write(int cluster, uint32_t addr, uint32_t data);
   std::vector<uint64_t> read_errlog(int cluster);
+  void set_timeout(uint32_t cycles);
+
+  // HELLO from the cluster delivered to every peer and answered, since its last reset
+  bool links_up(int cluster) const;
+  void wait_links(uint32_t clusters = 0xFF, uint64_t limit = 4000);
 
   // Shootdowns; ring only posts the accesses
   std::deque<Request> requests;
