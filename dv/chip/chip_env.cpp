@@ -67,6 +67,16 @@ bool Fabric::idle() const {
   return true;
 }
 
+bool Fabric::credits_home() const {
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    if (!link_up(cluster) || hold[cluster]) continue;
+    for (int vc = 0; vc < kVcs; ++vc) {
+      if (rx_credits_[cluster][vc] != kLinkCredits) return false;
+    }
+  }
+  return true;
+}
+
 void Fabric::check_head(int source, const Flit& flit, Open& open) {
   const uint64_t data = flit.data;
   const int type = static_cast<int>(data & 0xF);
@@ -528,6 +538,14 @@ void ChipEnv::finish() {
     return true;
   }, 40000, "answer to every accepted request");
   for (auto& check : final_checks) check();
+
+  // Held links keep their flits; every other one drains and returns its credits
+  run_until([this] {
+    for (int cluster = 0; cluster < kClusters; ++cluster) {
+      if (fabric_->hold[cluster]) return true;
+    }
+    return fabric_->idle() && fabric_->credits_home();
+  }, 4000, "return of every link credit");
 }
 
 }  // namespace chip

@@ -87,6 +87,9 @@ class Fabric {
   // Every flit taken has been delivered or dropped
   bool idle() const;
 
+  // Every receive buffer of a live, unheld cluster has returned its credits
+  bool credits_home() const;
+
   void sample();
   void drive();
   void cluster_reset(int cluster);
