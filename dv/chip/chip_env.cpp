@@ -277,6 +277,7 @@ void Fabric::drive() {
   tx_credit_.fill(0);
   for (int source = 0; source < kClusters; ++source) {
     for (int vc = 0; vc < kVcs; ++vc) {
+      if (hold_tx[source]) continue;
       if (!ingress_[source][vc].empty() && ingress_[source][vc].front().ready <= now) move(source, vc);
     }
   }
@@ -542,7 +543,7 @@ void ChipEnv::finish() {
   // Held links keep their flits; every other one drains and returns its credits
   run_until([this] {
     for (int cluster = 0; cluster < kClusters; ++cluster) {
-      if (fabric_->hold[cluster]) return true;
+      if (fabric_->hold[cluster] || fabric_->hold_tx[cluster]) return true;
     }
     return fabric_->idle() && fabric_->credits_home();
   }, 4000, "return of every link credit");

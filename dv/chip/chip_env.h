@@ -77,6 +77,9 @@ class Fabric {
   // Receive side of a cluster held: nothing is delivered to it
   std::array<bool, kClusters> hold{};
 
+  // Transmit side held: the cluster's ingress buffers do not drain
+  std::array<bool, kClusters> hold_tx{};
+
   // Observers
   std::vector<Message> delivered;
   std::vector<Message> dropped;

@@ -259,7 +259,7 @@ CHIP_TEST(chip_blocked) {
     worst = std::max(worst, world.requests[ring].latency());
   }
   report_figure("chip_latency_beside_blocked", double(worst), "cycles");
-  if (worst > 3 * normal) {
+  if (worst > 2 * normal + 200) {
     env.fail(format("requests among the other clusters took up to %llu cycles beside the held cluster, %llu before",
                     (unsigned long long)worst, (unsigned long long)normal));
   }
@@ -420,5 +420,61 @@ CHIP_TEST(chip_cluster_reset) {
     probe_on_complete(world, later.back());
   }
   world.wait_all();
+  world.drain();
+}
+
+// A cluster leaves reset and fills a translation while its HELLO is held in
+// the fabric. A peer then remaps the page and rings a request that reaches the
+// cluster before the HELLO reaches the peer. Whether the peer counts the
+// cluster done or skipped, once the completion is written no hart of the
+// cluster may return the old frame.
+CHIP_TEST(chip_reset_race) {
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.set_timeout(8000);
+  world.wait_links();
+
+  const int reset = static_cast<int>((env.options.seed * 5 + 3) % kClusters);
+  const int peer = (reset + 4) % kClusters;
+  const uint64_t page = world.track(0);
+  world.start_traffic(0.2);
+
+  world.stop_traffic(1u << reset);
+  env.fabric().hold_tx[reset] = true;
+  env.reset_cluster(reset, 16);
+  env.run_until([&] { return env.live(reset); }, 200, "release of the reset cluster");
+  world.start_traffic(0.2, 1u << reset);
+
+  // The cluster fills the page after its reset
+  for (int hart = 0; hart < kHarts; ++hart) world.probe(reset, hart, page);
+  env.run_until([&] {
+    for (int hart = 0; hart < kHarts; ++hart) {
+      if (env.cluster(reset).core(hart, tb::kDtlb).queued()) return false;
+    }
+    return true;
+  }, 2000, "probes presented");
+  env.run(400);
+
+  // The peer's request reaches the cluster while its HELLO waits
+  const int gen = world.remap(page);
+  const int ring = world.ring(peer, 0, world.every_hart(), {ChipWorld::addr_action(page)}, {{page, gen}});
+  for (int hart = 0; hart < kHarts; ++hart) {
+    world.requests[ring].allowed[target_of(reset, hart)] = status_bit(model::ST_DONE) | status_bit(model::ST_SKIPPED);
+  }
+  probe_on_complete(world, ring);
+  const size_t seen = env.fabric().delivered.size();
+  env.run_until([&] {
+    for (size_t index = seen; index < env.fabric().delivered.size(); ++index) {
+      const Message& message = env.fabric().delivered[index];
+      if (message.type == kMsgReq && message.source == peer && message.dest == reset) return true;
+    }
+    return false;
+  }, 2000, "REQ delivered to the reset cluster");
+  env.run(200);
+  env.fabric().hold_tx[reset] = false;
+
+  world.wait_all();
+  world.drain();
+  for (int hart = 0; hart < kHarts; ++hart) world.probe(reset, hart, page);
   world.drain();
 }
