@@ -133,6 +133,15 @@ void Fabric::take(int source, const Flit& taken) {
     open.id = next_message_++;
     check_head(source, flit, open);
     open.dest_epoch = epoch_[open.dest];
+    Message message;
+    message.id = open.id;
+    message.type = open.type;
+    message.source = source;
+    message.dest = open.dest;
+    message.vc = flit.vc;
+    message.cycle = env_.cycle();
+    message.flits.push_back(flit.data);
+    sent.push_back(message);
   } else if (!open.active) {
     env_.fail_later(where + "flit outside a message");
     return;
@@ -298,7 +307,7 @@ void Fabric::drive() {
       if (rx_credits_[dest][vc] == 0) continue;
       const int owner = rx_owner_[dest][vc];
       for (int source = 0; source < kClusters; ++source) {
-        if (owner >= 0 && source != owner) continue;
+        if ((owner >= 0 && source != owner) || (hold_pair[source] >> dest & 1)) continue;
         const auto& queue = queue_[source][dest][vc];
         if (queue.empty() || queue.front().ready > now) continue;
         if (owner < 0 && !queue.front().head) {
@@ -543,7 +552,7 @@ void ChipEnv::finish() {
   // Held links keep their flits; every other one drains and returns its credits
   run_until([this] {
     for (int cluster = 0; cluster < kClusters; ++cluster) {
-      if (fabric_->hold[cluster] || fabric_->hold_tx[cluster]) return true;
+      if (fabric_->hold[cluster] || fabric_->hold_tx[cluster] || fabric_->hold_pair[cluster]) return true;
     }
     return fabric_->idle() && fabric_->credits_home();
   }, 4000, "return of every link credit");

@@ -80,7 +80,11 @@ class Fabric {
   // Transmit side held: the cluster's ingress buffers do not drain
   std::array<bool, kClusters> hold_tx{};
 
-  // Observers
+  // Held pairs: bit d of hold_pair[s] keeps messages from s to d in the fabric
+  std::array<uint32_t, kClusters> hold_pair{};
+
+  // Observers; sent holds the head of every message taken from a cluster
+  std::vector<Message> sent;
   std::vector<Message> delivered;
   std::vector<Message> dropped;
   std::function<void(const Message&)> on_deliver;

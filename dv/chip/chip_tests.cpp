@@ -343,7 +343,9 @@ CHIP_TEST(chip_cluster_reset) {
     }
   };
 
-  // Requests in flight both ways
+  // Requests in flight both ways. The REQ of the second peer is kept in the
+  // fabric until the reset drops it, so that peer must mark the cluster skipped.
+  env.fabric().hold_pair[peer_b] = 1u << reset;
   std::vector<int> before;
   const int clusters[3] = {reset, peer_a, peer_b};
   for (int index = 0; index < 3; ++index) {
@@ -351,9 +353,20 @@ CHIP_TEST(chip_cluster_reset) {
     before.push_back(world.ring(clusters[index], index % kHarts, world.every_hart(),
                                 {ChipWorld::addr_action(pages[index])}, {{pages[index], gen}}));
     probe_on_complete(world, before.back());
-    if (index > 0) allow_skip(before.back());
+  }
+  allow_skip(before[1]);
+  for (int hart = 0; hart < kHarts; ++hart) {
+    world.requests[before[2]].allowed[target_of(reset, hart)] = status_bit(model::ST_SKIPPED);
   }
   for (int index : before) world.wait_doorbell(index);
+  const size_t sent = env.fabric().sent.size();
+  env.run_until([&] {
+    for (size_t index = sent; index < env.fabric().sent.size(); ++index) {
+      const Message& message = env.fabric().sent[index];
+      if (message.type == kMsgReq && message.source == peer_b && message.dest == reset) return true;
+    }
+    return false;
+  }, 2000, "REQ of the second peer taken by the fabric");
   env.run(env.random(0, 120));
 
   // The first cycle after the release: a translation and a doorbell
@@ -387,6 +400,7 @@ CHIP_TEST(chip_cluster_reset) {
   });
   world.stop_traffic(1u << reset);
   env.reset_cluster(reset, 16);
+  env.fabric().hold_pair[peer_b] = 0;
 
   // A peer's request while the cluster comes back
   const int gen = world.remap(pages[4]);
