@@ -52,7 +52,7 @@ synth-%:
 # =============================================================================
 # Tests
 # =============================================================================
-test: unit refmodel top spike
+test: unit refmodel top chip spike
 
 unit: $(addprefix unit-,$(UNIT_TESTS))
 

@@ -93,9 +93,13 @@ CHIP_TEST(chip_eight_clusters) {
   // One initiator
   const int initiator = static_cast<int>(env.options.seed % kClusters);
   const int hart = static_cast<int>(env.options.seed / kClusters % kHarts);
+  // Target bits of harts that the other clusters do not have are answered as not targeted
+  model::TargetMask targets = world.every_hart();
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    if (cluster != initiator && kHarts < 16) model::set_target(targets, target_of(cluster, kHarts + cluster % (16 - kHarts)));
+  }
   int gen = world.remap(pages[0]);
-  const int single = world.ring(initiator, hart, world.every_hart(), {ChipWorld::addr_action(pages[0])},
-                                {{pages[0], gen}});
+  const int single = world.ring(initiator, hart, targets, {ChipWorld::addr_action(pages[0])}, {{pages[0], gen}});
   probe_on_complete(world, single);
   world.wait_complete(single);
   report_figure("chip_eight_cluster_latency", double(world.requests[single].latency()), "cycles");

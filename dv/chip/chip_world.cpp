@@ -231,8 +231,11 @@ void ChipWorld::stop_traffic(uint32_t clusters) {
   for (int cluster = 0; cluster < kClusters; ++cluster) {
     if (!(clusters >> cluster & 1)) continue;
     for (int hart = 0; hart < kHarts; ++hart) {
-      env.cluster(cluster).core(hart, tb::kItlb).source = nullptr;
-      env.cluster(cluster).core(hart, tb::kDtlb).source = nullptr;
+      for (int port = 0; port < 2; ++port) {
+        tb::CorePort& core = env.cluster(cluster).core(hart, port);
+        core.source = nullptr;
+        core.rate = 1.0;
+      }
     }
   }
 }
@@ -365,9 +368,10 @@ int ChipWorld::ring(int cluster, int hart, const model::TargetMask& targets,
   request.pages = pages;
   next_payload_ += 0x100;
 
-  // Every target is expected done: local harts are online and remote clusters answer
+  // Every target is expected done: harts are online and remote clusters answer.
+  // A hart number that a remote cluster lacks is answered as not targeted.
   for (int target = 0; target < int(model::SD_TARGETS); ++target) {
-    const bool hit = model::target_bit(targets, target);
+    const bool hit = model::target_bit(targets, target) && target % 16 < kHarts;
     request.allowed[target] = status_bit(hit ? model::ST_DONE : model::ST_NONE);
   }
 
