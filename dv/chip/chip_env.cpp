@@ -517,7 +517,7 @@ void ChipEnv::run_until(const std::function<bool()>& done, uint64_t limit, const
 
 void ChipEnv::reset_cluster(int cluster, int cycles) {
   clusters_[cluster]->assert_reset(true);
-  release_at_[cluster] = std::max(cycles, 1);
+  release_at_[cluster] = cycles;
   ++reset_count_[cluster];
   reset_cycle_[cluster] = cycle_;
   fabric_->cluster_reset(cluster);

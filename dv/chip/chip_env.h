@@ -180,8 +180,10 @@ class ChipEnv {
   void run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
   void reset_all(int cycles = 8);
 
-  // One cluster: reset asserted now, released after cycles
+  // One cluster: reset asserted now, released after cycles (0 holds it
+  // until release_cluster)
   void reset_cluster(int cluster, int cycles);
+  void release_cluster(int cluster) { release_at_[cluster] = 1; }
   bool in_reset(int cluster) { return cluster_ref(cluster).in_reset(); }
 
   // Out of reset and past its release cycles

@@ -205,11 +205,14 @@ CHIP_TEST(chip_order) {
 // A cluster that does not answer
 // =============================================================================
 
-// The receive link of one cluster is held. Its targets time out and are
-// logged by the initiator, while requests among the other clusters, from the
-// same initiator too, keep their latency. Once the link is released the late
-// acknowledgements free the trackers and the cluster is served again.
-CHIP_TEST(chip_blocked) {
+namespace {
+
+// One cluster stops answering, with its receive link held or kept in reset.
+// Its targets time out and are logged by the initiator, while requests among
+// the other clusters, from the same initiator too, keep their latency. Once
+// the cluster answers again it is served again. A held link then delivers
+// the REQs late, and their ACKs are logged as late and free the trackers.
+void blocked_cluster(ChipEnv& env, bool by_reset) {
   constexpr uint32_t kTimeout = 3000;
   ChipWorld& world = ChipWorld::create(env);
   world.start();
@@ -217,7 +220,7 @@ CHIP_TEST(chip_blocked) {
   world.wait_links();
   world.start_traffic(0.2);
 
-  const int blocked = static_cast<int>((env.options.seed * 5 + 1) % kClusters);
+  const int blocked = static_cast<int>((env.options.seed * 5 + (by_reset ? 4 : 1)) % kClusters);
   const int initiator = (blocked + 3) % kClusters;
   const int other = (blocked + 6) % kClusters;
   const uint32_t others = 0xFF & ~(1u << blocked);
@@ -236,8 +239,13 @@ CHIP_TEST(chip_blocked) {
   }
   report_figure("chip_normal_latency", double(normal), "cycles");
 
-  // Three requests that reach the held cluster: two take the trackers, the third waits
-  env.fabric().hold[blocked] = true;
+  // Three requests toward the silent cluster: two take the trackers, the third waits
+  if (by_reset) {
+    world.stop_traffic(1u << blocked);
+    env.reset_cluster(blocked, 0);
+  } else {
+    env.fabric().hold[blocked] = true;
+  }
   std::vector<int> stuck;
   for (int index = 2; index < 5; ++index) {
     const int gen = world.remap(pages[index]);
@@ -299,9 +307,31 @@ CHIP_TEST(chip_blocked) {
     if (!known) env.fail(format("timeout entry 0x%016llx for a request that completed", (unsigned long long)entry));
   }
 
-  // Released: the held requests arrive late and the cluster is served again
-  env.fabric().hold[blocked] = false;
-  env.run(2000);
+  // Answering again: a held link delivers the REQs late, a reset cluster greets its peers
+  if (by_reset) {
+    env.release_cluster(blocked);
+    world.wait_links(1u << blocked);
+    world.start_traffic(0.2, 1u << blocked);
+  } else {
+    env.fabric().hold[blocked] = false;
+    env.run(2000);
+
+    // The two REQs sent were acknowledged after their requests timed out
+    int late = 0;
+    for (uint64_t entry : world.read_errlog(initiator)) {
+      if (int(entry >> 60) != kErrLateAck) env.fail(format("log entry 0x%016llx after the release", (unsigned long long)entry));
+      bool known = false;
+      for (int index : stuck) known = known || (entry & 0xFFFF) == world.requests[index].seq;
+      if (!known || (entry >> 17 & 7) != uint64_t(blocked) || (entry >> 20 & 3) != kLateTimedOut ||
+          (entry >> 56 & 0xF) != 0) {
+        env.fail(format("late ACK entry 0x%016llx does not name a timed-out request of cluster %d",
+                        (unsigned long long)entry, blocked));
+      }
+      ++late;
+    }
+    if (late != 2) env.fail(format("%d late ACK entries, 2 expected", late));
+  }
+
   for (int index = 11; index < 12; ++index) {
     const int gen = world.remap(pages[index]);
     const int ring = world.ring(initiator, 0, world.every_hart(), {ChipWorld::addr_action(pages[index])},
@@ -313,6 +343,13 @@ CHIP_TEST(chip_blocked) {
   world.wait_complete(back, 2 * kTimeout);
   world.drain();
 }
+
+}  // namespace
+
+CHIP_TEST(chip_blocked) { blocked_cluster(env, false); }
+
+// A cluster kept in reset never answers HELLO and is never sent a REQ
+CHIP_TEST(chip_blocked_reset) { blocked_cluster(env, true); }
 
 // =============================================================================
 // One cluster reset alone

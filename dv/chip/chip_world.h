@@ -42,8 +42,10 @@ constexpr uint32_t kCmdDoorbell   = 0x18;
 constexpr uint32_t kCmdStatus     = 0x1C;
 constexpr uint32_t kIdValue       = 0x50544C42;
 
-// Error log kinds
+// Error log kinds, and the late ACK reason of a timed-out request
 constexpr int kErrTimeout = 4;
+constexpr int kErrLateAck = 8;
+constexpr int kLateTimedOut = 3;
 
 // Memory layout
 constexpr uint64_t kTablePool     = 0x8000'0000;
