@@ -533,3 +533,45 @@ CHIP_TEST(chip_reset_race) {
   for (int hart = 0; hart < kHarts; ++hart) world.probe(reset, hart, page);
   world.drain();
 }
+
+// =============================================================================
+// Random requests
+// =============================================================================
+
+// Requests from random harts to random target sets, with 1 to 8 actions, many
+// in flight at once, over a fabric of random speed. Each remaps one tracked
+// page, and every completion is followed by probes.
+CHIP_TEST(chip_random) {
+  ChipWorld& world = ChipWorld::create(env);
+  env.fabric().cfg.deliver_rate = 0.3 + 0.1 * double(env.random(0, 7));
+  env.fabric().cfg.transit_max = static_cast<int>(env.random(4, 30));
+  world.start();
+  world.set_timeout(20000);
+  std::vector<uint64_t> pages;
+  for (int index = 0; index < 12; ++index) pages.push_back(world.track(index));
+  world.start_traffic(0.2);
+
+  for (int count = 0; count < 40; ++count) {
+    const int cluster = static_cast<int>(env.random(0, kClusters - 1));
+    const int hart = static_cast<int>(env.random(0, kHarts - 1));
+    model::TargetMask targets{};
+    for (int target_cluster = 0; target_cluster < kClusters; ++target_cluster) {
+      if (!env.chance(0.5)) continue;
+      for (int target = 0; target < kHarts; ++target) {
+        if (env.chance(0.7)) model::set_target(targets, target_of(target_cluster, target));
+      }
+    }
+    const uint64_t page = pages[env.random(0, pages.size() - 1)];
+    const int gen = world.remap(page);
+    std::vector<model::Action> actions;
+    const int extra = static_cast<int>(env.random(0, 7));
+    for (int index = 0; index < extra; ++index) {
+      actions.push_back(ChipWorld::addr_action(world.static_pages[env.random(0, world.static_pages.size() - 1)]));
+    }
+    actions.insert(actions.begin() + env.random(0, actions.size()), ChipWorld::addr_action(page));
+    probe_on_complete(world, world.ring(cluster, hart, targets, actions, {{page, gen}}));
+    env.run(env.random(0, 60));
+  }
+  world.wait_all();
+  world.drain();
+}
