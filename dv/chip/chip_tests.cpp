@@ -12,8 +12,6 @@ using tb::format;
 
 namespace {
 
-constexpr uint32_t kEveryCluster = 0xFF;
-
 // Probes every tracked page on a request's targets once it completes
 void probe_on_complete(ChipWorld& world, int index) {
   world.requests[index].on_complete = [&world](Request& request) { world.probe_targets(request); };
@@ -32,16 +30,17 @@ CHIP_TEST(chip_smoke) {
   world.start_traffic(0.2);
   env.run(1000);
 
+  std::vector<uint64_t> pages;
   for (int cluster = 0; cluster < kClusters; ++cluster) {
-    const uint64_t page = world.track(cluster);
-    for (int hart = 0; hart < kHarts; ++hart) world.probe(cluster, hart, page);
+    pages.push_back(world.track(cluster));
+    for (int hart = 0; hart < kHarts; ++hart) world.probe(cluster, hart, pages.back());
   }
   world.drain();
   world.start_traffic(0.2);
 
   std::vector<int> local;
   for (int cluster = 0; cluster < kClusters; ++cluster) {
-    const uint64_t page = kTrackedVa + (uint64_t(cluster) << 12);
+    const uint64_t page = pages[cluster];
     const int gen = world.remap(page);
     const int hart = cluster % kHarts;
     local.push_back(world.ring(cluster, hart, world.every_hart(1u << cluster), {ChipWorld::addr_action(page)},
