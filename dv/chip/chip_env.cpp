@@ -77,6 +77,21 @@ bool Fabric::credits_home() const {
   return true;
 }
 
+std::string Fabric::describe() const {
+  std::string text;
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int vc = 0; vc < kVcs; ++vc) {
+      size_t waiting = 0;
+      for (int source = 0; source < kClusters; ++source) waiting += queue_[source][cluster][vc].size();
+      if (waiting || rx_credits_[cluster][vc] != kLinkCredits || !ingress_[cluster][vc].empty()) {
+        text += format(" cluster %d VC %d: %zu flits toward it, %d credits, owner %d, %zu in its ingress;", cluster,
+                       vc, waiting, rx_credits_[cluster][vc], rx_owner_[cluster][vc], ingress_[cluster][vc].size());
+      }
+    }
+  }
+  return text.empty() ? " fabric empty" : text;
+}
+
 void Fabric::check_head(int source, const Flit& flit, Open& open) {
   const uint64_t data = flit.data;
   const int type = static_cast<int>(data & 0xF);
@@ -498,7 +513,9 @@ void ChipEnv::step() {
     if (release_at_[cluster] > 0 && --release_at_[cluster] == 0) clusters_[cluster]->assert_reset(false);
   }
   for (auto& monitor : monitors) monitor();
-  if (cycle_ > options.watchdog) fail(format("watchdog: %llu cycles", (unsigned long long)options.watchdog));
+  if (cycle_ > options.watchdog) {
+    fail(format("watchdog: %llu cycles, fabric:", (unsigned long long)options.watchdog) + fabric_->describe());
+  }
 }
 
 void ChipEnv::run(uint64_t cycles) {

@@ -97,6 +97,9 @@ class Fabric {
   // Every receive buffer of a live, unheld cluster has returned its credits
   bool credits_home() const;
 
+  // Flits waiting and credits left, for failure messages
+  std::string describe() const;
+
   void sample();
   void drive();
   void cluster_reset(int cluster);

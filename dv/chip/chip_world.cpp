@@ -57,9 +57,7 @@ ChipWorld::ChipWorld(ChipEnv& environment) : env(environment), builder(mem, kTab
     };
   }
   env.on_reset.push_back([this](int cluster) { on_reset(cluster); });
-  env.final_checks.push_back([this] {
-    env.run_until([this] { return !outstanding(); }, 60000, "completion of every request");
-  });
+  env.final_checks.push_back([this] { wait_all(60000); });
   model.reset(new model::PtModel(mem, model::Build::Hyp, kHarts, 0));
 }
 
@@ -414,7 +412,22 @@ void ChipWorld::wait_complete(int index, uint64_t limit) {
 }
 
 void ChipWorld::wait_all(uint64_t limit) {
-  env.run_until([this] { return !outstanding(); }, limit, "completion of every request");
+  const uint64_t start = env.cycle();
+  while (outstanding()) {
+    if (env.cycle() - start < limit) {
+      env.step();
+      continue;
+    }
+    std::string waiting;
+    for (const Request& request : requests) {
+      if (request.abandoned || (request.answered && (!request.accepted || request.complete))) continue;
+      waiting += format(" cluster %d hart %d seq %d (doorbell at %llu%s);", request.cluster, request.hart,
+                        request.seq, (unsigned long long)request.doorbell_cycle,
+                        request.status_seen ? ", status vector written" : "");
+    }
+    env.fail(format("requests not complete after %llu cycles:", (unsigned long long)limit) + waiting +
+             " fabric:" + env.fabric().describe());
+  }
 }
 
 bool ChipWorld::outstanding() const {
