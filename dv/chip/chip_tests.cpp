@@ -545,7 +545,7 @@ CHIP_TEST(chip_random) {
   env.fabric().cfg.deliver_rate = 0.3 + 0.1 * double(env.random(0, 7));
   env.fabric().cfg.transit_max = static_cast<int>(env.random(4, 30));
   world.start();
-  world.set_timeout(20000);
+  world.set_timeout(8000);
   std::vector<uint64_t> pages;
   for (int index = 0; index < 12; ++index) pages.push_back(world.track(index));
   world.start_traffic(0.2);
@@ -571,6 +571,6 @@ CHIP_TEST(chip_random) {
     probe_on_complete(world, world.ring(cluster, hart, targets, actions, {{page, gen}}));
     env.run(env.random(0, 60));
   }
-  world.wait_all();
+  world.wait_all(12000);
   world.drain();
 }

@@ -2,32 +2,35 @@
 # =============================================================================
 # run_list.sh : runs every line of the chip test list
 # =============================================================================
-# Usage: run_list.sh LIST BUILD_DIR JOBS
-# A line is "test seed expectation". An xfail test is a known issue: it is run
-# and reported, and its failure does not fail the list.
+# Usage: run_list.sh LIST BUILD JOBS
+# A line is "test seed harts expectation", where harts is 2, 4 or both and
+# names the model build/chip_hN. An xfail test is a known issue: it is run and
+# reported, and its failure does not fail the list.
 set -uo pipefail
 
 list="$1"
 build="$2"
 jobs="$3"
-logs="$build/runs"
+logs="$build/chip_runs"
 mkdir -p "$logs"
 
 run_one() {
-  local test="$1" seed="$2" expect="$3"
-  local log="$logs/$test-$seed.log"
+  local harts="$1" test="$2" seed="$3" expect="$4"
+  local log="$logs/h$harts-$test-$seed.log"
   local mark=""
   [ "$expect" = xfail ] && mark=" (known issue)"
-  if timeout 900 "$build/Vtb_chip" "+test=$test" "+seed=$seed" > "$log" 2>&1; then
-    echo "PASS $test $seed$mark"
+  if timeout 900 "$build/chip_h$harts/Vtb_chip" "+test=$test" "+seed=$seed" > "$log" 2>&1; then
+    echo "PASS h$harts $test $seed$mark"
   else
-    echo "FAIL $test $seed$mark: $(grep -m1 -E '^FAIL|Error|Assertion' "$log" | cut -c1-200)"
+    echo "FAIL h$harts $test $seed$mark: $(grep -m1 -E '^FAIL|Error|Assertion' "$log" | cut -c1-200)"
   fi
 }
 export -f run_one
 export logs build
 
-grep -v -E '^\s*(#|$)' "$list" | awk '{ print $1, $2, $3 }' > "$logs/runs.txt"
+grep -v -E '^\s*(#|$)' "$list" \
+  | awk '{ if ($3 == "both") { print 2, $1, $2, $4; print 4, $1, $2, $4 }
+           else { print $3, $1, $2, $4 } }' > "$logs/runs.txt"
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$logs/runs.txt" | sort > "$logs/summary.txt"
 cat "$logs/summary.txt"
 
