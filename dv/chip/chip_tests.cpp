@@ -354,10 +354,11 @@ CHIP_TEST(chip_blocked_reset) { blocked_cluster(env, true); }
 // One cluster reset alone
 // =============================================================================
 
-// One cluster is reset while requests run both ways. The peers' requests mark
-// its targets done or skipped and complete. In the first cycle after its reset
-// ends, a translation and the first access of a doorbell are presented to it,
-// and later requests to and from it complete with every target done.
+// One cluster is reset while requests run both ways. The peers send their
+// REQs again on its HELLO, so their requests complete with its targets done,
+// even one whose first REQ the fabric dropped in the reset. In the first cycle
+// after its reset ends, a translation and the first access of a doorbell are
+// presented to it, and later requests to and from it complete too.
 CHIP_TEST(chip_cluster_reset) {
   ChipWorld& world = ChipWorld::create(env);
   world.start();
@@ -377,14 +378,8 @@ CHIP_TEST(chip_cluster_reset) {
   world.drain();
   world.start_traffic(0.2);
 
-  auto allow_skip = [&](int index) {
-    for (int hart = 0; hart < kHarts; ++hart) {
-      world.requests[index].allowed[target_of(reset, hart)] = status_bit(model::ST_DONE) | status_bit(model::ST_SKIPPED);
-    }
-  };
-
   // Requests in flight both ways. The REQ of the second peer is kept in the
-  // fabric until the reset drops it, so that peer must mark the cluster skipped.
+  // fabric until the reset drops it, so that peer must send it again on HELLO.
   env.fabric().hold_pair[peer_b] = 1u << reset;
   std::vector<int> before;
   const int clusters[3] = {reset, peer_a, peer_b};
@@ -393,10 +388,6 @@ CHIP_TEST(chip_cluster_reset) {
     before.push_back(world.ring(clusters[index], index % kHarts, world.every_hart(),
                                 {ChipWorld::addr_action(pages[index])}, {{pages[index], gen}}));
     probe_on_complete(world, before.back());
-  }
-  allow_skip(before[1]);
-  for (int hart = 0; hart < kHarts; ++hart) {
-    world.requests[before[2]].allowed[target_of(reset, hart)] = status_bit(model::ST_SKIPPED);
   }
   for (int index : before) world.wait_doorbell(index);
   const size_t sent = env.fabric().sent.size();
@@ -446,7 +437,6 @@ CHIP_TEST(chip_cluster_reset) {
   const int gen = world.remap(pages[4]);
   const int during = world.ring(peer_a, 0, world.every_hart(), {ChipWorld::addr_action(pages[4])}, {{pages[4], gen}});
   probe_on_complete(world, during);
-  allow_skip(during);
   env.run_until([&] { return !armed; }, 200, "release of the reset cluster");
   world.start_traffic(0.2, 1u << reset);
 
@@ -479,9 +469,9 @@ CHIP_TEST(chip_cluster_reset) {
 
 // A cluster leaves reset and fills a translation while its HELLO is held in
 // the fabric. A peer then remaps the page and rings a request that reaches the
-// cluster before the HELLO reaches the peer. Whether the peer counts the
-// cluster done or skipped, once the completion is written no hart of the
-// cluster may return the old frame.
+// cluster before the HELLO reaches the peer. The cluster must apply it, and
+// once the completion is written no hart of the cluster may return the old
+// frame.
 CHIP_TEST(chip_reset_race) {
   ChipWorld& world = ChipWorld::create(env);
   world.start();
@@ -512,9 +502,6 @@ CHIP_TEST(chip_reset_race) {
   // The peer's request reaches the cluster while its HELLO waits
   const int gen = world.remap(page);
   const int ring = world.ring(peer, 0, world.every_hart(), {ChipWorld::addr_action(page)}, {{page, gen}});
-  for (int hart = 0; hart < kHarts; ++hart) {
-    world.requests[ring].allowed[target_of(reset, hart)] = status_bit(model::ST_DONE) | status_bit(model::ST_SKIPPED);
-  }
   probe_on_complete(world, ring);
   const size_t seen = env.fabric().delivered.size();
   env.run_until([&] {
