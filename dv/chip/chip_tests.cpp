@@ -561,3 +561,44 @@ CHIP_TEST(chip_random) {
   world.wait_all(12000);
   world.drain();
 }
+
+// Two clusters reset with overlapping reset periods, so the HELLO of the first
+// is dropped by the second while it is in reset. The first greets again when
+// the second's HELLO arrives, and requests among all clusters then complete.
+CHIP_TEST(chip_double_reset) {
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.set_timeout(8000);
+  world.wait_links();
+
+  const int first = static_cast<int>((env.options.seed * 3 + 1) % kClusters);
+  const int second = (first + 1 + static_cast<int>(env.options.seed % 6)) % kClusters;
+  std::vector<uint64_t> pages;
+  for (int index = 0; index < 6; ++index) pages.push_back(world.track(index));
+  world.start_traffic(0.2);
+
+  // A request from a third cluster in flight across both resets
+  const int third = (second + 1) % kClusters == first ? (second + 2) % kClusters : (second + 1) % kClusters;
+  int gen = world.remap(pages[0]);
+  probe_on_complete(world, world.ring(third, 0, world.every_hart(), {ChipWorld::addr_action(pages[0])},
+                                      {{pages[0], gen}}));
+  env.run(env.random(20, 80));
+
+  world.stop_traffic(1u << first | 1u << second);
+  env.reset_cluster(first, 16);
+  env.run(10);
+  env.reset_cluster(second, 60);
+  env.run_until([&] { return env.live(first) && env.live(second); }, 200, "release of both clusters");
+  world.start_traffic(0.2, 1u << first | 1u << second);
+  world.wait_links(1u << first | 1u << second);
+
+  // Requests to and from both
+  const int from[3] = {first, second, third};
+  for (int index = 0; index < 3; ++index) {
+    gen = world.remap(pages[1 + index]);
+    probe_on_complete(world, world.ring(from[index], 1 % kHarts, world.every_hart(),
+                                        {ChipWorld::addr_action(pages[1 + index])}, {{pages[1 + index], gen}}));
+  }
+  world.wait_all();
+  world.drain();
+}

@@ -22,7 +22,9 @@ run_one() {
   if timeout 900 "$build/chip_h$harts/Vtb_chip" "+test=$test" "+seed=$seed" > "$log" 2>&1; then
     echo "PASS h$harts $test $seed$mark"
   else
-    echo "FAIL h$harts $test $seed$mark: $(grep -m1 -E '^FAIL|Error|Assertion' "$log" | cut -c1-200)"
+    local reason
+    reason=$(grep -m1 -E '^FAIL|Error|Assertion' "$log" || tail -1 "$log")
+    echo "FAIL h$harts $test $seed$mark: $(echo "$reason" | cut -c1-200)"
   fi
 }
 export -f run_one
