@@ -77,6 +77,21 @@ bool Fabric::credits_home() const {
   return true;
 }
 
+void Fabric::inject(int dest, int vc, const std::vector<Flit>& flits) {
+  const uint64_t id = next_message_++;
+  for (Flit flit : flits) {
+    flit.vc = vc;
+    flit.source = dest;
+    flit.dest = dest;
+    flit.type = static_cast<int>(flits.front().data & 0xF);
+    flit.message = id;
+    flit.epoch = epoch_[dest];
+    flit.dest_epoch = epoch_[dest];
+    flit.ready = env_.cycle();
+    queue_[dest][dest][vc].push_back(flit);
+  }
+}
+
 std::string Fabric::describe() const {
   std::string text;
   for (int cluster = 0; cluster < kClusters; ++cluster) {

@@ -100,6 +100,10 @@ class Fabric {
   // Flits waiting and credits left, for failure messages
   std::string describe() const;
 
+  // A message made up by a test, delivered to dest on vc like any other. Its
+  // flits travel in a queue of their own, so no real message is split.
+  void inject(int dest, int vc, const std::vector<Flit>& flits);
+
   void sample();
   void drive();
   void cluster_reset(int cluster);

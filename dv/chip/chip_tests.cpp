@@ -602,3 +602,131 @@ CHIP_TEST(chip_double_reset) {
   world.wait_all();
   world.drain();
 }
+
+// =============================================================================
+// Messages a receiver must drop
+// =============================================================================
+
+namespace {
+
+uint64_t head_flit(int type, int source, int dest) {
+  return uint64_t(type) | uint64_t(source) << 4 | uint64_t(dest) << 7;
+}
+
+uint64_t req_head(int source, int dest, int tracker, int seq, int count, uint32_t harts) {
+  return head_flit(kMsgReq, source, dest) | uint64_t(tracker) << 10 | uint64_t(seq) << 11 |
+         uint64_t(count) << 27 | uint64_t(harts) << 35;
+}
+
+// Head, then the action's two halves; tail on the last flit given
+std::vector<Flit> req_flits(uint64_t head, const model::Action& action, int flits) {
+  uint8_t bytes[16];
+  model::encode_action(action, bytes);
+  uint64_t words[2] = {0, 0};
+  for (int index = 0; index < 16; ++index) words[index / 8] |= uint64_t(bytes[index]) << (8 * (index % 8));
+  std::vector<Flit> out;
+  for (int index = 0; index < flits; ++index) {
+    Flit flit;
+    flit.data = index == 0 ? head : words[(index - 1) % 2];
+    flit.head = index == 0;
+    flit.tail = index == flits - 1;
+    out.push_back(flit);
+  }
+  return out;
+}
+
+}  // namespace
+
+// Made-up messages reach one cluster in the name of a peer. A well-formed REQ
+// is applied and acknowledged, and the peer, which holds no tracker for it,
+// logs the ACK as late. Every malformed message is dropped without an ACK: the
+// wrong destination or source, an unknown type, the wrong VC, a tail early or
+// late, an action count of 0, and a message cut by the next head, whose new
+// message is taken.
+CHIP_TEST(chip_bad_messages) {
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.set_timeout(8000);
+  world.wait_links();
+  world.start_traffic(0.2);
+
+  const int dest = static_cast<int>((env.options.seed * 3 + 5) % kClusters);
+  const int peer = (dest + 1 + static_cast<int>(env.options.seed % 7)) % kClusters;
+  const int other = (peer + 1) % kClusters == dest ? (peer + 2) % kClusters : (peer + 1) % kClusters;
+  const uint32_t harts = (1u << kHarts) - 1;
+  const model::Action action = ChipWorld::addr_action(world.static_pages[2]);
+
+  auto acks_for = [&](int seq) {
+    int count = 0;
+    for (const Message& message : env.fabric().sent) {
+      const uint64_t head = message.flits[0];
+      if (message.type == kMsgAck && message.source == dest && message.dest == peer && int(head >> 11 & 0xFFFF) == seq) {
+        for (int hart = 0; hart < 16; ++hart) {
+          const uint64_t status = head >> (27 + 2 * hart) & 3;
+          if (status != (hart < kHarts ? model::ST_DONE : model::ST_NONE)) {
+            env.fail(format("ACK 0x%016llx gives hart %d status %llu", (unsigned long long)head, hart,
+                            (unsigned long long)status));
+          }
+        }
+        ++count;
+      }
+    }
+    return count;
+  };
+
+  // A well-formed REQ
+  constexpr int kGood = 0x4321;
+  env.fabric().inject(dest, kVcReq, req_flits(req_head(peer, dest, 1, kGood, 1, harts), action, 3));
+  env.run_until([&] { return acks_for(kGood) > 0; }, 2000, "ACK of the made-up REQ");
+
+  // Malformed ones, then a cut message followed by a good REQ
+  constexpr int kBad = 0x5000;
+  constexpr int kAfterCut = 0x6000;
+  const std::vector<std::pair<int, std::vector<Flit>>> bad = {
+      {kVcReq, req_flits(req_head(peer, other, 0, kBad + 0, 1, harts), action, 3)},
+      {kVcReq, req_flits(req_head(dest, dest, 0, kBad + 1, 1, harts), action, 3)},
+      {kVcReq, req_flits(req_head(peer, dest, 0, kBad + 2, 1, harts) & ~uint64_t(0xF) | 7, action, 1)},
+      {kVcAck, req_flits(req_head(peer, dest, 0, kBad + 3, 1, harts), action, 3)},
+      {kVcReq, req_flits(req_head(peer, dest, 0, kBad + 4, 1, harts), action, 2)},
+      {kVcReq, req_flits(req_head(peer, dest, 0, kBad + 5, 1, harts), action, 4)},
+      {kVcReq, req_flits(req_head(peer, dest, 0, kBad + 6, 0, harts), action, 1)},
+  };
+  for (const auto& message : bad) {
+    env.fabric().inject(dest, message.first, message.second);
+    env.run(env.random(5, 40));
+  }
+  std::vector<Flit> cut = req_flits(req_head(peer, dest, 0, kBad + 7, 1, harts), action, 3);
+  cut.pop_back();
+  for (const Flit& flit : req_flits(req_head(peer, dest, 0, kAfterCut, 1, harts), action, 3)) cut.push_back(flit);
+  env.fabric().inject(dest, kVcReq, cut);
+  env.run_until([&] { return acks_for(kAfterCut) > 0; }, 2000, "ACK of the REQ after the cut message");
+  env.run(1000);
+
+  for (int index = 0; index < 8; ++index) {
+    if (acks_for(kBad + index)) env.fail(format("malformed message %d was acknowledged", index));
+  }
+  if (acks_for(kGood) != 1 || acks_for(kAfterCut) != 1) env.fail("a made-up REQ was acknowledged twice");
+
+  // The peer logs both ACKs as late: no tracker held
+  int late = 0;
+  for (uint64_t entry : world.read_errlog(peer)) {
+    const int seq = static_cast<int>(entry & 0xFFFF);
+    if (int(entry >> 60) != kErrLateAck || (seq != kGood && seq != kAfterCut) || (entry >> 17 & 7) != uint64_t(dest) ||
+        (entry >> 20 & 3) != kLateNoTracker) {
+      env.fail(format("cluster %d log entry 0x%016llx", peer, (unsigned long long)entry));
+    }
+    ++late;
+  }
+  if (late != 2) env.fail(format("%d late ACK entries in cluster %d, 2 expected", late, peer));
+
+  // The clusters still serve requests
+  std::vector<uint64_t> pages = {world.track(0), world.track(1)};
+  const int from[2] = {dest, peer};
+  for (int index = 0; index < 2; ++index) {
+    const int gen = world.remap(pages[index]);
+    probe_on_complete(world, world.ring(from[index], 0, world.every_hart(), {ChipWorld::addr_action(pages[index])},
+                                        {{pages[index], gen}}));
+  }
+  world.wait_all();
+  world.drain();
+}

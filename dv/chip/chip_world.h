@@ -45,6 +45,7 @@ constexpr uint32_t kIdValue       = 0x50544C42;
 // Error log kinds, and the late ACK reason of a timed-out request
 constexpr int kErrTimeout = 4;
 constexpr int kErrLateAck = 8;
+constexpr int kLateNoTracker = 1;
 constexpr int kLateTimedOut = 3;
 
 // Memory layout
