@@ -135,6 +135,7 @@ void Fabric::check_head(int source, const Flit& flit, Open& open) {
       vc = kVcAck;
       break;
     case kMsgHello:
+      vc = flit.vc;
       break;
     case kMsgHelloAck:
       vc = kVcAck;
@@ -142,7 +143,7 @@ void Fabric::check_head(int source, const Flit& flit, Open& open) {
     default:
       env_.fail_later(where + format("message type %d", type));
   }
-  if (flit.vc != vc) env_.fail_later(where + format("message type %d on VC %d", type, flit.vc));
+  if (flit.vc != vc && type != kMsgHello) env_.fail_later(where + format("message type %d on VC %d", type, flit.vc));
   if (data & ~defined) env_.fail_later(where + "bits outside the head fields set");
   if (type == kMsgAck) {
     for (int hart = 0; hart < 16; ++hart) {

@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <array>
 
 #include "chip_test.h"
 #include "chip_world.h"
@@ -62,9 +63,18 @@ CHIP_TEST(chip_hello) {
   world.start();
   world.wait_links();
   env.run(500);
+  std::array<std::array<uint32_t, kVcs>, kClusters> hello{};
   for (const Message& message : env.fabric().delivered) {
     if (message.type != kMsgHello && message.type != kMsgHelloAck) {
       env.fail(format("message type %d from %d to %d on an idle chip", message.type, message.source, message.dest));
+    }
+    if (message.type == kMsgHello) hello[message.source][message.vc] |= 1u << message.dest;
+  }
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int vc = 0; vc < kVcs; ++vc) {
+      if (hello[cluster][vc] != (0xFFu & ~(1u << cluster))) {
+        env.fail(format("cluster %d sent HELLO on VC %d to clusters 0x%02x only", cluster, vc, hello[cluster][vc]));
+      }
     }
   }
   if (!env.fabric().dropped.empty()) env.fail("a message was dropped with every cluster out of reset");
