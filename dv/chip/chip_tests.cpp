@@ -740,3 +740,45 @@ CHIP_TEST(chip_bad_messages) {
   world.wait_all();
   world.drain();
 }
+
+// =============================================================================
+// Offline harts in another cluster
+// =============================================================================
+
+// A hart taken offline in one cluster is reported skipped in the ACK of a
+// request from another cluster, and counted done again once it is back.
+CHIP_TEST(chip_offline) {
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.set_timeout(8000);
+  world.wait_links();
+
+  const int cluster = static_cast<int>((env.options.seed * 3 + 6) % kClusters);
+  const int initiator = (cluster + 1 + static_cast<int>(env.options.seed % 7)) % kClusters;
+  const int offline = kHarts - 1;
+  const uint32_t every = (1u << kHarts) - 1;
+  std::vector<uint64_t> pages = {world.track(0), world.track(1)};
+  world.drain();
+
+  if (world.apb_write(cluster, kRegOnline, every & ~(1u << offline)).error) env.fail("ONLINE write refused");
+  world.start_traffic(0.2, 0xFF & ~(1u << cluster));
+  int gen = world.remap(pages[0]);
+  const int skipped = world.ring(initiator, 0, world.every_hart(), {ChipWorld::addr_action(pages[0])},
+                                 {{pages[0], gen}});
+  world.requests[skipped].allowed[target_of(cluster, offline)] = status_bit(model::ST_SKIPPED);
+  world.wait_complete(skipped);
+
+  if (world.apb_write(cluster, kRegOnline, every).error) env.fail("ONLINE write refused");
+  env.run(200);
+  world.start_traffic(0.2);
+  gen = world.remap(pages[1]);
+  const int done = world.ring(initiator, 0, world.every_hart(), {ChipWorld::addr_action(pages[1])},
+                              {{pages[1], gen}});
+  probe_on_complete(world, done);
+  world.wait_complete(done);
+  world.drain();
+  for (int hart = 0; hart < kHarts; ++hart) {
+    for (uint64_t page : pages) world.probe(cluster, hart, page);
+  }
+  world.drain();
+}
