@@ -19,8 +19,8 @@ UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 UNIT_XFAIL := xc
 SEED      ?= 1
 
-.PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top spike mutants \
-        model coverage formal clean
+.PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top chip spike \
+        mutants model coverage formal clean
 
 all: lint elab test
 
@@ -95,7 +95,7 @@ netlist-test: $(NETLIST)
 # =============================================================================
 # Tests
 # =============================================================================
-test: unit refmodel top spike
+test: unit refmodel top chip spike
 
 unit: $(addprefix unit-,$(filter-out $(UNIT_XFAIL),$(UNIT_TESTS))) $(addprefix xfail-unit-,$(UNIT_XFAIL))
 
@@ -116,6 +116,9 @@ build-unit-%:
 
 top:
 	$(MAKE) -f $(PT_ROOT)/dv/tb/tb.mk run
+
+chip:
+	$(MAKE) -f $(PT_ROOT)/dv/chip/chip.mk run
 
 spike:
 	$(PT_ROOT)/dv/spike/run.sh
