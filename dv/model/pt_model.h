@@ -211,9 +211,12 @@ class PtModel {
   WalkResult walk(const HartCtx& ctx, const XlateReq& req) const;
 
   // A response is accepted when it equals the current answer, or the answer of
-  // older page tables that no completed shootdown has covered for this hart
+  // older page tables that no completed shootdown has covered for this hart.
+  // accept_stamp is stamp() when the request was accepted. An offline period
+  // clears the hart only for requests accepted after it ended, because a hart
+  // answers the requests it had accepted before it clears its TLBs.
   CheckResult check_response(unsigned hart, const HartCtx& ctx, const XlateReq& req,
-                             const XlateRsp& rsp) const;
+                             const XlateRsp& rsp, uint64_t accept_stamp = ~uint64_t{0}) const;
 
   // The A and D bits of a walk's updates are set in memory
   CheckResult check_updates(const std::vector<PteUpdate>& updates) const;
@@ -248,6 +251,7 @@ class PtModel {
   unsigned num_harts() const { return num_harts_; }
   unsigned cluster_id() const { return cluster_id_; }
   uint32_t online() const { return online_; }
+  uint64_t stamp() const { return stamp_; }
 
  private:
   // Old values of reverted PTEs, each with the diff it came from
@@ -279,8 +283,9 @@ class PtModel {
   };
 
   WalkResult walk_with(const HartCtx& ctx, const XlateReq& req, const Overlay* overlay) const;
-  bool stale_covered(unsigned hart, const WalkResult& stale, const WalkStep& step, size_t diff) const;
-  bool hart_flushed_after(unsigned hart, uint64_t stamp) const;
+  bool stale_covered(unsigned hart, const WalkResult& stale, const WalkStep& step, size_t diff,
+                     uint64_t accept_stamp) const;
+  bool hart_flushed_after(unsigned hart, uint64_t stamp, uint64_t accept_stamp) const;
   bool local_target(const Request& request, unsigned hart) const;
   bool any_local_target(const Request& request) const;
 

@@ -299,9 +299,9 @@ void PtModel::note_reset() {
   }
 }
 
-bool PtModel::hart_flushed_after(unsigned hart, uint64_t stamp) const {
+bool PtModel::hart_flushed_after(unsigned hart, uint64_t stamp, uint64_t accept_stamp) const {
   for (const OfflinePeriod& period : offline_periods_[hart]) {
-    if (period.offline_stamp > stamp) {
+    if (period.offline_stamp > stamp && period.online_stamp <= accept_stamp) {
       return true;
     }
   }
@@ -325,8 +325,8 @@ bool PtModel::any_local_target(const Request& request) const {
 // Responses
 // =============================================================================
 
-bool PtModel::stale_covered(unsigned hart, const WalkResult& stale,
-                            const WalkStep& step, size_t diff) const {
+bool PtModel::stale_covered(unsigned hart, const WalkResult& stale, const WalkStep& step, size_t diff,
+                            uint64_t accept_stamp) const {
   const Role role = role_of(step);
   const unsigned target = SD_CLUSTER_HARTS * cluster_id_ + hart;
 
@@ -352,7 +352,7 @@ bool PtModel::stale_covered(unsigned hart, const WalkResult& stale,
   };
 
   if (role == Role::Leaf) {
-    if (hart_flushed_after(hart, diffs_[diff].stamp)) {
+    if (hart_flushed_after(hart, diffs_[diff].stamp, accept_stamp)) {
       return true;
     }
     for (const Request& request : requests_) {
@@ -376,7 +376,7 @@ bool PtModel::stale_covered(unsigned hart, const WalkResult& stale,
     if (!covered) {
       continue;
     }
-    if (tlb_clear_by(cache_clear) || hart_flushed_after(hart, cache_clear.complete_stamp)) {
+    if (tlb_clear_by(cache_clear) || hart_flushed_after(hart, cache_clear.complete_stamp, accept_stamp)) {
       return true;
     }
     for (const Request& later : requests_) {
@@ -389,7 +389,7 @@ bool PtModel::stale_covered(unsigned hart, const WalkResult& stale,
 }
 
 CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const XlateReq& req,
-                                    const XlateRsp& rsp) const {
+                                    const XlateRsp& rsp, uint64_t accept_stamp) const {
   CheckResult result;
   const WalkResult current = walk(ctx, req);
   if (same_answer(current.rsp, rsp)) {
@@ -412,7 +412,7 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
           return false;
         }
         ++candidates;
-        return !stale_covered(hart, stale, read, entry->diff);
+        return !stale_covered(hart, stale, read, entry->diff, accept_stamp);
       }
     }
     return false;
@@ -445,6 +445,10 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
                    to_string(current.rsp) + ", seen " + to_string(rsp);
   if (candidates) {
     result.message += " (an older translation matches but a completed shootdown covered it)";
+  }
+  result.message += "; PTEs read:";
+  for (const WalkStep& step : current.steps) {
+    result.message += " " + hex(step.addr) + "=" + hex(step.value);
   }
   return result;
 }
