@@ -162,6 +162,7 @@ void CorePort::sample(Env& env) {
     record.req = present_;
     record.csr = env.csr[hart];
     record.accept_cycle = now;
+    record.event_stamp = env.event_stamp ? env.event_stamp() : 0;
     busy_[present_tag_] = true;
     ++accepted;
     if (env.options.verbose) {

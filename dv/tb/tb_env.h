@@ -82,6 +82,7 @@ struct Accepted {
   XlateReq req;
   HartCsr  csr;
   uint64_t accept_cycle = 0;
+  uint64_t event_stamp = 0;
 };
 
 // Checks one response; returns an empty string when it is acceptable
@@ -197,6 +198,9 @@ class Env {
 
   // Every response goes through this check
   XlateCheck check;
+
+  // Order of an accepted request among the checker's events, kept in its record
+  std::function<uint64_t()> event_stamp;
   uint64_t next_request_id = 1;
 
   // Clocking

@@ -40,6 +40,7 @@ World::World(Env& environment, int reset_cycles)
   env.check = [this](const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
     return check(record, rsp, cycle);
   };
+  env.event_stamp = [this] { return model ? model->stamp() : 0; };
 
   env.reset(reset_cycles);
 
@@ -101,7 +102,8 @@ std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t) 
   seen.tval2 = rsp.tval2;
   seen.implicit = rsp.implicit;
   ++responses_checked;
-  const model::CheckResult result = model->check_response(record.hart, ctx, to_model(record.req, record.tag), seen);
+  const model::CheckResult result =
+      model->check_response(record.hart, ctx, to_model(record.req, record.tag), seen, record.event_stamp);
   return result.ok ? "" : result.message;
 }
 
@@ -167,7 +169,17 @@ int World::outstanding_shootdowns() const {
 RingResult World::ring(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
                        uint64_t base, bool payload_error) {
   if (base == 0) base = alloc_payload();
+  return ring_page(initiator, targets, actions, base, payload_error, true);
+}
 
+RingResult World::ring_bell(int initiator, const model::TargetMask& targets,
+                            const std::vector<model::Action>& actions, uint64_t base) {
+  return ring_page(initiator, targets, actions, base, false, false);
+}
+
+RingResult World::ring_page(int initiator, const model::TargetMask& targets,
+                            const std::vector<model::Action>& actions, uint64_t base, bool payload_error,
+                            bool write_page) {
   // Payload and a cleared completion record
   model::write_payload(mem, base, actions);
   for (uint64_t offset = 128; offset < 176; offset += 8) mem.write64(base + offset, 0);
@@ -189,11 +201,13 @@ RingResult World::ring(int initiator, const model::TargetMask& targets, const st
     if (result.error) env.fail(format("command page write to 0x%x refused", addr));
     if (result.wait_states != 2) env.fail(format("command page write took %d wait states, expected 2", result.wait_states));
   };
-  checked(cmd_reg(initiator, kCmdPayloadLo), static_cast<uint32_t>(base & 0xFFFFFF00u));
-  checked(cmd_reg(initiator, kCmdPayloadHi), static_cast<uint32_t>(base >> 32));
-  for (int word = 0; word < 4; ++word) {
-    const uint64_t half = targets[word / 2];
-    checked(cmd_reg(initiator, kCmdTarget0 + 4 * word), static_cast<uint32_t>(half >> (32 * (word % 2))));
+  if (write_page) {
+    checked(cmd_reg(initiator, kCmdPayloadLo), static_cast<uint32_t>(base & 0xFFFFFF00u));
+    checked(cmd_reg(initiator, kCmdPayloadHi), static_cast<uint32_t>(base >> 32));
+    for (int word = 0; word < 4; ++word) {
+      const uint64_t half = targets[word / 2];
+      checked(cmd_reg(initiator, kCmdTarget0 + 4 * word), static_cast<uint32_t>(half >> (32 * (word % 2))));
+    }
   }
   const ApbResult bell = apb.write(cmd_reg(initiator, kCmdDoorbell), static_cast<uint32_t>(actions.size()));
 
@@ -239,6 +253,18 @@ void World::wait_all_complete(uint64_t limit) {
   env.run_until([&] { return outstanding_shootdowns() == 0; }, limit, "shootdown completions");
 }
 
+void World::note_reset() {
+  for (Shootdown& shootdown : shootdowns) {
+    if (shootdown.completed && shootdown.freed) continue;
+    shootdown.abandoned = true;
+    shootdown.completed = true;
+    shootdown.freed = true;
+  }
+  sd_writes_.clear();
+  model->note_reset();
+  online_mask = all_harts_mask();
+}
+
 void World::set_online(uint32_t mask) {
   const ApbResult result = env.apb().write(kRegOnline, mask);
   if (result.error) env.fail("ONLINE write refused");
@@ -263,7 +289,17 @@ void World::on_read_done(const ReadEvent& event) {
 }
 
 void World::on_write(const WriteEvent& event) {
-  if (event.atop != 0) return;
+  // An A/D update that landed is a table change, so a walk that read the PTE before it may still answer
+  if (event.atop != 0) {
+    uint64_t compare = 0;
+    uint64_t swap = 0;
+    std::memcpy(&compare, event.data.data(), 8);
+    std::memcpy(&swap, event.data.data() + 8, 8);
+    if (event.resp == kRespOkay && compare != swap && mem.read64(event.addr) == swap) {
+      model->note_table_change({model::PteWrite{event.addr, compare, swap}});
+    }
+    return;
+  }
 
   for (Shootdown& shootdown : shootdowns) {
     if (shootdown.completed) continue;

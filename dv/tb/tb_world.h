@@ -72,6 +72,7 @@ struct Shootdown {
   int      status_resp = 0;
   int      completion_resp = 0;
   bool     freed = false;
+  bool     abandoned = false;
   std::vector<uint8_t> status_bytes;
 };
 
@@ -118,6 +119,10 @@ class World {
   uint64_t alloc_payload();
   RingResult ring(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
                   uint64_t base = 0, bool payload_error = false);
+
+  // Doorbell alone, for a command page that already holds base and targets
+  RingResult ring_bell(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
+                       uint64_t base);
   void wait_complete(int index, uint64_t limit = 50000);
   void wait_all_complete(uint64_t limit = 40000);
   int outstanding_shootdowns() const;
@@ -125,6 +130,9 @@ class World {
   static model::TargetMask local_targets(uint32_t harts);
   static model::Action addr_action(uint64_t va, unsigned pages, bool use_asid = false, uint16_t asid = 0);
   static model::Action asid_action(uint16_t asid, bool scope_vs = false, uint16_t vmid = 0);
+
+  // Reset of the block: requests in flight are abandoned and the model starts again
+  void note_reset();
 
   // Registers
   void set_online(uint32_t mask);
@@ -134,6 +142,8 @@ class World {
   static model::XlateReq to_model(const XlateReq& req, int tag);
 
  private:
+  RingResult ring_page(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
+                       uint64_t base, bool payload_error, bool write_page);
   void on_write(const WriteEvent& event);
   void on_read_done(const ReadEvent& event);
 
