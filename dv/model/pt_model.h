@@ -237,7 +237,9 @@ class PtModel {
   // ---------------------------------------------------------------------------
   // Shootdown
   // ---------------------------------------------------------------------------
-  int note_doorbell(const SdRequest& request);
+  // Harts in returning_mask had their ONLINE bit set again but may still be
+  // going offline, so they may be done or skipped
+  int note_doorbell(const SdRequest& request, uint32_t returning_mask = 0);
   uint16_t sequence(int request) const;
   SdExpect expect(int request) const;
 
@@ -277,6 +279,7 @@ class PtModel {
     uint64_t issue_stamp = 0;
     size_t   diff_count = 0;
     uint32_t online_at_doorbell = 0;
+    uint32_t returning_at_doorbell = 0;
     bool     completed = false;
     uint64_t complete_stamp = 0;
     std::array<uint8_t, SD_TARGETS> status{};

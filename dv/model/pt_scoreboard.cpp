@@ -471,7 +471,7 @@ CheckResult PtModel::check_updates(const std::vector<PteUpdate>& updates) const 
 // Shootdown requests
 // =============================================================================
 
-int PtModel::note_doorbell(const SdRequest& request) {
+int PtModel::note_doorbell(const SdRequest& request, uint32_t returning_mask) {
   Request entry;
   entry.request = request;
   entry.seq = next_seq_;
@@ -479,6 +479,7 @@ int PtModel::note_doorbell(const SdRequest& request) {
   entry.issue_stamp = ++stamp_;
   entry.diff_count = diffs_.size();
   entry.online_at_doorbell = online_;
+  entry.returning_at_doorbell = returning_mask;
   if (request.payload_error) {
     Action all;
     all.kind = static_cast<uint8_t>(SdKind::All);
@@ -583,7 +584,7 @@ CheckResult check_completion(const SdExpect& expected, const uint8_t status[32],
 
 SdExpect PtModel::expect(int request_id) const {
   const Request& request = requests_.at(request_id);
-  uint32_t changed = 0;
+  uint32_t changed = request.returning_at_doorbell;
   for (unsigned hart = 0; hart < num_harts_; ++hart) {
     if (online_change_stamp_[hart] > request.issue_stamp) {
       changed |= uint32_t{1} << hart;

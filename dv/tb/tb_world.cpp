@@ -218,7 +218,10 @@ RingResult World::ring_page(int initiator, const model::TargetMask& targets,
   if (result.accepted) {
     if (refusal != 0) env.fail(format("doorbell accepted, expected refusal with reason %u", unsigned(refusal)));
     Shootdown shootdown;
-    shootdown.model_id = model->note_doorbell(request);
+    for (int hart = 0; hart < kNumHarts; ++hart) {
+      if ((returning_ >> hart & 1) && accepted_by(hart) > accepted_at_return_[hart]) returning_ &= ~(1u << hart);
+    }
+    shootdown.model_id = model->note_doorbell(request, returning_);
     shootdown.seq = model->sequence(shootdown.model_id);
     shootdown.initiator = initiator;
     shootdown.base = base;
@@ -261,13 +264,29 @@ void World::note_reset() {
     shootdown.freed = true;
   }
   sd_writes_.clear();
+  returning_ = 0;
   model->note_reset();
   online_mask = all_harts_mask();
+}
+
+uint64_t World::accepted_by(int hart) const {
+  return env.core(hart, kItlb).accepted + env.core(hart, kDtlb).accepted;
 }
 
 void World::set_online(uint32_t mask) {
   const ApbResult result = env.apb().write(kRegOnline, mask);
   if (result.error) env.fail("ONLINE write refused");
+
+  // A hart is back for certain once its ports have opened again
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    const uint32_t bit = 1u << hart;
+    if ((mask & bit) && !(online_mask & bit)) {
+      returning_ |= bit;
+      accepted_at_return_[hart] = accepted_by(hart);
+    } else if (!(mask & bit)) {
+      returning_ &= ~bit;
+    }
+  }
   online_mask = mask;
   model->note_online(mask);
 }

@@ -147,6 +147,11 @@ class World {
   void on_write(const WriteEvent& event);
   void on_read_done(const ReadEvent& event);
 
+  // Harts set online again that have not accepted a request since, with their counts at that write
+  uint32_t returning_ = 0;
+  uint64_t accepted_at_return_[kNumHarts] = {};
+  uint64_t accepted_by(int hart) const;
+
   // Shootdown index of each write on ID 8 awaiting its response, -1 for a status vector
   std::deque<int> sd_writes_;
 };
