@@ -4,6 +4,7 @@
 
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 
@@ -91,6 +92,14 @@ int CorePort::inflight() const {
   int count = 0;
   for (bool busy : busy_) count += busy;
   return count;
+}
+
+uint64_t CorePort::oldest_accept() const {
+  uint64_t oldest = ~uint64_t{0};
+  for (int tag = 0; tag < kTags; ++tag) {
+    if (busy_[tag]) oldest = std::min(oldest, record_[tag].accept_cycle);
+  }
+  return oldest;
 }
 
 void CorePort::abandon() {

@@ -132,6 +132,7 @@ class CorePort {
   std::function<void(const Accepted&, const XlateRsp&, uint64_t)> on_response;
 
   int  inflight() const;
+  uint64_t oldest_accept() const;
   bool idle() const {
     return inflight() == 0 && !presenting_ && queue_.empty() && (!source || source.exhausted);
   }
