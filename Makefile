@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 SEED      ?= 1
 
-.PHONY: all lint elab synth test unit refmodel top spike mutants model clean
+.PHONY: all lint elab synth test unit refmodel top spike mutants model random-long clean
 
 all: lint elab test
 
@@ -74,6 +74,13 @@ refmodel:
 	mkdir -p $(BUILD)/refmodel
 	g++ -std=c++17 -O2 -Wall -Wextra $(PT_ROOT)/dv/model/*.cpp -o $(BUILD)/refmodel/selftest
 	$(BUILD)/refmodel/selftest
+
+# =============================================================================
+# Long random runs, outside CI
+# =============================================================================
+random-long:
+	$(MAKE) -f $(PT_ROOT)/dv/tb/tb.mk build
+	$(PT_ROOT)/dv/tb/regress.sh $(PT_ROOT)/dv/tests/cases/random_long.txt $(BUILD) 2
 
 # =============================================================================
 # Mutants of the units whose own tests pass
