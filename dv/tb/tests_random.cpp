@@ -730,8 +730,7 @@ void RandomRun::reset_in_flight() {
                 5000, "payload read before the reset");
   env.run(env.random(0, 12));
   const int in_flight = world.outstanding_shootdowns();
-  env.note(format("reset with %d requests and %llu AXI reads in flight", in_flight,
-                  (unsigned long long)(env.axi().reads_total)));
+  env.note(format("reset with %d requests in flight", in_flight));
 
   env.assert_reset(true);
   world.note_reset();
