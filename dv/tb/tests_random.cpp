@@ -1120,10 +1120,13 @@ TB_TEST(wc_partition) {
 }
 
 // =============================================================================
-// One ASID request at a time under traffic with long walks
+// Misses under sustained traffic with long walks
 // =============================================================================
 
-TB_TEST(sd_asid_stream) {
+namespace {
+
+// Full-rate traffic over 256 pages with long walks, and ASID requests one at a time
+void long_walks(Env& env, int rounds) {
   World& world = World::create(env);
   const int space = world.builder.new_space(Mode::Sv48);
   std::vector<uint64_t> pages;
@@ -1150,7 +1153,8 @@ TB_TEST(sd_asid_stream) {
     if (env.cycle() % 256 == 0) check_ages(env);
   });
   const uint32_t all = world.all_harts_mask();
-  for (int round = 0; round < 16; ++round) {
+  if (rounds == 0) env.run(20000);
+  for (int round = 0; round < rounds; ++round) {
     env.run(env.random(200, 1200));
     const int page = static_cast<int>(env.random(0, pages.size() - 1));
     world.builder.map(space, pages[page], 0xA000'0000 + (uint64_t(round) << 12), 0, model::PTE_LEAF_RWX);
@@ -1165,3 +1169,9 @@ TB_TEST(sd_asid_stream) {
   }
   world.drain();
 }
+
+}  // namespace
+
+TB_TEST(sd_asid_stream) { long_walks(env, 16); }
+
+TB_TEST(miss_starvation) { long_walks(env, 0); }
