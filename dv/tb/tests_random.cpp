@@ -72,7 +72,6 @@ struct Knobs {
 struct Tally {
   uint64_t requests = 0;
   uint64_t actions = 0;
-  uint64_t table_changes = 0;
   uint64_t offline = 0;
   uint64_t context = 0;
   uint64_t partition = 0;
@@ -81,8 +80,13 @@ struct Tally {
   int      most_in_flight = 0;
 };
 
-// A request left unanswered this long while its hart keeps answering others is starved
-constexpr uint64_t kMaxAge = 12000;
+// A request left unanswered this long while its hart keeps answering others is
+// starved. Every port can hold 8 misses and the walker serves 8 at a time, so
+// the limit grows with the harts that share it.
+constexpr uint64_t kMaxAge = 3000 * kNumHarts;
+
+// Answering every miss once traffic stops
+constexpr uint64_t kDrainLimit = 15000 * kNumHarts;
 
 void check_ages(Env& env) {
   for (int hart = 0; hart < kNumHarts; ++hart) {
@@ -110,13 +114,13 @@ class RandomRun {
   Tally  tally;
   bool   hyp = false;
 
-  std::vector<Space> spaces;          // first-stage spaces, V=0 first
-  std::vector<int>   plain;           // V=0 spaces
+  std::vector<Space> spaces;          // V=0 and VS-stage spaces
+  std::vector<int>   plain;           // indices of the V=0 spaces
   std::vector<Guest> guests;
 
-  int cur_plain[kNumHarts] = {};
-  int cur_guest[kNumHarts] = {};
-  int cur_vs[kNumHarts] = {};
+  int current_plain[kNumHarts] = {};
+  int current_guest[kNumHarts] = {};
+  int current_vs[kNumHarts] = {};
   uint64_t back_online[kNumHarts] = {};
   int since_everything = 0;
 
@@ -263,11 +267,11 @@ void RandomRun::add_guest(Mode mode, uint16_t vmid, const std::vector<std::pair<
 
 void RandomRun::point(int hart) {
   HartCsr& csr = env.csr[hart];
-  const Space& space = spaces[plain[cur_plain[hart]]];
+  const Space& space = spaces[plain[current_plain[hart]]];
   csr.satp = world.builder.satp(space.id, space.asid);
   if (!hyp) return;
-  const Guest& guest = guests[cur_guest[hart]];
-  const Space& vs = spaces[guest.vs[cur_vs[hart]]];
+  const Guest& guest = guests[current_guest[hart]];
+  const Space& vs = spaces[guest.vs[current_vs[hart]]];
   csr.hgatp = world.builder.hgatp(guest.g_space, guest.vmid);
   csr.vsatp = world.builder.satp(vs.id, vs.asid);
 }
@@ -290,10 +294,10 @@ void RandomRun::build() {
   world.builder.take_journal();
 
   for (int hart = 0; hart < kNumHarts; ++hart) {
-    cur_plain[hart] = static_cast<int>(env.random(0, plain.size() - 1));
+    current_plain[hart] = static_cast<int>(env.random(0, plain.size() - 1));
     if (hyp) {
-      cur_guest[hart] = static_cast<int>(env.random(0, guests.size() - 1));
-      cur_vs[hart] = static_cast<int>(env.random(0, guests[cur_guest[hart]].vs.size() - 1));
+      current_guest[hart] = static_cast<int>(env.random(0, guests.size() - 1));
+      current_vs[hart] = static_cast<int>(env.random(0, guests[current_guest[hart]].vs.size() - 1));
     }
     point(hart);
     HartCsr& csr = env.csr[hart];
@@ -315,16 +319,18 @@ XlateReq RandomRun::draw(int hart, int port) {
   req.access = port == kItlb ? kFetch : (env.chance(0.3) ? kStore : kLoad);
   req.virt = hyp && env.chance(0.4);
   const Space& space =
-      req.virt ? spaces[guests[cur_guest[hart]].vs[cur_vs[hart]]] : spaces[plain[cur_plain[hart]]];
+      req.virt ? spaces[guests[current_guest[hart]].vs[current_vs[hart]]] : spaces[plain[current_plain[hart]]];
 
   // A few addresses that are unmapped or not sign extended
   if (env.chance(0.03)) {
     req.va = env.chance(0.5) ? 0x2000'0000 + env.random(0, 255) * kPageBytes : 0x8000'0000'0000'1000ull;
     return req;
   }
-  // Mostly a few pages of each hart's own, so that hits are common
+  // Mostly a few pages of each hart's own, so that hits are common. The misses
+  // of all harts share one walker, so each hart misses less as harts are added.
   const size_t count = space.leaves.size();
-  const size_t index = env.chance(0.85) ? (size_t(hart) * 7 + env.random(0, 11)) % count : env.random(0, count - 1);
+  const bool hot = env.chance(1.0 - 0.6 / kNumHarts);
+  const size_t index = hot ? (size_t(hart) * 7 + env.random(0, 11)) % count : env.random(0, count - 1);
   const Leaf& leaf = space.leaves[index];
   const uint64_t pages = std::min<uint64_t>(level_size(leaf.level) / kPageBytes, 64);
   req.va = leaf.va + env.random(0, pages - 1) * kPageBytes + env.random(0, 511) * 8;
@@ -587,7 +593,6 @@ void RandomRun::shootdown() {
     since_everything = 0;
   }
   world.commit_tables();
-  ++tally.table_changes;
 
   const RingResult ring = world.ring(initiator, World::local_targets(targets), actions);
   if (!ring.accepted) env.fail(format("doorbell of hart %d refused", initiator));
@@ -618,7 +623,7 @@ void RandomRun::switch_context() {
   switch (env.random(0, hyp ? 4 : 2)) {
     case 0:
     case 1:
-      cur_plain[hart] = static_cast<int>(env.random(0, plain.size() - 1));
+      current_plain[hart] = static_cast<int>(env.random(0, plain.size() - 1));
       break;
     case 2:
       env.csr[hart].sum = env.chance(0.5);
@@ -626,11 +631,11 @@ void RandomRun::switch_context() {
       env.csr[hart].adue = env.chance(0.5);
       break;
     case 3:
-      cur_guest[hart] = static_cast<int>(env.random(0, guests.size() - 1));
-      cur_vs[hart] = 0;
+      current_guest[hart] = static_cast<int>(env.random(0, guests.size() - 1));
+      current_vs[hart] = 0;
       [[fallthrough]];
     default:
-      cur_vs[hart] = static_cast<int>(env.random(0, guests[cur_guest[hart]].vs.size() - 1));
+      current_vs[hart] = static_cast<int>(env.random(0, guests[current_guest[hart]].vs.size() - 1));
       env.csr[hart].vsum = env.chance(0.5);
       env.csr[hart].hadue = env.chance(0.5);
   }
@@ -823,33 +828,35 @@ void RandomRun::run() {
 void RandomRun::finish() {
   world.set_online(world.all_harts_mask());
   stop_traffic();
-  world.drain(60000);
+  world.drain(kDrainLimit);
   env.axi().slow.clear();
-  world.wait_all_complete(60000);
+  world.wait_all_complete(kDrainLimit);
 
+  // Each hart's own pages, mostly cached, before and after a final ALL
+  auto probe = [&] {
+    for (int hart = 0; hart < kNumHarts; ++hart) {
+      for (int index = 0; index < 12; ++index) {
+        const Space& space = spaces[plain[current_plain[hart]]];
+        XlateReq req;
+        req.va = space.leaves[(size_t(hart) * 7 + index) % space.leaves.size()].va + 0x18;
+        req.access = kLoad;
+        env.core(hart, kDtlb).push(req);
+        req.access = kFetch;
+        env.core(hart, kItlb).push(req);
+        if (!hyp) continue;
+        const Space& vs = spaces[guests[current_guest[hart]].vs[current_vs[hart]]];
+        req.va = vs.leaves[(size_t(hart) * 7 + index) % vs.leaves.size()].va + 0x18;
+        req.virt = true;
+        req.access = kLoad;
+        env.core(hart, kDtlb).push(req);
+      }
+    }
+    world.drain(kDrainLimit);
+  };
+  probe();
   const RingResult ring = world.ring(0, World::local_targets(world.all_harts_mask()), {everything()});
   world.wait_complete(ring.index);
-  for (int hart = 0; hart < kNumHarts; ++hart) {
-    const Space& space = spaces[plain[cur_plain[hart]]];
-    for (const Leaf& leaf : space.leaves) {
-      XlateReq req;
-      req.va = leaf.va + 0x18;
-      req.access = kLoad;
-      env.core(hart, kDtlb).push(req);
-      req.access = kFetch;
-      env.core(hart, kItlb).push(req);
-    }
-    if (!hyp) continue;
-    const Space& vs = spaces[guests[cur_guest[hart]].vs[cur_vs[hart]]];
-    for (const Leaf& leaf : vs.leaves) {
-      XlateReq req;
-      req.va = leaf.va + 0x18;
-      req.virt = true;
-      req.access = kLoad;
-      env.core(hart, kDtlb).push(req);
-    }
-  }
-  world.drain(60000);
+  probe();
 
   env.note(format("%llu requests of %llu actions, most %d in flight, %llu payload base moves, %llu offline "
                   "transitions, %llu context switches, %llu partition writes, %llu resets, %llu responses checked",
@@ -893,6 +900,7 @@ TB_TEST(random_serial_long) { random_run(env, Knobs{200000, 1, 2, kEveryEvent});
 
 TB_TEST(sd_multi_action_pair) {
   World& world = World::create(env);
+  env.watchdog = env.cycle() + 400000;
   const int space = world.builder.new_space(Mode::Sv39);
   std::vector<uint64_t> pages;
   for (int page = 0; page < 64; ++page) {
@@ -930,14 +938,14 @@ TB_TEST(sd_multi_action_pair) {
     world.commit_tables();
     const RingResult a = world.ring(round % kNumHarts, World::local_targets(all), first);
     const RingResult b = world.ring((round + 1) % kNumHarts, World::local_targets(all), second);
-    world.wait_complete(a.index, 20000);
-    world.wait_complete(b.index, 20000);
+    world.wait_complete(a.index, kMaxAge + 8000);
+    world.wait_complete(b.index, kMaxAge + 8000);
   }
   for (int hart = 0; hart < kNumHarts; ++hart) {
     env.core(hart, kItlb).source = nullptr;
     env.core(hart, kDtlb).source = nullptr;
   }
-  world.drain();
+  world.drain(kDrainLimit);
 }
 
 // =============================================================================
@@ -1054,16 +1062,17 @@ TB_TEST(sd_gstage_combined) {
 
 TB_TEST(wc_partition) {
   World& world = World::create(env);
+  env.watchdog = env.cycle() + 400000;
   RandomRun run(world, Knobs{});
   run.build();
   env.axi().cfg.latency_min = 10;
   env.axi().cfg.latency_max = 40;
   run.start_traffic();
 
-  // Walks in flight without saturating the walker, which starves misses (see sd_asid_stream)
+  // Walks in flight without saturating the walker, which starves misses (see miss_starvation)
   for (int hart = 0; hart < kNumHarts; ++hart) {
-    env.core(hart, kItlb).rate = 0.2;
-    env.core(hart, kDtlb).rate = 0.2;
+    env.core(hart, kItlb).rate = 0.8 / kNumHarts;
+    env.core(hart, kDtlb).rate = 0.8 / kNumHarts;
   }
 
   // PTE reads outstanding, by walk slot
@@ -1083,7 +1092,7 @@ TB_TEST(wc_partition) {
     const RingResult ring = world.ring(static_cast<int>(env.random(0, kNumHarts - 1)), World::local_targets(all),
                                        actions);
     if (!ring.accepted) env.fail("doorbell refused");
-    world.wait_complete(ring.index, 20000);
+    world.wait_complete(ring.index, kMaxAge + 8000);
   };
 
   env.monitors.push_back([&env] {
@@ -1128,6 +1137,7 @@ namespace {
 // Full-rate traffic over 256 pages with long walks, and ASID requests one at a time
 void long_walks(Env& env, int rounds) {
   World& world = World::create(env);
+  env.watchdog = env.cycle() + 400000;
   const int space = world.builder.new_space(Mode::Sv48);
   std::vector<uint64_t> pages;
   for (int page = 0; page < 256; ++page) {
@@ -1153,21 +1163,21 @@ void long_walks(Env& env, int rounds) {
     if (env.cycle() % 256 == 0) check_ages(env);
   });
   const uint32_t all = world.all_harts_mask();
-  if (rounds == 0) env.run(20000);
+  if (rounds == 0) env.run(kMaxAge + 8000);
   for (int round = 0; round < rounds; ++round) {
     env.run(env.random(200, 1200));
     const int page = static_cast<int>(env.random(0, pages.size() - 1));
     world.builder.map(space, pages[page], 0xA000'0000 + (uint64_t(round) << 12), 0, model::PTE_LEAF_RWX);
     world.commit_tables();
     const RingResult ring = world.ring(round % kNumHarts, World::local_targets(all), {World::asid_action(1)});
-    world.wait_complete(ring.index, 20000);
+    world.wait_complete(ring.index, kMaxAge + 8000);
   }
   env.monitors.clear();
   for (int hart = 0; hart < kNumHarts; ++hart) {
     env.core(hart, kItlb).source = nullptr;
     env.core(hart, kDtlb).source = nullptr;
   }
-  world.drain();
+  world.drain(kDrainLimit);
 }
 
 }  // namespace
