@@ -51,7 +51,13 @@ module pt_l2tlb
 
     // Error log
     output logic    err_valid_o,
-    output pt_err_t err_o
+    output pt_err_t err_o,
+
+    // Events
+    output logic            miss_event_o,
+    output logic            merge_event_o,
+    output logic            stale_event_o,
+    output pt_purge_count_t purge_count_o
 );
 
   // ===========================================================================
@@ -137,6 +143,7 @@ module pt_l2tlb
   logic                             s4_stale;
   logic                             s4_write;
   logic           [   ALL_WAYS-1:0] s4_clear;
+  logic                             s4_join;
   logic           [  L1_MISSES-1:0] fill_iwait;
   logic           [  L1_MISSES-1:0] fill_dwait;
   pt_access_e     [  L1_MISSES-1:0] iwait_access;
@@ -498,8 +505,10 @@ module pt_l2tlb
   assign s4_hit_one    = s4_hit_q != '0 && (s4_hit_q & (s4_hit_q - 1'b1)) == '0;
 
   // A must-walk miss is never answered from the array. Two hits are both
-  // invalidated and the lookup walks.
-  assign s4_answer_hit = s4_lookup && s4_hit_one && !s4_op.miss.must_walk;
+  // invalidated and the lookup walks. A parity error anywhere in the sets read
+  // also makes the lookup walk, because the failing way may have been the
+  // true hit.
+  assign s4_answer_hit = s4_lookup && s4_hit_one && !s4_op.miss.must_walk && s4_perr_q == '0;
   assign s4_to_mshr    = s4_lookup && !s4_answer_hit;
   assign s4_write      = s4_fill && s4_op.writes && !s4_stale;
 
@@ -521,6 +530,7 @@ module pt_l2tlb
       .miss_valid_i  (s4_to_mshr),
       .miss_port_d_i (s4_op.port_d),
       .miss_i        (s4_op.miss),
+      .miss_join_o   (s4_join),
       .fill_valid_i  (s4_fill),
       .fill_id_i     (s4_op.mshr),
       .fill_iwait_o  (fill_iwait),
@@ -649,43 +659,111 @@ module pt_l2tlb
   assign drained_o = !s2_to_s4_request && !ianswer_pending && !danswer_pending;
   assign busy_o = mshr_busy || s2_to_s4_any || ianswer_pending || danswer_pending;
 
-  // Error detail: [0] superpage array, [15:8] set, [19:16] way in its array
-  localparam int unsigned ERR_SET_LSB = 8;
-  localparam int unsigned ERR_WAY_LSB = 16;
+  // Error detail: [0] superpage array, [15:8] set, [19:16] way in its array.
+  // A multiple hit adds the second hit at bit 32.
+  localparam int unsigned ERR_SET_LSB    = 8;
+  localparam int unsigned ERR_WAY_LSB    = 16;
+  localparam int unsigned ERR_SECOND_LSB = 32;
+
+  function automatic logic [ERR_WAY_LSB+3:0] way_detail(input logic [ALL_WAY_W-1:0] way);
+    logic [ERR_WAY_LSB+3:0] detail;
+    logic                   sp;
+    sp                                = way >= ALL_WAY_W'(SP_BASE);
+    detail                            = '0;
+    detail[0]                         = sp;
+    detail[ERR_SET_LSB+:SET_W]        = !sp ? s4_op.set
+                                      : way == ALL_WAY_W'(BIG_INDEX) ? SET_W'(s4_op.big_set)
+                                      : SET_W'(s4_op.mid_set);
+    detail[ERR_WAY_LSB+:ALL_WAY_W]    = sp ? way - ALL_WAY_W'(SP_BASE) : way;
+    return detail;
+  endfunction
 
   logic                    err_valid_q;
   pt_err_t                 err_q;
-  logic    [ALL_WAY_W-1:0] perr_way;
-  logic                    perr_sp;
-  logic    [    SET_W-1:0] perr_set;
-  logic    [ALL_WAY_W-1:0] perr_array_way;
+  logic                    err_parity;
+  logic                    err_multi;
+  logic    [ALL_WAY_W-1:0] multi_first;
+  logic    [ALL_WAY_W-1:0] multi_second;
 
-  assign perr_way = first_way(s4_perr_q);
-  assign perr_sp = perr_way >= ALL_WAY_W'(SP_BASE);
-  assign perr_set       = !perr_sp ? s4_op.set
-                        : perr_way == ALL_WAY_W'(BIG_INDEX) ? SET_W'(s4_op.big_set)
-                        : SET_W'(s4_op.mid_set);
-  assign perr_array_way = perr_sp ? perr_way - ALL_WAY_W'(SP_BASE) : perr_way;
+  assign err_parity   = s4_op.kind != OP_NONE && s4_perr_q != '0;
+  assign err_multi    = s4_lookup && s4_hit_q != '0 && !s4_hit_one;
+  assign multi_first  = first_way(s4_hit_q);
+  assign multi_second = first_way(s4_hit_q & ~(ALL_WAYS'(1) << multi_first));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
       err_q       <= '0;
     end else begin
-      err_valid_q <= s4_op.kind != OP_NONE && s4_perr_q != '0;
-      if (s4_op.kind != OP_NONE && s4_perr_q != '0) begin
-        err_q.kind                         <= ERR_L2_PARITY;
-        err_q.hart                         <= '0;
-        err_q.info                         <= '0;
-        err_q.info[0]                      <= perr_sp;
-        err_q.info[ERR_SET_LSB+:SET_W]     <= perr_set;
-        err_q.info[ERR_WAY_LSB+:ALL_WAY_W] <= perr_array_way;
+      err_valid_q <= err_parity || err_multi;
+      if (err_parity) begin
+        err_q.kind <= ERR_L2_PARITY;
+        err_q.hart <= '0;
+        err_q.info <= 56'(way_detail(first_way(s4_perr_q)));
+      end else if (err_multi) begin
+        err_q.kind                              <= ERR_L2_MULTIHIT;
+        err_q.hart                              <= '0;
+        err_q.info                              <= 56'(way_detail(multi_first));
+        err_q.info[ERR_SECOND_LSB+:ERR_WAY_LSB+4] <= way_detail(multi_second);
       end
     end
   end
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  logic miss_event_q;
+  logic merge_event_q;
+  logic stale_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_event_q  <= 1'b0;
+      merge_event_q <= 1'b0;
+      stale_event_q <= 1'b0;
+    end else begin
+      miss_event_q  <= s4_to_mshr;
+      merge_event_q <= s4_join;
+      stale_event_q <= s4_fill && s4_stale;
+    end
+  end
+
+  assign miss_event_o  = miss_event_q;
+  assign merge_event_o = merge_event_q;
+  assign stale_event_o = stale_event_q;
+
+  // Entries removed by actions, probes and wide clears alike
+  pt_l2tlb_census u_census (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .s3_set_i          (s3_op.set),
+      .s3_mid_set_i      (s3_op.mid_set),
+      .s3_big_set_i      (s3_op.big_set),
+      .s3_valid_i        (s3_valid),
+      .s3_entry_i        (s3_entry),
+      .s4_set_i          (s4_op.set),
+      .s4_mid_set_i      (s4_op.mid_set),
+      .s4_big_set_i      (s4_op.big_set),
+      .s4_clear_i        (s4_clear),
+      .s4_write_i        (s4_write),
+      .s4_write_way_i    (s4_write_way_q),
+      .s4_write_entry_i  (s4_write_q),
+      .s4_purge_i        (s4_op.kind inside {OP_PROBE, OP_SWEEP}),
+      .s4_probe_i        (s4_op.kind == OP_PROBE),
+      .flush_i           (flush_i),
+      .all_clear_i       (all_clear),
+      .s_clear_i         (s_clear),
+      .gpa_clear_i       (gpa_clear),
+      .gpa_hash_first_i  (gpa_hash_first),
+      .gpa_hash_last_i   (gpa_hash_last),
+      .frag_clear_i      (frag_clear),
+      .frag_scope_vs_i   (frag_scope_vs),
+      .frag_keep_global_i(frag_keep_global),
+      .count_o           (purge_count_o)
+  );
 
   // The MSHR number travels in the op
   logic unused_fill_id;
@@ -723,5 +801,94 @@ module pt_l2tlb
   `PT_ASSERT_STABLE(l2_walk_rsp_stable, walk_rsp_valid_i, walk_rsp_ready_o, walk_rsp_i)
   `PT_ASSERT_STABLE(l2_purge_stable, purge_valid_i, purge_ready_o, purge_i)
   `PT_ASSERT_KNOWN(l2_ready_known, {imiss_ready_o, dmiss_ready_o, walk_rsp_ready_o})
+
+`ifdef PT_ASSERTIONS_ON
+  // The census classes match the valid and mark flops. V=0 entries are
+  // checked by class, V=1 entries in total.
+  function automatic int unsigned flop_count(input int unsigned kind);
+    int unsigned total;
+    total = 0;
+    for (int unsigned set = 0; set < L2_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        if (u_array.small_valid_q[set][way]) begin
+          total += int'(entry_kind(u_array.small_virt_q[set][way], u_array.small_frag_q[set][way],
+                                   u_array.small_glb_q[set][way]) == kind);
+        end
+      end
+    end
+    for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+        if (u_array.sp_valid_q[set][way]) begin
+          total += int'(entry_kind(u_array.sp_virt_q[set][way], u_array.sp_frag_q[set][way],
+                                   u_array.sp_glb_q[set][way]) == kind);
+        end
+      end
+    end
+    return total;
+  endfunction
+
+  // 0 V=0 not a fragment, 1 and 2 V=0 fragment by G, 3 V=1
+  function automatic int unsigned entry_kind(input logic virt, input logic frag, input logic glb);
+    return virt ? 3 : frag ? 1 + int'(glb) : 0;
+  endfunction
+
+  function automatic int unsigned census_count(input int unsigned kind);
+    int unsigned total;
+    total = 0;
+    for (int unsigned index = 0; index < $size(u_census.count_q); index++) begin
+      if (index < 3 ? index == kind : kind == 3) begin
+        total += int'(u_census.count_q[index]);
+      end
+    end
+    return total;
+  endfunction
+
+  `PT_ASSERT(l2_census_v0, flop_count(0) == census_count(0))
+  `PT_ASSERT(l2_census_v0_frag, flop_count(1) == census_count(1))
+  `PT_ASSERT(l2_census_v0_frag_global, flop_count(2) == census_count(2))
+  `PT_ASSERT(l2_census_v1, flop_count(3) == census_count(3))
+
+  // In the HYP build every class is checked against the flops
+  if (HYP) begin : g_census_check
+    localparam int unsigned CLASSES = 6 + 3 * (1 << GHASH_W);
+
+    function automatic logic classes_agree();
+      int unsigned census[CLASSES];
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        census[index] = 0;
+      end
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        for (int unsigned way = 0; way < L2_WAYS; way++) begin
+          if (u_array.small_valid_q[set][way]) begin
+            census[u_census.class_of({u_array.small_virt_q[set][way],
+                                      u_array.small_frag_q[set][way],
+                                      u_array.small_glb_q[set][way],
+                                      u_array.g_ghash.small_gbig_q[set][way],
+                                      u_array.g_ghash.small_ghash_q[set][way]})]++;
+          end
+        end
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+          if (u_array.sp_valid_q[set][way]) begin
+            census[u_census.class_of({u_array.sp_virt_q[set][way],
+                                      u_array.sp_frag_q[set][way],
+                                      u_array.sp_glb_q[set][way],
+                                      u_array.g_ghash.sp_gbig_q[set][way],
+                                      u_array.g_ghash.sp_ghash_q[set][way]})]++;
+          end
+        end
+      end
+      for (int unsigned index = 0; index < CLASSES; index++) begin
+        if (census[index] != int'(u_census.count_q[index])) begin
+          return 1'b0;
+        end
+      end
+      return 1'b1;
+    endfunction
+
+    `PT_ASSERT(l2_census_classes, classes_agree())
+  end
+`endif
 
 endmodule

@@ -42,7 +42,10 @@ module pt_walker
     output logic        [   DSEQ_W-1:0] purge_done_dseq_o,
 
     // Walk-cache partitions
-    input pt_part_cfg_t part_i
+    input pt_part_cfg_t part_i,
+
+    // Restarted walks, for the event counters
+    output logic restart_event_o
 );
 
   localparam int unsigned HART_W = NUM_HARTS > 1 ? $clog2(NUM_HARTS) : 1;
@@ -181,26 +184,31 @@ module pt_walker
   logic         [SLOT_ID_W-1:0] pass_slot;
   logic                         loop_take;
   logic                         pass_take;
+  logic                         new_take;
   logic                         s1_load;
   logic         [SLOT_ID_W-1:0] s1_load_slot;
 
   // ---------------------------------------------------------------------------
   // S1 entry: a memory answer, else the walk that S2 sends round again, else
-  // a waiting pass
+  // a waiting pass, else a walk accepted in this cycle
   // ---------------------------------------------------------------------------
   assign pass_cand = pass_q & ~ended_q & ~pipe_q;
   assign s2_live   = s2_valid_q && !ended_q[s2_slot_q];
   assign loop_take = !mem_rsp_valid_i && s2_live && step_pass;
   assign pass_take = !mem_rsp_valid_i && !loop_take && pass_cand != '0;
-  assign s1_load   = mem_rsp_valid_i || loop_take || pass_take;
+  assign new_take  = accept && !mem_rsp_valid_i && !loop_take && pass_cand == '0
+      && !(purge_fire && purge_targets_i[accept_hart]);
+  assign s1_load   = mem_rsp_valid_i || loop_take || pass_take || new_take;
 
   always_comb begin
     if (mem_rsp_valid_i) begin
       s1_load_slot = mem_rsp_i.slot;
     end else if (loop_take) begin
       s1_load_slot = s2_slot_q;
-    end else begin
+    end else if (pass_take) begin
       s1_load_slot = pass_slot;
+    end else begin
+      s1_load_slot = free_slot;
     end
   end
 
@@ -236,7 +244,23 @@ module pt_walker
   // ---------------------------------------------------------------------------
   // S1: PTE check and walk-cache compare
   // ---------------------------------------------------------------------------
+  logic              s1_from_pte;
+  logic [PPN_W-1:0]  s1_pte_ppn;
+  // Only the guest-address bits are looked up
+  // verilator lint_off UNUSEDSIGNAL
+  logic [PPN_W-1:0]  s1_pte_gppn;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [GPPN_W-1:0] key_gppn;
+
   assign s1_state = slot_q[s1_slot_q];
+
+  // A first-stage PTE of a guest walk looks up the G-stage cache with the
+  // guest address it leads to: the leaf's page or the next table
+  assign s1_from_pte = HYP && s1_state.phase == PH_VS_PTE && s1_state.req.ctx.virt;
+  assign s1_pte_ppn  = s1_data_q[PTE_PPN+:PPN_W];
+  assign s1_pte_gppn = s1_data_q[PTE_R] || s1_data_q[PTE_X]
+      ? pt_leaf_gppn(s1_pte_ppn, s1_state.req.vpn[PPN_W-1:0], s1_state.vs_level) : s1_pte_ppn;
+  assign key_gppn    = s1_from_pte ? s1_pte_gppn[GPPN_W-1:0] : s1_state.g_gpa[12+:GPPN_W];
 
   pt_walker_check u_check (
       .clk_i (clk_i),
@@ -289,7 +313,7 @@ module pt_walker
       .lookup_i        (s1_valid_q),
       .key_ctx_i       (s1_state.req.ctx),
       .key_vpn_i       (s1_state.req.vpn[VPN_W-1:0]),
-      .key_gppn_i      (s1_state.g_gpa[12+:GPPN_W]),
+      .key_gppn_i      (key_gppn),
       .vs_hit_o        (vs_hit),
       .vs_level_o      (vs_level),
       .vs_glb_o        (vs_glb),
@@ -358,22 +382,20 @@ module pt_walker
   // ===========================================================================
   // Memory requests, one outstanding per slot
   // ===========================================================================
-  logic      [    NSLOT-1:0] mem_cand;
-  // verilator lint_off UNUSEDSIGNAL
-  logic      [    NSLOT-1:0] mem_grant;
-  // verilator lint_on UNUSEDSIGNAL
-  logic      [SLOT_ID_W-1:0] mem_arb_slot;
-  logic      [SLOT_ID_W-1:0] mem_sel;
-  logic                      mem_fire;
-  // verilator lint_off UNUSEDSIGNAL
-  pt_wslot_t                 mem_state;
-  // verilator lint_on UNUSEDSIGNAL
+  logic             [    NSLOT-1:0] mem_cand;
+  logic             [    NSLOT-1:0] mem_grant;
+  logic             [    NSLOT-1:0] mem_pick;
+  logic             [    NSLOT-1:0] mem_lock_pick_q;
+  logic             [SLOT_ID_W-1:0] mem_arb_slot;
+  logic             [SLOT_ID_W-1:0] mem_sel;
+  logic                           mem_fire;
+  pt_walk_mem_req_t [    NSLOT-1:0] slot_req;
 
   assign mem_cand    = mem_pend_q & ~ended_q;
   assign mem_sel     = mem_lock_q ? mem_lock_slot_q : mem_arb_slot;
+  assign mem_pick    = mem_lock_q ? mem_lock_pick_q : mem_grant;
   assign mem_valid_o = mem_lock_q || mem_cand != '0;
   assign mem_fire    = mem_valid_o && mem_ready_i;
-  assign mem_state   = slot_q[mem_sel];
 
   pt_rr_arb #(
       .N(NSLOT)
@@ -386,23 +408,35 @@ module pt_walker
       .grant_index_o(mem_arb_slot)
   );
 
+  // Each slot's request is formed beside the arbiter and then picked by the
+  // one-hot grant, because the request goes on to the AXI AR outputs in the
+  // same cycle.
   always_comb begin
-    logic dirty;
-    mem_o         = '0;
-    mem_o.slot    = mem_sel;
-    mem_o.addr    = mem_state.vs_pte_pa;
-    mem_o.compare = mem_state.vs_pte;
-    dirty         = mem_state.req.access == ACC_STORE;
-    if (mem_state.phase == PH_G_PTE || mem_state.phase == PH_G_AD) begin
-      mem_o.addr    = mem_state.g_pte_pa;
-      mem_o.compare = mem_state.g_pte;
-      dirty         = mem_state.gpur == GP_VSAD || (mem_state.gpur == GP_LEAF && dirty);
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      logic dirty;
+      slot_req[s]         = '0;
+      slot_req[s].slot    = SLOT_ID_W'(s);
+      slot_req[s].addr    = slot_q[s].vs_pte_pa;
+      slot_req[s].compare = slot_q[s].vs_pte;
+      dirty               = slot_q[s].req.access == ACC_STORE;
+      if (slot_q[s].phase == PH_G_PTE || slot_q[s].phase == PH_G_AD) begin
+        slot_req[s].addr    = slot_q[s].g_pte_pa;
+        slot_req[s].compare = slot_q[s].g_pte;
+        dirty = slot_q[s].gpur == GP_VSAD || (slot_q[s].gpur == GP_LEAF && dirty);
+      end
+      slot_req[s].atomic = slot_q[s].phase == PH_VS_AD || slot_q[s].phase == PH_G_AD;
+      slot_req[s].swap   = slot_req[s].compare | pt_ad_bits(dirty);
+      if (!slot_req[s].atomic) begin
+        slot_req[s].compare = '0;
+        slot_req[s].swap    = '0;
+      end
     end
-    mem_o.atomic = mem_state.phase == PH_VS_AD || mem_state.phase == PH_G_AD;
-    mem_o.swap   = mem_o.compare | pt_ad_bits(dirty);
-    if (!mem_o.atomic) begin
-      mem_o.compare = '0;
-      mem_o.swap    = '0;
+  end
+
+  always_comb begin
+    mem_o = '0;
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      mem_o |= mem_pick[s] ? slot_req[s] : '0;
     end
   end
 
@@ -410,9 +444,11 @@ module pt_walker
     if (!rst_ni) begin
       mem_lock_q      <= 1'b0;
       mem_lock_slot_q <= '0;
+      mem_lock_pick_q <= '0;
     end else begin
       mem_lock_q      <= mem_valid_o && !mem_ready_i;
       mem_lock_slot_q <= mem_sel;
+      mem_lock_pick_q <= mem_pick;
     end
   end
 
@@ -546,7 +582,7 @@ module pt_walker
       // New walk
       if (accept) begin
         busy_q[free_slot]       <= 1'b1;
-        pass_q[free_slot]       <= 1'b1;
+        pass_q[free_slot]       <= !new_take;
         done_q[free_slot]       <= 1'b0;
         ended_q[free_slot]      <= purge_fire && purge_targets_i[accept_hart];
         fill_right_q[free_slot] <= !purge_fire;
@@ -555,6 +591,15 @@ module pt_walker
         slot_q[free_slot].req   <= accept_req;
         slot_q[free_slot].phase <= PH_LOOK;
       end
+    end
+  end
+
+  // Restart event, registered for the counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_event_o <= 1'b0;
+    end else begin
+      restart_event_o <= s2_live && step_restart;
     end
   end
 
@@ -576,6 +621,7 @@ module pt_walker
       pwc_fill_right,
       (u_pwc.fill_vs_i || u_pwc.fill_g_i || u_pwc.fill_nest_i) |-> fill_right_q[s2_slot_q] && !ended_q[s2_slot_q])
   `PT_ASSERT(ended_no_issue, mem_valid_o && !mem_lock_q |-> !ended_q[mem_sel])
+  `PT_ASSERT(mem_pick_matches_sel, mem_valid_o |-> mem_pick == NSLOT'(1) << mem_sel)
   `PT_COVER(walk_restarted, s2_live && step_restart)
   `PT_COVER(walk_ended_in_flight, purge_fire && (busy_q & targeted & mem_out_q) != '0)
   `PT_ASSERT_STABLE(mem_req_stable, mem_valid_o, mem_ready_i, mem_o)
