@@ -20,7 +20,7 @@ UNIT_XFAIL := xc
 SEED      ?= 1
 
 .PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top chip spike \
-        mutants model coverage formal clean
+        mutants model coverage formal random-long clean
 
 all: lint elab test
 
@@ -127,6 +127,13 @@ refmodel:
 	mkdir -p $(BUILD)/refmodel
 	g++ -std=c++17 -O2 -Wall -Wextra $(PT_ROOT)/dv/model/*.cpp -o $(BUILD)/refmodel/selftest
 	$(BUILD)/refmodel/selftest
+
+# =============================================================================
+# Long random runs, outside CI
+# =============================================================================
+random-long:
+	$(MAKE) -f $(PT_ROOT)/dv/tb/tb.mk build
+	$(PT_ROOT)/dv/tb/regress.sh $(PT_ROOT)/dv/tests/cases/random_long.txt $(BUILD) 2
 
 # =============================================================================
 # Mutants of the units whose own tests pass

@@ -4,6 +4,7 @@
 
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
@@ -98,6 +99,14 @@ int CorePort::inflight() const {
   return count;
 }
 
+uint64_t CorePort::oldest_accept() const {
+  uint64_t oldest = ~uint64_t{0};
+  for (int tag = 0; tag < kTags; ++tag) {
+    if (busy_[tag]) oldest = std::min(oldest, record_[tag].accept_cycle);
+  }
+  return oldest;
+}
+
 void CorePort::abandon() {
   for (bool& busy : busy_) busy = false;
   presenting_ = false;
@@ -167,6 +176,7 @@ void CorePort::sample(Env& env) {
     record.req = present_;
     record.csr = env.csr[hart];
     record.accept_cycle = now;
+    record.event_stamp = env.event_stamp ? env.event_stamp() : 0;
     busy_[present_tag_] = true;
     ++accepted;
     if (env.options.verbose) {

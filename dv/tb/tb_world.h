@@ -162,6 +162,10 @@ class World {
   uint64_t alloc_payload();
   RingResult ring(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
                   uint64_t base = 0, bool payload_error = false);
+
+  // Doorbell alone, for a command page that already holds base and targets
+  RingResult ring_bell(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
+                       uint64_t base);
   void wait_complete(int index, uint64_t limit = 50000);
 
   // Runs when a completion record is seen, before the model checks it
@@ -175,6 +179,9 @@ class World {
   static model::TargetMask local_targets(uint32_t harts);
   static model::Action addr_action(uint64_t va, unsigned pages, bool use_asid = false, uint16_t asid = 0);
   static model::Action asid_action(uint16_t asid, bool scope_vs = false, uint16_t vmid = 0);
+
+  // Reset of the block: requests in flight are abandoned and the model starts again
+  void note_reset();
 
   // Registers
   void set_online(uint32_t mask);
@@ -195,9 +202,16 @@ class World {
   static model::XlateReq to_model(const XlateReq& req, int tag);
 
  private:
+  RingResult ring_page(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
+                       uint64_t base, bool payload_error, bool write_page);
   void on_write(const WriteEvent& event);
   void apply_to_shadow(const Shootdown& shootdown);
   void on_read_done(const ReadEvent& event);
+
+  // Harts set online again that have not accepted a request since, with their counts at that write
+  uint32_t returning_ = 0;
+  uint64_t accepted_at_return_[kNumHarts] = {};
+  uint64_t accepted_by(int hart) const;
 
   // Shootdown index of each write on ID 8 awaiting its response, -1 for a status vector
   std::deque<int> sd_writes_;

@@ -4,7 +4,8 @@ porthole-tlb is the address translation and TLB shootdown subsystem of one
 RISC-V cluster of up to 16 harts. Each hart has an ITLB, a DTLB and an L2 TLB
 slice. One page-table walker with walk caches serves the cluster over an AXI5
 port, and a shootdown fabric lets any hart purge the TLBs of any set of harts
-without interrupting them.
+without interrupting them. Up to eight clusters join their shootdown fabrics
+through the inter-cluster links.
 
 ```
                hart 0 .. hart N-1
@@ -24,12 +25,20 @@ without interrupting them.
           | pt_walker + pt_pwc   |<----| pt_sd_dist  |<--| pt_sd_init  |
           | 8 walks, walk caches |purge| dispatch,   |   | cmd pages,  |
           +-------+--------------+     | acks, status|   | 32 slots    |
-                  |                    +------+------+   +------+------+
-          +-------v--------------------------v-----------------v------+
+                  |                    +--+---+------+   +------+------+
+                  |                       |   ^                 |
+                  |                 REQ,  v   | ACK             |
+                  |                    +--+---+------+          |
+                  |                    | pt_xc       |<==> 64-bit links to
+                  |                    | trackers,   |     up to 7 other
+                  |                    | contexts    |     clusters
+                  |                    +-------------+          |
+          +-------v-----------------------------------------------v----+
           |                        pt_axi (AXI5 manager)               |
           +-------------------------------+----------------------------+
                                           | 128-bit AXI5 to the L2
-   APB4 --> pt_regs (online mask, timeout, partitions, error log, irq)
+   APB4 --> pt_regs (online mask, timeout, partitions, error log,
+                     event counters, irq)
 ```
 
 ## Features
@@ -50,6 +59,13 @@ without interrupting them.
 - Shootdown by command pages: up to 8 actions of the SFENCE.VMA, HFENCE.VVMA
   and HFENCE.GVMA operand forms per request, 32 requests in flight, status
   vector and completion record written to memory, offline harts skipped.
+- Chip-scale shootdown over credit-based 64-bit links to up to 7 other
+  clusters: two trackers per destination, two remote-origin contexts per
+  peer, one ACK per cluster, timeouts that hold up only the silent cluster,
+  and HELLO after a cluster's reset.
+- Parity on every L1 entry and L2 RAM word, a 16-entry error log, and eight
+  48-bit event counters with an event select and a hart filter, overpurges
+  included.
 - Two builds from one source: HYP (two-stage, 14-bit VMIDs) and NATIVE
   (single stage).
 
@@ -62,14 +78,20 @@ software is `sw/pt_regs.h`.
 ## Use
 
 ```
-make lint      # Verilator -Wall and slang on both builds
-make elab      # no latch, loop, undriven or multiply driven net
-make mutants   # one-line faults against the unit testbenches
-make test      # unit testbenches, reference model, top-level regression, Spike
-make model     # protocol models (needs the rumur package), outside CI
-make synth     # synthesis at the ASAP7 slow corner, outside CI
-make coverage  # Verilator line and branch coverage of the regression, outside CI
-make formal    # SymbiYosys proofs of the FIFO, arbiter and error merge
+make lint           # Verilator -Wall and slang on both builds
+make elab           # no latch, loop, undriven or multiply driven net
+make formal         # SymbiYosys proofs of the FIFO, arbiter and error merge
+make mutants        # one-line faults against the unit testbenches
+make test           # unit testbenches, reference model, top-level and
+                    # eight-cluster regressions, Spike
+make chip           # the eight-cluster regression alone
+make model          # protocol models (needs the rumur package), outside CI
+make coverage       # Verilator line and branch coverage, outside CI
+make random-long    # longer seeded random runs, outside CI
+make synth          # synthesis at the ASAP7 slow corner, outside CI
+make synth-units    # per-unit cell counts at 4 harts, outside CI
+make netlist-reset  # 4-hart netlist leaving reset from X, outside CI
+make netlist-test   # one top-level test on the 4-hart netlist, outside CI
 ```
 
 `make test` is the test command that continuous integration runs, after
@@ -78,7 +100,8 @@ the distribution, so `dv/spike/setup.sh` installs the nearest package that is
 served, the `spike` package of PyPI, and uses the simulator executable it
 ships. The same script installs the RISC-V cross compiler from the
 distribution. The tools that run each step and their versions are listed
-in `tools/README.rst`.
+in `tools/README.rst`. The testbenches are described in `dv/tb/README.rst`
+and `dv/chip/README.rst`, the protocol models in `dv/murphi/README.rst`.
 
 ## Measured results
 
