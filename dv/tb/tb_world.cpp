@@ -279,18 +279,6 @@ void World::wait_all_complete(uint64_t limit) {
 
 void World::note_reset() {
   for (Shootdown& shootdown : shootdowns) {
-    if (shootdown.completed) continue;
-    shootdown.completed = true;
-    shootdown.freed = true;
-    shootdown.abandoned = true;
-  }
-  sd_writes_.clear();
-  model->note_reset();
-  online_mask = all_harts_mask();
-}
-
-void World::note_reset() {
-  for (Shootdown& shootdown : shootdowns) {
     if (shootdown.completed && shootdown.freed) continue;
     shootdown.abandoned = true;
     shootdown.completed = true;

@@ -171,8 +171,6 @@ class World {
   // Runs when a completion record is seen, before the model checks it
   std::function<void(Shootdown&)> before_completion;
 
-  // The block was reset: requests in flight are abandoned and the model restarts
-  void note_reset();
   void wait_all_complete(uint64_t limit = 40000);
   int outstanding_shootdowns() const;
 
