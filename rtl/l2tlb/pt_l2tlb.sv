@@ -804,28 +804,13 @@ module pt_l2tlb
 
 `ifdef PT_ASSERTIONS_ON
   // The census classes match the valid and mark flops. V=0 entries are
-  // checked by class, V=1 entries in total.
-  function automatic int unsigned flop_count(input int unsigned kind);
-    int unsigned total;
-    total = 0;
-    for (int unsigned set = 0; set < L2_SETS; set++) begin
-      for (int unsigned way = 0; way < L2_WAYS; way++) begin
-        if (u_array.small_valid_q[set][way]) begin
-          total += int'(entry_kind(u_array.small_virt_q[set][way], u_array.small_frag_q[set][way],
-                                   u_array.small_glb_q[set][way]) == kind);
-        end
-      end
-    end
-    for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
-      for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
-        if (u_array.sp_valid_q[set][way]) begin
-          total += int'(entry_kind(u_array.sp_virt_q[set][way], u_array.sp_frag_q[set][way],
-                                   u_array.sp_glb_q[set][way]) == kind);
-        end
-      end
-    end
-    return total;
-  endfunction
+  // checked by class, V=1 entries in total, and in the HYP build every class
+  // too. The census lags the flops by one cycle, so the flops counted in one
+  // cycle are compared with the census of the next. The flops are counted
+  // once every 16 cycles to keep the check cheap in simulation, because a
+  // miscount stays until the next flush.
+  localparam int unsigned CENSUS_KINDS   = 4;
+  localparam int unsigned CENSUS_CLASSES = HYP ? 6 + 3 * (1 << GHASH_W) : 3;
 
   // 0 V=0 not a fragment, 1 and 2 V=0 fragment by G, 3 V=1
   function automatic int unsigned entry_kind(input logic virt, input logic frag, input logic glb);
@@ -835,7 +820,7 @@ module pt_l2tlb
   function automatic int unsigned census_count(input int unsigned kind);
     int unsigned total;
     total = 0;
-    for (int unsigned index = 0; index < $size(u_census.count_q); index++) begin
+    for (int unsigned index = 0; index < CENSUS_CLASSES; index++) begin
       if (index < 3 ? index == kind : kind == 3) begin
         total += int'(u_census.count_q[index]);
       end
@@ -843,52 +828,116 @@ module pt_l2tlb
     return total;
   endfunction
 
-  `PT_ASSERT(l2_census_v0, flop_count(0) == census_count(0))
-  `PT_ASSERT(l2_census_v0_frag, flop_count(1) == census_count(1))
-  `PT_ASSERT(l2_census_v0_frag_global, flop_count(2) == census_count(2))
-  `PT_ASSERT(l2_census_v1, flop_count(3) == census_count(3))
+  logic [3:0]  census_phase_q;
+  logic        census_check_q;
+  logic        census_classes_wrong;
+  int unsigned flop_kinds_q [CENSUS_KINDS];
 
-  // In the HYP build every class is checked against the flops
-  if (HYP) begin : g_census_check
-    localparam int unsigned CLASSES = 6 + 3 * (1 << GHASH_W);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      census_phase_q <= '0;
+      census_check_q <= 1'b0;
+    end else begin
+      census_phase_q <= census_phase_q + 1'b1;
+      census_check_q <= census_phase_q == '0;
+    end
+  end
 
-    function automatic logic classes_agree();
-      int unsigned census[CLASSES];
-      for (int unsigned index = 0; index < CLASSES; index++) begin
-        census[index] = 0;
+  always_ff @(posedge clk_i) begin
+    if (census_phase_q == '0) begin
+      int unsigned kinds[CENSUS_KINDS];
+      for (int unsigned kind = 0; kind < CENSUS_KINDS; kind++) begin
+        kinds[kind] = 0;
       end
       for (int unsigned set = 0; set < L2_SETS; set++) begin
         for (int unsigned way = 0; way < L2_WAYS; way++) begin
           if (u_array.small_valid_q[set][way]) begin
-            census[u_census.class_of({u_array.small_virt_q[set][way],
-                                      u_array.small_frag_q[set][way],
-                                      u_array.small_glb_q[set][way],
-                                      u_array.g_ghash.small_gbig_q[set][way],
-                                      u_array.g_ghash.small_ghash_q[set][way]})]++;
+            kinds[entry_kind(u_array.small_virt_q[set][way], u_array.small_frag_q[set][way],
+                             u_array.small_glb_q[set][way])]++;
           end
         end
       end
       for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
         for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
           if (u_array.sp_valid_q[set][way]) begin
-            census[u_census.class_of({u_array.sp_virt_q[set][way],
-                                      u_array.sp_frag_q[set][way],
-                                      u_array.sp_glb_q[set][way],
-                                      u_array.g_ghash.sp_gbig_q[set][way],
-                                      u_array.g_ghash.sp_ghash_q[set][way]})]++;
+            kinds[entry_kind(u_array.sp_virt_q[set][way], u_array.sp_frag_q[set][way],
+                             u_array.sp_glb_q[set][way])]++;
           end
         end
       end
-      for (int unsigned index = 0; index < CLASSES; index++) begin
-        if (census[index] != int'(u_census.count_q[index])) begin
-          return 1'b0;
-        end
-      end
-      return 1'b1;
-    endfunction
-
-    `PT_ASSERT(l2_census_classes, classes_agree())
+      flop_kinds_q <= kinds;
+    end
   end
+
+  // In the HYP build every class is checked against the flops
+  if (HYP) begin : g_census_classes
+    int unsigned flop_classes_q[CENSUS_CLASSES];
+
+    always_ff @(posedge clk_i) begin
+      if (census_phase_q == '0) begin
+        int unsigned classes[CENSUS_CLASSES];
+        for (int unsigned index = 0; index < CENSUS_CLASSES; index++) begin
+          classes[index] = 0;
+        end
+        for (int unsigned set = 0; set < L2_SETS; set++) begin
+          for (int unsigned way = 0; way < L2_WAYS; way++) begin
+            if (u_array.small_valid_q[set][way]) begin
+              classes[u_census.class_of({u_array.small_virt_q[set][way],
+                                         u_array.small_frag_q[set][way],
+                                         u_array.small_glb_q[set][way],
+                                         u_array.g_ghash.small_gbig_q[set][way],
+                                         u_array.g_ghash.small_ghash_q[set][way]})]++;
+            end
+          end
+        end
+        for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+          for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+            if (u_array.sp_valid_q[set][way]) begin
+              classes[u_census.class_of({u_array.sp_virt_q[set][way],
+                                         u_array.sp_frag_q[set][way],
+                                         u_array.sp_glb_q[set][way],
+                                         u_array.g_ghash.sp_gbig_q[set][way],
+                                         u_array.g_ghash.sp_ghash_q[set][way]})]++;
+            end
+          end
+        end
+        flop_classes_q <= classes;
+      end
+    end
+
+    always_comb begin
+      census_classes_wrong = 1'b0;
+      for (int unsigned index = 0; index < CENSUS_CLASSES; index++) begin
+        census_classes_wrong |= flop_classes_q[index] != int'(u_census.count_q[index]);
+      end
+    end
+  end else begin : g_no_census_classes
+    assign census_classes_wrong = 1'b0;
+  end
+
+  // The compare is made in a flop, where the census and the counted flops are
+  // read at the same instant.
+  logic [CENSUS_KINDS:0] census_wrong_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      census_wrong_q <= '0;
+    end else begin
+      census_wrong_q <= '0;
+      if (census_check_q) begin
+        for (int unsigned kind = 0; kind < CENSUS_KINDS; kind++) begin
+          census_wrong_q[kind] <= flop_kinds_q[kind] != census_count(kind);
+        end
+        census_wrong_q[CENSUS_KINDS] <= census_classes_wrong;
+      end
+    end
+  end
+
+  `PT_ASSERT(l2_census_v0, !census_wrong_q[0])
+  `PT_ASSERT(l2_census_v0_frag, !census_wrong_q[1])
+  `PT_ASSERT(l2_census_v0_frag_global, !census_wrong_q[2])
+  `PT_ASSERT(l2_census_v1, !census_wrong_q[3])
+  `PT_ASSERT(l2_census_classes, !census_wrong_q[CENSUS_KINDS])
 `endif
 
 endmodule

@@ -87,6 +87,91 @@ module pt_l2tlb_census
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ===========================================================================
+  // The census runs one cycle behind the array on registered copies of every
+  // input, so that the S4 decisions and the class arithmetic fall in separate
+  // cycles. Its counts lag the flops by one cycle and stay exact.
+  logic         [   SET_W-1:0] s3_set_q;
+  logic         [SP_SET_W-1:0] s3_mid_set_q;
+  logic         [SP_SET_W-1:0] s3_big_set_q;
+  logic         [ALL_WAYS-1:0] s3_valid_q;
+  logic         [   SET_W-1:0] s4_set_q;
+  logic         [SP_SET_W-1:0] s4_mid_set_q;
+  logic         [SP_SET_W-1:0] s4_big_set_q;
+  logic         [ALL_WAYS-1:0] s4_clear_q;
+  logic                        s4_write_q;
+  logic        [ALL_WAY_W-1:0] s4_write_way_q;
+  logic                        s4_purge_q;
+  logic                        s4_probe_q;
+  logic                        flush_q;
+  logic                        all_clear_q;
+  logic                        s_clear_q;
+  logic                        gpa_clear_q;
+  logic         [ GHASH_W-1:0] gpa_hash_first_q;
+  logic         [ GHASH_W-1:0] gpa_hash_last_q;
+  logic                        frag_clear_q;
+  logic                        frag_scope_vs_q;
+  logic                        frag_keep_global_q;
+  mark_t [ALL_WAYS-1:0] s3_mark_q;
+  mark_t                s4_write_mark_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q         <= '0;
+      s4_clear_q         <= '0;
+      s4_write_q         <= 1'b0;
+      s4_purge_q         <= 1'b0;
+      s4_probe_q         <= 1'b0;
+      flush_q            <= 1'b0;
+      all_clear_q        <= 1'b0;
+      s_clear_q          <= 1'b0;
+      gpa_clear_q        <= 1'b0;
+      frag_clear_q       <= 1'b0;
+      s3_set_q           <= '0;
+      s3_mid_set_q       <= '0;
+      s3_big_set_q       <= '0;
+      s4_set_q           <= '0;
+      s4_mid_set_q       <= '0;
+      s4_big_set_q       <= '0;
+      s4_write_way_q     <= '0;
+      gpa_hash_first_q   <= '0;
+      gpa_hash_last_q    <= '0;
+      frag_scope_vs_q    <= 1'b0;
+      frag_keep_global_q <= 1'b0;
+      s3_mark_q          <= '0;
+      s4_write_mark_q    <= '0;
+    end else begin
+      s3_valid_q         <= s3_valid_i;
+      s4_clear_q         <= s4_clear_i;
+      s4_write_q         <= s4_write_i;
+      s4_purge_q         <= s4_purge_i;
+      s4_probe_q         <= s4_probe_i;
+      flush_q            <= flush_i;
+      all_clear_q        <= all_clear_i;
+      s_clear_q          <= s_clear_i;
+      gpa_clear_q        <= gpa_clear_i;
+      frag_clear_q       <= frag_clear_i;
+      s3_set_q           <= s3_set_i;
+      s3_mid_set_q       <= s3_mid_set_i;
+      s3_big_set_q       <= s3_big_set_i;
+      s4_set_q           <= s4_set_i;
+      s4_mid_set_q       <= s4_mid_set_i;
+      s4_big_set_q       <= s4_big_set_i;
+      s4_write_way_q     <= s4_write_way_i;
+      gpa_hash_first_q   <= gpa_hash_first_i;
+      gpa_hash_last_q    <= gpa_hash_last_i;
+      frag_scope_vs_q    <= frag_scope_vs_i;
+      frag_keep_global_q <= frag_keep_global_i;
+      s4_write_mark_q    <= mark_of(s4_write_entry_i);
+      for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+        s3_mark_q[way] <= mark_of(s3_entry_i[way]);
+      end
+    end
+  end
+
   function automatic int unsigned class_of(input mark_t mark);
     if (!mark.virt) begin
       return mark.frag ? C_F0 + int'(mark.glb) : C_N0;
@@ -123,12 +208,12 @@ module pt_l2tlb_census
   // Same rules as the array's flop-wide clear masks
   function automatic logic wide_hit(input mark_t mark);
     logic scope;
-    scope = frag_scope_vs_i ? mark.virt : !mark.virt;
-    return flush_i || all_clear_i
-        || (s_clear_i && !mark.virt)
-        || (gpa_clear_i && mark.virt
-            && (mark.gbig || mark.ghash == gpa_hash_first_i || mark.ghash == gpa_hash_last_i))
-        || (frag_clear_i && mark.frag && scope && !(frag_keep_global_i && mark.glb));
+    scope = frag_scope_vs_q ? mark.virt : !mark.virt;
+    return flush_q || all_clear_q
+        || (s_clear_q && !mark.virt)
+        || (gpa_clear_q && mark.virt
+            && (mark.gbig || mark.ghash == gpa_hash_first_q || mark.ghash == gpa_hash_last_q))
+        || (frag_clear_q && mark.frag && scope && !(frag_keep_global_q && mark.glb));
   endfunction
 
   // ===========================================================================
@@ -142,17 +227,17 @@ module pt_l2tlb_census
   logic  [ALL_WAYS-1:0] same_set;
   mark_t                write_mark;
 
-  assign write_here = s4_write_i ? ALL_WAYS'(1) << s4_write_way_i : '0;
-  assign write_mark = mark_of(s4_write_entry_i);
+  assign write_here = s4_write_q ? ALL_WAYS'(1) << s4_write_way_q : '0;
+  assign write_mark = s4_write_mark_q;
 
   always_comb begin
     for (int unsigned way = 0; way < ALL_WAYS; way++) begin
       if (way < SP_BASE) begin
-        same_set[way] = s3_set_i == s4_set_i;
+        same_set[way] = s3_set_q == s4_set_q;
       end else if (way < BIG_INDEX) begin
-        same_set[way] = s3_mid_set_i == s4_mid_set_i;
+        same_set[way] = s3_mid_set_q == s4_mid_set_q;
       end else begin
-        same_set[way] = s3_big_set_i == s4_big_set_i;
+        same_set[way] = s3_big_set_q == s4_big_set_q;
       end
     end
   end
@@ -165,10 +250,10 @@ module pt_l2tlb_census
       for (int unsigned way = 0; way < ALL_WAYS; way++) begin
         mark_t old_mark;
         logic  valid;
-        old_mark = mark_of(s3_entry_i[way]);
-        valid    = s3_valid_i[way];
+        old_mark = s3_mark_q[way];
+        valid    = s3_valid_q[way];
         if (same_set[way]) begin
-          valid = (valid && !s4_clear_i[way]) || write_here[way];
+          valid = (valid && !s4_clear_q[way]) || write_here[way];
         end
         s4_valid_q[way] <= valid && !wide_hit(old_mark);
         s4_mark_q[way]  <= same_set[way] && write_here[way] ? write_mark : old_mark;
@@ -192,9 +277,9 @@ module pt_l2tlb_census
   logic [WAY_CNT_W-1:0]            op_over;
 
   // Ways that leave in S4: cleared, or overwritten by the fill
-  assign leaving    = s4_valid_q & (s4_clear_i | write_here);
-  assign removed    = s4_valid_q & s4_clear_i;
-  assign write_kept = s4_write_i && !wide_hit(s4_mark_q[s4_write_way_i]);
+  assign leaving    = s4_valid_q & (s4_clear_q | write_here);
+  assign removed    = s4_valid_q & s4_clear_q;
+  assign write_kept = s4_write_q && !wide_hit(s4_mark_q[s4_write_way_q]);
 
   always_comb begin
     leave_count  = '0;
@@ -254,9 +339,9 @@ module pt_l2tlb_census
     if (!rst_ni) begin
       count_o <= '0;
     end else begin
-      count_o.purged <= (s4_purge_i ? CNT_W'(op_removed) : '0) + (flush_i ? '0 : wide_removed);
-      count_o.overpurged <= (s4_probe_i ? CNT_W'(op_over) : '0)
-                          + (!flush_i && (gpa_clear_i || frag_clear_i) ? wide_removed : '0);
+      count_o.purged <= (s4_purge_q ? CNT_W'(op_removed) : '0) + (flush_q ? '0 : wide_removed);
+      count_o.overpurged <= (s4_probe_q ? CNT_W'(op_over) : '0)
+                          + (!flush_q && (gpa_clear_q || frag_clear_q) ? wide_removed : '0);
     end
   end
 
@@ -273,6 +358,6 @@ module pt_l2tlb_census
   endfunction
 
   `PT_ASSERT(census_no_underflow, counts_cover_leaving() && wide_sum >= SUM_W'(wide_leaving))
-  `PT_ASSERT(census_one_wide, $onehot0({all_clear_i, s_clear_i, gpa_clear_i, frag_clear_i}))
+  `PT_ASSERT(census_one_wide, $onehot0({all_clear_q, s_clear_q, gpa_clear_q, frag_clear_q}))
 
 endmodule
