@@ -737,8 +737,16 @@ brought up to date with the S4 clear, the S4 write and the wide clear of the
 same cycle when the op moves to S4, so that an entry cleared by two
 consecutive ops is counted once. A fill in the cycle of a wide clear is
 kept exactly when the array keeps it, which depends on the marks of the
-entry it replaces. Assertions check every cycle in simulation that each
-class count agrees with the valid and mark flops.
+entry it replaces. Assertions check in simulation, every 16 cycles, that
+each class count agrees with the valid and mark flops.
+
+The census runs behind the array so that no step of it is longer than the
+clock. Its inputs are registered, the ways that leave are sorted into their
+classes in the next cycle and registered again, and the class counts are
+updated from that sorting, so the counts lag the flops by two cycles. The
+sum that a wide clear removes is added up in six groups of nine classes and
+then across the groups, each in a cycle of its own. The L2 purge counts
+therefore reach the counter bank three cycles after those of the L1.
 A parity error in the mark bits of an entry read from RAM can make the
 counts of two classes differ from the flops by one until the next flush.
 
@@ -757,14 +765,15 @@ Walks in flight and cluster events              10
 Selects, freeze, upper-half latch (pt_regs)     100
 Per-hart event registers in pt_top, 16 x 39     624
 L1 count registers, 32 x 24                     768
-L2 census, 16 x 780                             12,480
+L2 census, 16 x about 1,420                     about 22,700
 L2 miss, merge and stale events, 16 x 3         48
 Cluster events and lost reports in pt_top       20
 ==============================================  =====
 
 The L2 census holds 54 class counts of 12 bits, the S4 valid bits and marks
-of 12 ways (108) and its registered counts (24) per hart. It is most of the
-cost, and it is the price of counting one-cycle clears exactly.
+of 12 ways (108) and its registered counts (24) per hart, and about 640
+flops of input, sorting and group-sum registers. It is most of the cost,
+and it is the price of counting one-cycle clears exactly at the clock.
 
 12. Walk epoch and quiesce window
 =================================

@@ -380,8 +380,8 @@ A 48-bit counter is read with CNT_LO[n] and then CNT_HI[n]. The CNT_LO read
 latches the upper 16 bits of the same counter, so the pair is consistent
 even while the counter runs. CNT_HI returns the latch, whatever n is.
 Writing CNT_CTRL[1] clears every counter and the latch. While CNT_CTRL[0] is
-set no counter changes. An event is counted between 4 and 8 cycles after it
-occurs, so events that occurred within 8 cycles before a write of CNT_CTRL
+set no counter changes. An event is counted between 4 and 11 cycles after it
+occurs, so events that occurred within 11 cycles before a write of CNT_CTRL
 may be counted on either side of it. Changing CNT_SEL[n] takes effect for
 events from the same point. The following table lists the events. "Hart"
 marks events counted per hart. The last column gives the most events that

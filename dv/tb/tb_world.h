@@ -55,7 +55,7 @@ inline uint32_t cmd_reg(int hart, uint32_t offset) { return kRegCmdPage + kCmdPa
 
 // Event counters
 constexpr int      kCounters       = 8;
-constexpr int      kCounterLatency = 8;
+constexpr int      kCounterLatency = 11;
 constexpr uint32_t kCntSumCluster  = 1u << 12;
 constexpr uint32_t kCntFreeze      = 1u << 0;
 constexpr uint32_t kCntClear       = 1u << 1;

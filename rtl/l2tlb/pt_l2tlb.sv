@@ -805,8 +805,8 @@ module pt_l2tlb
 `ifdef PT_ASSERTIONS_ON
   // The census classes match the valid and mark flops. V=0 entries are
   // checked by class, V=1 entries in total, and in the HYP build every class
-  // too. The census lags the flops by one cycle, so the flops counted in one
-  // cycle are compared with the census of the next. The flops are counted
+  // too. The census lags the flops by two cycles, so the flops counted in one
+  // cycle are compared with the census two cycles later. The flops are counted
   // once every 16 cycles to keep the check cheap in simulation, because a
   // miscount stays until the next flush.
   localparam int unsigned CENSUS_KINDS   = 4;
@@ -839,7 +839,7 @@ module pt_l2tlb
       census_check_q <= 1'b0;
     end else begin
       census_phase_q <= census_phase_q + 1'b1;
-      census_check_q <= census_phase_q == '0;
+      census_check_q <= census_phase_q == 4'd1;
     end
   end
 

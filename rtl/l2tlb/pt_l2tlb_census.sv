@@ -93,7 +93,8 @@ module pt_l2tlb_census
   // ===========================================================================
   // The census runs one cycle behind the array on registered copies of every
   // input, so that the S4 decisions and the class arithmetic fall in separate
-  // cycles. Its counts lag the flops by one cycle and stay exact.
+  // cycles. With the sorting register below, its counts lag the flops by two
+  // cycles and stay exact.
   logic         [   SET_W-1:0] s3_set_q;
   logic         [SP_SET_W-1:0] s3_mid_set_q;
   logic         [SP_SET_W-1:0] s3_big_set_q;
@@ -264,17 +265,22 @@ module pt_l2tlb_census
   // ===========================================================================
   // Class counts
   // ===========================================================================
-  logic [ ALL_WAYS-1:0]            leaving;
-  logic [ ALL_WAYS-1:0]            removed;
-  logic [  CLASSES-1:0]            hit;
-  logic [  CLASSES-1:0][CNT_W-1:0] leave_count;
-  logic [  CLASSES-1:0][CNT_W-1:0] count_q;
-  logic                            write_kept;
-  logic [    SUM_W-1:0]            wide_sum;
-  logic [WAY_CNT_W-1:0]            wide_leaving;
-  logic [    CNT_W-1:0]            wide_removed;
-  logic [WAY_CNT_W-1:0]            op_removed;
-  logic [WAY_CNT_W-1:0]            op_over;
+  // The ways that leave are sorted into their classes in one cycle, and the
+  // counts are updated from that sorting in the next. The sum that a wide
+  // clear removes is added up over two more cycles, in groups of classes.
+  localparam int unsigned GROUP    = 9;
+  localparam int unsigned GROUPS   = (CLASSES + GROUP - 1) / GROUP;
+  localparam int unsigned GROUP_W  = CNT_W + $clog2(GROUP + 1);
+
+  logic [ ALL_WAYS-1:0]                leaving;
+  logic [ ALL_WAYS-1:0]                removed;
+  logic [  CLASSES-1:0]                hit;
+  logic [  CLASSES-1:0][WAY_CNT_W-1:0] leave_count;
+  logic [  CLASSES-1:0]                write_add;
+  logic                                write_kept;
+  logic [WAY_CNT_W-1:0]                wide_leaving;
+  logic [WAY_CNT_W-1:0]                op_removed;
+  logic [WAY_CNT_W-1:0]                op_over;
 
   // Ways that leave in S4: cleared, or overwritten by the fill
   assign leaving    = s4_valid_q & (s4_clear_q | write_here);
@@ -284,26 +290,61 @@ module pt_l2tlb_census
   always_comb begin
     leave_count  = '0;
     wide_leaving = '0;
+    op_removed   = '0;
+    op_over      = '0;
     for (int unsigned index = 0; index < CLASSES; index++) begin
-      hit[index] = wide_hit(class_mark(index));
+      hit[index]       = wide_hit(class_mark(index));
+      write_add[index] = write_kept && class_of(write_mark) == index;
     end
     for (int unsigned way = 0; way < ALL_WAYS; way++) begin
       if (leaving[way]) begin
         leave_count[class_of(s4_mark_q[way])] += 1'b1;
         wide_leaving += WAY_CNT_W'(wide_hit(s4_mark_q[way]));
       end
+      op_removed += WAY_CNT_W'(removed[way]);
+      op_over += WAY_CNT_W'(removed[way] && s4_mark_q[way].frag);
     end
   end
 
-  // Entries a wide clear removes: its classes, less the ways S4 removes first
-  always_comb begin
-    wide_sum = '0;
-    for (int unsigned index = 0; index < CLASSES; index++) begin
-      if (hit[index]) begin
-        wide_sum += SUM_W'(count_q[index]);
-      end
+  // ---------------------------------------------------------------------------
+  // Sorted ways, one cycle on
+  // ---------------------------------------------------------------------------
+  logic [  CLASSES-1:0][WAY_CNT_W-1:0] leave_count_q;
+  logic [  CLASSES-1:0]                hit_q;
+  logic [  CLASSES-1:0]                write_add_q;
+  logic [WAY_CNT_W-1:0]                wide_leaving_q;
+  logic [WAY_CNT_W-1:0]                op_removed_q;
+  logic [WAY_CNT_W-1:0]                op_over_q;
+  logic                                purge_q;
+  logic                                probe_q;
+  logic                                wide_q;
+  logic                                wide_over_q;
+  logic [  CLASSES-1:0][    CNT_W-1:0] count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leave_count_q  <= '0;
+      hit_q          <= '0;
+      write_add_q    <= '0;
+      wide_leaving_q <= '0;
+      op_removed_q   <= '0;
+      op_over_q      <= '0;
+      purge_q        <= 1'b0;
+      probe_q        <= 1'b0;
+      wide_q         <= 1'b0;
+      wide_over_q    <= 1'b0;
+    end else begin
+      leave_count_q  <= leave_count;
+      hit_q          <= hit;
+      write_add_q    <= write_add;
+      wide_leaving_q <= wide_leaving;
+      op_removed_q   <= op_removed;
+      op_over_q      <= op_over;
+      purge_q        <= s4_purge_q;
+      probe_q        <= s4_probe_q;
+      wide_q         <= !flush_q;
+      wide_over_q    <= !flush_q && (gpa_clear_q || frag_clear_q);
     end
-    wide_removed = CNT_W'(wide_sum - SUM_W'(wide_leaving));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -311,14 +352,63 @@ module pt_l2tlb_census
       count_q <= '0;
     end else begin
       for (int unsigned index = 0; index < CLASSES; index++) begin
-        logic [CNT_W-1:0] next;
-        next = hit[index] ? '0 : count_q[index] - leave_count[index];
-        if (write_kept && class_of(write_mark) == index) begin
-          next += 1'b1;
-        end
-        count_q[index] <= next;
+        count_q[index] <= (hit_q[index] ? '0 : count_q[index] - CNT_W'(leave_count_q[index]))
+                        + CNT_W'(write_add_q[index]);
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entries a wide clear removes: its classes, less the ways S4 removes first
+  // ---------------------------------------------------------------------------
+  logic [ GROUPS-1:0][GROUP_W-1:0] group_sum_q;
+  logic [WAY_CNT_W-1:0]            wide_leaving_qq;
+  logic [WAY_CNT_W-1:0]            op_removed_qq;
+  logic [WAY_CNT_W-1:0]            op_over_qq;
+  logic                            purge_qq;
+  logic                            probe_qq;
+  logic                            wide_qq;
+  logic                            wide_over_qq;
+  logic [  SUM_W-1:0]              wide_sum;
+  logic [  CNT_W-1:0]              wide_removed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_sum_q     <= '0;
+      wide_leaving_qq <= '0;
+      op_removed_qq   <= '0;
+      op_over_qq      <= '0;
+      purge_qq        <= 1'b0;
+      probe_qq        <= 1'b0;
+      wide_qq         <= 1'b0;
+      wide_over_qq    <= 1'b0;
+    end else begin
+      for (int unsigned group = 0; group < GROUPS; group++) begin
+        logic [GROUP_W-1:0] partial;
+        partial = '0;
+        for (int unsigned member = 0; member < GROUP; member++) begin
+          if (group * GROUP + member < CLASSES && hit_q[group*GROUP+member]) begin
+            partial += GROUP_W'(count_q[group*GROUP+member]);
+          end
+        end
+        group_sum_q[group] <= partial;
+      end
+      wide_leaving_qq <= wide_leaving_q;
+      op_removed_qq   <= op_removed_q;
+      op_over_qq      <= op_over_q;
+      purge_qq        <= purge_q;
+      probe_qq        <= probe_q;
+      wide_qq         <= wide_q;
+      wide_over_qq    <= wide_over_q;
+    end
+  end
+
+  always_comb begin
+    wide_sum = '0;
+    for (int unsigned group = 0; group < GROUPS; group++) begin
+      wide_sum += SUM_W'(group_sum_q[group]);
+    end
+    wide_removed = CNT_W'(wide_sum - SUM_W'(wide_leaving_qq));
   end
 
   // ===========================================================================
@@ -326,22 +416,12 @@ module pt_l2tlb_census
   // ===========================================================================
   // Probes serve ADDR actions only, so a fragment a probe removes is an
   // overpurge. Every entry a GPA or fragment clear removes is one too.
-  always_comb begin
-    op_removed = '0;
-    op_over    = '0;
-    for (int unsigned way = 0; way < ALL_WAYS; way++) begin
-      op_removed += WAY_CNT_W'(removed[way]);
-      op_over += WAY_CNT_W'(removed[way] && s4_mark_q[way].frag);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_o <= '0;
     end else begin
-      count_o.purged <= (s4_purge_q ? CNT_W'(op_removed) : '0) + (flush_q ? '0 : wide_removed);
-      count_o.overpurged <= (s4_probe_q ? CNT_W'(op_over) : '0)
-                          + (!flush_q && (gpa_clear_q || frag_clear_q) ? wide_removed : '0);
+      count_o.purged     <= (purge_qq ? CNT_W'(op_removed_qq) : '0) + (wide_qq ? wide_removed : '0);
+      count_o.overpurged <= (probe_qq ? CNT_W'(op_over_qq) : '0) + (wide_over_qq ? wide_removed : '0);
     end
   end
 
@@ -350,14 +430,14 @@ module pt_l2tlb_census
   // ===========================================================================
   function automatic logic counts_cover_leaving();
     for (int unsigned index = 0; index < CLASSES; index++) begin
-      if (leave_count[index] > count_q[index]) begin
+      if (CNT_W'(leave_count_q[index]) > count_q[index]) begin
         return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
-  `PT_ASSERT(census_no_underflow, counts_cover_leaving() && wide_sum >= SUM_W'(wide_leaving))
+  `PT_ASSERT(census_no_underflow, counts_cover_leaving() && wide_sum >= SUM_W'(wide_leaving_qq))
   `PT_ASSERT(census_one_wide, $onehot0({all_clear_q, s_clear_q, gpa_clear_q, frag_clear_q}))
 
 endmodule
