@@ -222,8 +222,11 @@ module pt_l2tlb_census
   // ===========================================================================
   // The S3 read is brought up to date with what S4 and the wide clears do to
   // the same ways in the same cycle, so S4 sees the flops as they are.
-  logic  [ALL_WAYS-1:0] s4_valid_q;
-  mark_t [ALL_WAYS-1:0] s4_mark_q;
+  localparam int unsigned CLASS_W = $clog2(CLASSES);
+
+  logic  [ALL_WAYS-1:0]              s4_valid_q;
+  mark_t [ALL_WAYS-1:0]              s4_mark_q;
+  logic  [ALL_WAYS-1:0][CLASS_W-1:0] s4_class_q;
   logic  [ALL_WAYS-1:0] write_here;
   logic  [ALL_WAYS-1:0] same_set;
   mark_t                write_mark;
@@ -247,17 +250,21 @@ module pt_l2tlb_census
     if (!rst_ni) begin
       s4_valid_q <= '0;
       s4_mark_q  <= '0;
+      s4_class_q <= '0;
     end else begin
       for (int unsigned way = 0; way < ALL_WAYS; way++) begin
         mark_t old_mark;
+        mark_t new_mark;
         logic  valid;
         old_mark = s3_mark_q[way];
         valid    = s3_valid_q[way];
         if (same_set[way]) begin
           valid = (valid && !s4_clear_q[way]) || write_here[way];
         end
+        new_mark = same_set[way] && write_here[way] ? write_mark : old_mark;
         s4_valid_q[way] <= valid && !wide_hit(old_mark);
-        s4_mark_q[way]  <= same_set[way] && write_here[way] ? write_mark : old_mark;
+        s4_mark_q[way]  <= new_mark;
+        s4_class_q[way] <= CLASS_W'(class_of(new_mark));
       end
     end
   end
@@ -298,7 +305,7 @@ module pt_l2tlb_census
     end
     for (int unsigned way = 0; way < ALL_WAYS; way++) begin
       if (leaving[way]) begin
-        leave_count[class_of(s4_mark_q[way])] += 1'b1;
+        leave_count[s4_class_q[way]] += 1'b1;
         wide_leaving += WAY_CNT_W'(wide_hit(s4_mark_q[way]));
       end
       op_removed += WAY_CNT_W'(removed[way]);
