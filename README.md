@@ -112,44 +112,104 @@ the make target that measured it and the test or report it comes from.
 | --- | --- | --- | --- |
 | L1 hit latency, ITLB and DTLB | 2 cycles, 1 per cycle | 2 cycles, 1 per cycle | `make test` (l1_hit_latency) |
 | L2 hit latency after the L1 slot | 6 cycles, 1 per cycle | 6 cycles | `make test` (l2_hit_latency) |
-| Warm two-stage walk, walker ports, without the AXI manager | 96 cycles | 92 cycles | `make unit-walker` |
-| Warm two-stage miss at the hart port | none set | 109 cycles | `make test` (guest_walk_latency) |
+| Warm two-stage walk, walk request leaving the L2 slice to result at it | 96 cycles | 89 cycles | `make test` (guest_walk_latency) |
+| Warm two-stage miss at the hart port | none set | 102 cycles | `make test` (guest_walk_latency) |
 | Single-page shootdown to 16 harts, last payload beat to completion write | 40 cycles | 22 cycles | `make test` (sd_all_harts) |
 | ASID-wide shootdown to 16 harts | 400 cycles | 276 cycles | `make test` (sd_asid_latency) |
 | Single-page GPA shootdown to 16 harts | 40 cycles | 18 cycles | `make test` (review_gpa_single_page) |
-| Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.14% | `make test` (sd_throughput) |
-| Worst load latency under a stream of shootdowns from 8 harts | bounded | 489 cycles | `make test` (review_starvation) |
+| Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.06% | `make test` (sd_throughput) |
+| Worst load latency under a stream of shootdowns from 8 harts | bounded | 481 cycles | `make test` (review_starvation) |
+| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 165 to 180 cycles | `make chip` (chip_eight_clusters) |
+| Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 97 cycles | `make test` (xc_silent_peer) |
 | Reference model against Spike, Sv39, Sv48 and Sv57 probes | all match | 6,805 of 6,805 | `make spike` |
-| Mutants killed | 30, at most 2 waived | 29 killed, 1 waived | `make mutants` |
-| Protocol models | no error | no error, 7,200,087 and 300 states | `make model` |
-| Synthesis, HYP, 4 harts, slow corner | 1739 ps | met by 17 ps (estimate), 1.08 M cells | `make synth-hyp SYNTH_HARTS=4` |
-| Synthesis, NATIVE, 4 harts, slow corner | 1739 ps | met by 58 ps (estimate), 0.72 M cells | `make synth-native SYNTH_HARTS=4` |
+| Mutants killed | 30, at most 2 waived | 34 of 35 killed, 1 waived | `make mutants` |
+| Formal proofs of the FIFO, arbiter and error merge | all proved | 7 of 7 full proofs | `make formal` |
+| Protocol models | no error | no error in all three | `make model` |
+| Line and branch coverage, 4 harts, before the inter-cluster unit | 90% | 96.8% lines, 95.5% branches, 10 of 14 cover points | `make coverage` |
+| Synthesis, HYP, 16 harts, slow corner | 1739 ps | missed by 52 ps (estimate), 4.33 M cells | `make synth-hyp` |
+| Synthesis, NATIVE, 16 harts, slow corner | 1739 ps | met by 57 ps (estimate), 2.70 M cells | `make synth-native` |
+| Netlist from X, 4 harts: control outputs known after reset | all known | all known | `make netlist-reset` |
+| One top-level test on the 4-hart netlist | passes | passes (page_sizes) | `make netlist-test` |
 
 The synthesis figures are the synthesis tool's own estimate of the layout.
-Nothing has been placed or routed.
+Nothing has been placed or routed. The protocol models explored 7,200,087
+and 300 states (shootdown messages and window) and 1,057,999 states (the
+inter-cluster link). The following table gives the size of each unit at 4
+harts, with the units kept apart, from `make synth-units`.
+
+| Unit | Cells | Registers | RAM macros |
+| --- | --- | --- | --- |
+| L1 ITLB, per hart | 41,433 | 8,119 | 0 |
+| L1 DTLB, per hart | 55,574 | 10,247 | 0 |
+| Shootdown agent, per hart | 3,840 | 979 | 0 |
+| L2 slice, per hart | 136,327 | 27,881 | 28 |
+| Walker with walk caches | 75,257 | 16,081 | 0 |
+| AXI manager | 14,884 | 3,980 | 0 |
+| Shootdown initiator | 30,143 | 8,135 | 1 |
+| Shootdown distributor | 24,887 | 6,074 | 1 |
+| Registers | 5,114 | 1,182 | 0 |
+
+These counts were taken before the event counters, the L2 census and the
+inter-cluster unit were added, so the L2 slice and the registers are now
+larger and the inter-cluster unit (one RAM macro) is missing from them.
 
 ## Known issues
 
-- The inter-cluster unit is not built. Its links are held idle, targets in
-  other clusters time out, and with SD_TIMEOUT at 0 a request with a target
-  in another cluster never completes.
-- Event counters are not built, so overpurges are not counted.
-- The warm two-stage walk is not measured at the specification's points
-  (walk request leaving the L2 slice, result back at it) at the top level.
-  The top-level test estimates it from the hart port at 101 cycles against
-  96 and stays in the regression as a known issue. The unit figure of 92
-  cycles leaves out the AXI manager, which adds two cycles per PTE read.
-- Line and branch coverage, formal proofs, layout, equivalence checking and
-  the gate-level run from unknown state have not been run. Synthesis was run
-  at 4 harts only, not at the full 16.
-- The 4-hart cluster synthesizes to about 1.08 M cells, so the layout will
-  need unit-by-unit runs.
-- Of the 30 mutants, 20 fall on lines that the drawing script classes as
-  control logic, not half.
+- Three reset cases of the inter-cluster link are left open, as the
+  interface specification says in section 9.5. A REQ taken by a cluster
+  after its reset and before its HELLO is handled can be taken twice, and the
+  REQ of a request that already timed out can hold a context after a reset.
+  In both, the next REQ on that tracker is dropped and its request times out,
+  or never completes with SD_TIMEOUT at 0. A cluster that resets twice
+  before its HELLO is handled everywhere has not been shown safe (the
+  protocol model's two-reset run was stopped undecided after 600 s).
+  HELLO_ACK on both channels would close the first two and is not built.
+- The link unit's own testbench fails its reset test on that race at seed 1
+  and at 5 of seeds 1 to 30. `make unit` runs it and reports it as a known
+  issue, and the unit has no mutant rows until it passes.
+- xc_cx_reset_no_timer seed 6 fails in the 16-hart HYP build: after a
+  peer's repeated resets the block sends a second REQ for one request. The
+  specification allows a resend after a repeated HELLO, and the peer model
+  counts it as an error. It stays in the list as a known issue.
+- After overlapping resets a repeated HELLO can make a peer send its waiting
+  REQs twice. The second ACK is logged as late and raises the interrupt.
+- The 16-hart HYP build misses 1739 ps by 52 ps in the synthesis tool's
+  estimate, on the L2 census path from the S4 write to the sorted leave
+  counts (`make synth-hyp`). Two rounds of pipelining took it from 1,137 ps
+  late to 52 ps. The NATIVE build meets the clock.
+- OVERPURGED is an upper bound. Every fragment removed by an ADDR action and
+  every V=1 entry removed by a GPA action is counted, because the entries
+  do not hold the page that would decide coverage.
+- A parity error in the mark bits of an L2 entry read from RAM can leave two
+  census class counts off by one until the next flush.
+- Error reports of one hart lost in the same cycle are counted as one lost
+  entry.
+- The L2 census costs about 22,700 flops at 16 harts, and its purge counts
+  reach the counters three cycles after the L1's.
+- Layout (`make pnr`) and the equivalence check have not been run. The
+  netlist runs use one 4-hart HYP netlist, and the check from X covers reset,
+  idle and Bare translations only.
+- Coverage was measured at 4 harts before the inter-cluster unit landed,
+  and is not run in CI. Four cover points of the remote path were unhit
+  then. Only the FIFO, the arbiter and the error merge have formal proofs.
+- The eight-cluster testbench builds the HYP variant at 2 and 4 harts per
+  cluster, and sends only ADDR actions over the links.
+- At 4 harts random_sd seed 1 (NATIVE) once left a fetch unanswered for
+  12,000 cycles while multi-action requests kept sending its miss back. The
+  starvation guard bounds this by the specification's rule, but the test's
+  own age limit was passed. At 16 harts the seed passes.
+- For a GPA action the interface specification and the datasheet differ on
+  a 4 KiB entry under a 2 MiB G-stage leaf. The purge-count tests avoid that
+  case.
+- A walk-cache lookup whose deepest match is rewritten between its two
+  stages misses and reads memory again instead of using a shallower match.
+- The L1 purge compare does not check parity. An entry whose error lets it
+  escape a purge is still caught when a lookup reads it.
+- Of the 35 mutants, 20 fall on lines that the drawing script classes as
+  control logic. Row 32 repeats the line and fault of row 4, since it was
+  drawn before the script left out lines that already hold a mutant.
 - The top-level tests of the protocol models' cases (proto_c1 to proto_c10)
   can only sweep timing from the ports, so they do not prove that each race
   window was hit. C7 and C8 check completion and status only.
 - The L2 slice's unit testbench runs the HYP build only. The NATIVE slice is
   covered by lint, elaboration and the top-level tests.
-- Two hits in one L2 lookup are invalidated and walked again but not logged,
-  since the error log has no kind for them.
