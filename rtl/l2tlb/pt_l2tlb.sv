@@ -804,7 +804,7 @@ module pt_l2tlb
 
 `ifdef PT_ASSERTIONS_ON
   // The census classes match the valid and mark flops. V=0 entries are
-  // checked by class, V=1 entries in total, and in the HYP build every class
+  // checked by class, V=1 entries in total, and every class of the census
   // too. The census lags the flops by two cycles, so the flops counted in one
   // cycle are compared with the census two cycles later. The flops are counted
   // once every 16 cycles to keep the check cheap in simulation, because a
@@ -831,7 +831,8 @@ module pt_l2tlb
   logic [3:0]  census_phase_q;
   logic        census_check_q;
   logic        census_classes_wrong;
-  int unsigned flop_kinds_q [CENSUS_KINDS];
+  int unsigned flop_kinds_q   [CENSUS_KINDS];
+  int unsigned flop_classes_q [CENSUS_CLASSES];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -843,17 +844,57 @@ module pt_l2tlb
     end
   end
 
+  // Guest-page marks of every entry, zero in the NATIVE build, which has none
+  logic [   L2_WAYS-1:0] census_small_gbig [   L2_SETS];
+  logic [   GHASH_W-1:0] census_small_ghash[   L2_SETS] [   L2_WAYS];
+  logic [L2_SP_WAYS-1:0] census_sp_gbig    [L2_SP_SETS];
+  logic [   GHASH_W-1:0] census_sp_ghash   [L2_SP_SETS] [L2_SP_WAYS];
+
+  if (HYP) begin : g_census_marks
+    always_comb begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        census_small_gbig[set] = u_array.g_ghash.small_gbig_q[set];
+        for (int unsigned way = 0; way < L2_WAYS; way++) begin
+          census_small_ghash[set][way] = u_array.g_ghash.small_ghash_q[set][way];
+        end
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        census_sp_gbig[set] = u_array.g_ghash.sp_gbig_q[set];
+        for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+          census_sp_ghash[set][way] = u_array.g_ghash.sp_ghash_q[set][way];
+        end
+      end
+    end
+  end else begin : g_census_marks
+    always_comb begin
+      census_small_gbig  = '{default: '0};
+      census_small_ghash = '{default: '{default: '0}};
+      census_sp_gbig     = '{default: '0};
+      census_sp_ghash    = '{default: '{default: '0}};
+    end
+  end
+
+  // One pass over the flops counts both the kinds and the classes
   always_ff @(posedge clk_i) begin
     if (census_phase_q == '0) begin
-      int unsigned kinds[CENSUS_KINDS];
+      int unsigned kinds  [CENSUS_KINDS];
+      int unsigned classes[CENSUS_CLASSES];
       for (int unsigned kind = 0; kind < CENSUS_KINDS; kind++) begin
         kinds[kind] = 0;
+      end
+      for (int unsigned index = 0; index < CENSUS_CLASSES; index++) begin
+        classes[index] = 0;
       end
       for (int unsigned set = 0; set < L2_SETS; set++) begin
         for (int unsigned way = 0; way < L2_WAYS; way++) begin
           if (u_array.small_valid_q[set][way]) begin
             kinds[entry_kind(u_array.small_virt_q[set][way], u_array.small_frag_q[set][way],
                              u_array.small_glb_q[set][way])]++;
+            classes[u_census.class_of({HYP && u_array.small_virt_q[set][way],
+                                       u_array.small_frag_q[set][way],
+                                       u_array.small_glb_q[set][way],
+                                       census_small_gbig[set][way],
+                                       census_small_ghash[set][way]})]++;
           end
         end
       end
@@ -862,57 +903,24 @@ module pt_l2tlb
           if (u_array.sp_valid_q[set][way]) begin
             kinds[entry_kind(u_array.sp_virt_q[set][way], u_array.sp_frag_q[set][way],
                              u_array.sp_glb_q[set][way])]++;
+            classes[u_census.class_of({HYP && u_array.sp_virt_q[set][way],
+                                       u_array.sp_frag_q[set][way],
+                                       u_array.sp_glb_q[set][way],
+                                       census_sp_gbig[set][way],
+                                       census_sp_ghash[set][way]})]++;
           end
         end
       end
-      flop_kinds_q <= kinds;
+      flop_kinds_q   <= kinds;
+      flop_classes_q <= classes;
     end
   end
 
-  // In the HYP build every class is checked against the flops
-  if (HYP) begin : g_census_classes
-    int unsigned flop_classes_q[CENSUS_CLASSES];
-
-    always_ff @(posedge clk_i) begin
-      if (census_phase_q == '0) begin
-        int unsigned classes[CENSUS_CLASSES];
-        for (int unsigned index = 0; index < CENSUS_CLASSES; index++) begin
-          classes[index] = 0;
-        end
-        for (int unsigned set = 0; set < L2_SETS; set++) begin
-          for (int unsigned way = 0; way < L2_WAYS; way++) begin
-            if (u_array.small_valid_q[set][way]) begin
-              classes[u_census.class_of({u_array.small_virt_q[set][way],
-                                         u_array.small_frag_q[set][way],
-                                         u_array.small_glb_q[set][way],
-                                         u_array.g_ghash.small_gbig_q[set][way],
-                                         u_array.g_ghash.small_ghash_q[set][way]})]++;
-            end
-          end
-        end
-        for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
-          for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
-            if (u_array.sp_valid_q[set][way]) begin
-              classes[u_census.class_of({u_array.sp_virt_q[set][way],
-                                         u_array.sp_frag_q[set][way],
-                                         u_array.sp_glb_q[set][way],
-                                         u_array.g_ghash.sp_gbig_q[set][way],
-                                         u_array.g_ghash.sp_ghash_q[set][way]})]++;
-            end
-          end
-        end
-        flop_classes_q <= classes;
-      end
+  always_comb begin
+    census_classes_wrong = 1'b0;
+    for (int unsigned index = 0; index < CENSUS_CLASSES; index++) begin
+      census_classes_wrong |= flop_classes_q[index] != int'(u_census.count_q[index]);
     end
-
-    always_comb begin
-      census_classes_wrong = 1'b0;
-      for (int unsigned index = 0; index < CENSUS_CLASSES; index++) begin
-        census_classes_wrong |= flop_classes_q[index] != int'(u_census.count_q[index]);
-      end
-    end
-  end else begin : g_no_census_classes
-    assign census_classes_wrong = 1'b0;
   end
 
   // The compare is made in a flop, where the census and the counted flops are
