@@ -28,15 +28,25 @@ NATIVE    Sv39, Sv48 and Sv57, single stage. V=1 requests are treated as
 2. Clock and reset
 ==================
 
-The block has one clock domain. ``rst_ni`` is asynchronous and active low,
-and its release is synchronized inside the block, so the block leaves reset
-two cycles after ``rst_ni`` rises. Reset clears every TLB, walk cache,
-request slot, error log entry and register, abandons every walk and
+The block has one clock domain and two asynchronous, active-low resets.
+``rst_ni`` is the cluster reset and ``cold_rst_ni`` the cold reset given at
+power-on of the chip. The block is in reset while either is low, and the
+release is synchronized inside the block, so the block leaves reset two
+cycles after the later of the two rises. Either reset clears every TLB, walk
+cache, request slot, error log entry and register, abandons every walk and
 shootdown in progress, and restores the register reset values. While the
 block is in reset, and in the two cycles of the release, every ready output
-is low and every valid output is low, so no port accepts or starts a transfer.
-An access may be presented in the first cycle after that and is accepted
-normally.
+is low and every valid output is low, so no port accepts or starts a
+transfer. An access may be presented in the first cycle after that and is
+accepted normally.
+
+The two resets differ only in the 4-bit link generation of section 9.5. The
+cold reset clears it, the cluster reset leaves it as it was, and the
+generation steps by one, modulo 16, each time the block leaves reset. A
+cluster reset of one cluster while the other clusters run is supported
+(section 9.5). A cold reset must be given to every cluster of the chip at
+once, together with the fabric, and a cold reset of one cluster alone while
+its peers run is not supported (section 9.6).
 
 The AXI interconnect and the APB manager must be reset together with the
 block. A response for a transaction issued before a reset must never reach
@@ -53,7 +63,8 @@ packed arrays indexed by hart.
 Port                       Dir    Width     Description
 =========================  =====  ========  ===================================
 clk_i                      in     1         Clock
-rst_ni                     in     1         Asynchronous reset, active low
+rst_ni                     in     1         Cluster reset, asynchronous, low
+cold_rst_ni                in     1         Cold reset, asynchronous, low
 cluster_id_i               in     3         Cluster number strap, static
 itlb_req_valid_i           in     N         Fetch translation request
 itlb_req_ready_o           out    N         Request accepted
@@ -721,7 +732,8 @@ xc_rx_credit_o     out    2      Credit returned, bit per VC
 
 The fabric must deliver the messages from one cluster to another on one
 virtual channel in the order they were sent, and the flits of one message
-without flits of another message of that virtual channel in between. It must
+without flits of another message of that virtual channel in between. Flits
+of the two virtual channels may interleave, also within a message. It must
 reset its port of a cluster together with the cluster. Flits toward a cluster
 in reset are dropped, and flits already taken from a cluster before its reset
 are delivered. The link outputs come from registers, and a flit is sent in
@@ -738,7 +750,7 @@ lists the messages.
 Message      VC   Flits
 ===========  ===  =====================================================
 REQ          0    Head, then two flits per action (1 to 8 actions)
-HELLO        0,1  Head only, one copy on each virtual channel
+HELLO        0    Head only
 ACK          1    Head only
 HELLO_ACK    1    Head only
 ===========  ===  =====================================================
@@ -754,6 +766,8 @@ Bits     Message         Field
 9:7      every           Destination cluster
 10       REQ, ACK        Tracker of the initiating cluster, 0 or 1
 26:11    REQ, ACK        Sequence number of the request in its own cluster
+14:11    HELLO           Link generation of the sender (section 9.5)
+14:11    HELLO_ACK       Link generation of the HELLO answered
 30:27    REQ             Action count, 1 to 8
 34:31    REQ             Initiating hart
 50:35    REQ             Targeted harts of the destination cluster
@@ -771,8 +785,9 @@ A receiver drops a message whose destination is not its own cluster, whose
 source is its own cluster, whose type is unknown or sent on the other virtual
 channel, or whose flit count does not match its head (a one-flit message
 without its tail mark, a REQ whose tail comes early or late). It also drops
-a REQ whose action count is 0 or above 8, or whose context is still in use.
-Nothing of a dropped message takes effect. A head flit in the middle of a
+a REQ whose action count is 0 or above 8. Nothing of a dropped message takes
+effect. A REQ whose context is still in use is not dropped. It waits at the
+head of the REQ channel until the context is free (section 9.4). A head flit in the middle of a
 message drops the partial message and starts a new one.
 
 9.3 Initiating cluster
@@ -784,8 +799,10 @@ ACK with the same tracker and sequence number arrives (section 9.5 gives
 what HELLO does to it). Local dispatch never waits for the link, and REQs
 to different destinations are sent independently, so a silent cluster holds
 up only requests to itself. Destinations take turns for the link, and the
-requests waiting for one destination are sent in doorbell order. ACK
-messages win the transmit link over REQ messages between messages. On an
+requests waiting for one destination are sent in doorbell order. An ACK
+channel flit wins the transmit link over a REQ channel flit in every cycle
+in which it has a credit, also between the flits of one REQ, so ACKs never
+wait for REQ credits. On an
 idle link a REQ head is on the link 8 cycles after its request is handed off
 for dispatch, and its actions follow at one flit per cycle while credits
 last.
@@ -793,7 +810,10 @@ last.
 When a request times out (section 8.4), its REQs not yet sent are
 cancelled. A tracker that is still waiting for the ACK of a timed-out
 request stays held, so an ACK that arrives late is never taken for a newer
-request. An ACK that matches no held tracker, or whose sequence number
+request. A timeout that cancels a REQ waiting to be sent again after a HELLO
+(section 9.5) frees its tracker at once, because its destination has lost
+the REQ or already holds a copy that it will acknowledge with the old
+sequence number. An ACK that matches no held tracker, or whose sequence number
 differs from the tracker's, is dropped and logged. An ACK on the tracker of a
 timed-out request frees that tracker, whatever its sequence number, and is
 logged too, because the request's own ACK may never come (section 9.5). The log entry is
@@ -803,8 +823,13 @@ kind 8 of section 7.1, and each dropped ACK also pulses the late-ACK event.
 ---------------------
 
 A cluster keeps 2 remote-origin contexts for each other cluster, one per
-tracker, so it has a context for every REQ (but see section 9.5) and takes
-REQ flits at once.
+tracker. A context is freed when its ACK is queued for sending, or
+suppressed (section 9.5). Outside resets every REQ finds its context free,
+because a tracker is reused only after the ACK that followed the context's
+release. After a reset a REQ can find its context in use (section 9.5). It
+then waits at the head of the REQ channel, and the channel takes no other
+flit, until the context is free. Context release waits only on the
+cluster's own harts and walker and on room in the ACK queue.
 The context of tracker ``t`` of cluster ``c`` is ``2p + t``, where ``p`` is
 ``c``, less one when ``c`` is above the own cluster number. A remote-origin
 request is dispatched in the cluster's one dispatch order, taking turns with
@@ -819,56 +844,67 @@ cluster does not have.
 9.5 Reset of one cluster
 ------------------------
 
-After reset a cluster sends HELLO to every other cluster, one copy on each
-virtual channel. The copy on the ACK channel follows every ACK that the
-cluster sent before its reset, and a receiver handles a HELLO only once both
-copies have arrived, so every such ACK has been taken by then. Until the
-HELLO_ACK of a cluster arrives it sends that cluster no REQ and ignores its
-ACKs, which are logged as late. A cluster that never answers is never sent a
-REQ, and requests that target it time out. A cluster that receives HELLO
-from a cluster whose HELLO_ACK it still awaits sends that cluster HELLO
-again, because its own HELLO may have been dropped while that cluster was in
-reset. When both HELLOs had arrived, the second one only makes the other
-cluster send its waiting REQs again (below), and the second ACK of such a
-REQ is logged as late.
+A cluster can be reset alone, by ``rst_ni``, while the other clusters run.
+The fabric drops flits toward a cluster in reset and delivers flits already
+taken from it. Each cluster keeps a 4-bit link generation through the
+cluster reset (section 2), so each life of a cluster after a reset has its
+own number, and a HELLO_ACK meant for an earlier life is recognized.
 
-A cluster that receives HELLO drops the sender's remote-origin contexts
-without acknowledging them and answers HELLO_ACK behind every ACK it has
-sent before. A context whose request the cluster has already started to
-dispatch is not withdrawn. It finishes on the local harts and the walker,
-and its ACK is suppressed. HELLO_ACK is sent only once every context of the
-sender is free, so the sender's next REQ always finds one.
+After reset a cluster sends one HELLO to every other cluster on the REQ
+channel, carrying its generation. Until a HELLO_ACK from a cluster arrives
+that carries its current generation, it sends that cluster no REQ and
+ignores that cluster's ACKs, which are logged as late. A HELLO_ACK of any
+other generation is ignored. Requests to a cluster that never answers wait
+for its HELLO_ACK and time out.
 
-The receiver also sends again every REQ to the sender that still waits for
-its ACK, on the tracker that it holds and with the same sequence number,
-because the sender may have lost it in its reset. The request then completes
-from the ACK as usual, and no target is marked skipped for the reset alone. A
-REQ that the sender did take after its reset holds the context of its tracker,
-so the second copy is dropped there and the request is acknowledged once. The
-tracker of a timed-out request is freed. An ACK that the sender sent after
-its reset and that arrives before the HELLO is handled resolves its request
-as usual, and cancels the REQ that was to be sent again.
+A receiver handles a HELLO in its place in the REQ channel, after every REQ
+that the sender sent before its reset and before every REQ that it sends
+afterwards. Handling a HELLO from cluster ``c`` does the following.
 
-Three cases with a reset are not covered by these rules. The first two
-cannot complete a request whose targets have not applied it, but can leave a
-request without an ACK, which then times out, or never completes with
-SD_TIMEOUT at 0. The third has not been shown safe.
+1. The contexts of ``c`` that are not yet dispatched are dropped. A context
+   already dispatched finishes on the local harts and the walker, and its
+   ACK is suppressed.
+2. HELLO_ACK, carrying the HELLO's generation, is sent on the ACK channel
+   once every context of ``c`` is free. It follows every ACK sent to ``c``
+   before, so ``c`` has passed every ACK of its earlier life when it takes
+   the HELLO_ACK. Several HELLOs of ``c`` that wait together are answered
+   by one HELLO_ACK with the latest generation.
+3. Every REQ to ``c`` that still waits for its ACK is sent again, in
+   doorbell order, with the same tracker and sequence number, because ``c``
+   may have lost it in its reset. An ACK that arrives before the copy is
+   sent resolves the request and cancels the copy. The trackers toward
+   ``c`` of timed-out requests are freed.
+4. When the receiver itself still waits for the HELLO_ACK of ``c``, it sends
+   ``c`` its HELLO again, with its current generation, because its first
+   HELLO may have been dropped while ``c`` was in reset.
 
-1. A REQ sent to a cluster after its reset but before its HELLO is handled
-   is taken there, and then sent again. When the first copy is acknowledged
-   before the second arrives, the second takes the context anew, and the
-   next REQ on that tracker meets the context in use and is dropped.
-2. The REQ of a request that has already timed out at its sender reaches a
-   cluster after that cluster's reset and holds the context of the tracker
-   that the HELLO freed. The next REQ on that tracker is dropped. An ACK on
-   a timed-out tracker frees it, so the tracker serves again afterwards.
-3. A cluster that resets again before its HELLO has been handled everywhere
-   can have a copy of its first HELLO paired with a copy of its second, or
-   take a HELLO_ACK of its first HELLO as the answer to its second.
+No target is marked skipped for a reset alone. A request completes from its
+ACK as usual. Because of the copies sent again, a cluster can receive the
+same REQ twice, once before and once after it handles the HELLO, or the REQ
+of a request that has already timed out at its sender. The copy then waits
+for its context as in section 9.4 and is applied a second time, which has
+no effect on the TLBs beyond the first, and its ACK, whose sequence number
+no longer matches a tracker, is dropped and logged as late. Every wait for a
+context ends in bounded time, because the request that holds the context
+finishes on the local harts and its ACK leaves on the ACK channel, which
+never waits on the REQ channel.
 
-Sending HELLO_ACK on both virtual channels and dropping a peer's REQs until
-the REQ-channel HELLO_ACK arrives would close the first two. This release
-does not do so.
+Every request of the initiating cluster completes exactly once, with one
+status per target. A HELLO must be handled by every other cluster before
+its sender has been reset 15 more times.
+
+9.6 Limits of the reset rules
+-----------------------------
+
+The following cases are not supported. The outcome of each is undefined,
+and a request can complete with a status taken from an ACK of another
+request.
+
+- A cold reset of one cluster while the other clusters run. The generation
+  restarts from 0, so a HELLO_ACK of an earlier life can carry the current
+  generation.
+- A cluster reset 16 or more times before every other cluster has handled
+  the first of those HELLOs. The generation wraps in the same way.
 
 10. Ordering and concurrency
 ============================
