@@ -19,6 +19,7 @@ class Vpt_top {
 
   CData clk_i = 0;
   CData rst_ni = 0;
+  CData cold_rst_ni = 0;
   CData cluster_id_i = 0;
 
 #define CHIP_DECLARE(name, width) chip::SignalType<(width)> name{};

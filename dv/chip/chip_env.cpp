@@ -427,9 +427,11 @@ ChipEnv::ChipEnv(const ChipOptions& opts) : options(opts), rng_(opts.seed) {
   // A falling edge on every reset so that the asynchronous reset takes effect at time 0
   top_->clk_i = 0;
   top_->rst_ni = 0xFF;
+  top_->cold_rst_ni = 0xFF;
   top_->eval();
   context_->timeInc(1);
   top_->rst_ni = 0;
+  top_->cold_rst_ni = 0;
   top_->eval();
 }
 
@@ -492,6 +494,7 @@ void ChipEnv::copy_inputs(int cluster) {
   CHIP_INPUTS(CHIP_COPY_IN)
 #undef CHIP_COPY_IN
   set_bits(top_->rst_ni, cluster, 1, view.rst_ni);
+  set_bits(top_->cold_rst_ni, cluster, 1, view.cold_rst_ni);
 }
 
 void ChipEnv::copy_outputs(int cluster) {

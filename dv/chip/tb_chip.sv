@@ -10,6 +10,7 @@ module tb_chip
 ) (
   input  logic                                                  clk_i,
   input  logic [NUM_CLUSTERS-1:0]                               rst_ni,
+  input  logic [NUM_CLUSTERS-1:0]                               cold_rst_ni,
 
   // ---------------------------------------------------------------------------
   // ITLB ports
@@ -143,6 +144,7 @@ module tb_chip
     ) u_cluster (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni[c]),
+      .cold_rst_ni         (cold_rst_ni[c]),
       .cluster_id_i        (3'(c)),
 
       .itlb_req_valid_i    (itlb_req_valid_i[c]),

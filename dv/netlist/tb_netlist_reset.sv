@@ -19,6 +19,7 @@ module tb_netlist_reset;
   // ===========================================================================
   logic                                clk_i;
   logic                                rst_ni;
+  logic                                cold_rst_ni;
   logic [2:0]                          cluster_id_i;
 
   logic [NUM_HARTS-1:0]                itlb_req_valid_i;
@@ -304,6 +305,7 @@ module tb_netlist_reset;
   initial begin
     errors = 0;
     rst_ni = 1'b0;
+    cold_rst_ni = 1'b0;
     #0.5;
     check("reset asserted", 1'b1);
     repeat (RESET_CYCLES) begin
@@ -312,6 +314,7 @@ module tb_netlist_reset;
     end
     // The release cycles are those before the next two rising edges
     rst_ni = 1'b1;
+    cold_rst_ni = 1'b1;
     for (int unsigned i = 0; i < RELEASE_CYCLES; i++) begin
       if (i != 0) begin
         @(negedge clk_i);

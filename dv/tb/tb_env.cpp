@@ -247,9 +247,11 @@ Env::Env(const Options& opts) : options(opts), rng_(opts.seed) {
   // A falling edge on rst_ni so that the asynchronous reset takes effect at time 0
   dut_->clk_i = 0;
   dut_->rst_ni = 1;
+  dut_->cold_rst_ni = 1;
   dut_->eval();
   context_->timeInc(1);
   dut_->rst_ni = 0;
+  dut_->cold_rst_ni = 0;
   dut_->cluster_id_i = 0;
   dut_->xc_tx_credit_i = 0;
   dut_->xc_rx_valid_i = 0;
@@ -358,6 +360,10 @@ void Env::run_until(const std::function<bool()>& done, uint64_t limit, const cha
 void Env::assert_reset(bool asserted) {
   rst_n_ = !asserted;
   dut_->rst_ni = !asserted;
+  // The power-on cold reset ends with the first release
+  if (!asserted) {
+    dut_->cold_rst_ni = 1;
+  }
   if (asserted) {
     release_count_ = kResetRelease;
   }

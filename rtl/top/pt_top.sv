@@ -12,6 +12,7 @@ module pt_top
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
+  input  logic                                cold_rst_ni,
   input  logic [2:0]                          cluster_id_i,
 
   // ---------------------------------------------------------------------------
@@ -146,6 +147,7 @@ module pt_top
   localparam int unsigned NUM_ERR = ERR_SRCS;
   localparam int unsigned LOST_W  = $clog2(NUM_HARTS + 2);
 
+  logic rst_any_n;
   logic rst_n;
 
   // Walker side
@@ -263,9 +265,11 @@ module pt_top
   // ===========================================================================
   // Reset
   // ===========================================================================
+  assign rst_any_n = rst_ni & cold_rst_ni;
+
   pt_reset_sync u_reset_sync (
     .clk_i  (clk_i),
-    .rst_ni (rst_ni),
+    .rst_ni (rst_any_n),
     .rst_no (rst_n)
   );
 
