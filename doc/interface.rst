@@ -42,7 +42,8 @@ accepted normally.
 
 The two resets differ only in the 4-bit link generation of section 9.5. The
 cold reset clears it, the cluster reset leaves it as it was, and the
-generation steps by one, modulo 16, each time the block leaves reset. A
+generation steps by one, modulo 16, each time the block leaves reset, so
+the block's first life after a cold reset has generation 1. A
 cluster reset of one cluster while the other clusters run is supported
 (section 9.5). A cold reset must be given to every cluster of the chip at
 once, together with the fabric, and a cold reset of one cluster alone while
@@ -851,7 +852,8 @@ cluster reset (section 2), so each life of a cluster after a reset has its
 own number, and a HELLO_ACK meant for an earlier life is recognized.
 
 After reset a cluster sends one HELLO to every other cluster on the REQ
-channel, carrying its generation. Until a HELLO_ACK from a cluster arrives
+channel, carrying its generation. The first HELLO is on the link no later
+than 16 cycles after the block leaves reset. Until a HELLO_ACK from a cluster arrives
 that carries its current generation, it sends that cluster no REQ and
 ignores that cluster's ACKs, which are logged as late. A HELLO_ACK of any
 other generation is ignored. Requests to a cluster that never answers wait
