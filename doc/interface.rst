@@ -374,8 +374,7 @@ arrays, invalidate every entry that hit, and the request misses. An L2 operation
 and two hits reports the parity error. Each array of a hart reports at most
 one error per cycle. A report that meets an earlier report of the same array
 still waiting for the log is dropped and counted as lost, as is a report that
-meets a full log. The lost-entry count adds every dropped report, up to 255,
-except that reports of one hart dropped in the same cycle count once.
+meets a full log. The lost-entry count adds every dropped report, up to 255.
 
 Event counters
 ^^^^^^^^^^^^^^
@@ -392,8 +391,8 @@ A 48-bit counter is read with CNT_LO[n] and then CNT_HI[n]. The CNT_LO read
 latches the upper 16 bits of the same counter, so the pair is consistent
 even while the counter runs. CNT_HI returns the latch, whatever n is.
 Writing CNT_CTRL[1] clears every counter and the latch. While CNT_CTRL[0] is
-set no counter changes. An event is counted between 4 and 11 cycles after it
-occurs, so events that occurred within 11 cycles before a write of CNT_CTRL
+set no counter changes. An event is counted between 4 and 9 cycles after it
+occurs, so events that occurred within 9 cycles before a write of CNT_CTRL
 may be counted on either side of it. Changing CNT_SEL[n] takes effect for
 events from the same point. The following table lists the events. "Hart"
 marks events counted per hart. The last column gives the most events that
