@@ -571,10 +571,11 @@ entry do not hold the page that the coverage rule needs:
   larger than 1 GiB in the L2 TLB. It does not hold the size of its VS-stage
   page. Every ADDR action removes every fragment of its scope (in the L2 TLB
   of every VMID, and with ``use_asid`` of every ASID except global entries).
-* A V=1 entry holds a 4-bit hash of its guest page, not the page. A GPA
-  action removes every V=1 entry whose hash matches that of the first or the
-  last page of the range, and every V=1 entry whose G-stage page is larger
-  than the entry (in the L2 TLB of every VMID).
+* A V=1 entry holds a 4-bit hash of the 2 MiB guest frame of its page, not
+  the page. A GPA action removes every V=1 entry whose hash matches that of
+  the first or the last page of the range, and every V=1 entry whose G-stage
+  page is larger than the entry or larger than 2 MiB (in the L2 TLB of every
+  VMID).
 
 An entry removed by an action is counted as overpurged exactly when it is a
 fragment removed by an ADDR action, or a V=1 entry removed by a GPA action.
