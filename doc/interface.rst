@@ -878,7 +878,10 @@ afterwards. Handling a HELLO from cluster ``c`` does the following.
    ``c`` of timed-out requests are freed.
 4. When the receiver itself still waits for the HELLO_ACK of ``c``, it sends
    ``c`` its HELLO again, with its current generation, because its first
-   HELLO may have been dropped while ``c`` was in reset.
+   HELLO may have been dropped while ``c`` was in reset. This HELLO
+   leaves before any REQ to ``c`` that has not started, even when the
+   HELLO_ACK of ``c`` arrives first, because a REQ ahead of it would be
+   dropped with the contexts of item 1 and never sent again.
 
 No target is marked skipped for a reset alone. A request completes from its
 ACK as usual. Because of the copies sent again, a cluster can receive the
