@@ -168,15 +168,33 @@ formal-sim:
 # =============================================================================
 # Protocol models, outside CI
 # =============================================================================
-MODELS := $(basename $(notdir $(wildcard $(PT_ROOT)/dv/murphi/*.m)))
+MODELS     := sd_messages sd_window
+XC_RUNS    := $(shell sed -n 's/^\([a-z0-9_]*\) .*/\1/p' $(PT_ROOT)/dv/murphi/xc_link.runs)
+MODEL_TIME := 300
 
-model: $(addprefix model-,$(MODELS))
+model: $(addprefix model-,$(MODELS)) $(addprefix model-xc_link-,$(XC_RUNS))
 
 model-%:
 	mkdir -p $(BUILD)/model
-	rumur $(PT_ROOT)/dv/murphi/$*.m --output $(BUILD)/model/$*.c
+	rumur --threads 2 $(PT_ROOT)/dv/murphi/$*.m --output $(BUILD)/model/$*.c
 	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
-	$(BUILD)/model/$*
+	timeout $(MODEL_TIME) $(BUILD)/model/$*
+
+# One run of the link model, its constants set from the run list and XC_SET
+model-xc_link-%:
+	mkdir -p $(BUILD)/model
+	set -e; m=$(BUILD)/model/xc_link-$*; \
+	sets="$$(awk '$$1 == "$*" { $$1 = ""; print }' $(PT_ROOT)/dv/murphi/xc_link.runs)"; \
+	test -n "$$sets" || { echo "no run $* in xc_link.runs"; exit 1; }; \
+	cp $(PT_ROOT)/dv/murphi/xc_link.m $$m.m; \
+	for s in $$sets $(XC_SET); do \
+	  grep -q "^  $${s%%=*} *: " $$m.m || { echo "no constant $${s%%=*}"; exit 1; }; \
+	  sed -i "s/^\(  $${s%%=*} *: *\)[^;]*;/\1$${s#*=};/" $$m.m; \
+	done; \
+	rumur --threads 2 --deadlock-detection off $$m.m --output $$m.c; \
+	cc -O2 -mcx16 -o $$m $$m.c -lpthread; \
+	timeout $(MODEL_TIME) $$m > $$m.log || { tail -40 $$m.log; exit 1; }; \
+	grep -q 'No error found' $$m.log; grep 'rules fired' $$m.log
 
 clean:
 	rm -rf $(BUILD)

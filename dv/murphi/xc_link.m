@@ -1,143 +1,227 @@
 -- =============================================================================
--- xc_link.m : inter-cluster link messages, trackers and reset
+-- xc_link.m : inter-cluster links, trackers, contexts and cluster reset
 -- =============================================================================
 
 -- -----------------------------------------------------------------------------
--- Sizes and protocol options
+-- Sizes
 -- -----------------------------------------------------------------------------
--- Each FIX_ constant switches one rule of the protocol. All are true in the
--- shipped model; setting one false reproduces the case that rule closes.
+-- The run list beside this model sets the sizes and the cases each run must
+-- reach. Each FIX_ constant switches one rule of the protocol. All are true
+-- in the shipped model; setting one false reproduces the case that rule
+-- closes.
 
 const
-  CLUSTERS : 3;
-  TRACKERS : 2;
-  REQS     : 2;       -- requests in one run, all clusters
-  RESETS   : 1;       -- cluster resets in one run
-  TIMEOUTS : 1;       -- timeouts in one run with every target alive
-  CAP      : 4;       -- flits in flight per cluster pair and channel
+  CLUSTERS       : 2;
+  REQS           : 2;      -- doorbells in one run, all clusters
+  RESETS         : 2;      -- cluster resets in one run
+  PER_CLUSTER    : 2;      -- resets of one cluster in one run
+  RESET_CLUSTERS : 1;      -- clusters that reset in one run
+  TIMEOUTS       : 0;      -- request timeouts in one run
 
+  TRACKERS       : 2;
+  BODY           : 2;      -- flits after the head of a REQ (one action)
+  REQ_ROOM       : 2;      -- flits in flight per cluster pair on the REQ channel
+  ACK_ROOM       : 2;      -- flits in flight per cluster pair on the ACK channel
+  ACK_QUEUE      : 1;      -- ACK queue entries of a cluster
+  QUEUED_STEP    : true;   -- a received REQ waits for dispatch in its context
+
+  FIX_GENERATION : true;   -- HELLO_ACK taken only with the current generation
+  FIX_CANCEL     : true;   -- a timeout that cancels a resend frees its tracker
+  FIX_INTERLEAVE : true;   -- ACK flits go between the flits of a REQ
+  FIX_WAIT       : true;   -- a REQ waits for a busy context instead of a drop
   FIX_DRAIN      : true;   -- HELLO_ACK waits until the sender's contexts are free
-  FIX_REQ_FENCE  : true;   -- HELLO_ACK on both channels, REQs dropped until it
-  FIX_RESEND     : true;   -- HELLO sends unacknowledged REQs again, not skipped
-  FIX_HELLO_BOTH : true;   -- HELLO on both channels, acted on when both are in
   FIX_REHELLO    : true;   -- HELLO from a peer still to answer sends HELLO again
+  FIX_HELLO_FIRST : true;  -- a HELLO sent again goes before later REQs
 
-  -- Without the fences (FIX_REQ_FENCE, FIX_HELLO_BOTH false) a receiver drops
-  -- a REQ that meets a busy context. FLUSH is for runs with two resets.
-  BUSY_DROP      : false;  -- a REQ meeting a busy context is dropped, not an error
-  FLUSH          : false;  -- fabric drops flits toward a cluster left from before its reset
+  -- Cases each run must reach, checked as cover properties
+  SHOW_STACKED   : 0;      -- HELLOs of a cluster in flight when it resets again
+  SHOW_BOTH      : false;  -- two clusters in reset at once
+  SHOW_REHELLO   : false;  -- HELLO sent again to a peer still to answer
+  SHOW_STALE     : false;  -- HELLO_ACK of an earlier generation ignored
+  SHOW_WAIT      : false;  -- REQ waiting for its context at the channel head
+  SHOW_LATE      : false;  -- timed-out request holding its tracker
+  SHOW_CANCEL    : false;  -- timeout cancelling a resend not yet sent
+  SHOW_TRACKERS  : false;  -- both trackers toward one peer held
+  SHOW_BETWEEN   : false;  -- ACK flit sent inside a REQ message
+
+  -- A cluster's generations in one run never wrap at this modulus
+  GENS           : PER_CLUSTER + 1;
 
 type
   cluster_t : scalarset(CLUSTERS);
   tracker_t : scalarset(TRACKERS);
   req_t     : scalarset(REQS);
   seq_t     : 0 .. REQS - 1;
-  gen_t     : 0 .. RESETS;
+  gen_t     : 0 .. GENS - 1;
 
-  vc_t      : enum {VC_REQ, VC_ACK};
   kind_t    : enum {F_REQ, F_BODY, F_HELLO, F_ACK, F_HELLO_ACK};
-  mode_t    : enum {C_RUN, C_RESET, C_SILENT};
-  context_state_t : enum {X_FREE, X_HEAD, X_DISPATCH, X_REPLY};
-  req_state_t     : enum {R_IDLE, R_ACTIVE, R_DONE, R_LOST};
-  target_t        : enum {T_NONE, T_PENDING, T_SENT, T_DONE, T_SKIPPED,
-                          T_TIMEOUT};
+  mode_t    : enum {M_RUN, M_RESET};
+  context_state_t : enum {X_FREE, X_RECV, X_QUEUED, X_DISPATCH};
 
-  -- req and gen are not in the flit; the checks read them
+  -- A request has one remote target. R_LATE holds its tracker after a
+  -- timeout; R_CANCELLED is a timeout that cancelled a resend.
+  req_state_t : enum {R_IDLE, R_WAIT, R_SENT, R_RESEND, R_LATE, R_DONE,
+                      R_TIMEOUT, R_CANCELLED, R_LOST};
+
+  -- req is not in the flit, the checks read it
   flit_t : record
     kind    : kind_t;
     tracker : tracker_t;
     seq     : seq_t;
+    gen     : gen_t;
     req     : req_t;
-    gen     : gen_t;      -- resets of the destination when the REQ was sent
   end;
 
-  channel_t : record
-    count : 0 .. CAP;
-    flit  : array [0 .. CAP - 1] of flit_t;
+  req_channel_t : record
+    count : 0 .. REQ_ROOM;
+    flit  : array [0 .. REQ_ROOM - 1] of flit_t;
+  end;
+
+  ack_channel_t : record
+    count : 0 .. ACK_ROOM;
+    flit  : array [0 .. ACK_ROOM - 1] of flit_t;
+  end;
+
+  ack_entry_t : record
+    dst  : cluster_t;
+    flit : flit_t;
   end;
 
   tracker_state_t : record
     held : boolean;
     req  : req_t;
-    seq  : seq_t;
   end;
 
   context_t : record
-    state   : context_state_t;
-    seq     : seq_t;
-    req     : req_t;
-    dropped : boolean;    -- HELLO arrived during local dispatch
+    state : context_state_t;
+    seq   : seq_t;
+    mute  : boolean;      -- ACK suppressed by a HELLO during dispatch
+    req   : req_t;
   end;
 
   peer_t : record
-    ready    : boolean;   -- HELLO_ACK received since reset
-    taking   : boolean;   -- REQs of the peer are taken
-    hello    : boolean;   -- HELLO to send
-    answer   : boolean;   -- HELLO_ACK to send
-    got_req  : boolean;   -- HELLO copy in from the REQ channel
-    got_ack  : boolean;   -- HELLO copy in from the ACK channel
-    open     : boolean;   -- REQ message being received
-    skip     : boolean;   -- REQ message being dropped
-    open_trk : tracker_t;
-    trk      : array [tracker_t] of tracker_state_t;
-    ctx      : array [tracker_t] of context_t;
+    ready      : boolean;   -- HELLO_ACK of the current generation taken
+    hello      : boolean;   -- HELLO to send
+    answer     : boolean;   -- HELLO_ACK owed
+    answer_gen : gen_t;
+    rx_open    : boolean;   -- REQ message being received
+    rx_skip    : boolean;   -- REQ message being dropped
+    rx_tracker : tracker_t;
+    rx_left    : 0 .. BODY;
+    trk        : array [tracker_t] of tracker_state_t;
+    ctx        : array [tracker_t] of context_t;
   end;
 
   cluster_state_t : record
-    mode     : mode_t;
-    seq      : 0 .. REQS;
-    body     : boolean;   -- REQ body flit still to send
-    body_dst : cluster_t;
-    body_req : req_t;
-    peer     : array [cluster_t] of peer_t;
+    mode      : mode_t;
+    gen       : gen_t;
+    seq       : 0 .. REQS;
+    tx_open   : boolean;    -- REQ message being sent
+    tx_dst    : cluster_t;
+    tx_left   : 0 .. BODY;
+    aq_count  : 0 .. ACK_QUEUE;
+    aq        : array [0 .. ACK_QUEUE - 1] of ack_entry_t;
+    peer      : array [cluster_t] of peer_t;
   end;
 
   request_t : record
     state  : req_state_t;
     origin : cluster_t;
+    dst    : cluster_t;
     seq    : seq_t;
-    target : array [cluster_t] of target_t;
   end;
 
 var
-  resets   : 0 .. RESETS;
-  timeouts : 0 .. TIMEOUTS;
-  gen      : array [cluster_t] of gen_t;
-  covered  : array [req_t] of array [cluster_t] of boolean;
-  cl       : array [cluster_t] of cluster_state_t;
-  req      : array [req_t] of request_t;
-  chan     : array [cluster_t] of array [cluster_t] of
-               array [vc_t] of channel_t;
+  resets      : 0 .. RESETS;
+  resets_of   : array [cluster_t] of 0 .. PER_CLUSTER;
+  timeouts    : 0 .. TIMEOUTS;
+  cl          : array [cluster_t] of cluster_state_t;
+  req         : array [req_t] of request_t;
+  req_chan    : array [cluster_t] of array [cluster_t] of req_channel_t;
+  ack_chan    : array [cluster_t] of array [cluster_t] of ack_channel_t;
 
 -- -----------------------------------------------------------------------------
--- Helpers
+-- Channels
 -- -----------------------------------------------------------------------------
+-- A credit comes back in the cycle a flit leaves the channel, so a
+-- transmitter's credits are the free room of the channel.
 
-procedure send_flit(s : cluster_t; d : cluster_t; vc : vc_t; f : flit_t);
+procedure push_req(s : cluster_t; d : cluster_t; f : flit_t);
 begin
-  if chan[s][d][vc].count = CAP then
-    error "channel overflow";
+  if req_chan[s][d].count = REQ_ROOM then
+    error "REQ channel overflow";
   end;
-  chan[s][d][vc].flit[chan[s][d][vc].count] := f;
-  chan[s][d][vc].count := chan[s][d][vc].count + 1;
+  req_chan[s][d].flit[req_chan[s][d].count] := f;
+  req_chan[s][d].count := req_chan[s][d].count + 1;
 end;
 
--- Link credits and the fabric's buffers are folded into one room count
-function room(s : cluster_t; d : cluster_t; vc : vc_t; n : 0 .. CAP) : boolean;
+procedure pop_req(s : cluster_t; d : cluster_t);
 begin
-  return chan[s][d][vc].count + n <= CAP;
-end;
-
-procedure pop_flit(s : cluster_t; d : cluster_t; vc : vc_t);
-begin
-  for i : 0 .. CAP - 2 do
-    if i + 1 < chan[s][d][vc].count then
-      chan[s][d][vc].flit[i] := chan[s][d][vc].flit[i + 1];
+  for i : 0 .. REQ_ROOM - 1 do
+    if i + 1 < req_chan[s][d].count then
+      req_chan[s][d].flit[i] := req_chan[s][d].flit[i + 1];
     end;
   end;
-  chan[s][d][vc].count := chan[s][d][vc].count - 1;
-  undefine chan[s][d][vc].flit[chan[s][d][vc].count];
+  req_chan[s][d].count := req_chan[s][d].count - 1;
+  undefine req_chan[s][d].flit[req_chan[s][d].count];
 end;
+
+procedure push_ack(s : cluster_t; d : cluster_t; f : flit_t);
+begin
+  if ack_chan[s][d].count = ACK_ROOM then
+    error "ACK channel overflow";
+  end;
+  ack_chan[s][d].flit[ack_chan[s][d].count] := f;
+  ack_chan[s][d].count := ack_chan[s][d].count + 1;
+end;
+
+procedure pop_ack(s : cluster_t; d : cluster_t);
+begin
+  for i : 0 .. ACK_ROOM - 1 do
+    if i + 1 < ack_chan[s][d].count then
+      ack_chan[s][d].flit[i] := ack_chan[s][d].flit[i + 1];
+    end;
+  end;
+  ack_chan[s][d].count := ack_chan[s][d].count - 1;
+  undefine ack_chan[s][d].flit[ack_chan[s][d].count];
+end;
+
+-- -----------------------------------------------------------------------------
+-- ACK queue
+-- -----------------------------------------------------------------------------
+
+procedure queue_ack(c : cluster_t; d : cluster_t; f : flit_t);
+begin
+  if cl[c].aq_count = ACK_QUEUE then
+    error "ACK queue overflow";
+  end;
+  cl[c].aq[cl[c].aq_count].dst  := d;
+  cl[c].aq[cl[c].aq_count].flit := f;
+  cl[c].aq_count := cl[c].aq_count + 1;
+end;
+
+procedure pop_queue(c : cluster_t);
+begin
+  for i : 0 .. ACK_QUEUE - 1 do
+    if i + 1 < cl[c].aq_count then
+      cl[c].aq[i] := cl[c].aq[i + 1];
+    end;
+  end;
+  cl[c].aq_count := cl[c].aq_count - 1;
+  undefine cl[c].aq[cl[c].aq_count];
+end;
+
+-- The head of the ACK queue can leave now
+function ack_can_go(c : cluster_t) : boolean;
+begin
+  return cl[c].aq_count > 0 &
+         ack_chan[c][cl[c].aq[0].dst].count < ACK_ROOM &
+         (FIX_INTERLEAVE | !cl[c].tx_open);
+end;
+
+-- -----------------------------------------------------------------------------
+-- State helpers
+-- -----------------------------------------------------------------------------
 
 procedure free_context(c : cluster_t; s : cluster_t; t : tracker_t);
 begin
@@ -151,65 +235,52 @@ begin
   cl[c].peer[d].trk[t].held := false;
 end;
 
-procedure close_partial(c : cluster_t; s : cluster_t);
+procedure close_rx(c : cluster_t; s : cluster_t);
 begin
-  cl[c].peer[s].skip := false;
-  if cl[c].peer[s].open then
-    free_context(c, s, cl[c].peer[s].open_trk);
-    cl[c].peer[s].open := false;
-    undefine cl[c].peer[s].open_trk;
+  cl[c].peer[s].rx_open := false;
+  cl[c].peer[s].rx_skip := false;
+  undefine cl[c].peer[s].rx_tracker;
+  undefine cl[c].peer[s].rx_left;
+end;
+
+-- A head flit ends a partial message and drops it
+procedure drop_partial(c : cluster_t; s : cluster_t);
+begin
+  if cl[c].peer[s].rx_open then
+    free_context(c, s, cl[c].peer[s].rx_tracker);
   end;
+  close_rx(c, s);
 end;
 
 procedure clear_cluster(c : cluster_t);
 begin
-  cl[c].seq  := 0;
-  cl[c].body := false;
-  undefine cl[c].body_dst;
-  undefine cl[c].body_req;
+  cl[c].seq      := 0;
+  cl[c].tx_open  := false;
+  undefine cl[c].tx_dst;
+  undefine cl[c].tx_left;
+  cl[c].aq_count := 0;
+  undefine cl[c].aq;
   for d : cluster_t do
     undefine cl[c].peer[d];
     cl[c].peer[d].ready  := true;
-    cl[c].peer[d].taking := true;
     cl[c].peer[d].hello  := false;
     cl[c].peer[d].answer := false;
-    cl[c].peer[d].got_req := false;
-    cl[c].peer[d].got_ack := false;
-    cl[c].peer[d].open   := false;
-    cl[c].peer[d].skip   := false;
+    close_rx(c, d);
     for t : tracker_t do
-      cl[c].peer[d].trk[t].held := false;
-      cl[c].peer[d].ctx[t].state := X_FREE;
+      free_tracker(c, d, t);
+      free_context(c, d, t);
     end;
   end;
 end;
 
-function holds_or_free(c : cluster_t; d : cluster_t; t : tracker_t;
-                       r : req_t) : boolean;
+-- Without the queued step a context is dispatched at once, so a HELLO
+-- always finds it dispatched and mutes it instead of dropping it.
+procedure received(c : cluster_t; s : cluster_t; t : tracker_t);
 begin
-  if cl[c].peer[d].trk[t].held then
-    return cl[c].peer[d].trk[t].req = r;
-  end;
-  return !exists u : tracker_t do
-    cl[c].peer[d].trk[u].held & cl[c].peer[d].trk[u].req = r
-  end;
-end;
-
-function final(x : target_t) : boolean;
-begin
-  return x = T_DONE | x = T_SKIPPED | x = T_TIMEOUT;
-end;
-
-function open_target(x : target_t) : boolean;
-begin
-  return x = T_PENDING | x = T_SENT;
-end;
-
--- ACK channel messages win the transmit link between messages
-function ack_ready(c : cluster_t) : boolean;
-begin
-  return exists d : cluster_t do
-    exists t : tracker_t do cl[c].peer[d].ctx[t].state = X_REPLY end
+  if QUEUED_STEP then
+    cl[c].peer[s].ctx[t].state := X_QUEUED;
+  else
+    cl[c].peer[s].ctx[t].state := X_DISPATCH;
   end;
 end;
 
@@ -218,225 +289,270 @@ begin
   return forall t : tracker_t do cl[c].peer[s].ctx[t].state = X_FREE end;
 end;
 
-function answer_ready(c : cluster_t; d : cluster_t) : boolean;
+function busy(x : context_state_t) : boolean;
 begin
-  return cl[c].peer[d].answer & (!FIX_DRAIN | drained(c, d));
+  return x != X_FREE;
 end;
 
-function tx_free(c : cluster_t) : boolean;
+function open_request(x : req_state_t) : boolean;
 begin
-  return cl[c].mode = C_RUN & !cl[c].body;
+  return x = R_WAIT | x = R_SENT | x = R_RESEND | x = R_LATE;
 end;
 
-function ack_first(c : cluster_t) : boolean;
+function holds_tracker(x : req_state_t) : boolean;
 begin
-  return ack_ready(c) | exists d : cluster_t do answer_ready(c, d) end;
+  return x = R_SENT | x = R_RESEND | x = R_LATE;
 end;
 
--- HELLO from a peer that has reset
-procedure take_hello(c : cluster_t; s : cluster_t);
+function to_send(r : req_t) : boolean;
 begin
-  cl[c].peer[s].got_req := false;
-  cl[c].peer[s].got_ack := false;
-  for u : tracker_t do
-    if cl[c].peer[s].ctx[u].state = X_DISPATCH then
-      cl[c].peer[s].ctx[u].dropped := true;
-    elsif cl[c].peer[s].ctx[u].state != X_FREE then
-      free_context(c, s, u);
-    end;
-    if cl[c].peer[s].trk[u].held then
-      if !FIX_RESEND |
-         req[cl[c].peer[s].trk[u].req].target[s] != T_SENT then
-        free_tracker(c, s, u);
+  return req[r].state = R_WAIT | req[r].state = R_RESEND;
+end;
+
+function hellos_in_flight(c : cluster_t) : 0 .. CLUSTERS * REQ_ROOM;
+var n : 0 .. CLUSTERS * REQ_ROOM;
+begin
+  n := 0;
+  for d : cluster_t do
+    for i : 0 .. REQ_ROOM - 1 do
+      if i < req_chan[c][d].count then
+        if req_chan[c][d].flit[i].kind = F_HELLO then
+          n := n + 1;
+        end;
       end;
     end;
   end;
+  return n;
+end;
 
-  -- Sent targets are sent again on the tracker they hold
+function clusters_reset() : 0 .. CLUSTERS;
+var n : 0 .. CLUSTERS;
+begin
+  n := 0;
+  for e : cluster_t do
+    if resets_of[e] > 0 then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- -----------------------------------------------------------------------------
+-- HELLO from a peer
+-- -----------------------------------------------------------------------------
+
+procedure take_hello(c : cluster_t; s : cluster_t; g : gen_t);
+begin
+  cover "HELLO from a peer still to answer"
+    !SHOW_REHELLO | !cl[c].peer[s].ready;
+
+  -- Undispatched contexts are dropped, dispatched ones lose their ACK
+  for t : tracker_t do
+    switch cl[c].peer[s].ctx[t].state
+    case X_RECV, X_QUEUED:
+      free_context(c, s, t);
+    case X_DISPATCH:
+      cl[c].peer[s].ctx[t].mute := true;
+    else
+    end;
+  end;
+  cl[c].peer[s].answer     := true;
+  cl[c].peer[s].answer_gen := g;
+
+  -- REQs still awaiting their ACK go again on the tracker they hold
   for r : req_t do
-    if req[r].state = R_ACTIVE & req[r].origin = c &
-       open_target(req[r].target[s]) then
-      if FIX_RESEND then
-        req[r].target[s] := T_PENDING;
+    if req[r].state != R_IDLE & req[r].origin = c & req[r].dst = s then
+      switch req[r].state
+      case R_SENT:
+        req[r].state := R_RESEND;
+      case R_LATE:
+        for t : tracker_t do
+          if cl[c].peer[s].trk[t].held & cl[c].peer[s].trk[t].req = r then
+            free_tracker(c, s, t);
+          end;
+        end;
+        req[r].state := R_TIMEOUT;
       else
-        req[r].target[s] := T_SKIPPED;
       end;
     end;
   end;
-  cl[c].peer[s].answer := true;
 
-  -- Our own HELLO may have been dropped in the peer's reset
+  -- The own HELLO may have been dropped in the peer's reset
   if FIX_REHELLO & !cl[c].peer[s].ready then
     cl[c].peer[s].hello := true;
-    if FIX_REQ_FENCE then
-      cl[c].peer[s].taking := false;
-    end;
   end;
 end;
 
-procedure reset_all();
-begin
+-- -----------------------------------------------------------------------------
+-- Start
+-- -----------------------------------------------------------------------------
+-- The run starts after the first exchange of HELLOs, which is the case of
+-- every cluster leaving reset at once.
+
+startstate "links up"
   resets   := 0;
   timeouts := 0;
   for c : cluster_t do
-    gen[c] := 0;
+    resets_of[c] := 0;
     undefine cl[c];
-    cl[c].mode := C_RUN;
+    cl[c].mode := M_RUN;
+    cl[c].gen  := 0;
     clear_cluster(c);
     for d : cluster_t do
-      for vc : vc_t do
-        undefine chan[c][d][vc];
-        chan[c][d][vc].count := 0;
-      end;
+      undefine req_chan[c][d];
+      undefine ack_chan[c][d];
+      req_chan[c][d].count := 0;
+      ack_chan[c][d].count := 0;
     end;
   end;
   for r : req_t do
     undefine req[r];
     req[r].state := R_IDLE;
-    for c : cluster_t do
-      covered[r][c] := false;
-    end;
   end;
-end;
-
--- A cluster that is running when a doorbell rings may hold a translation
--- that the request covers, until its harts apply the request or it resets.
-procedure ring(r : req_t; c : cluster_t);
-begin
-  req[r].state  := R_ACTIVE;
-  req[r].origin := c;
-  req[r].seq    := cl[c].seq;
-  cl[c].seq     := cl[c].seq + 1;
-  for e : cluster_t do
-    covered[r][e] := e != c & cl[e].mode = C_RUN;
-    req[r].target[e] := T_NONE;
-  end;
-end;
-
-startstate "reset"
-  reset_all();
 end;
 
 -- -----------------------------------------------------------------------------
 -- Doorbells
 -- -----------------------------------------------------------------------------
--- A request targets one other cluster. Local targets are left out, since
--- local dispatch never waits for the link.
+-- Local targets are left out, since local dispatch never waits for the link.
 
 ruleset r : req_t; c : cluster_t; d : cluster_t do
   rule "doorbell"
-    req[r].state = R_IDLE & cl[c].mode = C_RUN & d != c
+    req[r].state = R_IDLE & cl[c].mode = M_RUN & d != c
   ==>
   begin
-    ring(r, c);
-    req[r].target[d] := T_PENDING;
+    req[r].state  := R_WAIT;
+    req[r].origin := c;
+    req[r].dst    := d;
+    req[r].seq    := cl[c].seq;
+    cl[c].seq     := cl[c].seq + 1;
   end;
 end;
 
 -- -----------------------------------------------------------------------------
--- Initiating cluster
+-- Transmit link
 -- -----------------------------------------------------------------------------
-
-ruleset r : req_t; d : cluster_t; t : tracker_t do
-  rule "send REQ head"
-    req[r].state = R_ACTIVE & req[r].target[d] = T_PENDING &
-    tx_free(req[r].origin) & !ack_first(req[r].origin) &
-    cl[req[r].origin].peer[d].ready & !cl[req[r].origin].peer[d].answer &
-    holds_or_free(req[r].origin, d, t, r) &
-    room(req[r].origin, d, VC_REQ, 2)
-  ==>
-  var c : cluster_t;
-      f : flit_t;
-  begin
-    c := req[r].origin;
-    f.kind    := F_REQ;
-    f.tracker := t;
-    f.seq     := req[r].seq;
-    f.req     := r;
-    f.gen     := gen[d];
-    send_flit(c, d, VC_REQ, f);
-    cl[c].peer[d].trk[t].held := true;
-    cl[c].peer[d].trk[t].req  := r;
-    cl[c].peer[d].trk[t].seq  := req[r].seq;
-    req[r].target[d] := T_SENT;
-    cl[c].body       := true;
-    cl[c].body_dst   := d;
-    cl[c].body_req   := r;
-  end;
-end;
+-- An ACK channel flit wins the link whenever it can go.
 
 ruleset c : cluster_t do
-  -- The flits of one message are never split on the link.
-  rule "send REQ body"
-    cl[c].mode = C_RUN & cl[c].body
+  rule "send ACK channel flit"
+    cl[c].mode = M_RUN & ack_can_go(c)
+  ==>
+  begin
+    cover "ACK flit inside a REQ message" !SHOW_BETWEEN | cl[c].tx_open;
+    push_ack(c, cl[c].aq[0].dst, cl[c].aq[0].flit);
+    pop_queue(c);
+  end;
+
+  rule "send REQ body flit"
+    cl[c].mode = M_RUN & cl[c].tx_open & !ack_can_go(c) &
+    req_chan[c][cl[c].tx_dst].count < REQ_ROOM
   ==>
   var f : flit_t;
   begin
     f.kind := F_BODY;
-    f.req  := cl[c].body_req;
-    send_flit(c, cl[c].body_dst, VC_REQ, f);
-    cl[c].body := false;
-    undefine cl[c].body_dst;
-    undefine cl[c].body_req;
+    push_req(c, cl[c].tx_dst, f);
+    cl[c].tx_left := cl[c].tx_left - 1;
+    if cl[c].tx_left = 0 then
+      cl[c].tx_open := false;
+      undefine cl[c].tx_dst;
+      undefine cl[c].tx_left;
+    end;
   end;
 
   ruleset d : cluster_t do
     rule "send HELLO"
-      tx_free(c) & !ack_first(c) & cl[c].peer[d].hello &
-      room(c, d, VC_REQ, 1) & room(c, d, VC_ACK, 1)
+      cl[c].mode = M_RUN & !cl[c].tx_open & !ack_can_go(c) &
+      cl[c].peer[d].hello & req_chan[c][d].count < REQ_ROOM
     ==>
     var f : flit_t;
     begin
       f.kind := F_HELLO;
-      send_flit(c, d, VC_REQ, f);
-      if FIX_HELLO_BOTH then
-        send_flit(c, d, VC_ACK, f);
-      end;
+      f.gen  := cl[c].gen;
+      push_req(c, d, f);
       cl[c].peer[d].hello := false;
     end;
   end;
 end;
 
--- A timer that expires while a target is alive stands for a slow peer, and
--- is rationed so that deadlock can be checked. A silent target always lets
--- it expire.
+-- A pending HELLO goes before any REQ to its peer. REQs to one destination
+-- go in doorbell order, a resend on its own tracker and a new REQ on any
+-- free one.
+ruleset r : req_t; t : tracker_t do
+  rule "send REQ head"
+    to_send(r) &
+    cl[req[r].origin].mode = M_RUN &
+    !cl[req[r].origin].tx_open & !ack_can_go(req[r].origin) &
+    cl[req[r].origin].peer[req[r].dst].ready &
+    (!cl[req[r].origin].peer[req[r].dst].hello | !FIX_HELLO_FIRST) &
+    !(exists u : req_t do
+        to_send(u) & req[u].origin = req[r].origin &
+        req[u].dst = req[r].dst & req[u].seq < req[r].seq
+      end) &
+    (req[r].state = R_RESEND ->
+       cl[req[r].origin].peer[req[r].dst].trk[t].held &
+       cl[req[r].origin].peer[req[r].dst].trk[t].req = r) &
+    (req[r].state = R_WAIT ->
+       !cl[req[r].origin].peer[req[r].dst].trk[t].held) &
+    req_chan[req[r].origin][req[r].dst].count < REQ_ROOM
+  ==>
+  var c : cluster_t;
+      d : cluster_t;
+      f : flit_t;
+  begin
+    c := req[r].origin;
+    d := req[r].dst;
+    f.kind    := F_REQ;
+    f.tracker := t;
+    f.seq     := req[r].seq;
+    f.req     := r;
+    push_req(c, d, f);
+    cl[c].peer[d].trk[t].held := true;
+    cl[c].peer[d].trk[t].req  := r;
+    req[r].state := R_SENT;
+    if BODY > 0 then
+      cl[c].tx_open := true;
+      cl[c].tx_dst  := d;
+      cl[c].tx_left := BODY;
+    end;
+  end;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Timeouts
+-- -----------------------------------------------------------------------------
+-- A timer may expire at any time, up to the run's count of timeouts. REQs
+-- not yet sent are cancelled, and a sent REQ keeps its tracker.
+
 ruleset r : req_t do
   rule "timeout"
-    req[r].state = R_ACTIVE &
-    (timeouts < TIMEOUTS |
-     exists d : cluster_t do
-       open_target(req[r].target[d]) & cl[d].mode = C_SILENT
-     end)
+    open_request(req[r].state) & req[r].state != R_LATE & timeouts < TIMEOUTS
   ==>
+  var c : cluster_t;
+      d : cluster_t;
   begin
-    if !exists d : cluster_t do
-         open_target(req[r].target[d]) & cl[d].mode = C_SILENT
-       end then
-      timeouts := timeouts + 1;
-    end;
-    -- A REQ waiting to be sent again gives its tracker back
-    for d : cluster_t do
-      if req[r].target[d] = T_PENDING then
+    timeouts := timeouts + 1;
+    c := req[r].origin;
+    d := req[r].dst;
+    switch req[r].state
+    case R_WAIT:
+      req[r].state := R_TIMEOUT;
+    case R_SENT:
+      req[r].state := R_LATE;
+    case R_RESEND:
+      if FIX_CANCEL then
         for t : tracker_t do
-          if cl[req[r].origin].peer[d].trk[t].held &
-             cl[req[r].origin].peer[d].trk[t].req = r then
-            free_tracker(req[r].origin, d, t);
+          if cl[c].peer[d].trk[t].held & cl[c].peer[d].trk[t].req = r then
+            free_tracker(c, d, t);
           end;
         end;
+        req[r].state := R_CANCELLED;
+      else
+        req[r].state := R_LATE;
       end;
-      if open_target(req[r].target[d]) then
-        req[r].target[d] := T_TIMEOUT;
-      end;
+    else
+      error "timeout of a request that is not open";
     end;
-    req[r].state := R_DONE;
-  end;
-
-  rule "complete"
-    req[r].state = R_ACTIVE &
-    forall d : cluster_t do !open_target(req[r].target[d]) end
-  ==>
-  begin
-    req[r].state := R_DONE;
   end;
 end;
 
@@ -445,171 +561,174 @@ end;
 -- -----------------------------------------------------------------------------
 
 ruleset c : cluster_t; s : cluster_t; t : tracker_t do
-  -- A context dropped by HELLO finishes its dispatch and is freed without
-  -- an ACK.
-  rule "harts acknowledge"
-    cl[c].mode = C_RUN & cl[c].peer[s].ctx[t].state = X_DISPATCH
+  rule "dispatch"
+    cl[c].mode = M_RUN & cl[c].peer[s].ctx[t].state = X_QUEUED
   ==>
   begin
-    covered[cl[c].peer[s].ctx[t].req][c] := false;
-    if cl[c].peer[s].ctx[t].dropped then
-      free_context(c, s, t);
-    else
-      cl[c].peer[s].ctx[t].state := X_REPLY;
-    end;
+    cl[c].peer[s].ctx[t].state := X_DISPATCH;
   end;
 
-  rule "send ACK"
-    tx_free(c) & cl[c].peer[s].ctx[t].state = X_REPLY &
-    room(c, s, VC_ACK, 1)
+  -- The harts and the walker apply the request, and its ACK is queued. A
+  -- muted context is freed without an ACK. Only this rule makes an ACK, and
+  -- the ACK carries the request applied, so the check on taking an ACK also
+  -- shows that the target applied the request it completes.
+  rule "apply and release"
+    cl[c].mode = M_RUN & cl[c].peer[s].ctx[t].state = X_DISPATCH &
+    (cl[c].peer[s].ctx[t].mute | cl[c].aq_count < ACK_QUEUE)
   ==>
   var f : flit_t;
   begin
-    f.kind    := F_ACK;
-    f.tracker := t;
-    f.seq     := cl[c].peer[s].ctx[t].seq;
-    f.req     := cl[c].peer[s].ctx[t].req;
-    send_flit(c, s, VC_ACK, f);
+    if !cl[c].peer[s].ctx[t].mute then
+      f.kind    := F_ACK;
+      f.tracker := t;
+      f.seq     := cl[c].peer[s].ctx[t].seq;
+      f.req     := cl[c].peer[s].ctx[t].req;
+      queue_ack(c, s, f);
+    end;
     free_context(c, s, t);
   end;
 end;
 
 ruleset c : cluster_t; d : cluster_t do
-  rule "send HELLO_ACK"
-    tx_free(c) & answer_ready(c, d) &
-    room(c, d, VC_ACK, 1) & room(c, d, VC_REQ, 1)
+  rule "queue HELLO_ACK"
+    cl[c].mode = M_RUN & cl[c].peer[d].answer &
+    (!FIX_DRAIN | drained(c, d)) & cl[c].aq_count < ACK_QUEUE
   ==>
   var f : flit_t;
   begin
     f.kind := F_HELLO_ACK;
-    send_flit(c, d, VC_ACK, f);
-    if FIX_REQ_FENCE then
-      send_flit(c, d, VC_REQ, f);
-    end;
+    f.gen  := cl[c].peer[d].answer_gen;
+    queue_ack(c, d, f);
     cl[c].peer[d].answer := false;
+    undefine cl[c].peer[d].answer_gen;
   end;
 end;
 
 -- -----------------------------------------------------------------------------
--- Flit arrival
+-- REQ channel intake
 -- -----------------------------------------------------------------------------
 
 ruleset s : cluster_t; c : cluster_t do
-  rule "receive REQ channel"
-    cl[c].mode = C_RUN & chan[s][c][VC_REQ].count > 0
+  rule "head flit ends a partial message"
+    cl[c].mode = M_RUN & req_chan[s][c].count > 0 &
+    req_chan[s][c].flit[0].kind != F_BODY &
+    (cl[c].peer[s].rx_open | cl[c].peer[s].rx_skip)
+  ==>
+  begin
+    drop_partial(c, s);
+  end;
+
+  -- A REQ whose context is in use waits at the head of the channel
+  rule "take REQ head"
+    cl[c].mode = M_RUN & req_chan[s][c].count > 0 &
+    req_chan[s][c].flit[0].kind = F_REQ &
+    !cl[c].peer[s].rx_open & !cl[c].peer[s].rx_skip &
+    (!busy(cl[c].peer[s].ctx[req_chan[s][c].flit[0].tracker].state) |
+     !FIX_WAIT)
   ==>
   var f : flit_t;
-      t : tracker_t;
   begin
-    f := chan[s][c][VC_REQ].flit[0];
-    pop_flit(s, c, VC_REQ);
-    switch f.kind
-    case F_REQ:
-      close_partial(c, s);
-      t := f.tracker;
-      if !cl[c].peer[s].taking then
-        -- sent before the peer took our HELLO
-        cl[c].peer[s].skip := true;
-      elsif cl[c].peer[s].ctx[t].state != X_FREE then
-        if !BUSY_DROP then
-          error "REQ with no free context";
-        end;
-        cl[c].peer[s].skip := true;
-      else
-        if FIX_REQ_FENCE & f.gen != gen[c] then
-          error "REQ sent before the receiver's reset accepted";
-        end;
-        cl[c].peer[s].ctx[t].state   := X_HEAD;
-        cl[c].peer[s].ctx[t].seq     := f.seq;
-        cl[c].peer[s].ctx[t].req     := f.req;
-        cl[c].peer[s].ctx[t].dropped := false;
-        cl[c].peer[s].open     := true;
-        cl[c].peer[s].open_trk := t;
-      end;
-
-    case F_BODY:
-      if cl[c].peer[s].skip then
-        cl[c].peer[s].skip := false;
-      elsif cl[c].peer[s].open then
-        cl[c].peer[s].ctx[cl[c].peer[s].open_trk].state := X_DISPATCH;
-        cl[c].peer[s].open := false;
-        undefine cl[c].peer[s].open_trk;
-      elsif FIX_REQ_FENCE & cl[c].peer[s].taking then
-        error "body flit without a head";
-      end;
-
-    case F_HELLO:
-      close_partial(c, s);
-      cl[c].peer[s].got_req := true;
-      if !FIX_HELLO_BOTH | cl[c].peer[s].got_ack then
-        take_hello(c, s);
-      end;
-
-    case F_HELLO_ACK:
-      if !FIX_REQ_FENCE then
-        error "HELLO_ACK on the REQ channel";
-      end;
-      cl[c].peer[s].taking := true;
-
+    f := req_chan[s][c].flit[0];
+    pop_req(s, c);
+    if busy(cl[c].peer[s].ctx[f.tracker].state) then
+      cl[c].peer[s].rx_skip := true;
+      cl[c].peer[s].rx_left := BODY;
     else
-      error "unexpected flit on the REQ channel";
+      cl[c].peer[s].ctx[f.tracker].state := X_RECV;
+      cl[c].peer[s].ctx[f.tracker].seq   := f.seq;
+      cl[c].peer[s].ctx[f.tracker].mute  := false;
+      cl[c].peer[s].ctx[f.tracker].req   := f.req;
+      cl[c].peer[s].rx_open    := true;
+      cl[c].peer[s].rx_tracker := f.tracker;
+      cl[c].peer[s].rx_left    := BODY;
+    end;
+    if BODY = 0 then
+      if cl[c].peer[s].rx_open then
+        received(c, s, f.tracker);
+      end;
+      close_rx(c, s);
     end;
   end;
 
-  rule "receive ACK channel"
-    cl[c].mode = C_RUN & chan[s][c][VC_ACK].count > 0
+  rule "take body flit"
+    cl[c].mode = M_RUN & req_chan[s][c].count > 0 &
+    req_chan[s][c].flit[0].kind = F_BODY
+  ==>
+  begin
+    pop_req(s, c);
+    if cl[c].peer[s].rx_open | cl[c].peer[s].rx_skip then
+      cl[c].peer[s].rx_left := cl[c].peer[s].rx_left - 1;
+      if cl[c].peer[s].rx_left = 0 then
+        if cl[c].peer[s].rx_open then
+          received(c, s, cl[c].peer[s].rx_tracker);
+        end;
+        close_rx(c, s);
+      end;
+    end;
+  end;
+
+  rule "take HELLO"
+    cl[c].mode = M_RUN & req_chan[s][c].count > 0 &
+    req_chan[s][c].flit[0].kind = F_HELLO &
+    !cl[c].peer[s].rx_open & !cl[c].peer[s].rx_skip
+  ==>
+  var f : flit_t;
+  begin
+    f := req_chan[s][c].flit[0];
+    pop_req(s, c);
+    take_hello(c, s, f.gen);
+  end;
+
+  rule "REQ channel flit of another channel"
+    cl[c].mode = M_RUN & req_chan[s][c].count > 0 &
+    (req_chan[s][c].flit[0].kind = F_ACK |
+     req_chan[s][c].flit[0].kind = F_HELLO_ACK)
+  ==>
+  begin
+    error "ACK channel message on the REQ channel";
+  end;
+
+-- -----------------------------------------------------------------------------
+-- ACK channel intake
+-- -----------------------------------------------------------------------------
+
+  rule "take ACK channel flit"
+    cl[c].mode = M_RUN & ack_chan[s][c].count > 0
   ==>
   var f : flit_t;
       r : req_t;
   begin
-    f := chan[s][c][VC_ACK].flit[0];
-    pop_flit(s, c, VC_ACK);
+    f := ack_chan[s][c].flit[0];
+    pop_ack(s, c);
     switch f.kind
     case F_ACK:
-      -- ACKs of a peer not yet answered are dropped
-      if cl[c].peer[s].ready then
-        if cl[c].peer[s].trk[f.tracker].held &
-           cl[c].peer[s].trk[f.tracker].seq = f.seq then
-          r := cl[c].peer[s].trk[f.tracker].req;
+      -- ACKs from a peer not yet answered are logged as late
+      if cl[c].peer[s].ready & cl[c].peer[s].trk[f.tracker].held then
+        r := cl[c].peer[s].trk[f.tracker].req;
+        if req[r].state = R_LATE then
+          free_tracker(c, s, f.tracker);
+          req[r].state := R_TIMEOUT;
+        elsif req[r].seq = f.seq then
           if f.req != r then
             error "ACK taken for another request";
           end;
-          switch req[r].target[s]
-          case T_SENT:
-            req[r].target[s] := T_DONE;
-          case T_PENDING:
-            -- ACK that overtook HELLO, for a REQ waiting to be sent again
-            if FIX_HELLO_BOTH then
-              error "ACK for a REQ waiting to be sent again";
-            end;
-            req[r].target[s] := T_DONE;
-          case T_TIMEOUT:
-            -- late ACK, logged
-          else
-            error "ACK for a target that has its status";
+          if req[r].state != R_SENT & req[r].state != R_RESEND then
+            error "ACK for a request that has its status";
           end;
           free_tracker(c, s, f.tracker);
+          req[r].state := R_DONE;
         end;
       end;
 
-    case F_HELLO:
-      if !FIX_HELLO_BOTH then
-        error "HELLO on the ACK channel";
-      end;
-      cl[c].peer[s].got_ack := true;
-      if cl[c].peer[s].got_req then
-        take_hello(c, s);
-      end;
-
     case F_HELLO_ACK:
-      -- A repeated HELLO can bring a second answer
-      if cl[c].peer[s].ready & !FIX_REHELLO then
-        error "HELLO_ACK without a HELLO";
+      cover "HELLO_ACK of an earlier generation"
+        !SHOW_STALE | f.gen != cl[c].gen;
+      if f.gen = cl[c].gen | !FIX_GENERATION then
+        cl[c].peer[s].ready := true;
       end;
-      cl[c].peer[s].ready := true;
 
     else
-      error "unexpected flit on the ACK channel";
+      error "REQ channel message on the ACK channel";
     end;
   end;
 end;
@@ -617,110 +736,62 @@ end;
 -- -----------------------------------------------------------------------------
 -- Reset of one cluster
 -- -----------------------------------------------------------------------------
+-- The cluster's own requests are lost with it. Flits toward it while it is
+-- in reset may be dropped, and flits it sent before are delivered.
 
 ruleset c : cluster_t do
-  ruleset silent : boolean do
-    rule "reset"
-      cl[c].mode = C_RUN & resets < RESETS
-    ==>
-    begin
-      resets := resets + 1;
-      gen[c] := gen[c] + 1;
-      for r : req_t do
-        if req[r].state = R_ACTIVE & req[r].origin = c then
-          req[r].state := R_LOST;
-        end;
-        covered[r][c] := false;
-      end;
-      clear_cluster(c);
-      if silent then
-        cl[c].mode := C_SILENT;
-      else
-        cl[c].mode := C_RESET;
+  rule "reset"
+    cl[c].mode = M_RUN & resets < RESETS & resets_of[c] < PER_CLUSTER &
+    (resets_of[c] > 0 | clusters_reset() < RESET_CLUSTERS)
+  ==>
+  begin
+    cover "reset with earlier HELLOs in flight"
+      hellos_in_flight(c) >= SHOW_STACKED;
+    resets       := resets + 1;
+    resets_of[c] := resets_of[c] + 1;
+    for r : req_t do
+      if open_request(req[r].state) & req[r].origin = c then
+        req[r].state := R_LOST;
       end;
     end;
+    clear_cluster(c);
+    cl[c].mode := M_RESET;
   end;
 
   rule "reset ends"
-    cl[c].mode = C_RESET
+    cl[c].mode = M_RESET
   ==>
   begin
-    cl[c].mode := C_RUN;
+    cl[c].mode := M_RUN;
+    cl[c].gen  := (cl[c].gen + 1) % GENS;
     for d : cluster_t do
       if d != c then
-        cl[c].peer[d].ready  := false;
-        cl[c].peer[d].taking := !FIX_REQ_FENCE;
-        cl[c].peer[d].hello  := true;
-        if FLUSH then
-          for vc : vc_t do
-            undefine chan[d][c][vc];
-            chan[d][c][vc].count := 0;
-          end;
-        end;
+        cl[c].peer[d].ready := false;
+        cl[c].peer[d].hello := true;
       end;
     end;
   end;
 
-  ruleset s : cluster_t; vc : vc_t do
-    rule "fabric drops flit toward a cluster in reset"
-      cl[c].mode != C_RUN & chan[s][c][vc].count > 0
+  ruleset s : cluster_t do
+    rule "fabric drops REQ channel flit toward a cluster in reset"
+      cl[c].mode = M_RESET & req_chan[s][c].count > 0
     ==>
     begin
-      pop_flit(s, c, vc);
+      pop_req(s, c);
+    end;
+
+    rule "fabric drops ACK channel flit toward a cluster in reset"
+      cl[c].mode = M_RESET & ack_chan[s][c].count > 0
+    ==>
+    begin
+      pop_ack(s, c);
     end;
   end;
-end;
-
--- -----------------------------------------------------------------------------
--- End of a run
--- -----------------------------------------------------------------------------
--- Deadlock is checked by stuttering, so a run that has settled starts again.
--- A run settles only when every live cluster can send to every live peer.
-
-rule "settled"
-  forall r : req_t do req[r].state = R_DONE | req[r].state = R_LOST end &
-  forall c : cluster_t do
-    cl[c].mode != C_RESET &
-    (cl[c].mode = C_RUN ->
-      !cl[c].body &
-      forall d : cluster_t do
-        (d != c & cl[d].mode = C_RUN ->
-          cl[c].peer[d].ready & cl[c].peer[d].taking & !cl[c].peer[d].hello &
-          !cl[c].peer[d].answer & drained(c, d) &
-          !cl[c].peer[d].got_req & !cl[c].peer[d].got_ack &
-          forall t : tracker_t do !cl[c].peer[d].trk[t].held end) &
-        forall vc : vc_t do chan[d][c][vc].count = 0 end
-      end)
-  end
-==>
-begin
-  reset_all();
 end;
 
 -- -----------------------------------------------------------------------------
 -- Properties
 -- -----------------------------------------------------------------------------
-
-invariant "a sent target holds exactly one tracker"
-  forall r : req_t do
-    req[r].state = R_ACTIVE ->
-    forall d : cluster_t do
-      req[r].target[d] = T_SENT ->
-      exists t : tracker_t do
-        cl[req[r].origin].peer[d].trk[t].held &
-        cl[req[r].origin].peer[d].trk[t].req = r
-      end &
-      !(exists t : tracker_t do
-          exists u : tracker_t do
-            t != u &
-            cl[req[r].origin].peer[d].trk[t].held &
-            cl[req[r].origin].peer[d].trk[t].req = r &
-            cl[req[r].origin].peer[d].trk[u].held &
-            cl[req[r].origin].peer[d].trk[u].req = r
-          end
-        end)
-    end
-  end;
 
 invariant "a held tracker waits for its own request"
   forall c : cluster_t do
@@ -728,39 +799,100 @@ invariant "a held tracker waits for its own request"
       forall t : tracker_t do
         cl[c].peer[d].trk[t].held ->
         req[cl[c].peer[d].trk[t].req].origin = c &
-        req[cl[c].peer[d].trk[t].req].seq = cl[c].peer[d].trk[t].seq &
-        (open_target(req[cl[c].peer[d].trk[t].req].target[d]) |
-         req[cl[c].peer[d].trk[t].req].target[d] = T_TIMEOUT)
+        req[cl[c].peer[d].trk[t].req].dst = d &
+        holds_tracker(req[cl[c].peer[d].trk[t].req].state)
       end
     end
   end;
 
-invariant "a completed request has a status for every target"
+invariant "an open request holds exactly one tracker once sent"
   forall r : req_t do
-    req[r].state = R_DONE ->
-    forall d : cluster_t do
-      req[r].target[d] = T_NONE | final(req[r].target[d])
+    holds_tracker(req[r].state) ->
+    exists t : tracker_t do
+      cl[req[r].origin].peer[req[r].dst].trk[t].held &
+      cl[req[r].origin].peer[req[r].dst].trk[t].req = r &
+      forall u : tracker_t do
+        u != t ->
+        !(cl[req[r].origin].peer[req[r].dst].trk[u].held &
+          cl[req[r].origin].peer[req[r].dst].trk[u].req = r)
+      end
+    end
+  end;
+
+invariant "a context holds a request of its sender to its cluster"
+  forall c : cluster_t do
+    forall s : cluster_t do
+      forall t : tracker_t do
+        busy(cl[c].peer[s].ctx[t].state) ->
+        req[cl[c].peer[s].ctx[t].req].origin = s &
+        req[cl[c].peer[s].ctx[t].req].dst = c &
+        req[cl[c].peer[s].ctx[t].req].seq = cl[c].peer[s].ctx[t].seq
+      end
     end
   end;
 
 invariant "a cluster in reset holds nothing"
   forall c : cluster_t do
-    cl[c].mode != C_RUN ->
-    !cl[c].body &
+    cl[c].mode = M_RESET ->
+    !cl[c].tx_open & cl[c].aq_count = 0 &
     forall d : cluster_t do
-      !cl[c].peer[d].open & !cl[c].peer[d].answer &
-      !cl[c].peer[d].got_req & !cl[c].peer[d].got_ack &
+      !cl[c].peer[d].rx_open & !cl[c].peer[d].answer &
+      !cl[c].peer[d].hello &
       forall t : tracker_t do
         !cl[c].peer[d].trk[t].held & cl[c].peer[d].ctx[t].state = X_FREE
       end
     end
   end;
 
-invariant "no covered translation left behind a done or skipped target"
-  forall r : req_t do
-    req[r].state = R_DONE ->
+-- Every state can reach one where every request has ended, every tracker
+-- and context is free, every link is idle and every cluster is answered,
+-- with no timeout beyond the run's count.
+liveness "the links settle"
+  forall r : req_t do !open_request(req[r].state) end &
+  forall c : cluster_t do
+    cl[c].mode = M_RUN & !cl[c].tx_open & cl[c].aq_count = 0 &
     forall d : cluster_t do
-      (req[r].target[d] = T_DONE | req[r].target[d] = T_SKIPPED) ->
-      !covered[r][d]
+      req_chan[c][d].count = 0 & ack_chan[c][d].count = 0 &
+      cl[c].peer[d].ready & !cl[c].peer[d].hello & !cl[c].peer[d].answer &
+      !cl[c].peer[d].rx_open & !cl[c].peer[d].rx_skip &
+      forall t : tracker_t do
+        !cl[c].peer[d].trk[t].held & cl[c].peer[d].ctx[t].state = X_FREE
+      end
+    end
+  end;
+
+-- -----------------------------------------------------------------------------
+-- Cases each run must reach
+-- -----------------------------------------------------------------------------
+
+cover "two clusters in reset at once"
+  !SHOW_BOTH |
+  exists c : cluster_t do
+    exists e : cluster_t do
+      c != e & cl[c].mode = M_RESET & cl[e].mode = M_RESET
+    end
+  end;
+
+cover "REQ waiting for its context"
+  !SHOW_WAIT |
+  exists s : cluster_t do
+    exists c : cluster_t do
+      req_chan[s][c].count > 0 & req_chan[s][c].flit[0].kind = F_REQ &
+      !cl[c].peer[s].rx_open & cl[c].mode = M_RUN &
+      busy(cl[c].peer[s].ctx[req_chan[s][c].flit[0].tracker].state)
+    end
+  end;
+
+cover "timed-out request holding its tracker"
+  !SHOW_LATE | exists r : req_t do req[r].state = R_LATE end;
+
+cover "timeout cancelling a resend"
+  !SHOW_CANCEL | exists r : req_t do req[r].state = R_CANCELLED end;
+
+cover "both trackers toward one peer held"
+  !SHOW_TRACKERS |
+  exists c : cluster_t do
+    exists d : cluster_t do
+      forall t : tracker_t do cl[c].peer[d].trk[t].held end
     end
   end;
