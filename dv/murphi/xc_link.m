@@ -11,41 +11,41 @@
 -- closes.
 
 const
-  CLUSTERS       : 2;
-  REQS           : 2;      -- doorbells in one run, all clusters
-  RESETS         : 2;      -- cluster resets in one run
-  PER_CLUSTER    : 2;      -- resets of one cluster in one run
-  RESET_CLUSTERS : 1;      -- clusters that reset in one run
-  TIMEOUTS       : 0;      -- request timeouts in one run
+  CLUSTERS        : 2;
+  REQS            : 2;       -- doorbells in one run, all clusters
+  RESETS          : 2;       -- cluster resets in one run
+  PER_CLUSTER     : 2;       -- resets of one cluster in one run
+  RESET_CLUSTERS  : 1;       -- clusters that reset in one run
+  TIMEOUTS        : 0;       -- request timeouts in one run
 
-  TRACKERS       : 2;
-  BODY           : 2;      -- flits after the head of a REQ (one action)
-  REQ_ROOM       : 2;      -- flits in flight per cluster pair on the REQ channel
-  ACK_ROOM       : 2;      -- flits in flight per cluster pair on the ACK channel
-  ACK_QUEUE      : 1;      -- ACK queue entries of a cluster
-  QUEUED_STEP    : true;   -- a received REQ waits for dispatch in its context
+  TRACKERS        : 2;
+  BODY            : 2;       -- flits after the head of a REQ (one action)
+  REQ_ROOM        : 2;       -- flits in flight per cluster pair on the REQ channel
+  ACK_ROOM        : 2;       -- flits in flight per cluster pair on the ACK channel
+  ACK_QUEUE       : 1;       -- ACK queue entries of a cluster
+  QUEUED_STEP     : true;    -- a received REQ waits for dispatch in its context
 
-  FIX_GENERATION : true;   -- HELLO_ACK taken only with the current generation
-  FIX_CANCEL     : true;   -- a timeout that cancels a resend frees its tracker
-  FIX_INTERLEAVE : true;   -- ACK flits go between the flits of a REQ
-  FIX_WAIT       : true;   -- a REQ waits for a busy context instead of a drop
-  FIX_DRAIN      : true;   -- HELLO_ACK waits until the sender's contexts are free
-  FIX_REHELLO    : true;   -- HELLO from a peer still to answer sends HELLO again
-  FIX_HELLO_FIRST : true;  -- a HELLO sent again goes before later REQs
+  FIX_GENERATION  : true;    -- HELLO_ACK taken only with the current generation
+  FIX_CANCEL      : true;    -- a timeout that cancels a resend frees its tracker
+  FIX_INTERLEAVE  : true;    -- ACK flits go between the flits of a REQ
+  FIX_WAIT        : true;    -- a REQ waits for a busy context instead of a drop
+  FIX_DRAIN       : true;    -- HELLO_ACK waits until the sender's contexts are free
+  FIX_REHELLO     : true;    -- HELLO from a peer still to answer sends HELLO again
+  FIX_HELLO_FIRST : true;    -- a HELLO sent again goes before later REQs
 
   -- Cases each run must reach, checked as cover properties
-  SHOW_STACKED   : 0;      -- HELLOs of a cluster in flight when it resets again
-  SHOW_BOTH      : false;  -- two clusters in reset at once
-  SHOW_REHELLO   : false;  -- HELLO sent again to a peer still to answer
-  SHOW_STALE     : false;  -- HELLO_ACK of an earlier generation ignored
-  SHOW_WAIT      : false;  -- REQ waiting for its context at the channel head
-  SHOW_LATE      : false;  -- timed-out request holding its tracker
-  SHOW_CANCEL    : false;  -- timeout cancelling a resend not yet sent
-  SHOW_TRACKERS  : false;  -- both trackers toward one peer held
-  SHOW_BETWEEN   : false;  -- ACK flit sent inside a REQ message
+  SHOW_STACKED    : 0;       -- HELLOs of a cluster in flight when it resets again
+  SHOW_BOTH       : false;   -- two clusters in reset at once
+  SHOW_REHELLO    : false;   -- HELLO sent again to a peer still to answer
+  SHOW_STALE      : false;   -- HELLO_ACK of an earlier generation ignored
+  SHOW_WAIT       : false;   -- REQ waiting for its context at the channel head
+  SHOW_LATE       : false;   -- timed-out request holding its tracker
+  SHOW_CANCEL     : false;   -- timeout cancelling a resend not yet sent
+  SHOW_TRACKERS   : false;   -- both trackers toward one peer held
+  SHOW_BETWEEN    : false;   -- ACK flit sent inside a REQ message
 
   -- A cluster's generations in one run never wrap at this modulus
-  GENS           : PER_CLUSTER + 1;
+  GENS            : PER_CLUSTER + 1;
 
 type
   cluster_t : scalarset(CLUSTERS);
