@@ -194,7 +194,7 @@ model-xc_link-%:
 	rumur --threads 2 --deadlock-detection off $$m.m --output $$m.c; \
 	cc -O2 -mcx16 -o $$m $$m.c -lpthread; \
 	timeout $(MODEL_TIME) $$m > $$m.log || { tail -40 $$m.log; exit 1; }; \
-	grep -q 'No error found' $$m.log; grep 'rules fired' $$m.log
+	grep -q 'No error found' $$m.log; grep 'rules fired in' $$m.log
 
 clean:
 	rm -rf $(BUILD)

@@ -7,7 +7,7 @@
 -- -----------------------------------------------------------------------------
 -- The run list beside this model sets the sizes and the cases each run must
 -- reach. Each FIX_ constant switches one rule of the protocol. All are true
--- in the shipped model; setting one false reproduces the case that rule
+-- in the shipped model, and setting one false reproduces the case that rule
 -- closes.
 
 const
@@ -59,7 +59,7 @@ type
   context_state_t : enum {X_FREE, X_RECV, X_QUEUED, X_DISPATCH};
 
   -- A request has one remote target. R_LATE holds its tracker after a
-  -- timeout; R_CANCELLED is a timeout that cancelled a resend.
+  -- timeout, and R_CANCELLED is a timeout that cancelled a resend.
   req_state_t : enum {R_IDLE, R_WAIT, R_SENT, R_RESEND, R_LATE, R_DONE,
                       R_TIMEOUT, R_CANCELLED, R_LOST};
 
@@ -143,8 +143,8 @@ var
 -- -----------------------------------------------------------------------------
 -- Channels
 -- -----------------------------------------------------------------------------
--- A credit comes back in the cycle a flit leaves the channel, so a
--- transmitter's credits are the free room of the channel.
+-- A credit comes back in the step in which its flit leaves the channel, so
+-- a transmitter's credits are the free room of the channel.
 
 procedure push_req(s : cluster_t; d : cluster_t; f : flit_t);
 begin
