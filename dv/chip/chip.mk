@@ -5,7 +5,7 @@
 include $(PT_ROOT)/tools/tools.mk
 
 BUILD        ?= $(PT_ROOT)/build
-CHIP_HARTS   ?= 2 4
+CHIP_MODELS  ?= chip_h2 chip_h4 chip_native_h2
 CHIP_JOBS    ?= 2
 CHIP_LIST    ?= $(PT_ROOT)/dv/tests/cases/chip.list
 
@@ -22,14 +22,20 @@ CHIP_FLAGS   := --cc --exe --build -j 2 --assert -O2 -Wno-fatal --top-module tb_
 
 .PHONY: build run
 
-build: $(foreach harts,$(CHIP_HARTS),$(BUILD)/chip_h$(harts)/Vtb_chip)
+build: $(addprefix $(BUILD)/,$(addsuffix /Vtb_chip,$(CHIP_MODELS)))
 
-# One model per hart count, named by the count
+# One model per build and hart count: chip_hN is the HYP build, chip_native_hN the NATIVE one
 $(BUILD)/chip_h%/Vtb_chip: $(CHIP_SOURCES) $(CHIP_HEADERS) $(CHIP_RTL)
 	mkdir -p $(BUILD)/chip_h$*
 	$(call sim_cpp_build,$(BUILD)/chip_h$*,$(CHIP_FLAGS) -GNUM_HARTS=$* -f $(PT_ROOT)/rtl/pt_hyp.f \
 	  $(PT_ROOT)/dv/chip/tb_chip.sv $(CHIP_SOURCES) -CFLAGS "$(CHIP_CFLAGS) -DTB_NUM_HARTS=$*") \
 	  > $(BUILD)/chip_h$*/build.log 2>&1 || { tail -40 $(BUILD)/chip_h$*/build.log; exit 1; }
+
+$(BUILD)/chip_native_h%/Vtb_chip: $(CHIP_SOURCES) $(CHIP_HEADERS) $(CHIP_RTL)
+	mkdir -p $(BUILD)/chip_native_h$*
+	$(call sim_cpp_build,$(BUILD)/chip_native_h$*,$(CHIP_FLAGS) -GNUM_HARTS=$* -f $(PT_ROOT)/rtl/pt_native.f \
+	  $(PT_ROOT)/dv/chip/tb_chip.sv $(CHIP_SOURCES) -CFLAGS "$(CHIP_CFLAGS) -DTB_NUM_HARTS=$* -DTB_NATIVE") \
+	  > $(BUILD)/chip_native_h$*/build.log 2>&1 || { tail -40 $(BUILD)/chip_native_h$*/build.log; exit 1; }
 
 run: build
 	$(PT_ROOT)/dv/chip/run_list.sh $(CHIP_LIST) $(BUILD) $(CHIP_JOBS)

@@ -134,16 +134,28 @@ void Fabric::check_head(int source, const Flit& flit, Open& open) {
       defined = (uint64_t{1} << 59) - 1;
       vc = kVcAck;
       break;
-    case kMsgHello:
-      vc = flit.vc;
+    case kMsgHello: {
+      defined = 0x7FFF;
+      const int gen = static_cast<int>(data >> 11 & 0xF);
+      if (gen != generation(source)) {
+        env_.fail_later(where + format("HELLO of generation %d, %d expected", gen, generation(source)));
+      }
       break;
-    case kMsgHelloAck:
+    }
+    case kMsgHelloAck: {
+      defined = 0x7FFF;
       vc = kVcAck;
+      const int gen = static_cast<int>(data >> 11 & 0xF);
+      if (!(hello_seen_[source][dest] >> gen & 1)) {
+        env_.fail_later(where + format("HELLO_ACK of generation %d, and no HELLO of it reached cluster %d", gen,
+                                       source));
+      }
       break;
+    }
     default:
       env_.fail_later(where + format("message type %d", type));
   }
-  if (flit.vc != vc && type != kMsgHello) env_.fail_later(where + format("message type %d on VC %d", type, flit.vc));
+  if (flit.vc != vc) env_.fail_later(where + format("message type %d on VC %d", type, flit.vc));
   if (data & ~defined) env_.fail_later(where + "bits outside the head fields set");
   if (type == kMsgAck) {
     for (int hart = 0; hart < 16; ++hart) {
@@ -296,6 +308,9 @@ void Fabric::deliver(int dest, int source, int vc) {
     message.vc = vc;
   }
   message.flits.push_back(flit.data);
+  if (flit.head && flit.type == kMsgHello && flit.source != dest) {
+    hello_seen_[dest][flit.source] |= 1u << (flit.data >> 11 & 0xF);
+  }
   if (flit.tail || flit.cut) {
     rx_owner_[dest][vc] = -1;
     message.cycle = env_.cycle();
@@ -370,8 +385,11 @@ void Fabric::drive() {
 // Fabric: port reset with its cluster
 // =============================================================================
 
+int Fabric::generation(int cluster) const { return static_cast<int>(env_.reset_count(cluster) & 0xF); }
+
 void Fabric::cluster_reset(int cluster) {
   ++epoch_[cluster];
+  hello_seen_[cluster].fill(0);
   for (int vc = 0; vc < kVcs; ++vc) {
     rx_credits_[cluster][vc] = kLinkCredits;
     tx_credits_[cluster][vc] = kLinkCredits;
@@ -419,6 +437,9 @@ ChipEnv::ChipEnv(const ChipOptions& opts) : options(opts), rng_(opts.seed) {
     cluster_options.watchdog = std::numeric_limits<uint64_t>::max();
     cluster_options.verbose = opts.verbose;
     cluster_options.zero_init = opts.zero_init;
+#ifdef TB_NATIVE
+    cluster_options.native = true;
+#endif
     clusters_.emplace_back(new tb::Env(cluster_options));
     clusters_.back()->dut().cluster_id_i = static_cast<CData>(cluster);
   }

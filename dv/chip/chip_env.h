@@ -108,6 +108,10 @@ class Fabric {
   void drive();
   void cluster_reset(int cluster);
 
+  // Link generation of the cluster's current life: 1 after the cold reset,
+  // one more after each cluster reset, modulo 16
+  int generation(int cluster) const;
+
  private:
   struct Open {
     bool     active = false;
@@ -135,6 +139,9 @@ class Fabric {
   std::array<std::array<int, kVcs>, kClusters> rx_credits_{};
   std::array<std::array<int, kVcs>, kClusters> tx_credits_{};
   std::array<uint64_t, kClusters> epoch_{};
+
+  // Generations of the HELLOs each cluster has received from each other one in its life
+  std::array<std::array<uint32_t, kClusters>, kClusters> hello_seen_{};
 
   // Ingress buffer per source and VC, then one queue per source, dest and VC
   std::array<std::array<std::deque<Flit>, kVcs>, kClusters> ingress_;

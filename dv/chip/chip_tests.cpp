@@ -57,23 +57,33 @@ CHIP_TEST(chip_smoke) {
   if (world.probes_answered < 2u * kClusters * kHarts) env.fail("probes not answered");
 }
 
-// Every cluster greets every other one after reset and is answered
+// Every cluster greets every other one after the cold reset, with generation 1
+// on the REQ channel, and is answered
 CHIP_TEST(chip_hello) {
   ChipWorld& world = ChipWorld::create(env);
   world.start();
   world.wait_links();
   env.run(500);
-  std::array<std::array<uint32_t, kVcs>, kClusters> hello{};
+  std::array<std::array<int, kClusters>, kClusters> hello{};
+  std::array<std::array<int, kClusters>, kClusters> answer{};
   for (const Message& message : env.fabric().delivered) {
     if (message.type != kMsgHello && message.type != kMsgHelloAck) {
       env.fail(format("message type %d from %d to %d on an idle chip", message.type, message.source, message.dest));
     }
-    if (message.type == kMsgHello) hello[message.source][message.vc] |= 1u << message.dest;
+    if (int(message.flits[0] >> 11 & 0xF) != 1) {
+      env.fail(format("message type %d from %d to %d of generation %d after the cold reset", message.type,
+                      message.source, message.dest, int(message.flits[0] >> 11 & 0xF)));
+    }
+    ++(message.type == kMsgHello ? hello : answer)[message.source][message.dest];
   }
   for (int cluster = 0; cluster < kClusters; ++cluster) {
-    for (int vc = 0; vc < kVcs; ++vc) {
-      if (hello[cluster][vc] != (0xFFu & ~(1u << cluster))) {
-        env.fail(format("cluster %d sent HELLO on VC %d to clusters 0x%02x only", cluster, vc, hello[cluster][vc]));
+    for (int peer = 0; peer < kClusters; ++peer) {
+      if (peer == cluster) continue;
+      // A HELLO that finds its receiver still waiting for a HELLO_ACK is answered with a second HELLO
+      if (hello[cluster][peer] < 1 || hello[cluster][peer] > 2 || answer[peer][cluster] < 1 ||
+          answer[peer][cluster] > hello[cluster][peer]) {
+        env.fail(format("cluster %d sent %d HELLOs to cluster %d and got %d HELLO_ACKs", cluster, hello[cluster][peer],
+                        peer, answer[peer][cluster]));
       }
     }
   }
@@ -781,4 +791,360 @@ CHIP_TEST(chip_offline) {
     for (uint64_t page : pages) world.probe(cluster, hart, page);
   }
   world.drain();
+}
+
+// =============================================================================
+// Every action kind over the links
+// =============================================================================
+
+namespace {
+
+model::Action make_action(model::SdKind kind, bool scope_vs, uint16_t asid, uint16_t vmid, uint64_t address,
+                          unsigned pages, bool every = false, bool use_asid = false) {
+  model::Action action;
+  action.kind = static_cast<uint8_t>(kind);
+  action.scope_vs = scope_vs;
+  action.use_asid = use_asid;
+  action.every = every;
+  action.pages = static_cast<uint16_t>(pages);
+  action.asid = asid;
+  action.vmid = vmid;
+  action.address = address;
+  return action;
+}
+
+model::Action malformed_kind(int kind) {
+  model::Action action;
+  action.kind = static_cast<uint8_t>(kind);
+  action.pages = 1;
+  action.address = kStaticVa;
+  return action;
+}
+
+// One action of a random kind, malformed ones included, about a page
+model::Action random_action(ChipEnv& env, ChipWorld& world, uint64_t page) {
+  const uint16_t asid = env.chance(0.7) ? world.asid : static_cast<uint16_t>(env.random(2, 0xFFFF));
+  const uint16_t vmid = static_cast<uint16_t>(env.random(0, 0x3FFF));
+  const bool scope_vs = env.chance(0.2);
+  switch (env.random(0, 15)) {
+    case 0: case 1: case 2: case 3: case 4:
+      return make_action(model::SdKind::Addr, scope_vs, asid, vmid, page - (env.random(0, 2) << 12),
+                         static_cast<unsigned>(env.random(1, 4)), false, env.chance(0.4));
+    case 5: case 6:
+      return make_action(model::SdKind::Asid, scope_vs, asid, vmid, 0, 0);
+    case 7: case 8:
+      return make_action(model::SdKind::Gpa, false, asid, vmid, env.random(0, 1ull << 40),
+                         static_cast<unsigned>(env.random(1, 512)), env.chance(0.3));
+    case 9:
+      return make_action(model::SdKind::Vmid, false, asid, vmid, 0, 0);
+    case 10: case 11:
+      return make_action(model::SdKind::All, scope_vs, asid, vmid, 0, 0, env.chance(0.3));
+    case 12:
+      return malformed_kind(static_cast<int>(env.random(5, 7)));
+    case 13:
+      return make_action(model::SdKind::Addr, false, asid, vmid, page, 0);
+    case 14:
+      return make_action(model::SdKind::Gpa, false, asid, vmid, page, static_cast<unsigned>(env.random(513, 1023)));
+    default:
+      return ChipWorld::addr_action(page);
+  }
+}
+
+// Targets across the chip, each cluster with even chance, each of its harts more often
+model::TargetMask random_targets(ChipEnv& env) {
+  model::TargetMask targets{};
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    if (!env.chance(0.6)) continue;
+    for (int hart = 0; hart < kHarts; ++hart) {
+      if (env.chance(0.7)) model::set_target(targets, target_of(cluster, hart));
+    }
+  }
+  return targets;
+}
+
+// A request of 1 to 4 random actions about one tracked page, which is remapped
+// when the actions cover it, and probed on every target at completion
+int ring_random(ChipEnv& env, ChipWorld& world, int cluster, const std::vector<uint64_t>& pages) {
+  const uint64_t page = pages[env.random(0, pages.size() - 1)];
+  std::vector<model::Action> actions;
+  const int count = static_cast<int>(env.random(1, 4));
+  bool covered = false;
+  for (int index = 0; index < count; ++index) {
+    actions.push_back(random_action(env, world, page));
+    covered = covered || world.covers(actions.back(), page);
+  }
+  std::map<uint64_t, int> remapped;
+  if (covered) remapped[page] = world.remap(page);
+  const int index = world.ring(cluster, static_cast<int>(env.random(0, kHarts - 1)), random_targets(env), actions,
+                               remapped);
+  probe_on_complete(world, index);
+  return index;
+}
+
+// Requests rung at random from every live cluster, until stopped
+struct RequestStream {
+  ChipEnv& env;
+  ChipWorld& world;
+  std::vector<uint64_t> pages;
+  double rate = 0.01;
+  bool on = false;
+  uint32_t quiet = 0;           // clusters that ring nothing
+  int rung = 0;
+
+  RequestStream(ChipEnv& environment, ChipWorld& chip_world, int page_count) : env(environment), world(chip_world) {
+    for (int index = 0; index < page_count; ++index) pages.push_back(world.track(index));
+    env.monitors.push_back([this] {
+      if (!on || !env.chance(rate)) return;
+      const int cluster = static_cast<int>(env.random(0, kClusters - 1));
+      if (!env.live(cluster) || (quiet >> cluster & 1)) return;
+      ring_random(env, world, cluster, pages);
+      ++rung;
+    });
+  }
+
+  // Every tracked page on every hart, after every request has completed
+  void probe_all() {
+    world.drain();
+    for (int cluster = 0; cluster < kClusters; ++cluster) {
+      for (int hart = 0; hart < kHarts; ++hart) {
+        for (uint64_t page : pages) world.probe(cluster, hart, page);
+      }
+    }
+    world.drain();
+  }
+};
+
+}  // namespace
+
+// Each action kind, the malformed forms and a mix of eight kinds, from
+// changing initiators to every hart of the chip. Every REQ must carry the
+// actions as the initiator executes them (a malformed action as ALL with
+// every set), every completion is flagged as the build requires, and a page
+// that an action covers is probed on every target at completion.
+CHIP_TEST(chip_action_kinds) {
+  ChipWorld& world = ChipWorld::create(env);
+  world.start();
+  world.set_timeout(20000);
+  world.wait_links();
+  std::vector<uint64_t> pages;
+  for (int index = 0; index < 16; ++index) pages.push_back(world.track(index));
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int hart = 0; hart < kHarts; ++hart) {
+      for (uint64_t page : pages) world.probe(cluster, hart, page);
+    }
+  }
+  world.drain();
+  world.start_traffic(0.2);
+
+  const uint16_t asid = world.asid;
+  std::vector<std::vector<model::Action>> payloads;
+  auto page = [&](int index) { return pages[index % pages.size()]; };
+  payloads.push_back({ChipWorld::addr_action(page(0))});
+  payloads.push_back({make_action(model::SdKind::Addr, false, asid, 0, page(1) - 0x1000, 3, false, true)});
+  payloads.push_back({make_action(model::SdKind::Addr, false, asid + 1, 0, page(2), 1, false, true)});
+  payloads.push_back({make_action(model::SdKind::Addr, true, asid, 5, page(3), 2)});
+  payloads.push_back({make_action(model::SdKind::Asid, false, asid, 0, 0, 0)});
+  payloads.push_back({make_action(model::SdKind::Asid, true, asid, 3, 0, 0)});
+  payloads.push_back({make_action(model::SdKind::Gpa, false, 0, 2, 0x1234'5000, 4)});
+  payloads.push_back({make_action(model::SdKind::Gpa, false, 0, 0, 0x8000'0000, 512, true)});
+  payloads.push_back({make_action(model::SdKind::Vmid, false, 0, 7, 0, 0)});
+  payloads.push_back({make_action(model::SdKind::All, false, 0, 0, 0, 0)});
+  payloads.push_back({make_action(model::SdKind::All, true, 0, 9, 0, 0)});
+  payloads.push_back({make_action(model::SdKind::All, false, 0, 0, 0, 0, true)});
+  payloads.push_back({malformed_kind(5)});
+  payloads.push_back({malformed_kind(7)});
+  payloads.push_back({make_action(model::SdKind::Addr, false, asid, 0, page(4), 0)});
+  payloads.push_back({make_action(model::SdKind::Gpa, false, 0, 1, page(5), 513)});
+  payloads.push_back({ChipWorld::addr_action(page(6)), make_action(model::SdKind::Asid, true, asid, 3, 0, 0),
+                      make_action(model::SdKind::Gpa, false, 0, 2, 0x4000, 1), make_action(model::SdKind::Vmid, false, 0, 2, 0, 0),
+                      malformed_kind(6), make_action(model::SdKind::All, true, 0, 4, 0, 0),
+                      make_action(model::SdKind::Addr, false, asid, 0, page(7), 1, false, true),
+                      make_action(model::SdKind::Asid, false, asid + 1, 0, 0, 0)});
+
+  const uint64_t checked_before = world.reqs_checked;
+  const int first = static_cast<int>(env.options.seed % kClusters);
+  for (size_t index = 0; index < payloads.size(); ++index) {
+    const int cluster = static_cast<int>((first + index) % kClusters);
+    std::map<uint64_t, int> remapped;
+    for (int slot = 0; slot < int(pages.size()); ++slot) {
+      bool covered = false;
+      for (const model::Action& action : payloads[index]) covered = covered || world.covers(action, pages[slot]);
+      if (covered) remapped[pages[slot]] = world.remap(pages[slot]);
+    }
+    probe_on_complete(world, world.ring(cluster, static_cast<int>(index % kHarts), world.every_hart(),
+                                        payloads[index], remapped));
+    env.run(env.random(0, 150));
+  }
+  world.wait_all();
+  world.stop_traffic();
+
+  // Seven REQs per request, each checked against its payload
+  if (world.reqs_checked - checked_before != 7 * payloads.size()) {
+    env.fail(format("%llu REQs checked, %zu expected", (unsigned long long)(world.reqs_checked - checked_before),
+                    7 * payloads.size()));
+  }
+  world.drain();
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int hart = 0; hart < kHarts; ++hart) {
+      for (uint64_t tracked : pages) world.probe(cluster, hart, tracked);
+    }
+  }
+  world.drain();
+}
+
+// =============================================================================
+// Resets under a stream of requests
+// =============================================================================
+
+namespace {
+
+constexpr uint32_t kStreamTimeout = 20000;
+
+RequestStream& start_stream(ChipEnv& env, ChipWorld& world) {
+  world.start();
+  world.set_timeout(kStreamTimeout);
+  world.wait_links();
+  auto stream = std::make_shared<RequestStream>(env, world, 12);
+  env.final_checks.insert(env.final_checks.begin(), [stream] { stream->on = false; });
+  world.start_traffic(0.2);
+  stream->rate = 0.008;
+  stream->on = true;
+  return *stream;
+}
+
+// Requests of every live cluster complete with every target done, then every
+// page is probed everywhere
+void end_stream(ChipEnv& env, ChipWorld& world, RequestStream& stream, uint32_t reset_clusters) {
+  env.run(env.random(300, 900));
+  stream.on = false;
+  world.start_traffic(0.2);
+  world.wait_links(reset_clusters);
+  world.wait_all();
+  world.stop_traffic();
+  stream.probe_all();
+
+  // Later requests to and from the reset clusters
+  std::vector<int> later;
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    if (reset_clusters >> cluster & 1) later.push_back(ring_random(env, world, cluster, stream.pages));
+  }
+  later.push_back(ring_random(env, world, static_cast<int>((env.options.seed + 1) % kClusters), stream.pages));
+  world.wait_all();
+  stream.probe_all();
+  if (stream.rung < 10) env.fail(format("only %d requests rung", stream.rung));
+}
+
+}  // namespace
+
+// One cluster reset while requests run from every cluster, with every action
+// kind. Requests of the other clusters complete with its targets done.
+CHIP_TEST(chip_reset_stream) {
+  ChipWorld& world = ChipWorld::create(env);
+  RequestStream& stream = start_stream(env, world);
+  const int victim = static_cast<int>((env.options.seed * 5 + 1) % kClusters);
+  env.run(env.random(600, 2500));
+  world.stop_traffic(1u << victim);
+  env.reset_cluster(victim, static_cast<int>(env.random(1, 40)));
+  env.run_until([&] { return env.live(victim); }, 200, "release of the reset cluster");
+  world.start_traffic(0.2, 1u << victim);
+  env.run(env.random(500, 2000));
+  end_stream(env, world, stream, 1u << victim);
+}
+
+// One cluster reset twice in a row. After the first reset its HELLO is kept
+// in the fabric toward some peers while the others answer, and the cluster
+// rings a request to the whole chip that reaches the answering peers. The
+// second reset comes before the held HELLOs are delivered, so those peers
+// handle the HELLOs of both lives, and the answering peers hold REQs of the
+// first life. The request of the second life that takes the same tracker and
+// sequence number remaps a page that every hart holds, so its completion from
+// an ACK of the first life would leave the old frame to the probes.
+CHIP_TEST(chip_reset_twice) {
+  ChipWorld& world = ChipWorld::create(env);
+  RequestStream& stream = start_stream(env, world);
+  const int victim = static_cast<int>((env.options.seed * 3 + 2) % kClusters);
+  uint32_t held = 0;
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    if (cluster != victim && env.chance(0.5)) held |= 1u << cluster;
+  }
+  if (!held) held = 1u << ((victim + 4) % kClusters);
+  const uint32_t answering = 0xFF & ~held & ~(1u << victim);
+
+  const uint64_t page = world.track(40);
+  stream.quiet = 1u << victim;
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int hart = 0; hart < kHarts; ++hart) world.probe(cluster, hart, page);
+  }
+  env.run(env.random(600, 2000));
+
+  // First reset; the HELLOs toward the held peers stay in the fabric
+  world.stop_traffic(1u << victim);
+  env.fabric().hold_pair[victim] = held;
+  env.reset_cluster(victim, static_cast<int>(env.random(1, 30)));
+  env.run_until([&] { return env.live(victim); }, 200, "first release");
+  world.start_traffic(0.2, 1u << victim);
+
+  // The first life's request reaches the answering peers
+  env.run_until([&] {
+    uint32_t answered = 0;
+    for (const Message& message : env.fabric().delivered) {
+      if (message.type == kMsgHelloAck && message.dest == victim && message.cycle >= env.reset_cycle(victim) &&
+          int(message.flits[0] >> 11 & 0xF) == env.fabric().generation(victim)) {
+        answered |= 1u << message.source;
+      }
+    }
+    return (answered & answering) == answering;
+  }, 4000, "HELLO_ACK of every answering peer");
+  int gen = world.remap(page);
+  world.ring(victim, 0, world.every_hart(), {ChipWorld::addr_action(page)}, {{page, gen}});
+  const size_t sent = env.fabric().sent.size();
+  env.run_until([&] {
+    for (size_t index = sent; index < env.fabric().sent.size(); ++index) {
+      const Message& message = env.fabric().sent[index];
+      if (message.type == kMsgReq && message.source == victim) return true;
+    }
+    return false;
+  }, 2000, "REQ of the first life");
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    if (!(answering >> cluster & 1)) continue;
+    for (int hart = 0; hart < kHarts; ++hart) world.probe(cluster, hart, page);
+  }
+  env.run(env.random(0, 60));
+
+  // Second reset, then the held HELLOs of the first life go on
+  world.stop_traffic(1u << victim);
+  env.reset_cluster(victim, static_cast<int>(env.random(1, 30)));
+  env.run(env.random(0, 40));
+  env.fabric().hold_pair[victim] = 0;
+  env.run_until([&] { return env.live(victim); }, 200, "second release");
+  world.start_traffic(0.2, 1u << victim);
+
+  // Same tracker and number as the first life's request
+  world.wait_links(1u << victim);
+  gen = world.remap(page);
+  const int again = world.ring(victim, 0, world.every_hart(), {ChipWorld::addr_action(page)}, {{page, gen}});
+  probe_on_complete(world, again);
+  world.wait_complete(again);
+  if (world.requests[again].seq != 1) env.fail("first request of the second life not numbered 1");
+  stream.quiet = 0;
+  env.run(env.random(300, 1500));
+  end_stream(env, world, stream, 1u << victim);
+}
+
+// Two clusters reset in the same cycle while requests run, so each one's HELLO
+// can be dropped by the other
+CHIP_TEST(chip_reset_together) {
+  ChipWorld& world = ChipWorld::create(env);
+  RequestStream& stream = start_stream(env, world);
+  const int first = static_cast<int>((env.options.seed * 3 + 4) % kClusters);
+  const int second = (first + 1 + static_cast<int>(env.options.seed % 7)) % kClusters;
+  env.run(env.random(600, 2500));
+  world.stop_traffic(1u << first | 1u << second);
+  const int cycles = static_cast<int>(env.random(1, 40));
+  env.reset_cluster(first, cycles);
+  env.reset_cluster(second, env.chance(0.5) ? cycles : static_cast<int>(env.random(1, 40)));
+  env.run_until([&] { return env.live(first) && env.live(second); }, 200, "release of both clusters");
+  world.start_traffic(0.2, 1u << first | 1u << second);
+  env.run(env.random(500, 2000));
+  end_stream(env, world, stream, 1u << first | 1u << second);
 }

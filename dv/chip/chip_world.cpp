@@ -58,7 +58,8 @@ ChipWorld::ChipWorld(ChipEnv& environment) : env(environment), builder(mem, kTab
   }
   env.on_reset.push_back([this](int cluster) { on_reset(cluster); });
   env.final_checks.push_back([this] { wait_all(60000); });
-  model.reset(new model::PtModel(mem, model::Build::Hyp, kHarts, 0));
+  env.fabric().on_deliver = [this](const Message& message) { check_req(message); };
+  model.reset(new model::PtModel(mem, kBuild, kHarts, 0));
 }
 
 void ChipWorld::start(int count) {
@@ -68,7 +69,7 @@ void ChipWorld::start(int count) {
     const tb::ApbResult id = apb_read(cluster, kRegId);
     const tb::ApbResult info = apb_read(cluster, kRegBuild);
     if (id.error || id.data != kIdValue) env.fail(format("cluster %d ID reads 0x%08x", cluster, id.data));
-    const uint32_t expected = 1u | uint32_t(kHarts) << 8 | uint32_t(cluster) << 16 | 1u << 24;
+    const uint32_t expected = uint32_t(kBuild == model::Build::Hyp) | uint32_t(kHarts) << 8 | uint32_t(cluster) << 16 | 1u << 24;
     if (info.error || info.data != expected) {
       env.fail(format("cluster %d BUILD reads 0x%08x, expected 0x%08x", cluster, info.data, expected));
     }
@@ -318,7 +319,10 @@ bool ChipWorld::links_up(int cluster) const {
   for (const Message& message : env.fabric().delivered) {
     if (message.cycle < env.reset_cycle(cluster)) continue;
     if (message.type == kMsgHello && message.source == cluster) hello |= 1u << message.dest;
-    if (message.type == kMsgHelloAck && message.dest == cluster) answer |= 1u << message.source;
+    if (message.type == kMsgHelloAck && message.dest == cluster &&
+        int(message.flits[0] >> 11 & 0xF) == env.fabric().generation(cluster)) {
+      answer |= 1u << message.source;
+    }
   }
   const uint32_t peers = 0xFF & ~(1u << cluster);
   return hello == peers && answer == peers;
@@ -345,6 +349,24 @@ model::Action ChipWorld::addr_action(uint64_t va, unsigned pages) {
   return action;
 }
 
+bool ChipWorld::covers(const model::Action& requested, uint64_t page) const {
+  const model::Action action = model::executed_action(requested, kBuild);
+  switch (static_cast<model::SdKind>(action.kind)) {
+    case model::SdKind::Addr: {
+      const uint64_t first = action.address >> 12;
+      const uint64_t vpn = page >> 12;
+      return !action.scope_vs && (!action.use_asid || action.asid == asid) && vpn >= first &&
+             vpn < first + action.pages;
+    }
+    case model::SdKind::Asid:
+      return !action.scope_vs && action.asid == asid;
+    case model::SdKind::All:
+      return action.every || !action.scope_vs;
+    default:
+      return false;
+  }
+}
+
 model::TargetMask ChipWorld::every_hart(uint32_t clusters) const {
   model::TargetMask mask{};
   for (int cluster = 0; cluster < kClusters; ++cluster) {
@@ -364,6 +386,7 @@ int ChipWorld::ring(int cluster, int hart, const model::TargetMask& targets,
   request.targets = targets;
   request.actions = actions;
   request.pages = pages;
+  for (const model::Action& action : actions) request.malformed |= model::action_malformed(action, kBuild);
   next_payload_ += 0x100;
 
   // Every target is expected done: harts are online and remote clusters answer.
@@ -477,6 +500,7 @@ void ChipWorld::on_write(int cluster, const tb::WriteEvent& event) {
   model::SdExpect expected;
   expected.seq = request.seq;
   expected.allowed = request.allowed;
+  expected.malformed = request.malformed;
   const model::CheckResult result = model::check_completion(expected, request.status, request.record);
   if (env.options.verbose) {
     env.note(format("cluster %d hart %d seq %d complete after %llu cycles", cluster, request.hart, request.seq,
@@ -488,6 +512,77 @@ void ChipWorld::on_write(int cluster, const tb::WriteEvent& event) {
   }
   apply_floors(request);
   if (request.on_complete) request.on_complete(request);
+}
+
+// =============================================================================
+// REQ messages against their requests
+// =============================================================================
+
+namespace {
+
+// The fields that the kind uses, as the payload format gives them
+bool same_action(const model::Action& sent, const model::Action& expected) {
+  if (sent.kind != expected.kind) return false;
+  switch (static_cast<model::SdKind>(expected.kind)) {
+    case model::SdKind::Addr:
+      return sent.scope_vs == expected.scope_vs && sent.use_asid == expected.use_asid &&
+             sent.pages == expected.pages && sent.address >> 12 == expected.address >> 12 &&
+             (!expected.use_asid || sent.asid == expected.asid) && (!expected.scope_vs || sent.vmid == expected.vmid);
+    case model::SdKind::Asid:
+      return sent.scope_vs == expected.scope_vs && sent.asid == expected.asid &&
+             (!expected.scope_vs || sent.vmid == expected.vmid);
+    case model::SdKind::Gpa:
+      return sent.every == expected.every && sent.pages == expected.pages &&
+             sent.address >> 12 == expected.address >> 12 && (expected.every || sent.vmid == expected.vmid);
+    case model::SdKind::Vmid:
+      return sent.vmid == expected.vmid;
+    default:
+      return sent.every == expected.every &&
+             (expected.every || (sent.scope_vs == expected.scope_vs && (!expected.scope_vs || sent.vmid == expected.vmid)));
+  }
+}
+
+}  // namespace
+
+// A REQ carries the sequence number, initiating hart, targets of its
+// destination and executed actions of a request of its source. A source that
+// was reset can have two requests of one number, so any of them may match.
+void ChipWorld::check_req(const Message& message) {
+  if (message.type != kMsgReq || message.source == message.dest || message.flits.empty()) return;
+  const uint64_t head = message.flits[0];
+  const int count = static_cast<int>(head >> 27 & 0xF);
+  if (int(message.flits.size()) != 1 + 2 * count) return;
+  const uint16_t seq = static_cast<uint16_t>(head >> 11 & 0xFFFF);
+  const int hart = static_cast<int>(head >> 31 & 0xF);
+  const uint32_t harts = static_cast<uint32_t>(head >> 35 & 0xFFFF);
+
+  std::string mismatch;
+  bool any = false;
+  for (const Request& request : requests) {
+    if (request.cluster != message.source || !request.accepted || request.seq != seq) continue;
+    any = true;
+    const uint32_t wanted = static_cast<uint32_t>(request.targets[message.dest / 4] >> (16 * (message.dest % 4)) & 0xFFFF);
+    if (int(request.actions.size()) != count || request.hart != hart || wanted != harts) {
+      mismatch = format("head 0x%016llx, request of hart %d with %zu actions to harts 0x%04x",
+                        (unsigned long long)head, request.hart, request.actions.size(), wanted);
+      continue;
+    }
+    int bad = -1;
+    for (int index = 0; index < count && bad < 0; ++index) {
+      uint8_t bytes[16];
+      for (int byte = 0; byte < 16; ++byte) bytes[byte] = message.flits[1 + 2 * index + byte / 8] >> (8 * (byte % 8)) & 0xFF;
+      if (!same_action(model::decode_action(bytes), model::executed_action(request.actions[index], kBuild))) bad = index;
+    }
+    if (bad < 0) {
+      ++reqs_checked;
+      return;
+    }
+    mismatch = format("action %d is 0x%016llx 0x%016llx, kind %d expected", bad,
+                      (unsigned long long)message.flits[1 + 2 * bad], (unsigned long long)message.flits[2 + 2 * bad],
+                      model::executed_action(request.actions[bad], kBuild).kind);
+  }
+  if (!any) mismatch = "no request of that number";
+  env.fail_later(format("REQ from cluster %d to %d seq %d: ", message.source, message.dest, seq) + mismatch);
 }
 
 }  // namespace chip

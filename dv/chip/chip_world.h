@@ -57,6 +57,12 @@ constexpr uint64_t kStaticPa      = 0x9000'0000;
 constexpr uint64_t kTrackedVa     = 0x5000'0000;
 constexpr uint64_t kFramePool     = 0xA000'0000;
 
+#ifdef TB_NATIVE
+constexpr model::Build kBuild = model::Build::Native;
+#else
+constexpr model::Build kBuild = model::Build::Hyp;
+#endif
+
 inline uint32_t cmd_reg(int hart, uint32_t offset) { return kRegCmdPage + kCmdPageStride * hart + offset; }
 inline int target_of(int cluster, int hart) { return 16 * cluster + hart; }
 
@@ -76,6 +82,7 @@ struct Request {
   int      order = 0;           // doorbell order within its cluster and epoch
   model::TargetMask targets{};
   std::vector<model::Action> actions;
+  bool     malformed = false;   // an action executes as ALL with every set
   std::map<uint64_t, int> pages;  // tracked page and the generation it was remapped to
 
   bool     answered = false;
@@ -156,6 +163,12 @@ class ChipWorld {
   bool outstanding() const;
 
   static model::Action addr_action(uint64_t va, unsigned pages = 1);
+
+  // Whether an action, as the build executes it, removes the V=0 translation of a tracked page
+  bool covers(const model::Action& action, uint64_t page) const;
+
+  // REQ messages delivered whole, each checked against its request
+  uint64_t reqs_checked = 0;
   model::TargetMask every_hart(uint32_t clusters = 0xFF) const;
 
   // Floors of every tracked page on the harts of a request's targets
@@ -172,6 +185,7 @@ class ChipWorld {
 
   std::string check(int cluster, const tb::Accepted& record, const tb::XlateRsp& rsp);
   void on_write(int cluster, const tb::WriteEvent& event);
+  void check_req(const Message& message);
   void on_reset(int cluster);
 
   std::vector<Floor> floors_;

@@ -3,9 +3,10 @@
 # run_list.sh : runs every line of the chip test list
 # =============================================================================
 # Usage: run_list.sh LIST BUILD JOBS
-# A line is "test seed harts expectation", where harts is 2, 4 or both and
-# names the model build/chip_hN. An xfail test is a known issue: it is run and
-# reported, and its failure does not fail the list.
+# A line is "test seed build harts expectation". Build is hyp or native, and
+# harts is 2, 4 or both, naming the model build/chip_hN (HYP) or
+# build/chip_native_hN. An xfail test is a known issue: it is run and reported,
+# and its failure does not fail the list.
 set -uo pipefail
 
 list="$1"
@@ -15,24 +16,25 @@ logs="$build/chip_runs"
 mkdir -p "$logs"
 
 run_one() {
-  local harts="$1" test="$2" seed="$3" expect="$4"
-  local log="$logs/h$harts-$test-$seed.log"
+  local model="$1" test="$2" seed="$3" expect="$4"
+  local log="$logs/$model-$test-$seed.log"
   local mark=""
   [ "$expect" = xfail ] && mark=" (known issue)"
-  if timeout 900 "$build/chip_h$harts/Vtb_chip" "+test=$test" "+seed=$seed" > "$log" 2>&1; then
-    echo "PASS h$harts $test $seed$mark"
+  if timeout 900 "$build/$model/Vtb_chip" "+test=$test" "+seed=$seed" > "$log" 2>&1; then
+    echo "PASS $model $test $seed$mark"
   else
     local reason
     reason=$(grep -m1 -E '^FAIL|Error|Assertion' "$log" || tail -1 "$log")
-    echo "FAIL h$harts $test $seed$mark: $(echo "$reason" | cut -c1-200)"
+    echo "FAIL $model $test $seed$mark: $(echo "$reason" | cut -c1-200)"
   fi
 }
 export -f run_one
 export logs build
 
 grep -v -E '^\s*(#|$)' "$list" \
-  | awk '{ if ($3 == "both") { print 2, $1, $2, $4; print 4, $1, $2, $4 }
-           else { print $3, $1, $2, $4 } }' > "$logs/runs.txt"
+  | awk '{ prefix = ($3 == "native") ? "chip_native_h" : "chip_h"
+           if ($4 == "both") { print prefix 2, $1, $2, $5; print prefix 4, $1, $2, $5 }
+           else { print prefix $4, $1, $2, $5 } }' > "$logs/runs.txt"
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$logs/runs.txt" | sort > "$logs/summary.txt"
 cat "$logs/summary.txt"
 
