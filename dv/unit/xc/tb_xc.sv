@@ -31,9 +31,14 @@ module tb_xc;
   // ===========================================================================
   // Clock, reset and cycle count
   // ===========================================================================
-  logic            clk;
+  logic             clk;
   logic [UNITS-1:0] rst_n;
-  int unsigned     cycle;
+  logic [UNITS-1:0] cold_rst_n;
+  int unsigned      cycle;
+
+  // Link generation of each unit's current life: 1 after the cold reset,
+  // one more after every cluster reset
+  logic [3:0]       generation[UNITS];
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -129,6 +134,7 @@ module tb_xc;
     pt_xc u_xc (
         .clk_i             (clk),
         .rst_ni            (rst_n[u]),
+        .cold_rst_ni       (cold_rst_n[u]),
         .cluster_id_i      (cluster_of(u)),
         .xc_tx_valid_o     (tx_valid[u]),
         .xc_tx_flit_o      (tx_flit[u]),
@@ -192,20 +198,28 @@ module tb_xc;
   // ===========================================================================
   int unsigned fabric_delay;      // extra cycles a flit may wait in the fabric
   int unsigned ack_delay;         // cycles the harts may take on a remote request
+  int unsigned ack_min;           // and take at least
   int unsigned timeout_cycles;    // request timer, 0 for none
   int unsigned dup_percent;       // ACK messages the fabric sends twice
   bit          stall_ready;       // random ready on the distributor ports
+  bit          hold_rx[UNITS];    // nothing is delivered to the unit
+  bit          hide_pend[UNITS];  // the unit's pending bits are hidden, so it takes no REQ
   bit          trace;             // distributor events on the console
 
   // ===========================================================================
   // Expected ACK word, from the request's own fields
   // ===========================================================================
+  // Skipped harts follow from the sequence number and origin, so an ACK of
+  // another request with the same number is likely to differ
   function automatic logic [2*HARTS_PER_CL-1:0] word_of(input logic [HARTS_PER_CL-1:0] harts,
-                                                        input logic [SEQ_W-1:0] seq);
+                                                        input logic [SEQ_W-1:0] seq,
+                                                        input logic [3:0] origin);
     logic [2*HARTS_PER_CL-1:0] word;
+    logic [SEQ_W-1:0]          key;
     word = '0;
+    key  = seq ^ {origin, origin, origin, origin};
     for (int h = 0; h < HARTS_PER_CL; h++) begin
-      if (harts[h]) word[2*h+:2] = (seq[h] ^ seq[0]) ? ST_SKIPPED : ST_DONE;
+      if (harts[h]) word[2*h+:2] = (key[h] ^ key[0]) ? ST_SKIPPED : ST_DONE;
     end
     return word;
   endfunction
@@ -224,6 +238,19 @@ module tb_xc;
     raw.addr     = {$urandom, $urandom};
     return pt_decode_action(raw, bad);
   endfunction
+
+  // ===========================================================================
+  // Link state seen by the monitors
+  // ===========================================================================
+  bit          ready_for  [UNITS];    // HELLO_ACK of the current generation taken
+  int unsigned hello_in   [UNITS];    // HELLOs of the peer handled since reset
+  logic [15:0] hello_gens [UNITS];    // their generations
+  int unsigned answers    [UNITS];    // HELLO_ACKs sent since reset
+  int unsigned hello_sent [UNITS];
+  int unsigned hello_acks [UNITS];
+  int unsigned stale_acks [UNITS];    // HELLO_ACKs of another generation, ignored
+  int unsigned reqs_sent  [UNITS];
+  int unsigned acks_sent  [UNITS];
 
   // ===========================================================================
   // Requests of each unit's cluster
@@ -301,7 +328,7 @@ module tb_xc;
     req_pend = '0;
     for (int u = 0; u < UNITS; u++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        if (slot_table[u][s].live && slot_table[u][s].pend) begin
+        if (slot_table[u][s].live && slot_table[u][s].pend && !hide_pend[u]) begin
           req_pend[u][s][slot_table[u][s].silent ? SILENT : peer_of(u)] = 1'b1;
         end
       end
@@ -380,9 +407,10 @@ module tb_xc;
           check(!entry.timed, $sformatf("unit %0d answer for timed-out slot %0d", u, res_slot[u]));
           check(entry.sends > 0, $sformatf("unit %0d answer for slot %0d never sent", u,
                                            res_slot[u]));
-          check(res_word[u] == word_of(entry.harts, entry.seq),
+          check(res_word[u] == word_of(entry.harts, entry.seq, entry.origin),
                 $sformatf("unit %0d answer word %0h, expected %0h", u, res_word[u],
-                          word_of(entry.harts, entry.seq)));
+                          word_of(entry.harts, entry.seq, entry.origin)));
+          check(ready_for[u], $sformatf("unit %0d answer from an ACK before the peer's HELLO_ACK", u));
           if (trace) $display("%0d: unit %0d answer slot %0d seq %0h", cycle, u, res_slot[u],
                               res_seq[u]);
           slot_table[u][res_slot[u]].resolved <= 1'b1;
@@ -463,7 +491,6 @@ module tb_xc;
   typedef struct {
     ctx_state_e              state;
     bit                      dropped;     // HELLO came before the harts acked
-    bit                      spare;       // a second copy met the context busy
     logic [SEQ_W-1:0]        seq;
     logic [3:0]              origin;
     int unsigned             count;
@@ -471,19 +498,21 @@ module tb_xc;
     pt_action_t              action[MAX_ACTIONS];
   } context_t;
 
-  // An acked context is free at once; its ACK leaves the link later
+  // An acked context is free at once; its ACK leaves the link later. An ACK
+  // queued before a HELLO must leave before the HELLO_ACK, and one of a
+  // context that the HELLO found in dispatch may be suppressed.
   typedef struct {
     int unsigned               ctx;
     logic [SEQ_W-1:0]          seq;
     logic [2*HARTS_PER_CL-1:0] word;
     bit                        dropped;
+    bit                        before_hello;
   } ack_due_t;
 
   context_t    ctx_table[UNITS][CONTEXTS];
   ack_due_t    acks_due [UNITS][$];
   int unsigned dispatched[UNITS];
-  int unsigned seconds   [UNITS];
-  int unsigned seconds_taken[UNITS];
+  int unsigned seconds   [UNITS];    // copies of a REQ taken again after the first was acked
 
   typedef struct {
     int unsigned ctx;
@@ -520,13 +549,6 @@ module tb_xc;
           automatic logic [TARGETS-1:0] targets = '0;
           check(c < CONTEXTS, $sformatf("unit %0d dispatch of context %0d", u, c));
           if (c < CONTEXTS) begin
-            // A second copy that arrived as the context was being freed may be taken
-            if (ctx_table[u][c].state != C_ARRIVED && ctx_table[u][c].spare &&
-                rmt[u].seq == ctx_table[u][c].seq) begin
-              ctx_table[u][c].state = C_ARRIVED;
-              seconds_taken[u]++;
-            end
-            ctx_table[u][c].spare = 1'b0;
             check(ctx_table[u][c].state == C_ARRIVED,
                   $sformatf("unit %0d dispatch of context %0d in state %s", u, c,
                             ctx_table[u][c].state.name()));
@@ -561,7 +583,7 @@ module tb_xc;
           rd_expect_ix[u]  <= rd_index[u];
           rd_valid[u]      <= 1'b0;
           if (int'(rd_index[u]) + 1 == ctx_table[u][rd_ctx[u]].count) begin
-            acks[u].push_back('{ctx: rd_ctx[u], ready_at: cycle + $urandom_range(1, ack_delay)});
+            acks[u].push_back('{ctx: rd_ctx[u], ready_at: cycle + $urandom_range(ack_min, ack_delay)});
             void'(reads[u].pop_front());
             read_index[u] <= 0;
           end else begin
@@ -578,13 +600,14 @@ module tb_xc;
           ack_valid[u] <= 1'b0;
           if (trace) $display("%0d: unit %0d acks context %0d", cycle, u, ack_ctx[u]);
           acks_due[u].push_back('{ctx: ack_ctx[u], seq: ctx_table[u][ack_ctx[u]].seq,
-                                  word: ack_word[u], dropped: ctx_table[u][ack_ctx[u]].dropped});
+                                  word: ack_word[u], dropped: ctx_table[u][ack_ctx[u]].dropped,
+                                  before_hello: 1'b0});
           ctx_table[u][ack_ctx[u]].state = C_FREE;
         end else if (!ack_valid[u] && acks[u].size() != 0 && acks[u][0].ready_at <= cycle) begin
           automatic int unsigned c = acks[u].pop_front().ctx;
           ack_valid[u] <= 1'b1;
           ack_ctx[u]   <= SLOT_W'(c);
-          ack_word[u]  <= word_of(ctx_table[u][c].harts, ctx_table[u][c].seq);
+          ack_word[u]  <= word_of(ctx_table[u][c].harts, ctx_table[u][c].seq, ctx_table[u][c].origin);
         end
       end
     end
@@ -687,7 +710,8 @@ module tb_xc;
       end
       for (int k = 0; k < 2; k++) begin
         automatic int vc = (k + int'(cycle[0])) % 2;
-        if (vc_pick < 0 && fabric[S][vc].size() != 0 && fabric[S][vc][0].ready_at <= cycle) begin
+        if (vc_pick < 0 && fabric[S][vc].size() != 0 && fabric[S][vc][0].ready_at <= cycle &&
+            !(hold_rx[u] && rst_n[u])) begin
           automatic fabric_flit_t f = fabric[S][vc][0];
           automatic pt_xc_head_t head = f.flit;
           if (f.head) dropping[S][vc] = head.dst != cluster_of(u) && !f.junk;
@@ -724,26 +748,28 @@ module tb_xc;
   // Link monitors
   // ===========================================================================
   // Sender side: what each unit puts on its link. Receiver side: what reaches
-  // it, which sets the contexts the testbench expects to be dispatched.
-  bit          ready_for [UNITS];    // HELLO_ACK of the peer taken since reset
-  int unsigned hello_in  [UNITS];    // HELLOs of the peer taken since reset
-  int unsigned answers   [UNITS];    // HELLO_ACKs sent since reset
-  int unsigned hello_sent[UNITS];
-  int unsigned hello_acks[UNITS];
-  int unsigned reqs_sent [UNITS];
-  int unsigned acks_sent [UNITS];
+  // it, kept in order as the REQ channel does, which sets the contexts the
+  // testbench expects to be dispatched.
 
   typedef struct {
     bit                      open;
-    bit                      accept;    // context free when the head arrived
     pt_xc_req_head_t         head;
     int unsigned             flits;
     logic [63:0]             low;
     pt_action_t              action[MAX_ACTIONS];
   } assembly_t;
 
+  // A whole message of the REQ channel, waiting for its turn
+  typedef struct {
+    bit                      hello;
+    logic [3:0]              generation;
+    pt_xc_req_head_t         head;
+    pt_action_t              action[MAX_ACTIONS];
+  } arrival_t;
+
   assembly_t tx_asm[UNITS];
   assembly_t rx_asm[UNITS];
+  arrival_t  arrivals[UNITS][$];
 
   function automatic pt_action_t action_of(input logic [63:0] low, input logic [63:0] high);
     pt_sd_raw_action_t raw;
@@ -752,15 +778,16 @@ module tb_xc;
     return pt_decode_action(raw, bad);
   endfunction
 
+  function automatic logic [3:0] generation_of(input logic [XC_FLIT_W-1:0] flit);
+    return flit[14:11];
+  endfunction
+
   for (genvar u = 0; u < UNITS; u++) begin : g_monitor
     // Transmit side
     always @(posedge clk) begin
       if (!rst_n[u]) begin
         tx_asm[u].open = 1'b0;
         taken[u].delete();
-        ready_for[u]   = 1'b0;
-        hello_in[u]    = 0;
-        answers[u]     = 0;
       end else if (tx_valid[u]) begin
         automatic pt_xc_head_t head = tx_flit[u];
         if (trace && tx_head[u]) $display("%0d: unit %0d sends %s vc %0d flit %h", cycle, u,
@@ -788,19 +815,22 @@ module tb_xc;
             acks_sent[u]++;
           end else if (head.msg == XC_MSG_HELLO_ACK && head.dst == peer_of(u)) begin
             check(answers[u] < hello_in[u], $sformatf("unit %0d HELLO_ACK without a HELLO", u));
+            check(hello_gens[u][generation_of(tx_flit[u])], $sformatf(
+                  "unit %0d HELLO_ACK of generation %0d, no HELLO of it handled (generations %b)", u,
+                  generation_of(tx_flit[u]), hello_gens[u]));
             for (int c = 0; c < CONTEXTS; c++) begin
               check(!(ctx_table[u][c].dropped && ctx_table[u][c].state == C_TAKEN),
                     $sformatf("unit %0d HELLO_ACK with context %0d still in dispatch", u, c));
             end
 
-            // The ACKs of dropped contexts may no longer leave
+            // ACKs queued before the HELLO have left; those of dropped contexts no longer may
             for (int k = acks_due[u].size() - 1; k >= 0; k--) begin
-              if (acks_due[u][k].dropped) acks_due[u].delete(k);
+              check(!acks_due[u][k].before_hello, $sformatf(
+                    "unit %0d HELLO_ACK ahead of the ACK of context %0d seq %0h", u, acks_due[u][k].ctx,
+                    acks_due[u][k].seq));
+              if (acks_due[u][k].dropped || acks_due[u][k].before_hello) acks_due[u].delete(k);
             end
             answers[u]++;
-          end else if (head.msg == XC_MSG_HELLO) begin
-            // Copy of HELLO behind the ACKs sent before the reset
-            check(head.dst != cluster_of(u), $sformatf("unit %0d HELLO to itself", u));
           end else begin
             check(1'b0, $sformatf("unit %0d ACK-channel message %0d to cluster %0d", u, head.msg,
                                   head.dst));
@@ -812,6 +842,9 @@ module tb_xc;
             if (head.msg == XC_MSG_HELLO) begin
               check(tx_tail[u], $sformatf("unit %0d HELLO of more than one flit", u));
               check(head.dst != cluster_of(u), $sformatf("unit %0d HELLO to itself", u));
+              check(generation_of(tx_flit[u]) == generation[u], $sformatf(
+                    "unit %0d HELLO of generation %0d in its life of generation %0d", u,
+                    generation_of(tx_flit[u]), generation[u]));
               if (head.dst == peer_of(u)) hello_sent[u]++;
             end else begin
               automatic pt_xc_req_head_t req = tx_flit[u];
@@ -864,50 +897,37 @@ module tb_xc;
       end
     end
 
-    // Receive side
+    // Receive side: messages in arrival order
     always @(posedge clk) begin
       if (!rst_n[u]) begin
         rx_asm[u].open = 1'b0;
-        for (int c = 0; c < CONTEXTS; c++) begin
-          ctx_table[u][c].state   = C_FREE;
-          ctx_table[u][c].dropped = 1'b0;
-          ctx_table[u][c].spare   = 1'b0;
-        end
-        acks_due[u].delete();
+        arrivals[u].delete();
+        ready_for[u] = 1'b0;
       end else if (rx_valid[u] && !rx_junk[u]) begin
         automatic pt_xc_head_t head = rx_flit[u];
         if (trace && rx_head[u]) $display("%0d: unit %0d gets %s vc %0d flit %h", cycle, u,
                                           head.msg.name(), rx_vc[u], rx_flit[u]);
         if (rx_vc[u] == XC_VC_ACK) begin
           if (head.msg == XC_MSG_HELLO_ACK) begin
-            ready_for[u] = 1'b1;
-            hello_acks[u]++;
+            if (generation_of(rx_flit[u]) == generation[u]) begin
+              ready_for[u] = 1'b1;
+              hello_acks[u]++;
+            end else begin
+              stale_acks[u]++;
+            end
           end
         end else if (rx_head[u]) begin
           rx_asm[u].open = 1'b0;
           if (head.msg == XC_MSG_HELLO) begin
-            hello_in[u]++;
-            for (int c = 0; c < CONTEXTS; c++) begin
-              if (ctx_table[u][c].state != C_FREE) ctx_table[u][c].dropped = 1'b1;
-              ctx_table[u][c].spare = 1'b0;
-            end
-            for (int k = 0; k < acks_due[u].size(); k++) acks_due[u][k].dropped = 1'b1;
+            automatic arrival_t hello;
+            hello.hello      = 1'b1;
+            hello.generation = generation_of(rx_flit[u]);
+            hello.head       = '0;
+            arrivals[u].push_back(hello);
           end else if (head.msg == XC_MSG_REQ) begin
-            automatic pt_xc_req_head_t req = rx_flit[u];
-            automatic int unsigned c = context_of(cluster_of(u), req.src, req.tracker);
-            rx_asm[u].open   = 1'b1;
-            rx_asm[u].head   = req;
-            rx_asm[u].flits  = 0;
-            rx_asm[u].accept = ctx_table[u][c].state == C_FREE ||
-                               (ctx_table[u][c].dropped && ctx_table[u][c].state == C_ARRIVED);
-            if (!rx_asm[u].accept) begin
-              // Only a copy sent again after HELLO can meet a busy context
-              check(ctx_table[u][c].seq == req.seq && !ctx_table[u][c].dropped,
-                    $sformatf("unit %0d REQ seq %0h on busy context %0d of seq %0h", u, req.seq, c,
-                              ctx_table[u][c].seq));
-              ctx_table[u][c].spare = 1'b1;
-              seconds[u]++;
-            end
+            rx_asm[u].open  = 1'b1;
+            rx_asm[u].head  = rx_flit[u];
+            rx_asm[u].flits = 0;
           end
         end else if (rx_asm[u].open) begin
           if (rx_asm[u].flits % 2 == 0) begin
@@ -917,19 +937,63 @@ module tb_xc;
           end
           rx_asm[u].flits++;
           if (rx_tail[u]) begin
-            automatic pt_xc_req_head_t req = rx_asm[u].head;
-            automatic int unsigned c = context_of(cluster_of(u), req.src, req.tracker);
+            automatic arrival_t req;
             rx_asm[u].open = 1'b0;
-            if (rx_asm[u].accept) begin
-              ctx_table[u][c].state   = C_ARRIVED;
-              ctx_table[u][c].dropped = 1'b0;
-              ctx_table[u][c].spare   = 1'b0;
-              ctx_table[u][c].seq     = req.seq;
-              ctx_table[u][c].origin  = req.origin;
-              ctx_table[u][c].count   = req.count;
-              ctx_table[u][c].harts   = req.harts;
-              for (int i = 0; i < MAX_ACTIONS; i++) ctx_table[u][c].action[i] = rx_asm[u].action[i];
+            req.hello      = 1'b0;
+            req.generation = '0;
+            req.head       = rx_asm[u].head;
+            for (int i = 0; i < MAX_ACTIONS; i++) req.action[i] = rx_asm[u].action[i];
+            arrivals[u].push_back(req);
+          end
+        end
+      end
+    end
+
+    // The REQ channel in order: a HELLO drops the contexts not yet dispatched
+    // and marks the others, and a REQ waits until its context is free. A
+    // context left arrived by a HELLO counts as free, because the next REQ on
+    // it can follow only the HELLO_ACK.
+    always @(posedge clk) begin
+      if (!rst_n[u]) begin
+        for (int c = 0; c < CONTEXTS; c++) begin
+          ctx_table[u][c].state   = C_FREE;
+          ctx_table[u][c].dropped = 1'b0;
+        end
+        acks_due[u].delete();
+        hello_in[u]   = 0;
+        hello_gens[u] = '0;
+        answers[u]    = 0;
+      end else begin
+        while (arrivals[u].size() != 0) begin
+          if (arrivals[u][0].hello) begin
+            hello_in[u]++;
+            hello_gens[u][arrivals[u][0].generation] = 1'b1;
+            for (int c = 0; c < CONTEXTS; c++) begin
+              if (ctx_table[u][c].state != C_FREE) ctx_table[u][c].dropped = 1'b1;
             end
+            for (int k = 0; k < acks_due[u].size(); k++) begin
+              if (!acks_due[u][k].dropped) acks_due[u][k].before_hello = 1'b1;
+            end
+            void'(arrivals[u].pop_front());
+          end else begin
+            automatic pt_xc_req_head_t req = arrivals[u][0].head;
+            automatic int unsigned c = context_of(cluster_of(u), req.src, req.tracker);
+            if (!(ctx_table[u][c].state == C_FREE ||
+                  (ctx_table[u][c].dropped && ctx_table[u][c].state == C_ARRIVED))) begin
+              break;
+            end
+            if (ctx_table[u][c].state == C_FREE && ctx_table[u][c].seq == req.seq &&
+                !ctx_table[u][c].dropped) begin
+              seconds[u]++;
+            end
+            ctx_table[u][c].state   = C_ARRIVED;
+            ctx_table[u][c].dropped = 1'b0;
+            ctx_table[u][c].seq     = req.seq;
+            ctx_table[u][c].origin  = req.origin;
+            ctx_table[u][c].count   = req.count;
+            ctx_table[u][c].harts   = req.harts;
+            for (int i = 0; i < MAX_ACTIONS; i++) ctx_table[u][c].action[i] = arrivals[u][0].action[i];
+            void'(arrivals[u].pop_front());
           end
         end
       end
@@ -945,7 +1009,8 @@ module tb_xc;
     seq_next[u] = '0;
     repeat (cycles) @(posedge clk);
     @(negedge clk);
-    rst_n[u] = 1'b1;
+    generation[u] = generation[u] + 1'b1;
+    rst_n[u]      = 1'b1;
   endtask
 
   task automatic wait_ready(input string name);
@@ -974,6 +1039,7 @@ module tb_xc;
         for (int k = 0; k < acks_due[u].size(); k++) begin
           if (!acks_due[u][k].dropped) busy = 1'b1;
         end
+        if (arrivals[u].size() != 0) busy = 1'b1;
       end
     end while (busy && cycle - start < 40 * SETTLE);
     check(!busy, $sformatf("%s: requests or contexts still open after %0d cycles", name,
@@ -1233,9 +1299,92 @@ module tb_xc;
     finish_test("both reset", fails_before);
   endtask
 
+  // One unit reset twice in a row. The peer's receive link is held through
+  // both resets in some rounds, so it handles the HELLOs of both lives and
+  // answers the first with a generation that the unit must ignore. In the
+  // other rounds the first HELLO can be answered, and REQs of the first life
+  // reach the peer before the second reset.
+  task automatic test_reset_twice(input int unsigned rounds);
+    int unsigned fails_before = checks_failed;
+    for (int r = 0; r < rounds; r++) begin
+      automatic int unsigned victim = $urandom_range(0, 1);
+      automatic int unsigned other = 1 - victim;
+      automatic bit hold = $urandom_range(0, 1);
+      fork
+        traffic(24, 3);
+        begin
+          repeat ($urandom_range(10, 300)) @(posedge clk);
+          hold_rx[other] = hold;
+          reset_unit(victim, $urandom_range(1, 40));
+          repeat (hold ? $urandom_range(1, 200) : $urandom_range(20, 400)) @(posedge clk);
+          reset_unit(victim, $urandom_range(1, 40));
+          repeat ($urandom_range(0, 100)) @(posedge clk);
+          hold_rx[other] = 1'b0;
+        end
+      join
+      wait_ready("reset twice");
+      drain("reset twice");
+    end
+    finish_test("reset twice", fails_before);
+  endtask
+
+  // The peer resets while both trackers toward it wait for slow harts, so it
+  // loses both REQs. The unit takes no REQ until both requests have timed out
+  // with their copies still waiting to be sent again, which must free both
+  // trackers, or no later request could be sent.
+  task automatic test_reset_cancel(input int unsigned rounds);
+    int unsigned fails_before = checks_failed;
+    for (int r = 0; r < rounds; r++) begin
+      automatic int unsigned victim = $urandom_range(0, 1);
+      automatic int unsigned other = 1 - victim;
+      automatic int unsigned hellos_before = hellos[other];
+      automatic int unsigned timed_before = timed_out[other];
+      automatic int unsigned start = cycle;
+      automatic int unsigned done_before;
+      automatic int unsigned issued_before;
+      automatic int first;
+      automatic int second;
+      ack_min   = 1_000;
+      ack_delay = 1_200;
+      first = free_slot(other);
+      void'(ring(other, 1'b0));
+      second = free_slot(other);
+      void'(ring(other, 1'b0));
+      while (!(slot_table[other][first].sends != 0 && slot_table[other][second].sends != 0 &&
+               taken[other].size() == 0) && cycle - start < SETTLE) begin
+        @(posedge clk);
+      end
+      repeat (40) @(posedge clk);
+      hide_pend[other] = 1'b1;
+      reset_unit(victim, $urandom_range(1, 20));
+      start = cycle;
+      while (hellos[other] == hellos_before && cycle - start < SETTLE) @(posedge clk);
+      check(hellos[other] > hellos_before, $sformatf("reset cancel: unit %0d saw no HELLO", other));
+      repeat ($urandom_range(1, 30)) @(posedge clk);
+      timeout_cycles = 1;
+      repeat (40) @(posedge clk);
+      timeout_cycles   = 0;
+      ack_min          = 1;
+      ack_delay        = 8;
+      hide_pend[other] = 1'b0;
+      check(timed_out[other] - timed_before == 2, $sformatf(
+            "reset cancel: %0d requests of unit %0d timed out, 2 expected", timed_out[other] - timed_before,
+            other));
+      wait_ready("reset cancel");
+      done_before   = resolved[0] + resolved[1];
+      issued_before = issued[0] + issued[1];
+      traffic(20, 3);
+      drain("reset cancel");
+      check(resolved[0] + resolved[1] - done_before == issued[0] + issued[1] - issued_before,
+            "reset cancel: every later request answered");
+    end
+    finish_test("reset cancel", fails_before);
+  endtask
+
   initial begin
     trace          = $test$plusargs("trace");
     rst_n          = '0;
+    cold_rst_n     = '0;
     rx_valid       = '0;
     rx_flit        = '0;
     rx_vc          = '0;
@@ -1259,6 +1408,7 @@ module tb_xc;
     stall_ready    = 1'b0;
     fabric_delay   = 3;
     ack_delay      = 8;
+    ack_min        = 1;
     timeout_cycles = 0;
     dup_percent    = 0;
     passed         = 0;
@@ -1274,7 +1424,6 @@ module tb_xc;
       errs[u]           = 0;
       dispatched[u]     = 0;
       seconds[u]        = 0;
-      seconds_taken[u]  = 0;
       dups[u]           = 0;
       dups_taken[u]     = 0;
       hello_sent[u]     = 0;
@@ -1286,7 +1435,12 @@ module tb_xc;
       take_q_cluster[u] = '0;
       ready_for[u]      = 1'b0;
       hello_in[u]       = 0;
+      hello_gens[u]     = '0;
+      stale_acks[u]     = 0;
       answers[u]        = 0;
+      hold_rx[u]        = 1'b0;
+      hide_pend[u]      = 1'b0;
+      generation[u]     = '0;
       tx_asm[u].open    = 1'b0;
       rx_asm[u].open    = 1'b0;
       for (int vc = 0; vc < 2; vc++) begin
@@ -1306,12 +1460,13 @@ module tb_xc;
       for (int c = 0; c < CONTEXTS; c++) begin
         ctx_table[u][c].state   = C_FREE;
         ctx_table[u][c].dropped = 1'b0;
-        ctx_table[u][c].spare   = 1'b0;
       end
     end
     repeat (5) @(posedge clk);
     @(negedge clk);
-    rst_n = '1;
+    for (int u = 0; u < UNITS; u++) generation[u] = 4'd1;
+    rst_n      = '1;
+    cold_rst_n = '1;
     wait_ready("power-on");
 
     test_stream();
@@ -1322,14 +1477,18 @@ module tb_xc;
     test_junk();
     test_reset(8);
     test_both_reset(4);
+    test_reset_twice(6);
+    test_reset_cancel(3);
 
     $display("requests %0d/%0d, answered %0d/%0d, timed out %0d/%0d, dispatched %0d/%0d",
              issued[0], issued[1], resolved[0], resolved[1], timed_out[0], timed_out[1],
              dispatched[0], dispatched[1]);
-    $display("REQs %0d/%0d, ACKs %0d/%0d, HELLOs %0d/%0d, late %0d/%0d, second copies %0d/%0d",
+    $display("REQs %0d/%0d, ACKs %0d/%0d, HELLOs %0d/%0d, late %0d/%0d, copies taken again %0d/%0d",
              reqs_sent[0], reqs_sent[1], acks_sent[0], acks_sent[1], hellos[0], hellos[1],
              lates[0], lates[1], seconds[0], seconds[1]);
-    $display("second copies dispatched %0d/%0d", seconds_taken[0], seconds_taken[1]);
+    $display("HELLOs sent %0d/%0d, HELLO_ACKs of the current generation %0d/%0d, of another %0d/%0d",
+             hello_sent[0], hello_sent[1], hello_acks[0], hello_acks[1], stale_acks[0],
+             stale_acks[1]);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
