@@ -9,9 +9,10 @@ One ``pt_top`` serves one cluster of ``NUM_HARTS`` harts (16 in the product,
 4 for layout). Each hart has an ITLB, a DTLB, an L2 TLB slice and a shootdown
 agent. One page-table walker with its walk caches, one AXI5 manager, one
 shootdown initiator and distributor and one APB4 register block are shared by
-the cluster. Everything runs on ``clk_i``. The asynchronous reset ``rst_ni``
-is released through a two-stage synchronizer (``pt_reset_sync``), and every
-unit is reset by its output.
+the cluster. Everything runs on ``clk_i``. The asynchronous resets ``rst_ni`` and
+``cold_rst_ni`` are combined and released through a two-stage synchronizer
+(``pt_reset_sync``), and every unit is reset by its output. Only the link
+generation of section 15.4 is reset by the cold reset alone.
 
 The build is chosen by the define ``PT_NATIVE``, which sets the package
 parameter ``HYP`` in ``pt_cfg_pkg``. The file lists ``rtl/pt_hyp.f`` and
@@ -911,17 +912,19 @@ hypervisor context is ignored.
 ======================
 
 ``pt_xc`` joins the cluster to the chip fabric through one transmit and one
-receive link. It is made of five parts, listed in the following table.
+receive link. It holds the link generation and is made of the five parts
+listed in the following table.
 
 ==============  ==============================================================
 Part            Work
 ==============  ==============================================================
 pt_xc_rx        Receive buffer of 4 flits per virtual channel, one credit
                 pulse per flit taken out, registered
-pt_xc_tx        Credit counters, channel choice, link output register
-pt_xc_send      HELLO after reset, REQ pick, take and action reads
-pt_xc_track     Trackers, ACK match, HELLO_ACK, late-ACK log and event
-pt_xc_recv      REQ intake, remote action RAM, contexts, ACK and HELLO_ACK
+pt_xc_tx        Credit counters, channel choice per flit, link output register
+pt_xc_send      HELLO, REQ pick, take and action reads
+pt_xc_track     Trackers, ACK match, HELLO_ACK check, late-ACK log and event
+pt_xc_recv      REQ and HELLO intake, remote action RAM, contexts, ACK and
+                HELLO_ACK
 ==============  ==============================================================
 
 15.1 Sending a REQ
@@ -938,24 +941,32 @@ slot among that destination's bits, into a register. The pick works on a
 registered copy of the bits, so the distributor's logic is not on its path.
 Age is kept as a 32 x 32 matrix of flops, updated in the cycle after a
 slot's first bit rises, so REQs to one destination leave in doorbell order.
-The pick is checked again when it is offered, and the take allocates the
-tracker. A REQ that is sent again after HELLO goes first and reuses its
-tracker.
+A slot whose bits rise again for a REQ sent again after HELLO keeps the age
+it had. The pick is checked again when it is offered, and the take
+allocates the tracker. REQs that are sent again after HELLO go before any
+new REQ to that destination, each on the tracker it holds.
 
 In the cycle after the take, the distributor gives the sequence number,
 initiating hart and action count of the slot and the status word, and the
 head flit is built. The actions are read from the payload RAM through the
 distributor, which grants the port in every cycle that dispatch does not
 use it, and in every other cycle when dispatch reads too, so one action
-every two cycles keeps the link busy. Each read is re-encoded to the payload format into a 2-deep action
-queue that feeds two flits. The slot is held by ``req_hold_valid_o`` until
-its last action has been read, so its completion cannot free the payload
-RAM under the link. Only one REQ is in progress at a time.
+every two cycles keeps the link busy. Each read is re-encoded to the
+payload format into a 2-deep action queue that feeds two flits. The slot is
+held by ``req_hold_valid_o`` until its last action has been read, so its
+completion cannot free the payload RAM under the link. Only one REQ is in
+progress at a time.
+
+``pt_xc_tx`` chooses the channel of every flit separately. A waiting ACK
+channel flit takes the link register whenever that channel has a credit,
+also between two flits of a REQ, and a REQ channel flit takes it otherwise.
+Head and tail marks belong to the channel of the flit, so a REQ stays whole
+on its own channel and an ACK never waits for a REQ credit.
 
 The following table gives the cycles from the hand-off of a request with
-targets in one other cluster that has answered HELLO, with credits available
-and the sender idle. As in section 13, the counts are read from the RTL's
-registers.
+targets in one other cluster that has answered HELLO, with credits available,
+the sender idle and no ACK waiting. As in section 13, the counts are read
+from the RTL's registers.
 
 =====  ========================================================================
 Cycle  Step
@@ -979,19 +990,17 @@ There are 2 trackers for each cluster number, each holding its slot and
 sequence number. ``pt_xc_track`` takes one flit of the ACK channel per cycle.
 An ACK that matches a held tracker of a cluster that has answered HELLO is
 loaded into the answer register toward the distributor and frees the tracker.
-Any other ACK is dropped, logged and pulses ``late_ack_o``. A timeout pulse
-from the distributor marks the trackers of its slot stale, and a stale
-tracker is freed by any ACK on it, which is then dropped. ACKs are taken only with
-the answer register free and the 2-deep log queue empty, so an answer whose
-request times out while it waits still finds a log place.
+Any other ACK is dropped, logged and pulses ``late_ack_o``. ACKs are taken
+only with the answer register free and the 2-deep log queue empty, so an
+answer whose request times out while it waits still finds a log place.
 
-HELLO arrives as two copies, one on each channel. ``pt_xc_recv`` and
-``pt_xc_track`` note the copy of their channel in a flag per cluster, and
-the HELLO is handled once both flags of a cluster are set, no answer is
-waiting and no REQ is being taken. ACKs are not taken while a HELLO waits. It marks every live tracker of that cluster for sending again, frees
-its stale trackers, tells the distributor to re-arm the REQ bits of that
-cluster, and, when that cluster has not yet answered this cluster's own
-HELLO, queues another HELLO to it on both channels.
+A timeout pulse from the distributor marks the trackers of its slot stale,
+and a stale tracker is freed by any ACK on it, which is then dropped. A
+tracker whose REQ waits to be sent again after HELLO is freed by the
+timeout at once instead, because the destination either lost that REQ or
+holds a copy that it answers with the old sequence number. A tracker is
+freed in exactly these three ways (its ACK, a timeout, a HELLO), which an
+assertion checks.
 
 An ACK that arrives on the receive link resolves its request 2 cycles later.
 With the local targets already done, the status vector write is taken 7
@@ -1000,23 +1009,58 @@ cycles after the ACK arrived, and the completion record follows it.
 15.3 Remote-origin requests
 ---------------------------
 
-REQ flits are taken from the receive buffer in every cycle. The context is
-``2p + t`` (section 9.4 of the specification), and each pair of action flits
-is decoded and written into the remote action RAM at context x 8 + index in
-the next cycle. The write takes the RAM port, so a read by the distributor
-waits for one cycle at most. A context whose tail has arrived becomes ready,
-and the ready contexts are offered to the distributor one at a time, the
-clusters taking turns and each cluster's contexts in arrival order. The
-distributor reads the actions through ``rmt_rd`` in the same way as it reads
-the payload RAM.
+REQ flits are taken from the receive buffer in every cycle, with two
+exceptions. A REQ head whose context is still in use stays at the head of
+the buffer until the context is free, and a HELLO stays there until it is
+handled. Outside a reset every REQ finds its context free. The context is
+``2p + t`` (section 9.4 of the specification), and each pair of action
+flits is decoded and written into the remote action RAM at context x 8 +
+index in the next cycle. The write takes the RAM port, so a read by the
+distributor waits for one cycle at most. A context whose tail has arrived
+becomes ready, and the ready contexts are offered to the distributor one at
+a time, the clusters taking turns and each cluster's contexts in arrival
+order. The distributor reads the actions through ``rmt_rd`` in the same way
+as it reads the payload RAM.
 
 A finished context comes back from ``pt_sd_dist_ctx`` with its status word
 and becomes an ACK in a 2-deep queue of the ACK channel, which also takes
-HELLO_ACK and the ACK-channel copies of HELLO, in that order of priority. A HELLO frees the sender's contexts that are still arriving or
-waiting, and marks the others so that their ACK is dropped. HELLO_ACK is
-queued once both contexts of the sender are free.
+HELLO_ACK at lower priority. The context is free from that cycle. Its
+release therefore waits only on the local harts, the walker and room in the
+ACK queue, and the queue drains on ACK credits alone.
 
-15.4 Timing paths
+15.4 Reset and link generation
+------------------------------
+
+The 4-bit link generation is held in ``pt_xc`` by flops that only the cold
+reset clears. ``pt_top`` synchronizes ``cold_rst_ni`` alone through a
+second ``pt_reset_sync`` for them, and ``rst_ni`` and ``cold_rst_ni``
+together for the rest of the block. The generation steps by one in the
+second cycle after the block's reset is released, so the first life after a
+cold reset has generation 1. HELLO waits for that step. After reset
+``pt_xc_send`` sends one HELLO with the generation to every other cluster on
+the REQ channel, before any REQ. ``pt_xc_track`` takes a HELLO_ACK only when
+it carries the current generation, and from then on sends REQs to that
+cluster and takes its ACKs.
+
+A HELLO reaches the head of the REQ buffer behind every REQ that its sender
+sent before it. It is handled there in the first cycle with no answer
+waiting for the distributor and no REQ being taken, and ACK intake stops
+until then, so the trackers and REQ bits see one change at a time. Handling
+a HELLO from cluster ``c`` does the following in one cycle.
+
+- ``pt_xc_recv`` frees the contexts of ``c`` that are still arriving or
+  ready, and marks those that the distributor already holds, so that their
+  ACK is dropped when they finish.
+- ``pt_xc_recv`` records the HELLO's generation for ``c``, replacing one
+  still waiting. HELLO_ACK with that generation is queued once both
+  contexts of ``c`` are free, behind every ACK queued for ``c`` before.
+- ``pt_xc_track`` marks every held tracker of ``c`` for sending again and
+  frees its stale ones, and the distributor sets the REQ bit of ``c`` in
+  every slot still waiting for ``c``.
+- When ``c`` has not yet answered this cluster's HELLO, ``pt_xc_send``
+  queues another HELLO to ``c``.
+
+15.5 Timing paths
 -----------------
 
 Every link output comes from a register. The longest paths are the REQ pick
@@ -1025,4 +1069,5 @@ the selected column and the age compare over 32 slots, into the pick
 register), the ACK match (receive buffer output, tracker select by
 cluster and tracker bit, 16-bit compare, into the answer register), and the
 action re-encoding after the payload RAM and its decoder, which ends in the
-action queue.
+action queue. The REQ buffer's ready (head decode, context state select)
+and the HELLO hand-off (answer register, take) are shorter.

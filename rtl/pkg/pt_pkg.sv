@@ -356,6 +356,18 @@ package pt_pkg;
     pt_xc_msg_e  msg;
   } pt_xc_head_t;
 
+  // HELLO and HELLO_ACK, one flit each, with the link generation
+  localparam int unsigned XC_GEN_W = 4;
+
+  typedef struct packed {
+    logic [48:0]         rsvd;
+    logic [XC_GEN_W-1:0] gen;
+    logic                pad;
+    logic [2:0]          dst;
+    logic [2:0]          src;
+    pt_xc_msg_e          msg;
+  } pt_xc_hello_t;
+
   // REQ head flit, followed by two flits per action in payload format
   typedef struct packed {
     logic [12:0]             rsvd;

@@ -149,6 +149,7 @@ module pt_top
 
   logic rst_any_n;
   logic rst_n;
+  logic cold_n;
 
   // Walker side
   logic         [NUM_HARTS-1:0] walk_valid;
@@ -271,6 +272,13 @@ module pt_top
     .clk_i  (clk_i),
     .rst_ni (rst_any_n),
     .rst_no (rst_n)
+  );
+
+  // Cold reset alone, for the link generation
+  pt_reset_sync u_cold_reset_sync (
+    .clk_i  (clk_i),
+    .rst_ni (cold_rst_ni),
+    .rst_no (cold_n)
   );
 
   // ===========================================================================
@@ -837,6 +845,7 @@ module pt_top
   pt_xc u_xc (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
+    .cold_rst_ni        (cold_n),
     .cluster_id_i       (cluster_id_i),
     .xc_tx_valid_o      (xc_tx_valid_o),
     .xc_tx_flit_o       (xc_tx_flit_o),

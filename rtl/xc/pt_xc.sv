@@ -13,6 +13,7 @@ module pt_xc
   // verilator lint_off SYNCASYNCNET
   input logic       rst_ni,
   // verilator lint_on SYNCASYNCNET
+  input logic       cold_rst_ni,
   input logic [2:0] cluster_id_i,
 
   // Transmit link
@@ -115,13 +116,40 @@ module pt_xc
   logic [2:0]              hello_cluster;
   logic                    hello_again;
   logic                    track_busy;
-  logic                    seen_req;
-  logic [2:0]              seen_req_cluster;
-  logic                    seen_ack;
-  logic [2:0]              seen_ack_cluster;
-  logic [MAX_CLUSTERS-1:0] got_req_q;
-  logic [MAX_CLUSTERS-1:0] got_ack_q;
-  logic [MAX_CLUSTERS-1:0] got_both;
+
+  logic                    awake_q;
+  logic                    life_q;
+  logic [XC_GEN_W-1:0]     gen_q;
+  logic                    gen_valid;
+
+  // ===========================================================================
+  // Link generation
+  // ===========================================================================
+  // Only the cold reset clears the generation, and it steps once in the
+  // second cycle after each release of the block's reset. The cluster reset
+  // reaches life_q as data and can leave it metastable for a cycle, which is
+  // harmless because awake_q then holds the step off.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge cold_rst_ni) begin
+    if (!cold_rst_ni) begin
+      life_q <= 1'b0;
+      gen_q  <= '0;
+    end else begin
+      life_q <= awake_q;
+      if (awake_q && !life_q) begin
+        gen_q <= gen_q + 1'b1;
+      end
+    end
+  end
+
+  assign gen_valid = awake_q && life_q;
 
   // ===========================================================================
   // Link
@@ -168,6 +196,8 @@ module pt_xc
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .cluster_id_i      (cluster_id_i),
+    .gen_valid_i       (gen_valid),
+    .gen_i             (gen_q),
     .up_i              (up),
     .free_i            (free),
     .resend_i          (resend),
@@ -207,6 +237,7 @@ module pt_xc
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .cluster_id_i      (cluster_id_i),
+    .gen_i             (gen_q),
     .rx_valid_i        (rx_valid[XC_VC_ACK]),
     .rx_ready_o        (rx_ready[XC_VC_ACK]),
     .rx_flit_i         (rx_flit[XC_VC_ACK]),
@@ -228,8 +259,6 @@ module pt_xc
     .hello_valid_i     (hello_go),
     .hello_cluster_i   (hello_cluster),
     .busy_o            (track_busy),
-    .hello_seen_o      (seen_ack),
-    .hello_seen_cluster_o(seen_ack_cluster),
     .res_valid_o       (res_valid_o),
     .res_ready_i       (res_ready_i),
     .res_slot_o        (res_slot_o),
@@ -245,46 +274,16 @@ module pt_xc
   // ===========================================================================
   // HELLO
   // ===========================================================================
-  // HELLO comes on both channels and is handled once both copies are in, so
-  // every ACK that its sender sent before its reset has been taken. It is
-  // handled only with no ACK answer pending and no REQ being taken, so that
-  // those ACKs have reached the distributor. A HELLO from a cluster whose
-  // HELLO_ACK is still awaited is answered by HELLO too, because this
-  // cluster's own HELLO may have been lost in that cluster's reset.
-  assign got_both   = got_req_q & got_ack_q;
-  assign hello_wait = got_both != '0;
-
-  always_comb begin
-    hello_cluster = '0;
-    for (int cluster = MAX_CLUSTERS - 1; cluster >= 0; cluster--) begin
-      if (got_both[cluster]) begin
-        hello_cluster = 3'(cluster);
-      end
-    end
-  end
-
+  // A HELLO at the head of the REQ channel is handled once no matched ACK
+  // waits for the distributor and no REQ is being taken, because both would
+  // touch the trackers and REQ bits that HELLO sets. ACK intake stops until
+  // then. A HELLO from a cluster whose HELLO_ACK is still awaited is answered
+  // by HELLO too, because this cluster's own HELLO may have been lost in that
+  // cluster's reset.
   assign hello_go        = hello_wait && !track_busy && !(req_take_valid_o && req_take_ready_i);
   assign hello_again     = hello_go && !up[hello_cluster];
   assign hello_valid_o   = hello_go;
   assign hello_cluster_o = hello_cluster;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      got_req_q <= '0;
-      got_ack_q <= '0;
-    end else begin
-      if (hello_go) begin
-        got_req_q[hello_cluster] <= 1'b0;
-        got_ack_q[hello_cluster] <= 1'b0;
-      end
-      if (seen_req) begin
-        got_req_q[seen_req_cluster] <= 1'b1;
-      end
-      if (seen_ack) begin
-        got_ack_q[seen_ack_cluster] <= 1'b1;
-      end
-    end
-  end
 
   // ===========================================================================
   // Requests of other clusters
@@ -298,12 +297,9 @@ module pt_xc
     .rx_flit_i       (rx_flit[XC_VC_REQ]),
     .rx_head_i       (rx_head[XC_VC_REQ]),
     .rx_tail_i       (rx_tail[XC_VC_REQ]),
-    .hello_seen_o         (seen_req),
-    .hello_seen_cluster_o (seen_req_cluster),
-    .hello_i              (hello_go),
-    .hello_cluster_i      (hello_cluster),
-    .again_i              (hello_again),
-    .again_cluster_i      (hello_cluster),
+    .hello_wait_o    (hello_wait),
+    .hello_cluster_o (hello_cluster),
+    .hello_i         (hello_go),
     .rmt_valid_o     (rmt_valid_o),
     .rmt_ready_i     (rmt_ready_i),
     .rmt_o           (rmt_o),
@@ -327,5 +323,7 @@ module pt_xc
   `PT_ASSERT_KNOWN(xc_link_known, {xc_tx_valid_o, xc_rx_credit_o, req_take_valid_o, res_valid_o,
                                    rmt_valid_o, hello_valid_o})
   `PT_ASSERT(xc_hello_alone, hello_valid_o |-> !res_valid_o && !alloc_valid)
+  `PT_ASSERT(xc_hello_peer, hello_valid_o |-> hello_cluster_o != cluster_id_i)
+  `PT_ASSERT(xc_gen_kept, awake_q && life_q |=> $stable(gen_q))
 
 endmodule

@@ -22,13 +22,10 @@ module pt_xc_recv
   input  logic                 rx_head_i,
   input  logic                 rx_tail_i,
 
-  // HELLO copy taken from this channel, HELLO to handle, HELLO to send again
-  output logic       hello_seen_o,
-  output logic [2:0] hello_seen_cluster_o,
+  // HELLO at the head of the channel, handled in the cycle of hello_i
+  output logic       hello_wait_o,
+  output logic [2:0] hello_cluster_o,
   input  logic       hello_i,
-  input  logic [2:0] hello_cluster_i,
-  input  logic       again_i,
-  input  logic [2:0] again_cluster_i,
 
   // Remote-origin requests to pt_sd_dist
   output logic                      rmt_valid_o,
@@ -95,7 +92,10 @@ module pt_xc_recv
 
   // Incoming flit
   pt_xc_req_head_t      head;
+  pt_xc_hello_t         hello_head;
   logic                 pop;
+  logic                 req_wait;
+  logic                 hello_wait;
   logic                 head_ok;
   logic                 is_req;
   logic                 is_hello;
@@ -153,20 +153,18 @@ module pt_xc_recv
   logic [PEERS-1:0]                hello_ack_ready;
   logic [PEER_W-1:0]               hello_ack_peer;
   logic                            hello_ack_push;
-  pt_xc_head_t                     hello_ack_flit;
-  logic [PEERS-1:0]                hello_out_q;
-  logic [PEER_W-1:0]               hello_out_peer;
-  logic                            hello_out_push;
-  pt_xc_head_t                     hello_out_flit;
+  pt_xc_hello_t                    hello_ack_flit;
+  logic [PEERS-1:0][XC_GEN_W-1:0]  hello_ack_gen_q;
   // verilog_format: on
 
   // ===========================================================================
   // Incoming flits
   // ===========================================================================
-  // REQ flits are taken at once, because a REQ always finds its context. The
-  // HELLO copy of this channel is only noted, and the HELLO is handled once
-  // its copy on the ACK channel has arrived too.
-  assign head     = pt_xc_req_head_t'(rx_flit_i);
+  // A REQ whose context is still in use waits at the head of the channel,
+  // and so does a HELLO until the link unit can handle it. Every other flit
+  // is taken at once.
+  assign head       = pt_xc_req_head_t'(rx_flit_i);
+  assign hello_head = pt_xc_hello_t'(rx_flit_i);
   assign head_ok  = head.dst == cluster_id_i && head.src != cluster_id_i;
   assign src_peer = peer_of(head.src, cluster_id_i);
   assign head_ctx = CTX_W'({src_peer, head.tracker});
@@ -176,11 +174,15 @@ module pt_xc_recv
                     (in_message_q && !discard_q && msg_ctx_q == head_ctx);
   assign req_ok   = is_req && !rx_tail_i && head.count != '0 &&
                     head.count <= 4'(MAX_ACTIONS) && ctx_free;
+  assign req_wait = rx_valid_i && is_req && !rx_tail_i && head.count != '0 &&
+                    head.count <= 4'(MAX_ACTIONS) && !ctx_free;
 
-  assign rx_ready_o           = 1'b1;
-  assign pop                  = rx_valid_i;
-  assign hello_seen_o         = pop && is_hello;
-  assign hello_seen_cluster_o = head.src;
+  assign hello_wait      = rx_valid_i && is_hello;
+  assign hello_wait_o    = hello_wait;
+  assign hello_cluster_o = head.src;
+
+  assign rx_ready_o = !req_wait && !(hello_wait && !hello_i);
+  assign pop        = rx_valid_i && rx_ready_o;
 
   // A head flit inside a message ends that message, which is dropped. So do a
   // tail that comes early and a message longer than its count.
@@ -191,7 +193,7 @@ module pt_xc_recv
                      ((pop && rx_head_i) || (body && (body_last != rx_tail_i)));
   assign start     = pop && req_ok;
   assign hello      = hello_i;
-  assign hello_peer = peer_of(hello_cluster_i, cluster_id_i);
+  assign hello_peer = src_peer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,7 +276,7 @@ module pt_xc_recv
   // Contexts
   // ===========================================================================
   // HELLO drops every context of its sender. One that the distributor already
-  // holds finishes locally, without an ACK.
+  // holds finishes locally, without an ACK, and keeps the context until then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= {CONTEXTS{CTX_FREE}};
@@ -397,7 +399,8 @@ module pt_xc_recv
   // ACK and HELLO_ACK
   // ===========================================================================
   // HELLO_ACK follows every ACK already queued, and is sent only once the
-  // sender's contexts are free, so its next REQ finds one.
+  // sender's contexts are free. HELLOs that wait together get one HELLO_ACK,
+  // with the latest generation.
   assign answer_ctx      = CTX_W'(rmt_ack_ctx_i);
   assign answer_sent     = rmt_ack_valid_i && !drop_q[answer_ctx];
   assign rmt_ack_ready_o = drop_q[answer_ctx] || ack_push_ready;
@@ -429,57 +432,31 @@ module pt_xc_recv
   assign hello_ack_ready = hello_ack_pend_q & peer_idle;
   assign hello_ack_push  = hello_ack_ready != '0 && !answer_sent && ack_push_ready;
 
-  // HELLO copies of this channel, after reset and when sent again
-  always_comb begin
-    hello_out_peer = '0;
-    for (int peer = PEERS - 1; peer >= 0; peer--) begin
-      if (hello_out_q[peer]) begin
-        hello_out_peer = PEER_W'(peer);
-      end
-    end
-    hello_out_flit     = '0;
-    hello_out_flit.msg = XC_MSG_HELLO;
-    hello_out_flit.src = cluster_id_i;
-    hello_out_flit.dst = cluster_of(hello_out_peer, cluster_id_i);
-  end
-
-  assign hello_out_push = hello_out_q != '0 && !answer_sent && !hello_ack_push && ack_push_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hello_out_q <= '1;
-    end else begin
-      if (hello_out_push) begin
-        hello_out_q[hello_out_peer] <= 1'b0;
-      end
-      if (again_i) begin
-        hello_out_q[peer_of(again_cluster_i, cluster_id_i)] <= 1'b1;
-      end
-    end
-  end
-
   always_comb begin
     hello_ack_flit     = '0;
     hello_ack_flit.msg = XC_MSG_HELLO_ACK;
     hello_ack_flit.src = cluster_id_i;
     hello_ack_flit.dst = cluster_of(hello_ack_peer, cluster_id_i);
+    hello_ack_flit.gen = hello_ack_gen_q[hello_ack_peer];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hello_ack_pend_q <= '0;
+      hello_ack_gen_q  <= '0;
     end else begin
       if (hello_ack_push) begin
         hello_ack_pend_q[hello_ack_peer] <= 1'b0;
       end
       if (hello) begin
         hello_ack_pend_q[hello_peer] <= 1'b1;
+        hello_ack_gen_q[hello_peer]  <= hello_head.gen;
       end
     end
   end
 
-  assign ack_push      = answer_sent || hello_ack_push || hello_out_push;
-  assign ack_push_flit = answer_sent ? ack_flit : hello_ack_push ? hello_ack_flit : hello_out_flit;
+  assign ack_push      = answer_sent || hello_ack_push;
+  assign ack_push_flit = answer_sent ? ack_flit : hello_ack_flit;
 
   pt_fifo #(
     .DEPTH (ACK_DEPTH),
@@ -499,12 +476,13 @@ module pt_xc_recv
 
   // Actions were checked by the initiating cluster
   logic unused_decode;
-  assign unused_decode = ^{write_substituted, ack_count, peer_grant, head.rsvd};
+  assign unused_decode = ^{write_substituted, ack_count, peer_grant, head.rsvd, hello_head.rsvd,
+                           hello_head.pad, hello_head.dst, hello_head.src, hello_head.msg};
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `PT_ASSERT_KNOWN(recv_valid_known, {rmt_valid_o, ack_valid_o, hello_seen_o})
+  `PT_ASSERT_KNOWN(recv_valid_known, {rmt_valid_o, ack_valid_o, hello_wait_o, rx_ready_o})
   `PT_ASSERT_STABLE(recv_rmt_stable, rmt_valid_o, rmt_ready_i, rmt_o)
   `PT_ASSERT(recv_shown_state, rmt_valid_o |-> state_q[shown_ctx_q] == CTX_SHOWN)
   `PT_ASSERT(recv_read_taken, rmt_rd_valid_i |-> 32'(rmt_rd_ctx_i) < CONTEXTS &&
@@ -512,13 +490,19 @@ module pt_xc_recv
   `PT_ASSERT(recv_answer_taken, rmt_ack_valid_i |-> 32'(rmt_ack_ctx_i) < CONTEXTS &&
                                 state_q[answer_ctx] == CTX_TAKEN)
   `PT_ASSERT(recv_body_ctx, body |-> state_q[msg_ctx_q] == CTX_RECV)
-  `PT_ASSERT(recv_one_push, $onehot0({answer_sent, hello_ack_push, hello_out_push}))
-  `PT_ASSERT(recv_hello_peer, hello_i |-> hello_cluster_i != cluster_id_i)
+  `PT_ASSERT(recv_one_push, !(answer_sent && hello_ack_push))
+  `PT_ASSERT(recv_hello_head, hello_i |-> hello_wait && pop)
+  // A context holds one request at a time, and a REQ never takes a busy one
+  `PT_ASSERT(recv_ctx_one, start |-> state_q[head_ctx] == CTX_FREE ||
+                                     (in_message_q && !discard_q && msg_ctx_q == head_ctx))
+  `PT_ASSERT(recv_req_waits, req_wait |-> !pop)
 
   `PT_COVER(recv_start, start)
   `PT_COVER(recv_complete, complete)
   `PT_COVER(recv_abandon, abandon)
   `PT_COVER(recv_refused, pop && is_req && !req_ok)
+  `PT_COVER(recv_req_wait, req_wait)
+  `PT_COVER(recv_hello_behind_wait, hello && hello_ack_pend_q != '0)
   `PT_COVER(recv_hello_drops_taken, hello && drop_q != '0)
   `PT_COVER(recv_answer_dropped, answer && !answer_sent)
   `PT_COVER(recv_read_waits, rmt_rd_valid_i && !rmt_rd_ready_o)

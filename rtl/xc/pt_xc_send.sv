@@ -15,6 +15,10 @@ module pt_xc_send
   // verilator lint_on SYNCASYNCNET
   input logic [2:0] cluster_id_i,
 
+  // Link generation of this life, valid from a few cycles after reset
+  input logic                gen_valid_i,
+  input logic [XC_GEN_W-1:0] gen_i,
+
   // Clusters that answered HELLO, free trackers and REQs to send again
   input logic [MAX_CLUSTERS-1:0]                               up_i,
   input logic [MAX_CLUSTERS-1:0]                               free_i,
@@ -99,6 +103,8 @@ module pt_xc_send
   logic [SLOTS-1:0]            row_any;
   logic [SLOTS-1:0]            row_any_q;
   logic [SLOTS-1:0]            rise;
+  logic [SLOTS-1:0]            resend_slot;
+  logic [SLOTS-1:0]            rise_new;
   logic [SLOTS-1:0][SLOTS-1:0] older_q;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] aged;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] pend_q;
@@ -136,7 +142,7 @@ module pt_xc_send
   logic [XC_FLIT_W-1:0] head_flit_q;
   logic                 head_tail_q;
   pt_xc_req_head_t      req_head;
-  pt_xc_head_t          hello_head;
+  pt_xc_hello_t         hello_head;
 
   // Actions on their way to the link
   logic                            act_push;
@@ -210,7 +216,8 @@ module pt_xc_send
   // The pick works on a registered copy of the bits, which keeps the
   // distributor's logic out of the path. Slots whose bits rise in one cycle
   // are ordered by number, and a slot takes part in the pick from the cycle
-  // after its age is recorded.
+  // after its age is recorded. A slot whose bits rise again for a REQ sent
+  // again after HELLO keeps the age it had, so copies go in doorbell order.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       row_any[slot] = pend_q[slot] != '0;
@@ -218,7 +225,19 @@ module pt_xc_send
     end
   end
 
-  assign rise = row_any & ~row_any_q;
+  always_comb begin
+    resend_slot = '0;
+    for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+        if (resend_i[cluster][tracker]) begin
+          resend_slot[tracker_slot_i[cluster][tracker]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rise     = row_any & ~row_any_q;
+  assign rise_new = rise & ~resend_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,11 +248,11 @@ module pt_xc_send
       pend_q    <= pend_i;
       row_any_q <= row_any;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (rise[slot]) begin
+        if (rise_new[slot]) begin
           for (int unsigned other = 0; other < SLOTS; other++) begin
             if (other != slot) begin
-              older_q[other][slot] <= !rise[other] || other < slot;
-              older_q[slot][other] <= rise[other] && slot < other;
+              older_q[other][slot] <= !rise_new[other] || other < slot;
+              older_q[slot][other] <= rise_new[other] && slot < other;
             end
           end
         end
@@ -259,7 +278,8 @@ module pt_xc_send
   end
 
   assign hello_left = hello_pend_q & ~own;
-  assign hello_load = !busy_q && !pick_valid_q && !head_valid_q && hello_left != '0;
+  assign hello_load = !busy_q && !pick_valid_q && !head_valid_q && hello_left != '0 &&
+                      gen_valid_i;
   assign pick_load  = !busy_q && !pick_valid_q && !head_valid_q && hello_left == '0 &&
                       candidates != '0;
 
@@ -306,6 +326,9 @@ module pt_xc_send
   // ===========================================================================
   // HELLO after reset, one to every other cluster
   // ===========================================================================
+  // HELLO travels on the REQ channel, behind every REQ sent before it. It is
+  // sent again to a cluster whose HELLO_ACK is still awaited when that
+  // cluster's own HELLO arrives.
   always_comb begin
     hello_cluster = '0;
     for (int cluster = MAX_CLUSTERS - 1; cluster >= 0; cluster--) begin
@@ -320,6 +343,7 @@ module pt_xc_send
     hello_head.msg  = XC_MSG_HELLO;
     hello_head.src  = cluster_id_i;
     hello_head.dst  = hello_cluster;
+    hello_head.gen  = gen_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -15,6 +15,9 @@ module pt_xc_track
   // verilator lint_on SYNCASYNCNET
   input logic [2:0] cluster_id_i,
 
+  // Link generation of this life
+  input logic [XC_GEN_W-1:0] gen_i,
+
   // ACK channel from the receive buffer
   input  logic                 rx_valid_i,
   output logic                 rx_ready_o,
@@ -43,8 +46,6 @@ module pt_xc_track
   input  logic              hello_valid_i,
   input  logic [       2:0] hello_cluster_i,
   output logic              busy_o,
-  output logic              hello_seen_o,
-  output logic [       2:0] hello_seen_cluster_o,
 
   // Matched ACKs to pt_sd_dist
   output logic                      res_valid_o,
@@ -88,17 +89,23 @@ module pt_xc_track
   // Incoming ACK
   pt_xc_head_t head;
   pt_xc_ack_t  ack;
+  pt_xc_hello_t hello_ack;
   logic        pop;
   logic        well_formed;
   logic        is_ack;
   logic        is_hello_ack;
-  logic        is_hello;
+  logic        take_up;
   logic        held;
   logic        seq_match;
   logic        matched;
   logic        freed;
   logic        dropped;
   drop_e       reason;
+
+  // Causes that free a tracker
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] free_by_ack;
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] free_by_cancel;
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] free_by_hello;
 
   // Matched ACK waiting for pt_sd_dist
   logic                      res_valid_q;
@@ -121,9 +128,11 @@ module pt_xc_track
   // ===========================================================================
   // An ACK is taken when the answer register is free, and only with the log
   // empty, so a later timeout of the held answer still finds a log place. A
-  // HELLO waiting on the other channel stops the ACKs until it is handled.
-  assign head = pt_xc_head_t'(rx_flit_i);
-  assign ack  = pt_xc_ack_t'(rx_flit_i);
+  // HELLO at the head of the REQ channel stops the ACKs for the few cycles
+  // until it is handled, so the two never update a tracker together.
+  assign head      = pt_xc_head_t'(rx_flit_i);
+  assign ack       = pt_xc_ack_t'(rx_flit_i);
+  assign hello_ack = pt_xc_hello_t'(rx_flit_i);
 
   assign pop        = rx_valid_i && (!res_valid_q || res_ready_i) && err_count == '0 &&
                       !hello_wait_i;
@@ -133,11 +142,9 @@ module pt_xc_track
                         head.src != cluster_id_i;
   assign is_ack       = well_formed && head.msg == XC_MSG_ACK;
   assign is_hello_ack = well_formed && head.msg == XC_MSG_HELLO_ACK;
-  assign is_hello     = well_formed && head.msg == XC_MSG_HELLO;
 
-  // The HELLO copy of this channel follows every ACK sent before the reset
-  assign hello_seen_o         = pop && is_hello;
-  assign hello_seen_cluster_o = head.src;
+  // A HELLO_ACK of an earlier life answers a HELLO that this life never sent
+  assign take_up      = pop && is_hello_ack && hello_ack.gen == gen_i;
 
   assign held      = held_q[ack.src][ack.tracker];
   assign seq_match = named_q[ack.src][ack.tracker] && seq_q[ack.src][ack.tracker] == ack.seq;
@@ -203,34 +210,51 @@ module pt_xc_track
         named_q[named_cluster_q][named_tracker_q] <= 1'b1;
       end
 
-      // A tracker of a timed-out request stays held for its late ACK
+      // A tracker of a timed-out request stays held for its late ACK. One
+      // whose REQ still waits to be sent again is freed at once, because no
+      // copy of that REQ is left to be answered with a sequence number
+      // other than the one the destination already holds.
       for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
         for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
           if (cancel_valid_i && held_q[cluster][tracker] &&
               slot_q[cluster][tracker] == cancel_slot_i) begin
-            stale_q[cluster][tracker]  <= 1'b1;
+            stale_q[cluster][tracker]  <= !resend_q[cluster][tracker];
             resend_q[cluster][tracker] <= 1'b0;
+          end
+          if (free_by_ack[cluster][tracker] || free_by_cancel[cluster][tracker] ||
+              free_by_hello[cluster][tracker]) begin
+            held_q[cluster][tracker] <= 1'b0;
           end
         end
       end
 
       if (freed) begin
-        held_q[ack.src][ack.tracker]   <= 1'b0;
         resend_q[ack.src][ack.tracker] <= 1'b0;
       end
-      if (pop && is_hello_ack) begin
+      if (take_up) begin
         up_q[head.src] <= 1'b1;
       end
-      // After HELLO a tracker keeps its request, whose REQ is sent again,
-      // and the tracker of a timed-out request is freed.
+      // After HELLO a tracker keeps its request, whose REQ is sent again
       if (hello_valid_i) begin
         for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
-          if (stale_q[hello_cluster_i][tracker]) begin
-            held_q[hello_cluster_i][tracker] <= 1'b0;
-          end else if (held_q[hello_cluster_i][tracker]) begin
+          if (held_q[hello_cluster_i][tracker] && !stale_q[hello_cluster_i][tracker]) begin
             resend_q[hello_cluster_i][tracker] <= 1'b1;
           end
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+        free_by_ack[cluster][tracker]    = freed && ack.src == 3'(cluster) &&
+                                           ack.tracker == 1'(tracker);
+        free_by_cancel[cluster][tracker] = cancel_valid_i && held_q[cluster][tracker] &&
+                                           resend_q[cluster][tracker] &&
+                                           slot_q[cluster][tracker] == cancel_slot_i;
+        free_by_hello[cluster][tracker]  = hello_valid_i && hello_cluster_i == 3'(cluster) &&
+                                           held_q[cluster][tracker] && stale_q[cluster][tracker];
       end
     end
   end
@@ -323,7 +347,8 @@ module pt_xc_track
 
   // Fields read through the other view of the flit
   logic unused_fields;
-  assign unused_fields = ^{head.body, ack.rsvd, ack.dst, ack.msg};
+  assign unused_fields = ^{head.body, ack.rsvd, ack.dst, ack.msg, hello_ack.rsvd, hello_ack.pad,
+                           hello_ack.dst, hello_ack.src, hello_ack.msg};
 
   // ===========================================================================
   // Assertions
@@ -342,7 +367,24 @@ module pt_xc_track
   `PT_ASSERT(track_named_next, named_valid_q |-> alloc_seq_valid_i)
   `PT_ASSERT(track_own_idle, held_q[cluster_id_i] == '0 && !up_q[cluster_id_i])
 
+  // A tracker is freed only by its own ACK, a timeout or a HELLO
+  for (genvar cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin : g_free_cause
+    for (genvar tracker = 0; tracker < XC_TRACKERS; tracker++) begin : g_tracker
+      `PT_ASSERT(track_free_cause, $fell(held_q[cluster][tracker]) |->
+                                   $past(free_by_ack[cluster][tracker] ||
+                                         free_by_cancel[cluster][tracker] ||
+                                         free_by_hello[cluster][tracker]))
+    end
+    `PT_ASSERT(track_up_current, $rose(up_q[cluster]) |->
+                                 $past(pop && is_hello_ack && head.src == 3'(cluster) &&
+                                       hello_ack.gen == gen_i))
+  end
+  `PT_ASSERT(track_ack_frees, free_by_ack != '0 |->
+                              (matched || stale_q[ack.src][ack.tracker]))
+
   `PT_COVER(track_matched, matched)
+  `PT_COVER(track_cancel_resend, free_by_cancel != '0)
+  `PT_COVER(track_old_gen, pop && is_hello_ack && !take_up)
   `PT_COVER(track_late_timed_out, freed && !matched)
   `PT_COVER(track_seq_differs, dropped && reason == DROP_SEQ)
   `PT_COVER(track_not_up, dropped && reason == DROP_NOT_UP)

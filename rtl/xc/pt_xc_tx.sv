@@ -41,6 +41,7 @@ module pt_xc_tx
   logic [1:0][CREDIT_W-1:0] credit_d;
   logic [1:0]               has_credit;
   logic                     in_message_q;
+  logic                     out_open_q;
   logic                     send_ack;
   logic                     send_req;
   logic [1:0]               sent;
@@ -54,11 +55,12 @@ module pt_xc_tx
   // ===========================================================================
   // Channel choice
   // ===========================================================================
-  // ACK messages go first, but never inside a REQ message.
+  // An ACK goes first whenever it has a credit, also between the flits of a
+  // REQ, so ACKs never wait for REQ credits. Framing is per channel.
   assign has_credit[XC_VC_REQ] = credit_q[XC_VC_REQ] != '0;
   assign has_credit[XC_VC_ACK] = credit_q[XC_VC_ACK] != '0;
 
-  assign send_ack    = !in_message_q && ack_valid_i && has_credit[XC_VC_ACK];
+  assign send_ack    = ack_valid_i && has_credit[XC_VC_ACK];
   assign send_req    = !send_ack && req_valid_i && has_credit[XC_VC_REQ];
   assign ack_ready_o = send_ack;
   assign req_ready_o = send_req;
@@ -120,6 +122,15 @@ module pt_xc_tx
   assign xc_tx_head_o  = head_q;
   assign xc_tx_tail_o  = tail_q;
 
+  // REQ message open on the link, for the framing check
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_open_q <= 1'b0;
+    end else if (valid_q && vc_q == XC_VC_REQ) begin
+      out_open_q <= !tail_q;
+    end
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -132,7 +143,11 @@ module pt_xc_tx
   `PT_ASSERT_STABLE(tx_req_stable, req_valid_i, req_ready_o,
                     {req_flit_i, req_head_i, req_tail_i})
 
-  `PT_COVER(tx_ack_waits, ack_valid_i && in_message_q)
+  `PT_ASSERT(tx_frame_req, xc_tx_valid_o && xc_tx_vc_o == XC_VC_REQ |-> xc_tx_head_o == !out_open_q)
+  `PT_ASSERT(tx_frame_ack, xc_tx_valid_o && xc_tx_vc_o == XC_VC_ACK |-> xc_tx_head_o && xc_tx_tail_o)
+  `PT_ASSERT(tx_ack_first, ack_valid_i && has_credit[XC_VC_ACK] |-> send_ack)
+
+  `PT_COVER(tx_ack_inside_req, send_ack && in_message_q)
   `PT_COVER(tx_req_no_credit, req_valid_i && !has_credit[0])
 
 endmodule
