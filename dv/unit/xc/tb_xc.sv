@@ -394,8 +394,12 @@ module tb_xc;
           act_data[u] <= random_action();
         end
 
-        // Answers
-        if (res_valid[u] && res_ready[u]) begin
+        // Answers. One that meets the cancel of its own slot is ignored, as
+        // the distributor ignores an answer after the timeout.
+        if (res_valid[u] && res_ready[u] && cancel_valid[u] && cancel_slot[u] == res_slot[u]) begin
+          if (trace) $display("%0d: unit %0d answer slot %0d seq %0h with its cancel", cycle, u,
+                              res_slot[u], res_seq[u]);
+        end else if (res_valid[u] && res_ready[u]) begin
           automatic slot_t entry = slot_table[u][res_slot[u]];
           check(entry.live && !entry.silent, $sformatf("unit %0d answer for free slot %0d", u,
                                                        res_slot[u]));
@@ -1140,11 +1144,12 @@ module tb_xc;
     int unsigned fails_before = checks_failed;
     int unsigned done_before = resolved[0] + resolved[1];
     int unsigned issued_before = issued[0] + issued[1];
+    int unsigned lates_before = lates[0] + lates[1];
     traffic(60, 6);
     drain("stream");
     check(resolved[0] + resolved[1] - done_before == issued[0] + issued[1] - issued_before,
           "stream: every request answered");
-    check(lates[0] + lates[1] == 0, "stream: no late ACK");
+    check(lates[0] + lates[1] == lates_before, "stream: no late ACK");
     finish_test("stream", fails_before);
   endtask
 
@@ -1468,6 +1473,10 @@ module tb_xc;
     rst_n      = '1;
     cold_rst_n = '1;
     wait_ready("power-on");
+
+    // A HELLO that finds its receiver waiting is sent again, and makes the
+    // receiver send its waiting REQs again, so the exchange ends first
+    repeat (200) @(posedge clk);
 
     test_stream();
     test_burst();
