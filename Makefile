@@ -16,7 +16,7 @@ LINT_WAIVERS := $(PT_ROOT)/rtl/lint/pt_lint.vlt
 UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 
 # Unit testbenches that find a known issue: run and reported, never failing
-UNIT_XFAIL := xc
+UNIT_XFAIL :=
 SEED      ?= 1
 
 .PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top chip spike \
