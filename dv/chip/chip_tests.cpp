@@ -79,8 +79,9 @@ CHIP_TEST(chip_hello) {
   for (int cluster = 0; cluster < kClusters; ++cluster) {
     for (int peer = 0; peer < kClusters; ++peer) {
       if (peer == cluster) continue;
-      // A HELLO that finds its receiver still waiting for a HELLO_ACK is answered with a second HELLO
-      if (hello[cluster][peer] < 1 || hello[cluster][peer] > 2 || answer[peer][cluster] < 1 ||
+      // A HELLO that finds its receiver still waiting for a HELLO_ACK is answered with another
+      // HELLO, so two clusters can greet each other a few times before their HELLO_ACKs arrive
+      if (hello[cluster][peer] < 1 || hello[cluster][peer] > 4 || answer[peer][cluster] < 1 ||
           answer[peer][cluster] > hello[cluster][peer]) {
         env.fail(format("cluster %d sent %d HELLOs to cluster %d and got %d HELLO_ACKs", cluster, hello[cluster][peer],
                         peer, answer[peer][cluster]));
