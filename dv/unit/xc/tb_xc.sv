@@ -197,8 +197,10 @@ module tb_xc;
   // Knobs
   // ===========================================================================
   int unsigned fabric_delay;      // extra cycles a flit may wait in the fabric
+  int unsigned req_delay;         // and every REQ channel flit waits
   int unsigned ack_delay;         // cycles the harts may take on a remote request
   int unsigned ack_min;           // and take at least
+  int unsigned action_count;      // actions of every new request, 0 for random
   int unsigned timeout_cycles;    // request timer, 0 for none
   int unsigned dup_percent;       // ACK messages the fabric sends twice
   bit          stall_ready;       // random ready on the distributor ports
@@ -306,7 +308,7 @@ module tb_xc;
     slot_table[u][s].sends    = 0;
     slot_table[u][s].seq      = seq_next[u];
     slot_table[u][s].origin   = 4'($urandom);
-    slot_table[u][s].count    = $urandom_range(1, MAX_ACTIONS);
+    slot_table[u][s].count    = action_count != 0 ? action_count : $urandom_range(1, MAX_ACTIONS);
     slot_table[u][s].harts    = HARTS_PER_CL'($urandom) | HARTS_PER_CL'(1);
     for (int i = 0; i < MAX_ACTIONS; i++) slot_table[u][s].action[i] = random_action();
     seq_next[u] = seq_next[u] + 1'b1;
@@ -517,6 +519,7 @@ module tb_xc;
   ack_due_t    acks_due [UNITS][$];
   int unsigned dispatched[UNITS];
   int unsigned seconds   [UNITS];    // copies of a REQ taken again after the first was acked
+  int unsigned waits     [UNITS];    // REQ heads that found their context busy
 
   typedef struct {
     int unsigned ctx;
@@ -665,7 +668,8 @@ module tb_xc;
         in_use[u][vc]++;
         mid[u][vc] = !tx_tail[u];
         fabric[u][vc].push_back('{flit: tx_flit[u], head: tx_head[u], tail: tx_tail[u],
-                                  ready_at: cycle + 1 + $urandom_range(0, fabric_delay),
+                                  ready_at: cycle + 1 + $urandom_range(0, fabric_delay) +
+                                            (vc == XC_VC_REQ ? req_delay : 0),
                                   owed: 1'b1, extra: 1'b0, junk: 1'b0});
         if (tx_head[u] && vc == XC_VC_ACK && head.msg == XC_MSG_ACK && tx_tail[u] &&
             $urandom_range(0, 99) < dup_percent) begin
@@ -929,9 +933,17 @@ module tb_xc;
             hello.head       = '0;
             arrivals[u].push_back(hello);
           end else if (head.msg == XC_MSG_REQ) begin
+            automatic pt_xc_req_head_t req = rx_flit[u];
+            automatic int unsigned c = context_of(cluster_of(u), req.src, req.tracker);
             rx_asm[u].open  = 1'b1;
-            rx_asm[u].head  = rx_flit[u];
+            rx_asm[u].head  = req;
             rx_asm[u].flits = 0;
+            if (arrivals[u].size() == 0 && ctx_table[u][c].state != C_FREE &&
+                !(ctx_table[u][c].dropped && ctx_table[u][c].state == C_ARRIVED)) begin
+              waits[u]++;
+              if (trace) $display("%0d: unit %0d REQ seq %0h meets context %0d busy", cycle, u,
+                                  req.seq, c);
+            end
           end
         end else if (rx_asm[u].open) begin
           if (rx_asm[u].flits % 2 == 0) begin
@@ -1386,6 +1398,40 @@ module tb_xc;
     finish_test("reset cancel", fails_before);
   endtask
 
+  // Both units reset in one cycle with slow harts, REQs of 8 actions and a
+  // REQ channel slower than the ACK channel. Each unit sends its REQs on the
+  // first HELLO_ACK and again on the other's second HELLO, so each copy waits
+  // at the head of the other's REQ channel, and the ACKs that free the
+  // contexts must pass between the flits of the stalled copies.
+  task automatic test_reset_copies(input int unsigned rounds);
+    int unsigned fails_before = checks_failed;
+    int unsigned waits_before = waits[0] + waits[1];
+    action_count = MAX_ACTIONS;
+    ack_min      = 150;
+    ack_delay    = 300;
+    req_delay    = 30;
+    for (int r = 0; r < rounds; r++) begin
+      automatic int unsigned length = $urandom_range(1, 20);
+      repeat ($urandom_range(10, 100)) @(posedge clk);
+      fork
+        reset_unit(0, length);
+        reset_unit(1, length);
+      join
+      for (int i = 0; i < 2; i++) begin
+        void'(ring(0, 1'b0));
+        void'(ring(1, 1'b0));
+      end
+      wait_ready("reset copies");
+      drain("reset copies");
+    end
+    action_count = 0;
+    ack_min      = 1;
+    ack_delay    = 8;
+    req_delay    = 0;
+    check(waits[0] + waits[1] > waits_before, "reset copies: no REQ waited for its context");
+    finish_test("reset copies", fails_before);
+  endtask
+
   initial begin
     trace          = $test$plusargs("trace");
     rst_n          = '0;
@@ -1412,8 +1458,10 @@ module tb_xc;
     for (int u = 0; u < UNITS; u++) credit_next[u] = '0;
     stall_ready    = 1'b0;
     fabric_delay   = 3;
+    req_delay      = 0;
     ack_delay      = 8;
     ack_min        = 1;
+    action_count   = 0;
     timeout_cycles = 0;
     dup_percent    = 0;
     passed         = 0;
@@ -1429,6 +1477,7 @@ module tb_xc;
       errs[u]           = 0;
       dispatched[u]     = 0;
       seconds[u]        = 0;
+      waits[u]          = 0;
       dups[u]           = 0;
       dups_taken[u]     = 0;
       hello_sent[u]     = 0;
@@ -1488,6 +1537,7 @@ module tb_xc;
     test_both_reset(4);
     test_reset_twice(6);
     test_reset_cancel(3);
+    test_reset_copies(4);
 
     $display("requests %0d/%0d, answered %0d/%0d, timed out %0d/%0d, dispatched %0d/%0d",
              issued[0], issued[1], resolved[0], resolved[1], timed_out[0], timed_out[1],
@@ -1495,6 +1545,7 @@ module tb_xc;
     $display("REQs %0d/%0d, ACKs %0d/%0d, HELLOs %0d/%0d, late %0d/%0d, copies taken again %0d/%0d",
              reqs_sent[0], reqs_sent[1], acks_sent[0], acks_sent[1], hellos[0], hellos[1],
              lates[0], lates[1], seconds[0], seconds[1]);
+    $display("REQs that waited for their context %0d/%0d", waits[0], waits[1]);
     $display("HELLOs sent %0d/%0d, HELLO_ACKs of the current generation %0d/%0d, of another %0d/%0d",
              hello_sent[0], hello_sent[1], hello_acks[0], hello_acks[1], stale_acks[0],
              stale_acks[1]);
