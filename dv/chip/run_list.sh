@@ -19,13 +19,14 @@ run_one() {
   local model="$1" test="$2" seed="$3" expect="$4"
   local log="$logs/$model-$test-$seed.log"
   local mark=""
+  local start=$SECONDS
   [ "$expect" = xfail ] && mark=" (known issue)"
   if timeout 900 "$build/$model/Vtb_chip" "+test=$test" "+seed=$seed" > "$log" 2>&1; then
-    echo "PASS $model $test $seed$mark"
+    echo "PASS $model $test $seed$mark, $((SECONDS - start)) s"
   else
     local reason
     reason=$(grep -m1 -E '^FAIL|Error|Assertion' "$log" || tail -1 "$log")
-    echo "FAIL $model $test $seed$mark: $(echo "$reason" | cut -c1-200)"
+    echo "FAIL $model $test $seed$mark, $((SECONDS - start)) s: $(echo "$reason" | cut -c1-200)"
   fi
 }
 export -f run_one
