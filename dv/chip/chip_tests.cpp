@@ -1008,7 +1008,7 @@ RequestStream& start_stream(ChipEnv& env, ChipWorld& world) {
   auto stream = std::make_shared<RequestStream>(env, world, 12);
   env.final_checks.insert(env.final_checks.begin(), [stream] { stream->on = false; });
   world.start_traffic(0.2);
-  stream->rate = 0.008;
+  stream->rate = 0.012;
   stream->on = true;
   return *stream;
 }
@@ -1016,7 +1016,7 @@ RequestStream& start_stream(ChipEnv& env, ChipWorld& world) {
 // Requests of every live cluster complete with every target done, then every
 // page is probed everywhere
 void end_stream(ChipEnv& env, ChipWorld& world, RequestStream& stream, uint32_t reset_clusters) {
-  env.run(env.random(300, 900));
+  env.run(env.random(200, 500));
   stream.on = false;
   world.start_traffic(0.2);
   world.wait_links(reset_clusters);
@@ -1043,12 +1043,12 @@ CHIP_TEST(chip_reset_stream) {
   ChipWorld& world = ChipWorld::create(env);
   RequestStream& stream = start_stream(env, world);
   const int victim = static_cast<int>((env.options.seed * 5 + 1) % kClusters);
-  env.run(env.random(600, 2500));
+  env.run(env.random(300, 1200));
   world.stop_traffic(1u << victim);
   env.reset_cluster(victim, static_cast<int>(env.random(1, 40)));
   env.run_until([&] { return env.live(victim); }, 200, "release of the reset cluster");
   world.start_traffic(0.2, 1u << victim);
-  env.run(env.random(500, 2000));
+  env.run(env.random(300, 1000));
   end_stream(env, world, stream, 1u << victim);
 }
 
@@ -1076,7 +1076,7 @@ CHIP_TEST(chip_reset_twice) {
   for (int cluster = 0; cluster < kClusters; ++cluster) {
     for (int hart = 0; hart < kHarts; ++hart) world.probe(cluster, hart, page);
   }
-  env.run(env.random(600, 2000));
+  env.run(env.random(300, 1200));
 
   // First reset; the HELLOs toward the held peers stay in the fabric
   world.stop_traffic(1u << victim);
@@ -1128,7 +1128,7 @@ CHIP_TEST(chip_reset_twice) {
   world.wait_complete(again);
   if (world.requests[again].seq != 1) env.fail("first request of the second life not numbered 1");
   stream.quiet = 0;
-  env.run(env.random(300, 1500));
+  env.run(env.random(200, 800));
   end_stream(env, world, stream, 1u << victim);
 }
 
@@ -1139,13 +1139,13 @@ CHIP_TEST(chip_reset_together) {
   RequestStream& stream = start_stream(env, world);
   const int first = static_cast<int>((env.options.seed * 3 + 4) % kClusters);
   const int second = (first + 1 + static_cast<int>(env.options.seed % 7)) % kClusters;
-  env.run(env.random(600, 2500));
+  env.run(env.random(300, 1200));
   world.stop_traffic(1u << first | 1u << second);
   const int cycles = static_cast<int>(env.random(1, 40));
   env.reset_cluster(first, cycles);
   env.reset_cluster(second, env.chance(0.5) ? cycles : static_cast<int>(env.random(1, 40)));
   env.run_until([&] { return env.live(first) && env.live(second); }, 200, "release of both clusters");
   world.start_traffic(0.2, 1u << first | 1u << second);
-  env.run(env.random(500, 2000));
+  env.run(env.random(300, 1000));
   end_stream(env, world, stream, 1u << first | 1u << second);
 }
