@@ -331,7 +331,7 @@ void Env::step() {
   dut_->eval();
   context_->timeInc(1);
   ++cycle_;
-  if (rst_n_ && release_count_ > 0) --release_count_;
+  if (!in_reset() && release_count_ > 0) --release_count_;
 
   if (context_->gotError()) fail("RTL assertion failed (see the simulator message above)");
 
@@ -362,11 +362,25 @@ void Env::assert_reset(bool asserted) {
   dut_->rst_ni = !asserted;
   // The power-on cold reset ends with the first release
   if (!asserted) {
+    cold_n_ = true;
     dut_->cold_rst_ni = 1;
   }
   if (asserted) {
     release_count_ = kResetRelease;
   }
+}
+
+void Env::assert_cold_reset(bool asserted) {
+  cold_n_ = !asserted;
+  dut_->cold_rst_ni = !asserted;
+  if (asserted) release_count_ = kResetRelease;
+}
+
+void Env::cold_reset(int cycles) {
+  assert_cold_reset(true);
+  run(cycles);
+  assert_cold_reset(false);
+  run(kResetRelease);
 }
 
 void Env::reset(int cycles) {

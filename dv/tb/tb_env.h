@@ -210,7 +210,11 @@ class Env {
   void run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
   void reset(int cycles = 8);
   void assert_reset(bool asserted);
-  bool in_reset() const { return !rst_n_; }
+  bool in_reset() const { return !rst_n_ || !cold_n_; }
+
+  // The cold reset alone; the first release of assert_reset also ends the power-on cold reset
+  void assert_cold_reset(bool asserted);
+  void cold_reset(int cycles = 8);
   int reset_release_cycles() const { return release_count_; }
 
   // Hooks that run once per cycle after the clock edge
@@ -249,6 +253,7 @@ class Env {
   bool native_ = false;
   std::string deferred_;
   bool rst_n_ = false;
+  bool cold_n_ = false;
   int release_count_ = kResetRelease;
 };
 

@@ -68,6 +68,7 @@ std::vector<uint64_t> XcMessage::flits() const {
   if (type == kXcReq || type == kXcAck) head |= uint64_t(tracker) << 10 | uint64_t(seq) << 11;
   if (type == kXcReq) head |= uint64_t(actions.size()) << 27 | uint64_t(origin) << 31 | uint64_t(harts) << 35;
   if (type == kXcAck) head |= uint64_t(status) << 27;
+  if (type == kXcHello || type == kXcHelloAck) head |= uint64_t(generation & 0xF) << 11;
 
   std::vector<uint64_t> out{head};
   for (const model::Action& action : actions) {
@@ -90,7 +91,7 @@ std::string XcMessage::describe() const {
   if (type == kXcReq || type == kXcAck) text += format(" tracker %d seq %u", tracker, unsigned(seq));
   if (type == kXcReq) text += format(" harts 0x%04x origin %d actions %zu", harts, origin, actions.size());
   if (type == kXcAck) text += format(" status 0x%08x", status);
-  if (type == kXcHello) text += format(" on VC %d", copy_vc);
+  if (type == kXcHello || type == kXcHelloAck) text += format(" generation %d", generation);
   return text;
 }
 
@@ -120,6 +121,8 @@ bool decode_head(uint64_t head, XcMessage& message, std::string& reason) {
       break;
     case kXcHello:
     case kXcHelloAck:
+      message.generation = static_cast<int>(field(head, 11, 4));
+      used = (1ull << 15) - 1;
       break;
     default:
       reason = format("message type %d", message.type);
@@ -170,16 +173,13 @@ void XcFabric::bind(World& target) {
   env.final_checks.push_back([this] {
     wait_quiet();
     if (flit_gaps != 0) {
-      env.fail(format("DUT left %llu cycles empty inside its messages with a credit free",
+      env.fail(format("DUT left %llu cycles empty inside its REQs with a credit free",
                       (unsigned long long)flit_gaps));
     }
     for (int index = 0; index < kClusters; ++index) {
       if (!present(index)) continue;
       const XcPeer& peer = peers_[index];
-      if (peer.dut_hellos < 1 || peer.dut_hellos > 1 + peer_hellos_[index]) {
-        env.fail(format("cluster %d received %d HELLOs since the DUT's reset and sent %d, expected 1 and one more "
-                        "at most for each of its own", index, peer.dut_hellos, peer_hellos_[index]));
-      }
+      if (peer.dut_hellos < 1) env.fail(format("cluster %d received no HELLO since the DUT's reset", index));
       for (const PeerRequest& request : peer.requests) {
         if (!request.acked && !request.dropped) {
           env.fail(format("request %u of cluster %d never acknowledged", unsigned(request.seq), index));
@@ -209,6 +209,20 @@ const XcFabric::RemoteTrack* XcFabric::track(int shootdown, int index) const {
   return found == tracks_.end() ? nullptr : &found->second;
 }
 
+int XcFabric::hellos_to_dut_from(int index, uint64_t since) const {
+  int count = 0;
+  for (const HelloSeen& hello : hellos_to_dut) count += hello.src == index && hello.cycle >= since;
+  return count;
+}
+
+// SD_TIMEOUT as it was when the request's first REQ left, so that a test may change it later
+uint64_t XcFabric::deadline(int shootdown) const {
+  if (shootdown < 0) return ~uint64_t(0);
+  auto found = deadlines_.find(shootdown);
+  const uint64_t cycles = found != deadlines_.end() ? found->second : timeout;
+  return cycles == 0 ? ~uint64_t(0) : world->shootdowns[shootdown].doorbell_cycle + cycles;
+}
+
 // =============================================================================
 // Peer requests and resets
 // =============================================================================
@@ -219,6 +233,7 @@ int XcFabric::issue(int index, uint32_t harts, const std::vector<model::Action>&
   request.harts = harts;
   request.actions = actions;
   request.origin = origin;
+  request.life = peer.resets;
   peer.requests.push_back(request);
   peer.waiting.push_back(static_cast<int>(peer.requests.size() - 1));
   return static_cast<int>(peer.requests.size() - 1);
@@ -237,28 +252,44 @@ void XcFabric::inject_raw(int index, int vc, const std::vector<uint64_t>& flits,
 void XcFabric::reset_peer(int index) {
   XcPeer& peer = peers_[index];
   ++peer.resets;
-  for (XcPeer::Context& context : peer.contexts) context.busy = false;
+  peer.generation = (peer.generation + 1) % kGenerations;
+  for (XcPeer::Context& context : peer.contexts) context = XcPeer::Context();
+  peer.blocked = false;
   for (int& request : peer.tracker_request) {
-    if (request >= 0) {
-      peer.requests[request].dropped = true;
-    }
+    if (request >= 0) peer.requests[request].dropped = true;
     request = -1;
   }
-  for (int request : peer.waiting) {
-    peer.requests[request].dropped = true;
-  }
+  for (int request : peer.waiting) peer.requests[request].dropped = true;
   peer.waiting.clear();
 
   // Sequence numbers restart in a range of their own, so that an ACK for a dropped request is told apart
   peer.next_seq = static_cast<uint16_t>(1 + 0x100 * peer.resets);
   peer.own_hello_pending = false;
-  peer.hello_queued = true;
-  peer.dut_hello_copies = {false, false};
+  peer.hello_queued = peer.cfg.kind != PeerKind::Silent;
+  peer.answer_owed = -1;
   peer.reset_cycle = env.cycle();
 
   // Flits toward a cluster in reset are dropped
-  toward_peer_[index].clear();
-  if (env.options.verbose) env.note(format("cluster %d resets", index));
+  toward_peer_[kVcReq][index].clear();
+  toward_peer_[kVcAck][index].clear();
+  if (env.options.verbose) env.note(format("cluster %d resets, generation %d", index, peer.generation));
+}
+
+// The cold reset is chip-wide: every peer and the fabric start again with the DUT
+void XcFabric::chip_reset() {
+  for (int index = 0; index < kClusters; ++index) {
+    XcPeer& peer = peers_[index];
+    if (env.cycle() > 0) reset_peer(index);
+    peer.generation = 0;
+    peer.hello_queued = false;
+    peer.answered = -1;
+    peer.generations_sent = 0;
+    for (int vc = 0; vc < 2; ++vc) {
+      toward_dut_[vc][index].clear();
+      toward_peer_[vc][index].clear();
+    }
+  }
+  hellos_to_dut.clear();
 }
 
 // =============================================================================
@@ -270,7 +301,7 @@ bool XcFabric::handshake_done() const {
     if (!present(index)) continue;
     const XcPeer& peer = peers_[index];
     if (peer.cfg.kind == PeerKind::Silent) continue;
-    if (!peer.dut_hello_answered || !answer_delivered_[index] || !peer.ready()) return false;
+    if (peer.answered != dut_generation_ || !answer_taken_[index] || !peer.ready()) return false;
   }
   return true;
 }
@@ -282,17 +313,18 @@ void XcFabric::wait_handshake(uint64_t limit) {
 
 bool XcFabric::quiet() const {
   for (int index = 0; index < kClusters; ++index) {
-    if (!toward_peer_[index].empty()) return false;
-    if (toward_dut_[0][index].size() + toward_dut_[1][index].size() != 0) return false;
+    for (int vc = 0; vc < 2; ++vc) {
+      if (!toward_peer_[vc][index].empty() || !toward_dut_[vc][index].empty()) return false;
+    }
     const XcPeer& peer = peers_[index];
     if (!present(index)) continue;
-    if (peer.outstanding() != 0 || peer.hello_queued) return false;
+    if (peer.outstanding() != 0 || peer.hello_queued || peer.answer_owed >= 0) return false;
     for (const XcPeer::Context& context : peer.contexts) {
       if (context.busy && context.ack_at != 0) return false;
     }
   }
   for (int vc = 0; vc < 2; ++vc) {
-    if (current_[vc].active || !credit_due_[vc].empty()) return false;
+    if (current_[vc].active || !credit_due_[vc].empty() || assembly_[vc].open) return false;
     if (tx_credits_[vc] != kLinkBuffer || rx_credits_[vc] != kLinkBuffer) return false;
   }
   return true;
@@ -315,18 +347,23 @@ void XcFabric::reset_port() {
     assembly_[vc] = Assembly();
     current_[vc] = Current();
     for (auto& queue : toward_dut_[vc]) queue.clear();
+
+    // A message cut by the reset is dropped by its receiver; whole ones are delivered
+    for (auto& queue : toward_peer_[vc]) {
+      queue.erase(std::remove_if(queue.begin(), queue.end(), [](const XcMessage& message) { return !message.complete; }),
+                  queue.end());
+    }
   }
   timeout = 0x10000;
-  dut_reset_cycle_ = env.cycle();
+  dut_reset_cycle = env.cycle();
+  late_acks = 0;
+  late_acks_unsure = 0;
   for (int index = 0; index < kClusters; ++index) {
-    answer_delivered_[index] = false;
+    answer_taken_[index] = false;
+    hellos_before_answer_[index] = 0;
     any_req_seq_[index] = false;
-    peer_hellos_[index] = 0;
-    hello_copies_[index] = {false, false};
     XcPeer& peer = peers_[index];
-    peer.dut_hello_copies = {false, false};
     peer.dut_hellos = 0;
-    peer.dut_hello_answered = false;
 
     // The DUT forgot these requests; the peer learns it from the HELLO
     for (int request : peer.tracker_request) {
@@ -340,7 +377,13 @@ void XcFabric::sample() {
   Vpt_top& dut = env.dut();
   if (env.in_reset() || env.reset_release_cycles() > 0) {
     if (env.cycle() > 0 && dut.xc_tx_valid_o) env.fail_later("xc_tx_valid_o high during reset");
-    if (env.in_reset()) reset_port();
+    if (env.in_reset()) {
+      if (!dut.cold_rst_ni && !cold_) {
+        cold_ = true;
+        chip_reset();
+      }
+      reset_port();
+    }
     return;
   }
   const uint64_t now = env.cycle();
@@ -354,31 +397,34 @@ void XcFabric::sample() {
     ++rx_credits_[vc];
   }
 
-  // Inside a message the next flit follows in every cycle that has a credit. A returned
-  // credit is usable two cycles after its pulse, so pulses of the last three cycles are left out.
+  // Inside a REQ the next flit follows in every cycle that has a credit, unless an ACK flit takes
+  // the link. A returned credit is usable two cycles after its pulse, so pulses of the last three
+  // cycles are left out.
+  const bool valid = dut.xc_tx_valid_o;
+  const int vc = dut.xc_tx_vc_o & 1;
   for (int lane = 0; lane < 2; ++lane) {
     auto& pulses = pulse_cycles_[lane];
     while (!pulses.empty() && pulses.front() + 3 <= now) pulses.pop_front();
-    const bool sent = dut.xc_tx_valid_o && (dut.xc_tx_vc_o & 1) == lane;
-    if (assembly_[lane].open && !sent && tx_credits_[lane] - int(pulses.size()) > 0) ++flit_gaps;
+    const bool usable = tx_credits_[lane] - int(pulses.size()) > 0;
+    const bool taken = valid && (vc == lane || lane == kVcReq);
+    if (assembly_[lane].open && usable && !taken) ++flit_gaps;
   }
+  if (!valid) return;
+  if (vc == kVcAck && assembly_[kVcReq].open) ++acks_inside_reqs;
+  dut_flit(vc, dut.xc_tx_flit_o, dut.xc_tx_head_o & 1, dut.xc_tx_tail_o & 1);
+}
 
-  if (!dut.xc_tx_valid_o) return;
-  const int vc = dut.xc_tx_vc_o & 1;
-  const uint64_t flit = dut.xc_tx_flit_o;
-  const bool head = dut.xc_tx_head_o & 1;
-  const bool tail = dut.xc_tx_tail_o & 1;
+void XcFabric::dut_flit(int vc, uint64_t flit, bool head, bool tail) {
+  const uint64_t now = env.cycle();
   if (tx_credits_[vc] == 0) env.fail(format("DUT sent a flit on VC %d without a credit", vc));
   --tx_credits_[vc];
-  uint64_t due = now + env.random(credit_delay_min, credit_delay_max);
-  if (!credit_due_[vc].empty()) due = std::max(due, credit_due_[vc].back());
-  credit_due_[vc].push_back(due);
 
   Assembly& assembly = assembly_[vc];
   if (head) {
     if (assembly.open) env.fail(format("DUT sent a head flit on VC %d inside a message", vc));
     assembly.open = true;
     assembly.first_cycle = now;
+    assembly.serial = next_serial_++;
     assembly.flits.clear();
   } else if (!assembly.open) {
     env.fail(format("DUT sent a flit without a head on VC %d: 0x%016llx", vc, (unsigned long long)flit));
@@ -388,8 +434,33 @@ void XcFabric::sample() {
   XcMessage message;
   std::string reason;
   if (!decode_head(assembly.flits.front(), message, reason)) env.fail("DUT sent a malformed head: " + reason);
-  if (message.type == kXcHello) message.copy_vc = vc;
   if (message.vc() != vc) env.fail(format("DUT sent %s on VC %d", type_name(message.type), vc));
+  message.sent = assembly.first_cycle;
+  message.serial = assembly.serial;
+
+  // The head enters the fabric at once, so that a peer can hold the REQ channel at it
+  if (head) {
+    if (message.src != cluster) env.fail("DUT sent a message with a wrong source: " + message.describe());
+    if (message.dst == cluster) env.fail("DUT sent a message to its own cluster: " + message.describe());
+    if (message.type == kXcReq && !answer_taken_[message.dst]) {
+      env.fail(format("DUT sent a REQ to cluster %d before the HELLO_ACK of its generation %d: ", message.dst,
+                      dut_generation_) + message.describe());
+    }
+    assembly.dst = message.dst;
+    message.complete = false;
+    auto& queue = toward_peer_[vc][message.dst];
+    message.ready = now + latency();
+    if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);
+    queue.push_back(message);
+  }
+
+  CreditDue credit;
+  credit.due = now + env.random(credit_delay_min, credit_delay_max);
+  if (!credit_due_[vc].empty()) credit.due = std::max(credit.due, credit_due_[vc].back().due);
+  credit.dst = assembly.dst;
+  credit.serial = assembly.serial;
+  credit_due_[vc].push_back(credit);
+
   const size_t length = 1 + 2 * message.actions.size();
   if (assembly.flits.size() < length) {
     if (tail) env.fail(format("DUT marked flit %zu of a %zu-flit %s as the tail", assembly.flits.size(), length,
@@ -405,7 +476,6 @@ void XcFabric::sample() {
     }
     message.actions[action] = model::decode_action(bytes);
   }
-  message.sent = assembly.first_cycle;
   last_message_cycles = now + 1 - assembly.first_cycle;
   assembly.open = false;
   from_dut(message);
@@ -421,11 +491,10 @@ void XcFabric::check_request(XcPeer& peer, const XcMessage& message, int& shootd
     }
   }
   if (shootdown < 0) env.fail("DUT sent a REQ of no request: " + message.describe());
-  // A REQ sent again after a HELLO may cross the ACK that completes its request, but never
-  // leaves a freed slot
+
+  // A REQ on the link pipeline may cross the ACK or timeout that completes its request
   const Shootdown& request = world->shootdowns[shootdown];
-  const RemoteTrack* earlier = track(shootdown, peer.cluster);
-  if (request.status_written && message.sent > request.status_aw_cycle && (!earlier || request.freed)) {
+  if (request.status_written && message.sent > request.status_aw_cycle + 2 * kRaceMargin) {
     env.fail("DUT sent a REQ after its request completed: " + message.describe());
   }
   const uint32_t harts = cluster_harts(request.request.targets, peer.cluster);
@@ -458,10 +527,8 @@ void XcFabric::check_request(XcPeer& peer, const XcMessage& message, int& shootd
   }
 }
 
-void XcFabric::from_dut(XcMessage message) {
+void XcFabric::from_dut(XcMessage& message) {
   if (env.options.verbose) env.note("link: DUT sent " + message.describe());
-  if (message.src != cluster) env.fail("DUT sent a message with a wrong source: " + message.describe());
-  if (message.dst == cluster) env.fail("DUT sent a message to its own cluster: " + message.describe());
   XcPeer& peer = peers_[message.dst];
 
   if (message.type == kXcReq) {
@@ -469,14 +536,17 @@ void XcFabric::from_dut(XcMessage message) {
     if (!world) env.fail("DUT sent a REQ before any request was rung");
     check_request(peer, message, message.shootdown);
     RemoteTrack& track = tracks_[{message.shootdown, message.dst}];
-    if (track.req_sent != 0) {
-      // Sent again only after a HELLO of the destination, on the tracker it holds
-      bool hello = false;
-      for (const auto& entry : hellos_to_dut) {
-        hello = hello || (entry.second == message.dst && entry.first + kRaceMargin > track.req_sent);
+    if (track.sends > 0) {
+      // Each copy follows a HELLO of the destination, on the tracker of the first, and never
+      // after the ACK that resolved its request
+      const int hellos = hellos_to_dut_from(message.dst, dut_reset_cycle);
+      if (track.tracker != message.tracker || track.sends > hellos) {
+        env.fail(format("DUT sent REQ copy %d of one request, with %d HELLOs of cluster %d since its reset: ",
+                        track.sends + 1, hellos, message.dst) + message.describe());
       }
-      if (!hello || track.tracker != message.tracker) {
-        env.fail("DUT sent a second REQ for one request: " + message.describe());
+      if (track.ack_delivered != 0 && message.sent > track.ack_delivered + 2 * kRaceMargin) {
+        env.fail(format("DUT sent a REQ again %llu cycles after the ACK that resolved it: ",
+                        (unsigned long long)(message.sent - track.ack_delivered)) + message.describe());
       }
       ++resent_reqs;
     } else {
@@ -491,15 +561,44 @@ void XcFabric::from_dut(XcMessage message) {
       any_req_seq_[message.dst] = true;
       last_req_seq_[message.dst] = message.seq;
     }
+    if (track.sends == 0) deadlines_[message.shootdown] = timeout;
+    ++track.sends;
     track.req_sent = message.sent;
     track.tracker = message.tracker;
   }
+
+  if (message.type == kXcHello) {
+    if (message.generation != dut_generation_) {
+      env.fail(format("DUT sent HELLO of generation %d, expected %d", message.generation, dut_generation_));
+    }
+    ++peer.dut_hellos;
+    if (peer.dut_hellos > 1 + hellos_before_answer_[message.dst]) {
+      env.fail(format("DUT sent HELLO %d to cluster %d, which sent it %d HELLOs before its HELLO_ACK", peer.dut_hellos,
+                      message.dst, hellos_before_answer_[message.dst]));
+    }
+  }
+
+  if (message.type == kXcHelloAck) {
+    bool asked = false;
+    for (const HelloSeen& hello : hellos_to_dut) {
+      asked = asked || (hello.src == message.dst && hello.cycle >= dut_reset_cycle &&
+                        hello.generation == message.generation);
+    }
+    if (!asked) {
+      env.fail(format("DUT sent HELLO_ACK of generation %d to cluster %d, which sent it no such HELLO",
+                      message.generation, message.dst));
+    }
+  }
   if (message.type == kXcAck) ++dut_acks;
 
-  auto& queue = toward_peer_[message.dst];
-  message.ready = env.cycle() + latency();
-  if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);
-  queue.push_back(message);
+  // The rest of the message joins its head, unless the destination reset meanwhile
+  for (XcMessage& queued : toward_peer_[message.vc()][message.dst]) {
+    if (queued.serial != message.serial) continue;
+    const uint64_t ready = queued.ready;
+    queued = message;
+    queued.ready = ready;
+    queued.complete = true;
+  }
 }
 
 // =============================================================================
@@ -507,13 +606,32 @@ void XcFabric::from_dut(XcMessage message) {
 // =============================================================================
 
 void XcFabric::after_release() {
-  if (powered_up_) return;
-  powered_up_ = true;
+  if (cold_) {
+    cold_ = false;
+    dut_generation_ = 1;
 
-  // Every cluster leaves its first reset with the DUT and says HELLO
-  for (int index = 0; index < kClusters; ++index) {
-    if (present(index) && peers_[index].cfg.kind != PeerKind::Silent) peers_[index].hello_queued = true;
+    // Every cluster leaves the cold reset with the DUT and says HELLO
+    for (int index = 0; index < kClusters; ++index) {
+      XcPeer& peer = peers_[index];
+      if (!present(index) || peer.cfg.kind == PeerKind::Silent) continue;
+      peer.generation = 1;
+      peer.hello_queued = true;
+    }
+  } else {
+    dut_generation_ = (dut_generation_ + 1) % kGenerations;
   }
+}
+
+// A REQ-channel credit of a flit toward a peer whose REQ channel is held comes back only while the
+// peer's receive buffer has room, so that the DUT stalls inside its message as on a real link
+bool XcFabric::credit_free(int vc) {
+  const CreditDue& credit = credit_due_[vc].front();
+  if (vc != kVcReq) return true;
+  XcPeer& peer = peers_[credit.dst];
+  if (!peer.blocked || credit.serial < peer.blocked_serial) return true;
+  if (peer.absorbed >= kLinkBuffer) return false;
+  ++peer.absorbed;
+  return true;
 }
 
 void XcFabric::drive() {
@@ -533,7 +651,8 @@ void XcFabric::drive() {
 
   // Transmit credits back to the DUT
   for (int vc = 0; vc < 2 && !held; ++vc) {
-    if (!credit_due_[vc].empty() && credit_due_[vc].front() <= now && credit_hold_until[vc] <= now) {
+    if (!credit_due_[vc].empty() && credit_due_[vc].front().due <= now && credit_hold_until[vc] <= now &&
+        credit_free(vc)) {
       credit_due_[vc].pop_front();
       ++tx_credits_[vc];
       pulse_cycles_[vc].push_back(now);
@@ -541,16 +660,11 @@ void XcFabric::drive() {
     }
   }
 
-  // Messages reach the peers, then the peers act. They run on while the DUT is in reset, and
-  // what they send it meanwhile is dropped.
+  // Messages reach the peers, then the peers act. They run on while the DUT is in a cluster reset,
+  // and what they send it meanwhile is dropped.
+  if (cold_ && held) return;
   for (int index = 0; index < kClusters; ++index) {
-    auto& queue = toward_peer_[index];
-    while (!queue.empty() && queue.front().ready <= now) {
-      XcMessage message = std::move(queue.front());
-      queue.pop_front();
-      message.delivered = now;
-      deliver_to_peer(peers_[index], message);
-    }
+    if (present(index)) peer_intake(peers_[index]);
   }
   for (int index = 0; index < kClusters; ++index) {
     if (present(index)) tick_peer(peers_[index]);
@@ -576,17 +690,15 @@ void XcFabric::drive() {
     current.active = true;
   }
 
-  // One flit toward the DUT, on a VC with a credit
-  int choices[2];
-  int count = 0;
-  for (int vc = 0; vc < 2; ++vc) {
-    if (current_[vc].active && rx_credits_[vc] > 0) choices[count++] = vc;
-  }
-  if (count == 0 || env.chance(rx_gap)) return;
-  const int vc = choices[env.random(0, count - 1)];
+  // One flit toward the DUT, on a VC with a credit; ACK flits may come between the flits of a REQ
+  const bool req_ready = current_[kVcReq].active && rx_credits_[kVcReq] > 0;
+  const bool ack_ready = current_[kVcAck].active && rx_credits_[kVcAck] > 0;
+  if ((!req_ready && !ack_ready) || env.chance(rx_gap)) return;
+  const int vc = !req_ready ? kVcAck : !ack_ready ? kVcReq : env.chance(ack_first) ? kVcAck : kVcReq;
   Current& current = current_[vc];
   const size_t flit = current.next++;
   --rx_credits_[vc];
+  if (vc == kVcAck && current_[kVcReq].active && current_[kVcReq].next > 0) ++acks_into_reqs;
   dut.xc_rx_valid_i = 1;
   dut.xc_rx_vc_i = vc;
   dut.xc_rx_flit_i = current.flits[flit];
@@ -602,23 +714,42 @@ void XcFabric::drive() {
 
 void XcFabric::delivered_to_dut(XcMessage& message) {
   if (env.options.verbose) env.note("link: DUT takes " + message.describe());
-  // The DUT handles a HELLO once both copies are in
-  if (message.type == kXcHello) {
-    auto& copies = hello_copies_[message.src];
-    copies[message.copy_vc] = true;
-    if (copies[0] && copies[1]) {
-      copies = {false, false};
-      hellos_to_dut.push_back({message.delivered, message.src});
-      ++peer_hellos_[message.src];
-    }
-  }
-  if (message.type == kXcHelloAck) answer_delivered_[message.src] = true;
-  if (message.type == kXcAck && message.shootdown >= 0 && !message.injected) {
-    RemoteTrack& track = tracks_[{message.shootdown, message.src}];
-    if (track.ack_delivered == 0) {
+  const int source = message.src;
+  switch (message.type) {
+    case kXcHello:
+      hellos_to_dut.push_back({message.delivered, source, message.generation});
+      if (!answer_taken_[source]) ++hellos_before_answer_[source];
+      break;
+
+    case kXcHelloAck:
+      if (message.generation == dut_generation_) {
+        answer_taken_[source] = true;
+      } else {
+        ++stale_answers_to_dut;
+      }
+      break;
+
+    case kXcAck: {
+      // An ACK before the HELLO_ACK, a second one, a faulty one or one after the request
+      // completed is dropped and logged; one near the timeout may go either way
+      if (!answer_taken_[source] || message.injected || message.shootdown < 0 ||
+          world->shootdowns[message.shootdown].abandoned) {
+        ++late_acks;
+        break;
+      }
+      RemoteTrack& track = tracks_[{message.shootdown, source}];
+      const Shootdown& request = world->shootdowns[message.shootdown];
+      if (track.ack_delivered != 0 || (request.status_written && request.status_aw_cycle < message.delivered)) {
+        ++late_acks;
+        break;
+      }
+      if (message.delivered + kRaceMargin >= deadline(message.shootdown)) ++late_acks_unsure;
       track.ack_delivered = message.delivered;
       track.status = message.status;
+      break;
     }
+    default:
+      break;
   }
 }
 
@@ -628,6 +759,7 @@ void XcFabric::emit(XcPeer& peer, XcMessage message, uint64_t delay) {
   message.sent = env.cycle();
   if (message.type == kXcHello) delay += peer.cfg.hello_latency;
   if (message.type == kXcAck) delay += peer.cfg.ack_latency;
+  if (message.type == kXcHelloAck) delay += peer.cfg.hello_ack_latency;
   message.ready = env.cycle() + latency() + delay;
   auto& queue = toward_dut_[message.vc()][peer.cluster];
   if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);
@@ -639,100 +771,85 @@ void XcFabric::emit(XcPeer& peer, XcMessage message, uint64_t delay) {
 // Peer behaviour
 // =============================================================================
 
-void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
+// ACKs are taken as they come. REQ-channel messages are taken in order, and a REQ whose context
+// is in use holds the channel until the context is free.
+void XcFabric::peer_intake(XcPeer& peer) {
   const uint64_t now = env.cycle();
-  switch (message.type) {
-    case kXcHello: {
-      peer.dut_hello_copies[message.copy_vc] = true;
-      if (!peer.dut_hello_copies[0] || !peer.dut_hello_copies[1]) break;
-      peer.dut_hello_copies = {false, false};
-      if (++peer.dut_hellos > 1 + peer_hellos_[peer.cluster]) {
-        env.fail(format("DUT sent HELLO %d to cluster %d, which sent it %d", peer.dut_hellos, peer.cluster,
-                        peer_hellos_[peer.cluster]));
-      }
+  auto& acks = toward_peer_[kVcAck][peer.cluster];
+  while (!acks.empty() && acks.front().ready <= now && acks.front().complete) {
+    XcMessage message = std::move(acks.front());
+    acks.pop_front();
+    message.delivered = now;
+    deliver_to_peer(peer, message);
+  }
 
-      // The DUT reset: its requests are dropped unanswered, and the peer's own waiting for an
-      // ACK are sent again on their trackers
-      for (XcPeer::Context& context : peer.contexts) context.busy = false;
-      for (int request : peer.tracker_request) {
-        if (request >= 0) peer.requests[request].resend = true;
+  auto& reqs = toward_peer_[kVcReq][peer.cluster];
+  while (!reqs.empty() && reqs.front().ready <= now) {
+    XcMessage& front = reqs.front();
+    if (front.type == kXcReq && peer.contexts[front.tracker].busy) {
+      if (!peer.blocked || peer.blocked_serial != front.serial) {
+        // Only after the peer's reset, behind a copy of the request or the REQ of a timed-out one
+        const XcPeer::Context& held = peer.contexts[front.tracker];
+        const bool after_reset = peer.resets > 0 && held.req.delivered >= peer.reset_cycle;
+        const RemoteTrack* sent = track(held.shootdown, peer.cluster);
+        const bool copy = held.req.seq == front.seq || (sent && sent->sends > 1);
+        const bool timed_out = world && held.shootdown >= 0 && world->shootdowns[held.shootdown].status_written &&
+                               now + kRaceMargin >= deadline(held.shootdown);
+        if (!after_reset || !(copy || timed_out)) {
+          env.fail(format("DUT sent a REQ onto tracker %d of cluster %d, which holds REQ %u: ", front.tracker,
+                          peer.cluster, unsigned(held.req.seq)) + front.describe());
+        }
+        peer.blocked = true;
+        peer.blocked_serial = front.serial;
+        peer.absorbed = 0;
+        ++peer.reqs_waited;
       }
-      if (peer.cfg.kind != PeerKind::Silent) {
-        XcMessage answer;
-        answer.type = kXcHelloAck;
-        emit(peer, answer);
-        peer.dut_hello_answered = true;
-
-        // Its own HELLO may have been dropped in the DUT's reset
-        if (peer.own_hello_pending) peer.hello_queued = true;
-      }
-      break;
+      return;
     }
+    peer.blocked = false;
+    if (!front.complete) return;
+    XcMessage message = std::move(front);
+    reqs.pop_front();
+    message.delivered = now;
+    deliver_to_peer(peer, message);
+  }
+  peer.blocked = false;
+}
+
+void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
+  if (env.options.verbose) env.note(format("link: cluster %d takes ", peer.cluster) + message.describe());
+  switch (message.type) {
+    case kXcHello:
+      handle_dut_hello(peer, message);
+      break;
 
     case kXcHelloAck:
-      // The first HELLO_ACK ends the wait, as a HELLO may have been dropped in the DUT's reset
-      if (peer.hellos_unanswered == 0) {
-        env.fail(format("DUT sent HELLO_ACK to cluster %d, which sent no HELLO", peer.cluster));
+      if (!(peer.generations_sent >> message.generation & 1)) {
+        env.fail(format("DUT sent HELLO_ACK of generation %d to cluster %d, which never sent that generation",
+                        message.generation, peer.cluster));
       }
-      --peer.hellos_unanswered;
-      peer.own_hello_pending = false;
+      if (message.generation == peer.generation && peer.own_hello_pending) {
+        peer.own_hello_pending = false;
+      } else {
+        ++peer.stale_answers;
+      }
       break;
 
-    case kXcReq: {
-      if (message.sent < dut_reset_cycle_) ++reqs_across_reset;
-      if (!peer.dut_hello_answered && message.sent > dut_reset_cycle_) {
-        env.fail(format("DUT sent a REQ to cluster %d before its HELLO_ACK: ", peer.cluster) + message.describe());
-      }
-      XcPeer::Context& context = peer.contexts[message.tracker];
-      if (context.busy && context.req.seq == message.seq) {
-        ++peer.copies_dropped;
-        break;
-      }
-      if (context.busy) {
-        // Section 9.5 leaves a race with a reset in which a REQ meets a context taken after the
-        // reset; the receiver drops it and its request times out
-        const bool race = peer.resets > 0 && context.req.delivered >= peer.reset_cycle;
-        if (!race || strict_contexts) {
-          env.fail(format("DUT reused tracker %d of cluster %d, which still holds REQ %u: ", message.tracker,
-                          peer.cluster, unsigned(context.req.seq)) + message.describe());
-        }
-        ++peer.reqs_dropped;
-        break;
-      }
-      context.busy = true;
-      context.req = message;
-      context.shootdown = message.shootdown;
-      context.ack_at = peer.cfg.kind == PeerKind::Silent
-                           ? 0
-                           : now + env.random(peer.cfg.ack_delay_min, peer.cfg.ack_delay_max);
-      ++peer.reqs_taken;
-      max_per_destination = std::max(max_per_destination, peer.busy_contexts());
+    case kXcReq:
+      take_dut_req(peer, message);
       break;
-    }
 
     case kXcAck: {
-      if (peer.own_hello_pending) {
-        // A request of the peer dropped by its reset is never acknowledged once the DUT has taken
-        // the HELLO that followed it
-        for (const PeerRequest& request : peer.requests) {
-          if (!request.dropped || request.tracker != message.tracker || request.seq != message.seq) continue;
-          uint64_t hello_taken = 0;
-          for (const auto& entry : hellos_to_dut) {
-            if (entry.second == peer.cluster && entry.first > request.sent && hello_taken == 0) hello_taken = entry.first;
-          }
-          if (hello_taken != 0 && message.sent > hello_taken + kRaceMargin) {
-            env.fail(format("DUT acknowledged request %u of cluster %d %llu cycles after taking its HELLO",
-                            unsigned(request.seq), peer.cluster, (unsigned long long)(message.sent - hello_taken)));
-          }
-        }
+      if (!peer.ready()) {
         ++peer.acks_ignored;
         break;
       }
       const int index = peer.tracker_request[message.tracker];
       if (index >= 0 && peer.requests[index].seq == message.seq) {
         PeerRequest& request = peer.requests[index];
-        request.acked = now;
+        request.acked = env.cycle();
         request.status = message.status;
+        request.resend = false;
         peer.tracker_request[message.tracker] = -1;
         if (request.model_id >= 0) {
           const model::CheckResult result = world->model->note_remote_ack(request.model_id, message.status);
@@ -744,16 +861,15 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
         break;
       }
 
-      // A request sent again after the DUT's HELLO may be acknowledged twice
-      bool tolerated = false;
+      // A request of this life sent again after the DUT's HELLO may be acknowledged twice
+      bool copy = false;
       for (const PeerRequest& request : peer.requests) {
-        if (request.copies > 1 && request.acked && request.tracker == message.tracker && request.seq == message.seq) {
-          tolerated = true;
-        }
+        copy = copy || (request.copies > 1 && request.acked && request.life == peer.resets &&
+                        request.tracker == message.tracker && request.seq == message.seq);
       }
-      if (!tolerated) {
-        env.fail(format("DUT sent cluster %d an ACK that matches none of its requests: ", peer.cluster) +
-                 message.describe());
+      if (!copy) {
+        env.fail(format("DUT sent cluster %d, after the HELLO_ACK of its generation %d, an ACK that matches none "
+                        "of its requests: ", peer.cluster, peer.generation) + message.describe());
       }
       ++peer.acks_ignored;
       break;
@@ -762,6 +878,57 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
     default:
       env.fail("DUT sent " + message.describe());
   }
+}
+
+void XcFabric::handle_dut_hello(XcPeer& peer, const XcMessage& message) {
+  if (peer.cfg.kind == PeerKind::Silent) return;
+
+  // Contexts not yet dispatched are dropped; dispatched ones finish without their ACK
+  for (XcPeer::Context& context : peer.contexts) {
+    if (!context.busy || context.suppressed) continue;
+    if (env.chance(peer.cfg.undispatched)) {
+      context.busy = false;
+    } else {
+      context.suppressed = true;
+    }
+  }
+  peer.answer_owed = message.generation;
+
+  // Own requests waiting for an ACK are sent again, and the own HELLO too if still unanswered
+  for (int request : peer.tracker_request) {
+    if (request >= 0) peer.requests[request].resend = true;
+  }
+  if (peer.own_hello_pending) {
+    XcMessage hello;
+    hello.type = kXcHello;
+    hello.generation = peer.generation;
+    emit(peer, hello);
+    ++peer.hellos_sent;
+  }
+}
+
+void XcFabric::take_dut_req(XcPeer& peer, XcMessage& message) {
+  if (message.sent < dut_reset_cycle) ++reqs_across_reset;
+  XcPeer::Context& context = peer.contexts[message.tracker];
+  context = XcPeer::Context();
+  context.busy = true;
+  context.req = message;
+  context.shootdown = message.shootdown;
+  context.ack_at = peer.cfg.kind == PeerKind::Silent
+                       ? 0
+                       : env.cycle() + env.random(peer.cfg.ack_delay_min, peer.cfg.ack_delay_max);
+  ++peer.reqs_taken;
+  for (const XcPeer::Context& other : peer.contexts) {
+    if (&other != &context && other.busy && other.req.seq == message.seq && other.shootdown == message.shootdown) {
+      env.fail("DUT sent one request on both trackers: " + message.describe());
+    }
+  }
+  if (message.shootdown >= 0) {
+    RemoteTrack& track = tracks_[{message.shootdown, peer.cluster}];
+    if (track.applied != 0 && track.applied >= peer.reset_cycle) ++peer.reqs_applied_twice;
+    track.applied = env.cycle();
+  }
+  max_per_destination = std::max(max_per_destination, peer.busy_contexts());
 }
 
 void XcFabric::send_ack(XcPeer& peer, int tracker) {
@@ -808,27 +975,45 @@ void XcFabric::tick_peer(XcPeer& peer) {
   if (peer.hello_queued) {
     XcMessage hello;
     hello.type = kXcHello;
-    emit(peer, hello);
-    hello.copy_vc = kVcAck;
+    hello.generation = peer.generation;
     emit(peer, hello);
     peer.hello_queued = false;
     peer.own_hello_pending = true;
-    ++peer.hellos_unanswered;
+    peer.generations_sent |= 1u << peer.generation;
+    ++peer.hellos_sent;
   }
 
   for (int tracker = 0; tracker < kTrackers; ++tracker) {
-    const XcPeer::Context& context = peer.contexts[tracker];
-    if (context.busy && context.ack_at != 0 && context.ack_at <= now) send_ack(peer, tracker);
+    XcPeer::Context& context = peer.contexts[tracker];
+    if (!context.busy || context.ack_at == 0 || context.ack_at > now) continue;
+    if (context.suppressed) {
+      context.busy = false;
+      ++peer.acks_suppressed;
+    } else {
+      send_ack(peer, tracker);
+    }
   }
 
-  // Own requests: copies after the DUT's HELLO, then new ones on free trackers
+  // HELLO_ACK once every context of the DUT is free, behind the ACKs sent before
+  if (peer.answer_owed >= 0 && peer.busy_contexts() == 0) {
+    XcMessage answer;
+    answer.type = kXcHelloAck;
+    answer.generation = peer.answer_owed;
+    emit(peer, answer);
+    peer.answered = peer.answer_owed;
+    peer.answer_owed = -1;
+  }
+
+  // Own requests: copies after the DUT's HELLO in doorbell order, then new ones on free trackers
   if (!world || !peer.ready()) return;
-  for (int tracker = 0; tracker < kTrackers; ++tracker) {
-    const int index = peer.tracker_request[tracker];
-    if (index < 0 || !peer.requests[index].resend) continue;
-    PeerRequest& request = peer.requests[index];
-    request.resend = false;
-    send_request(peer, request);
+  std::vector<int> copies;
+  for (int index : peer.tracker_request) {
+    if (index >= 0 && peer.requests[index].resend) copies.push_back(index);
+  }
+  std::sort(copies.begin(), copies.end());
+  for (int index : copies) {
+    peer.requests[index].resend = false;
+    send_request(peer, peer.requests[index]);
   }
   for (int tracker = 0; tracker < kTrackers && !peer.waiting.empty(); ++tracker) {
     if (peer.tracker_request[tracker] >= 0) continue;
@@ -872,7 +1057,7 @@ void XcFabric::send_request(XcPeer& peer, PeerRequest& request) {
 
 void XcFabric::before_completion(Shootdown& shootdown) {
   const int index = static_cast<int>(&shootdown - world->shootdowns.data());
-  const uint64_t deadline = timeout ? shootdown.doorbell_cycle + timeout : ~uint64_t(0);
+  const uint64_t limit = deadline(index);
   const uint64_t written = shootdown.status_aw_cycle;
 
   for (int remote = 0; remote < kClusters; ++remote) {
@@ -888,7 +1073,7 @@ void XcFabric::before_completion(Shootdown& shootdown) {
       outcome.outcomes = model::REMOTE_ACK;
       outcome.ack_status = sent->status;
     }
-    if (!ack || ack + kRaceMargin >= deadline) outcome.outcomes |= model::REMOTE_TIMEOUT;
+    if (!ack || ack + kRaceMargin >= limit) outcome.outcomes |= model::REMOTE_TIMEOUT;
     world->model->note_remote_outcome(shootdown.model_id, remote, outcome);
 
     // One outcome for every target of the cluster

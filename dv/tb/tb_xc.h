@@ -25,6 +25,7 @@ constexpr int kClusters     = 8;
 constexpr int kClusterHarts = 16;
 constexpr int kLinkBuffer   = 4;
 constexpr int kTrackers     = 2;
+constexpr int kGenerations  = 16;
 
 enum XcType : int { kXcReq = 1, kXcAck = 2, kXcHello = 3, kXcHelloAck = 4 };
 enum XcVc : int { kVcReq = 0, kVcAck = 1 };
@@ -42,13 +43,16 @@ struct XcMessage {
   int      origin = 0;
   uint32_t harts = 0;
   uint32_t status = 0;
+  int      generation = 0;
   std::vector<model::Action> actions;
 
   uint64_t sent = 0;                 // head taken from the sender
   uint64_t ready = 0;                // first cycle the fabric may deliver it
   uint64_t delivered = 0;            // head taken by the receiver
   bool     injected = false;         // a fault of a faulty peer
-  int      shootdown = -1;           // ACK of a peer: the DUT request it answers
+  int      shootdown = -1;           // REQ of the DUT, or a peer's ACK of one: the DUT request
+  uint64_t serial = 0;               // DUT messages, in the order of their heads
+  bool     complete = true;          // DUT message whose tail has been sent
 
   // Raw flits with their own marks and VC, for malformed messages
   bool     raw = false;
@@ -56,13 +60,9 @@ struct XcMessage {
   std::vector<uint64_t> raw_flits;
   std::vector<uint8_t>  raw_marks;   // bit 0 head, bit 1 tail
 
-  // HELLO travels as one copy on each VC
-  int      copy_vc = kVcReq;
-
   int vc() const {
     if (raw) return raw_vc;
-    if (type == kXcHello) return copy_vc;
-    return type == kXcReq ? kVcReq : kVcAck;
+    return type == kXcReq || type == kXcHello ? kVcReq : kVcAck;
   }
   std::vector<uint64_t> flits() const;
   std::string describe() const;
@@ -83,9 +83,13 @@ struct PeerConfig {
   uint64_t ack_delay_min = 4;
   uint64_t ack_delay_max = 40;
 
-  // Extra transit of the peer's HELLO and ACK messages, to let one overtake another
+  // Extra transit of the peer's messages, to let one overtake another or arrive late
   uint64_t hello_latency = 0;
   uint64_t ack_latency = 0;
+  uint64_t hello_ack_latency = 0;
+
+  // Chance that a DUT context is not yet dispatched when the DUT's HELLO is handled
+  double undispatched = 0.5;
 
   // Faulty: chance per ACK of each fault
   double unmatched_rate = 0.0;       // an extra ACK on a tracker with no request
@@ -101,6 +105,7 @@ struct PeerRequest {
   int      origin = 0;
   uint32_t harts = 0;
   std::vector<model::Action> actions;
+  int      life = 0;                 // the peer's resets before it was issued
   uint64_t sent = 0;
   uint64_t acked = 0;
   uint32_t status = 0;
@@ -114,22 +119,33 @@ class XcPeer {
   int cluster = 0;
   PeerConfig cfg;
 
-  // Handshake
-  int  dut_hellos = 0;               // HELLOs of the DUT since its last reset
-  std::array<bool, 2> dut_hello_copies{};   // copies of the DUT's next HELLO, per VC
-  bool dut_hello_answered = false;   // HELLO_ACK sent for the DUT's last HELLO
-  bool own_hello_pending = false;    // own HELLO sent, HELLO_ACK not yet back
-  int  hellos_unanswered = 0;
+  // Own handshake
+  int  generation = 0;
+  bool own_hello_pending = false;    // own HELLO sent, HELLO_ACK of the generation not yet back
   bool hello_queued = false;
+  uint32_t generations_sent = 0;     // bit per generation of an own HELLO
+  int  hellos_sent = 0;
+  int  stale_answers = 0;            // HELLO_ACKs of another generation, ignored
+
+  // The DUT's handshake
+  int  dut_hellos = 0;               // HELLOs of the DUT since its last reset
+  int  answer_owed = -1;             // generation of the HELLO_ACK to send, -1 none
+  int  answered = -1;                // generation of the last HELLO_ACK sent
 
   // DUT requests held, one per tracker
   struct Context {
     bool     busy = false;
+    bool     suppressed = false;     // finishing after the DUT's HELLO, no ACK
     XcMessage req;
     uint64_t ack_at = 0;
     int      shootdown = -1;
   };
   std::array<Context, kTrackers> contexts;
+
+  // REQ intake, held by a REQ whose context is in use
+  bool     blocked = false;
+  uint64_t blocked_serial = 0;
+  int      absorbed = 0;             // flits taken into the receive buffer behind the held REQ
 
   // Own requests
   std::deque<int> waiting;                               // indices into requests
@@ -139,12 +155,13 @@ class XcPeer {
 
   // Statistics
   int reqs_taken = 0;
+  int reqs_waited = 0;               // REQs that waited for a context in use
+  int reqs_applied_twice = 0;        // a copy of a REQ applied again
   int acks_sent = 0;
+  int acks_suppressed = 0;
   int bad_acks = 0;                  // injected ACKs that the DUT must drop and log
   int resets = 0;
-  int acks_ignored = 0;              // DUT ACKs before the own HELLO_ACK
-  int copies_dropped = 0;            // a REQ sent again for the request its context holds
-  int reqs_dropped = 0;              // a REQ onto a context taken after the own reset
+  int acks_ignored = 0;              // DUT ACKs before the own HELLO_ACK, or of a copy
   uint64_t reset_cycle = 0;
 
   int busy_contexts() const;
@@ -173,8 +190,8 @@ class XcFabric {
   uint64_t latency_min = 2;          // transit of a message
   uint64_t latency_max = 10;
   double   rx_gap = 0.0;             // chance of an idle cycle toward the DUT
+  double   ack_first = 0.5;          // chance that an ACK flit goes first toward the DUT
   std::array<uint64_t, 2> credit_hold_until{{0, 0}};   // no DUT transmit credit back before it
-  bool     strict_contexts = false;  // a REQ onto a context in use fails even in the race of a reset
 
   // SD_TIMEOUT as written by the test, for the expected outcomes
   uint64_t timeout = 0x10000;
@@ -184,7 +201,7 @@ class XcFabric {
   void configure(int index, const PeerConfig& cfg);
   bool present(int index) const { return index != cluster; }
 
-  // The peer drops its state and sends HELLO
+  // The peer drops its state, steps its generation and sends HELLO
   void reset_peer(int index);
 
   // A request from a peer to the DUT's harts; returns its index in the peer
@@ -193,7 +210,7 @@ class XcFabric {
   // Flits sent as they are from a peer, behind its earlier messages of that VC
   void inject_raw(int index, int vc, const std::vector<uint64_t>& flits, const std::vector<uint8_t>& marks);
 
-  // Both HELLOs answered with every peer that answers at all
+  // Every HELLO answered with every peer that answers at all
   bool handshake_done() const;
   void wait_handshake(uint64_t limit = 3000);
 
@@ -201,14 +218,28 @@ class XcFabric {
   bool quiet() const;
   void wait_quiet(uint64_t limit = 40000);
 
+  // The DUT's link generation as the specification steps it
+  int dut_generation() const { return dut_generation_; }
+  bool answer_taken(int index) const { return answer_taken_[index]; }
+
+  // The DUT's transmitter inside a message of the VC, and its credits in hand
+  bool dut_inside(int vc) const { return assembly_[vc].open; }
+  int dut_credits(int vc) const { return tx_credits_[vc]; }
+
   // What the DUT sent to one peer for one of its requests
   struct RemoteTrack {
     uint64_t req_sent = 0;
+    int      sends = 0;
     int      tracker = -1;
-    uint64_t ack_delivered = 0;
+    uint64_t ack_delivered = 0;      // first ACK the DUT may take for it
     uint32_t status = 0;
+    uint64_t applied = 0;            // the peer last took it
   };
   const RemoteTrack* track(int shootdown, int index) const;
+
+  // ACKs that the DUT must drop and log since its last reset, and those in a race with a timeout
+  int late_acks = 0;
+  int late_acks_unsure = 0;
 
   // Statistics
   int max_per_destination = 0;       // DUT requests held by one peer at once
@@ -216,19 +247,42 @@ class XcFabric {
   uint64_t last_message_cycles = 0;  // head to tail of the DUT's last message
   int resent_reqs = 0;               // REQs sent again after the destination's HELLO
   int reqs_across_reset = 0;         // REQs taken from the DUT before its reset, delivered after
+  int acks_inside_reqs = 0;          // ACK flits sent by the DUT between the flits of its REQ
+  int acks_into_reqs = 0;
+  int stale_answers_to_dut = 0;      // HELLO_ACKs of another generation than the DUT's            // ACK flits toward the DUT between the flits of a REQ
   int bad_acks() const;
   uint64_t dut_acks = 0;
   uint64_t dut_reqs = 0;
-  std::vector<std::pair<uint64_t, int>> hellos_to_dut;   // delivery cycle, source
+  uint64_t dut_reset_cycle = 0;
+
+  struct HelloSeen {
+    uint64_t cycle = 0;
+    int      src = 0;
+    int      generation = 0;
+  };
+  std::vector<HelloSeen> hellos_to_dut;
+  int hellos_to_dut_from(int index, uint64_t since) const;
 
  private:
+  struct CreditDue {
+    uint64_t due = 0;
+    int      dst = 0;
+    uint64_t serial = 0;
+  };
+
   void sample();
   void drive();
   void reset_port();
   void after_release();
+  void chip_reset();
 
-  void from_dut(XcMessage message);
+  void dut_flit(int vc, uint64_t flit, bool head, bool tail);
+  void from_dut(XcMessage& message);
+  bool credit_free(int vc);
+  void peer_intake(XcPeer& peer);
   void deliver_to_peer(XcPeer& peer, XcMessage& message);
+  void handle_dut_hello(XcPeer& peer, const XcMessage& message);
+  void take_dut_req(XcPeer& peer, XcMessage& message);
   void delivered_to_dut(XcMessage& message);
   void tick_peer(XcPeer& peer);
   void emit(XcPeer& peer, XcMessage message, uint64_t delay = 0);
@@ -236,21 +290,25 @@ class XcFabric {
   void send_request(XcPeer& peer, PeerRequest& request);
   void check_request(XcPeer& peer, const XcMessage& message, int& shootdown);
   void before_completion(Shootdown& shootdown);
+  uint64_t deadline(int shootdown) const;
   uint64_t latency();
 
   std::array<XcPeer, kClusters> peers_;
 
   // Transmit side of the DUT
   std::array<int, 2> tx_credits_{{kLinkBuffer, kLinkBuffer}};
-  std::array<std::deque<uint64_t>, 2> credit_due_;
+  std::array<std::deque<CreditDue>, 2> credit_due_;
   std::array<std::deque<uint64_t>, 2> pulse_cycles_;
   struct Assembly {
     bool open = false;
     uint64_t first_cycle = 0;
+    uint64_t serial = 0;
+    int dst = 0;
     std::vector<uint64_t> flits;
   };
   std::array<Assembly, 2> assembly_;
-  std::array<std::deque<XcMessage>, kClusters> toward_peer_;
+  uint64_t next_serial_ = 1;
+  std::array<std::array<std::deque<XcMessage>, kClusters>, 2> toward_peer_;
 
   // Receive side of the DUT
   std::array<int, 2> rx_credits_{{kLinkBuffer, kLinkBuffer}};
@@ -263,15 +321,16 @@ class XcFabric {
   };
   std::array<Current, 2> current_;
 
+  // Resets and the DUT's handshake
   bool was_in_reset_ = true;
-  uint64_t dut_reset_cycle_ = 0;     // REQs sent before it may still arrive
-  bool powered_up_ = false;
-  std::array<bool, kClusters> answer_delivered_{};
-  std::array<int, kClusters> peer_hellos_{};
-  std::array<std::array<bool, 2>, kClusters> hello_copies_{};   // a peer's HELLO copies at the DUT
+  bool cold_ = true;
+  int  dut_generation_ = 0;
+  std::array<bool, kClusters> answer_taken_{};       // HELLO_ACK of the DUT's generation taken
+  std::array<int, kClusters> hellos_before_answer_{};
   std::array<uint16_t, kClusters> last_req_seq_{};
   std::array<bool, kClusters> any_req_seq_{};
   std::map<std::pair<int, int>, RemoteTrack> tracks_;
+  std::map<int, uint64_t> deadlines_;
 };
 
 }  // namespace tb

@@ -908,17 +908,18 @@ TB_TEST(xc_random) {
   report_figure("xc_random_dut_reqs", double(fabric.dut_reqs), "REQs");
   report_figure("xc_random_dut_acks", double(fabric.dut_acks), "ACKs");
   int ignored = 0;
-  int copies = 0;
-  int dropped = 0;
+  int waited = 0;
+  int twice = 0;
   for (int cluster = 1; cluster < kClusters; ++cluster) {
     ignored += fabric.peer(cluster).acks_ignored;
-    copies += fabric.peer(cluster).copies_dropped;
-    dropped += fabric.peer(cluster).reqs_dropped;
+    waited += fabric.peer(cluster).reqs_waited;
+    twice += fabric.peer(cluster).reqs_applied_twice;
   }
   report_figure("xc_random_acks_ignored_by_peers", double(ignored), "ACKs");
   report_figure("xc_random_empty_cycles_with_credit", double(fabric.flit_gaps), "cycles");
-  report_figure("xc_random_req_copies_dropped", double(copies), "REQs");
-  report_figure("xc_random_reqs_dropped_in_reset_races", double(dropped), "REQs");
+  report_figure("xc_random_reqs_waiting_for_a_context", double(waited), "REQs");
+  report_figure("xc_random_reqs_applied_twice", double(twice), "REQs");
+  report_figure("xc_random_ack_flits_inside_reqs", double(fabric.acks_inside_reqs), "flits");
 }
 
 // =============================================================================
@@ -971,7 +972,7 @@ TB_TEST(xc_cx_req_after_reset) {
   const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x000F}}),
                                  {World::addr_action(scene.pages[0], 1)});
   env.run_until([&] { return peer.busy_contexts() > 0; }, 2000, "the REQ at the reset peer");
-  env.run_until([&] { return !fabric.hellos_to_dut.empty() && fabric.hellos_to_dut.back().first > reset_cycle; }, 2000,
+  env.run_until([&] { return fabric.hellos_to_dut_from(1, reset_cycle) > 0; }, 2000,
                 "the peer's HELLO at the block");
   const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0030}}),
                                   {World::addr_action(scene.pages[1], 1)});
@@ -995,7 +996,6 @@ TB_TEST(xc_cx_ack_overtaken) {
   Bench bench = make_bench(env, {{1, peer_cfg}});
   World& world = bench.world;
   XcFabric& fabric = bench.fabric;
-  fabric.strict_contexts = true;
   fabric.set_timeout(20000);
   Scene scene(world, 4);
   const uint32_t local = world.all_harts_mask();
@@ -1255,54 +1255,6 @@ TB_TEST(xc_cx_ack_before_resend) {
   report_figure("xc_cx_ack_before_resend_resent", double(fabric.resent_reqs), "REQs");
 }
 
-// A REQ taken by a peer just after its reset times out at the block before the peer's HELLO
-// arrives. The next REQ on the tracker that the HELLO freed meets the context still in use,
-// a race that section 9.5 allows to time out; afterwards both trackers must serve the peer
-// again.
-TB_TEST(xc_cx_timeout_reset) {
-  PeerConfig peer_cfg = slow_peer(8000, 8000);
-  peer_cfg.hello_latency = 1500;
-  Bench bench = make_bench(env, {{1, peer_cfg}});
-  World& world = bench.world;
-  XcFabric& fabric = bench.fabric;
-  fabric.set_timeout(1000);
-  Scene scene(world, 4);
-  const uint32_t local = world.all_harts_mask();
-  scene.warm(local);
-  XcPeer& peer = fabric.peer(1);
-  const std::vector<Action> actions{World::addr_action(scene.pages[0], 1)};
-
-  fabric.reset_peer(1);
-  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0001}}), actions);
-  world.wait_complete(first, 3000);
-  expect_cluster_status(world, world.shootdowns[first], 1, 0x0001, model::ST_TIMEOUT);
-  if (peer.busy_contexts() != 1) env.fail("the reset peer does not hold the timed-out request");
-  env.run_until([&] { return peer.ready(); }, 3000, "HELLO_ACK to the reset peer");
-
-  // The race: a REQ onto the context of the timed-out request
-  PeerConfig answering = slow_peer(500, 500);
-  fabric.configure(1, answering);
-  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0002}}), actions);
-  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{1, 0x0004}}), actions);
-  world.wait_complete(second, 3000);
-  world.wait_complete(third, 3000);
-
-  // Once the old request's ACK has come, the peer holds two REQs at a time again
-  env.run_until([&] { return peer.busy_contexts() == 0; }, 10000, "the ACK of the timed-out request");
-  env.run(100);
-  const int fourth = ring_checked(world, 0, targets_of(world, 0, {{1, 0x0010}}), actions);
-  const int fifth = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0020}}), actions);
-  int most = 0;
-  env.run_until([&] {
-    most = std::max(most, peer.busy_contexts());
-    return world.shootdowns[fourth].completed && world.shootdowns[fifth].completed;
-  }, 5000, "two requests to the peer");
-  expect_cluster_status(world, world.shootdowns[fourth], 1, 0x0010, model::ST_DONE);
-  expect_cluster_status(world, world.shootdowns[fifth], 1, 0x0020, model::ST_DONE);
-  if (most != kTrackers) env.fail(format("the peer held at most %d REQs at a time, expected %d", most, kTrackers));
-  drain_log(world);
-}
-
 // =============================================================================
 // A peer and the block reset together
 // =============================================================================
@@ -1390,3 +1342,501 @@ TB_TEST(xc_cx_reset_no_timer) {
   const std::vector<uint64_t> entries = drain_log(world, true);
   if (count_kind(entries, kLogTimeout) != 0) env.fail("a request timed out with the timer off");
 }
+
+// =============================================================================
+// Late-ACK counter against the link model
+// =============================================================================
+
+namespace {
+
+constexpr int kLateCounter = 7;
+
+// ACK_DROPPED from a quiet point on, checked against the ACKs that the model expects dropped
+class LateAcks {
+ public:
+  LateAcks(World& world, XcFabric& fabric) : world_(world), fabric_(fabric) { start(); }
+
+  void start() {
+    fabric_.wait_quiet(20000);
+    world_.env.run(16);
+    world_.select_counter(kLateCounter, cnt_select(kEvAckDropped, 0));
+    world_.env.run(16);
+    base_ = world_.read_counter(kLateCounter);
+    late_ = fabric_.late_acks;
+    unsure_ = fabric_.late_acks_unsure;
+  }
+
+  // Counted after the link has drained; returns the count
+  int check(const char* when) {
+    fabric_.wait_quiet(40000);
+    world_.env.run(16);
+    const int seen = static_cast<int>(world_.read_counter(kLateCounter) - base_);
+    const int least = fabric_.late_acks - late_;
+    const int most = least + fabric_.late_acks_unsure - unsure_;
+    if (seen < least || seen > most) {
+      world_.env.fail(format("%s: ACK_DROPPED counted %d, expected %d to %d", when, seen, least, most));
+    }
+    return seen;
+  }
+
+ private:
+  World& world_;
+  XcFabric& fabric_;
+  uint64_t base_ = 0;
+  int late_ = 0;
+  int unsure_ = 0;
+};
+
+std::vector<Action> actions_of(const Scene& scene, int first, int count) {
+  std::vector<Action> actions;
+  for (int action = 0; action < count; ++action) {
+    actions.push_back(World::addr_action(scene.pages[(first + action) % scene.pages.size()], 1));
+  }
+  return actions;
+}
+
+void reset_block(World& world, int cycles) {
+  world.env.assert_reset(true);
+  world.note_reset();
+  world.env.run(cycles);
+  world.env.assert_reset(false);
+  world.env.run(kResetRelease);
+}
+
+}  // namespace
+
+// =============================================================================
+// Reset cases of the revised rules
+// =============================================================================
+
+// A REQ taken by a peer after its reset and before the block has handled its HELLO is sent
+// again; the copy waits for the context that the first one holds, is applied a second time,
+// and its ACK is dropped and logged. Even seeds carry eight actions, so that the waiting copy
+// also holds the block inside its message.
+TB_TEST(xc_cx_req_taken_twice) {
+  PeerConfig peer_cfg = slow_peer(600, 600);
+  peer_cfg.hello_latency = 200;
+  Bench bench = make_bench(env, {{1, peer_cfg}, {2, PeerConfig()}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(20000);
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+  LateAcks late(world, fabric);
+  const int count = env.options.seed % 2 == 0 ? 8 : 1;
+
+  fabric.reset_peer(1);
+  scene.remap(0);
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x000F}}), actions_of(scene, 0, count));
+  env.run_until([&] { return peer.busy_contexts() > 0; }, 2000, "the REQ at the reset peer");
+  if (fabric.hellos_to_dut_from(1, peer.reset_cycle) != 0) env.fail("the peer's HELLO came before the REQ");
+
+  // A request to another peer behind the copy, and one from that peer to the block
+  const int other = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{2, 0x0003}}), actions_of(scene, 2, 1));
+  fabric.issue(2, local, actions_of(scene, 3, 1), 0);
+  world.wait_complete(first, 10000);
+  world.wait_complete(other, 10000);
+  expect_cluster_status(world, world.shootdowns[first], 1, 0x000F, model::ST_DONE);
+  expect_cluster_status(world, world.shootdowns[other], 2, 0x0003, model::ST_DONE);
+  fabric.wait_quiet(10000);
+  if (fabric.resent_reqs != 1 || peer.reqs_waited != 1 || peer.reqs_applied_twice != 1) {
+    env.fail(format("%d REQs sent again, %d waited, %d applied twice; expected one each", fabric.resent_reqs,
+                    peer.reqs_waited, peer.reqs_applied_twice));
+  }
+  if (late.check("after the copy") != 1) env.fail("the copy's ACK was not the one late ACK");
+
+  // Both trackers serve the peer again
+  const int third = ring_checked(world, 0, targets_of(world, 0, {{1, 0x0010}}), actions_of(scene, 4, 1));
+  const int fourth = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0020}}), actions_of(scene, 5, 1));
+  world.wait_complete(third, 3000);
+  world.wait_complete(fourth, 3000);
+  expect_cluster_status(world, world.shootdowns[fourth], 1, 0x0020, model::ST_DONE);
+  late.check("at the end");
+}
+
+// The REQ of a request that timed out at the block reaches a peer after its reset and holds
+// the context that the peer's HELLO freed at the block. The next REQ on that tracker waits for
+// the context and completes done once the old request's ACK has gone.
+TB_TEST(xc_cx_timeout_reset) {
+  PeerConfig peer_cfg = slow_peer(3000, 3000);
+  peer_cfg.hello_latency = 1500;
+  Bench bench = make_bench(env, {{1, peer_cfg}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(1000);
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+  const std::vector<Action> actions{World::addr_action(scene.pages[0], 1)};
+
+  fabric.reset_peer(1);
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0001}}), actions);
+  world.wait_complete(first, 3000);
+  expect_cluster_status(world, world.shootdowns[first], 1, 0x0001, model::ST_TIMEOUT);
+  if (peer.busy_contexts() != 1) env.fail("the reset peer does not hold the timed-out request");
+  std::vector<uint64_t> entries = drain_log(world);
+  expect_timeout_entry(world, entries, world.shootdowns[first], 1u << 1);
+  env.run_until([&] { return peer.ready(); }, 3000, "HELLO_ACK to the reset peer");
+
+  // Both trackers taken: one REQ lands on the context of the timed-out request and waits
+  fabric.set_timeout(20000);
+  PeerConfig answering = slow_peer(300, 300);
+  fabric.configure(1, answering);
+  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0002}}), actions);
+  const int third = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{1, 0x0004}}), actions);
+  world.wait_complete(second, 6000);
+  world.wait_complete(third, 6000);
+  expect_cluster_status(world, world.shootdowns[second], 1, 0x0002, model::ST_DONE);
+  expect_cluster_status(world, world.shootdowns[third], 1, 0x0004, model::ST_DONE);
+  if (peer.reqs_waited != 1) env.fail(format("%d REQs waited for a context, expected 1", peer.reqs_waited));
+  fabric.wait_quiet(10000);
+  env.run(50);
+  entries = drain_log(world);
+  if (count_kind(entries, kLogBadAck) != 1 || entries.size() != 1) {
+    env.fail(format("error log holds %zu entries, %d of them late ACKs, expected the timed-out request's ACK only",
+                    entries.size(), count_kind(entries, kLogBadAck)));
+  }
+  expect_bad_ack_entry(world, entries[0], 1u << 1, (1u << 1) | (1u << 2) | (1u << 3));
+
+  // Two at a time again
+  const int fourth = ring_checked(world, 0, targets_of(world, 0, {{1, 0x0010}}), actions);
+  const int fifth = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0020}}), actions);
+  int most = 0;
+  env.run_until([&] {
+    most = std::max(most, peer.busy_contexts());
+    return world.shootdowns[fourth].completed && world.shootdowns[fifth].completed;
+  }, 5000, "two requests to the peer");
+  expect_cluster_status(world, world.shootdowns[fourth], 1, 0x0010, model::ST_DONE);
+  expect_cluster_status(world, world.shootdowns[fifth], 1, 0x0020, model::ST_DONE);
+  if (most != kTrackers) env.fail(format("the peer held at most %d REQs at a time, expected %d", most, kTrackers));
+}
+
+// A peer resets again before the block has handled its HELLO: twice in the first round and
+// three times in the second, holding REQs of the block and with its own requests in flight.
+// Every request completes done, from an ACK of the peer's last life.
+TB_TEST(xc_cx_peer_reset_again) {
+  PeerConfig peer_cfg = slow_peer(150, 400);
+  peer_cfg.hello_latency = 250;
+  Bench bench = make_bench(env, {{1, peer_cfg}, {3, PeerConfig()}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(0);
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+  LateAcks late(world, fabric);
+
+  for (int round = 0; round < 2; ++round) {
+    std::vector<int> indices;
+    for (int request = 0; request < 3; ++request) {
+      scene.remap(request);
+      indices.push_back(ring_checked(world, request % kNumHarts,
+                                     targets_of(world, local, {{1, 0x0F0F}, {3, 0x0001}}),
+                                     actions_of(scene, request, request == 1 ? 8 : 1)));
+    }
+    fabric.issue(1, local, actions_of(scene, 4, 1), 1);
+    fabric.issue(1, local, actions_of(scene, 5, 2), 2);
+    env.run_until([&] { return peer.busy_contexts() == kTrackers; }, 3000, "two REQs held by the peer");
+    const int resets = round == 0 ? 2 : 3;
+    fabric.reset_peer(1);
+    const uint64_t first_reset = peer.reset_cycle;
+    for (int reset = 1; reset < resets; ++reset) {
+      env.run(env.random(20, 100));
+      if (fabric.hellos_to_dut_from(1, first_reset) != 0) env.fail("the block took a HELLO before the next reset");
+      fabric.reset_peer(1);
+    }
+    world.wait_all_complete(20000);
+    for (int index : indices) {
+      expect_cluster_status(world, world.shootdowns[index], 1, 0x0F0F, model::ST_DONE);
+      expect_cluster_status(world, world.shootdowns[index], 3, 0x0001, model::ST_DONE);
+    }
+    env.run_until([&] { return peer.ready(); }, 5000, "HELLO_ACK of the peer's last generation");
+    fabric.issue(1, local, actions_of(scene, 6, 1), 3);
+    fabric.wait_quiet(20000);
+    late.check(round == 0 ? "after two resets" : "after three resets");
+  }
+  report_figure("xc_cx_peer_reset_again_resent", double(fabric.resent_reqs), "REQs");
+  report_figure("xc_cx_peer_reset_again_applied_twice", double(peer.reqs_applied_twice), "REQs");
+  report_figure("xc_cx_peer_reset_again_stale_hello_acks", double(peer.stale_answers), "HELLO_ACKs");
+  if (fabric.resent_reqs == 0) env.fail("no REQ was sent again");
+}
+
+// =============================================================================
+// Review cases of the revised rules
+// =============================================================================
+
+// The block resets three times. The peer answers slowly, and the peer itself resets with the
+// block the first time, so that the block says HELLO twice in one life and a HELLO_ACK of
+// an earlier life is in flight across each later reset. No REQ may leave before the HELLO_ACK
+// of the current generation, and no ACK of an earlier life may complete a request.
+TB_TEST(xc_review_stale_hello_ack) {
+  PeerConfig peer_cfg = slow_peer(100, 300);
+  peer_cfg.hello_ack_latency = 400;
+  Bench bench = make_bench(env, {{1, peer_cfg}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+
+  // First life: a request held by the peer
+  ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}}), actions_of(scene, 0, 1));
+  env.run_until([&] { return peer.busy_contexts() > 0; }, 2000, "the REQ at the peer");
+
+  // The block and the peer reset together. The peer's first HELLO is dropped and it resets
+  // once more, so that its next HELLO reaches the block while the block waits for its answer.
+  env.assert_reset(true);
+  world.note_reset();
+  env.run(3);
+  fabric.reset_peer(1);
+  env.run(3);
+  env.assert_reset(false);
+  env.run(kResetRelease);
+  env.run(40);
+  fabric.reset_peer(1);
+  ring_checked(world, 1 % kNumHarts, targets_of(world, local, {{1, 0x0030}}), actions_of(scene, 1, 1));
+  env.run_until([&] { return fabric.answer_taken(1); }, 3000, "HELLO_ACK of the second life");
+  env.run_until([&] { return peer.busy_contexts() > 0; }, 2000, "the second life's REQ at the peer");
+  if (peer.dut_hellos < 2) {
+    env.fail(format("the block said HELLO %d times in its second life, expected 2", peer.dut_hellos));
+  }
+
+  // Second reset right after the REQ left; the third before the HELLO_ACK of the third life
+  reset_block(world, 4);
+  ring_checked(world, 0, targets_of(world, local, {{1, 0x0300}}), actions_of(scene, 2, 1));
+  env.run(60);
+  if (fabric.answer_taken(1)) env.fail("the HELLO_ACK of the third life came too early for the case");
+  reset_block(world, 4);
+  const int last = ring_checked(world, 2 % kNumHarts, targets_of(world, local, {{1, 0x3000}}), actions_of(scene, 3, 1));
+  world.wait_complete(last, 6000);
+  expect_cluster_status(world, world.shootdowns[last], 1, 0x3000, model::ST_DONE);
+  const XcFabric::RemoteTrack* track = fabric.track(last, 1);
+  if (!track || track->ack_delivered == 0) env.fail("the last request completed without its own ACK");
+
+  // HELLO_ACKs of earlier lives reached the block and were ignored
+  fabric.wait_quiet(10000);
+  report_figure("xc_review_stale_hello_acks_at_peer", double(peer.stale_answers), "HELLO_ACKs");
+  report_figure("xc_review_stale_hello_acks_at_block", double(fabric.stale_answers_to_dut), "HELLO_ACKs");
+  if (fabric.stale_answers_to_dut == 0) env.fail("no HELLO_ACK of an earlier life reached the block");
+}
+
+// A peer resets and loses both of the block's REQs. The block handles its HELLO and queues the
+// copies, but the link has no REQ credit: the block is inside a long REQ to another peer. Both
+// requests time out before the copies can leave, which frees their trackers at once, and both
+// trackers then serve the peer.
+TB_TEST(xc_review_resend_timeout) {
+  Bench bench = make_bench(env, {{1, slow_peer(5000, 5000)}, {2, PeerConfig()}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(1500);
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+
+  const int first = ring_checked(world, 0, targets_of(world, local, {{1, 0x0001}}), actions_of(scene, 0, 1));
+  const int second = ring_checked(world, 1 % kNumHarts, targets_of(world, local, {{1, 0x0002}}), actions_of(scene, 1, 1));
+  env.run_until([&] { return peer.busy_contexts() == kTrackers; }, 2000, "both REQs at the peer");
+
+  // The block uses up its REQ credits inside an 8-action REQ; then the peer resets
+  fabric.credit_hold_until[kVcReq] = ~uint64_t(0);
+  const int blocker = ring_checked(world, 2 % kNumHarts, targets_of(world, 0, {{2, 0x0001}}), actions_of(scene, 0, 8));
+  env.run_until([&] { return fabric.dut_inside(kVcReq) && fabric.dut_credits(kVcReq) == 0; }, 1000,
+                "the block inside a REQ without credits");
+  fabric.reset_peer(1);
+  world.wait_complete(first, 4000);
+  world.wait_complete(second, 4000);
+  expect_cluster_status(world, world.shootdowns[first], 1, 0x0001, model::ST_TIMEOUT);
+  expect_cluster_status(world, world.shootdowns[second], 1, 0x0002, model::ST_TIMEOUT);
+  if (fabric.hellos_to_dut_from(1, peer.reset_cycle) == 0) env.fail("the peer's HELLO never reached the block");
+  env.run(20);
+  fabric.credit_hold_until[kVcReq] = 0;
+  world.wait_complete(blocker, 4000);
+  env.run_until([&] { return peer.ready(); }, 3000, "HELLO_ACK to the reset peer");
+  if (fabric.resent_reqs != 0) env.fail(format("%d copies of timed-out requests were sent", fabric.resent_reqs));
+
+  // Both trackers free
+  fabric.configure(1, slow_peer(200, 200));
+  const int third = ring_checked(world, 0, targets_of(world, 0, {{1, 0x0010}}), actions_of(scene, 2, 1));
+  const int fourth = ring_checked(world, 1 % kNumHarts, targets_of(world, 0, {{1, 0x0020}}), actions_of(scene, 3, 1));
+  int most = 0;
+  env.run_until([&] {
+    most = std::max(most, peer.busy_contexts());
+    return world.shootdowns[third].completed && world.shootdowns[fourth].completed;
+  }, 1000, "two requests to the peer on both trackers");
+  expect_cluster_status(world, world.shootdowns[third], 1, 0x0010, model::ST_DONE);
+  expect_cluster_status(world, world.shootdowns[fourth], 1, 0x0020, model::ST_DONE);
+  if (most != kTrackers) env.fail(format("the peer held at most %d REQs at a time, expected %d", most, kTrackers));
+  drain_log(world);
+}
+
+// The block and a peer reset together with 8-action REQs in flight both ways. Then the peer
+// resets alone holding an 8-action REQ that it took after its reset, so that the copy waits at
+// its REQ channel and the block, stuck inside the copy without REQ credits, must still send the
+// ACKs of the 8-action requests that the other peers keep sending it.
+TB_TEST(xc_review_credit_cycle) {
+  PeerConfig peer_cfg = slow_peer(50, 200);
+  Bench bench = make_bench(env, {{1, peer_cfg}, {2, PeerConfig()}, {3, PeerConfig()}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.set_timeout(0);
+  fabric.rx_gap = 0.2;
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+
+  // Together, with traffic in flight
+  for (int request = 0; request < 2; ++request) {
+    ring_checked(world, request % kNumHarts, targets_of(world, local, {{1, 0x00FF}}), actions_of(scene, request, 8));
+    fabric.issue(1, local, actions_of(scene, request + 2, 8), 1);
+  }
+  env.run(env.random(30, 80));
+  fabric.credit_hold_until[kVcReq] = env.cycle() + 200;
+  env.assert_reset(true);
+  world.note_reset();
+  env.run(2);
+  fabric.reset_peer(1);
+  env.run(4);
+  env.assert_reset(false);
+  env.run(kResetRelease);
+  fabric.wait_handshake(5000);
+  fabric.wait_quiet(20000);
+
+  // The peer alone: a REQ taken after its reset, and its copy held at the peer
+  PeerConfig holding = slow_peer(2500, 2500);
+  holding.hello_latency = 150;
+  fabric.configure(1, holding);
+  LateAcks late(world, fabric);
+  fabric.reset_peer(1);
+  const int held = ring_checked(world, 0, targets_of(world, 0, {{1, 0x0101}}), actions_of(scene, 0, 8));
+  env.run_until([&] { return peer.blocked; }, 3000, "the copy waiting at the peer");
+  const uint64_t blocked_at = env.cycle();
+  const int inside_before = fabric.acks_inside_reqs;
+
+  // Requests of the other peers, each acknowledged while the block is still inside the copy
+  std::vector<std::pair<int, int>> remote;
+  for (int request = 0; request < 6; ++request) {
+    const int cluster = 2 + request % 2;
+    remote.push_back({cluster, fabric.issue(cluster, local, actions_of(scene, request, 8), request)});
+  }
+  env.run_until([&] {
+    for (const auto& entry : remote) {
+      if (!fabric.peer(entry.first).requests[entry.second].acked) return false;
+    }
+    return true;
+  }, 2000, "the ACKs of the other peers' requests while the block waits for REQ credits");
+  if (!peer.blocked) env.fail("the copy stopped waiting before the other peers' ACKs were sent");
+  report_figure("xc_review_credit_cycle_ack_flits_inside_reqs", double(fabric.acks_inside_reqs - inside_before),
+                "flits");
+  if (fabric.acks_inside_reqs == inside_before) env.fail("no ACK flit went between the flits of the block's REQ");
+  world.wait_complete(held, 8000);
+  expect_cluster_status(world, world.shootdowns[held], 1, 0x0101, model::ST_DONE);
+  report_figure("xc_review_credit_cycle_copy_wait", double(env.cycle() - blocked_at), "cycles");
+  late.check("after the copy");
+}
+
+// =============================================================================
+// Accesses in the first cycle after a reset in mid-traffic
+// =============================================================================
+
+namespace {
+
+// A reset of the given kind under traffic in both directions, then a translation and an APB
+// read presented so that each is accepted in the first cycle after the reset ends
+void reset_then_access(Env& env, bool cold) {
+  Bench bench = make_bench(env, {{1, slow_peer(50, 400)}, {2, PeerConfig()}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+
+  // Two cluster resets first, so that the cold reset has a generation to clear
+  for (int round = 0; round < 2; ++round) {
+    reset_block(world, 4);
+    fabric.wait_handshake();
+  }
+
+  for (int round = 0; round < 2; ++round) {
+    start_traffic(world, scene, local, 0.5);
+    for (int request = 0; request < 4; ++request) {
+      ring_checked(world, request % kNumHarts, targets_of(world, local, {{1, 0x0011}, {2, 0x0F00}}),
+                   actions_of(scene, request, request == 0 ? 8 : 1));
+      fabric.issue(1 + request % 2, random_harts(env, local), actions_of(scene, request + 4, 1), 2);
+    }
+    env.run(env.random(40, 300));
+
+    const int generation = fabric.dut_generation();
+    if (cold) {
+      env.assert_cold_reset(true);
+    } else {
+      env.assert_reset(true);
+    }
+    world.note_reset();
+    env.run(env.random(1, 6));
+    stop_traffic(world);
+    if (cold) {
+      env.assert_cold_reset(false);
+    } else {
+      env.assert_reset(false);
+    }
+
+    // Both presented during the release
+    XlateReq req;
+    req.va = scene.pages[round] + 0x28;
+    req.access = kLoad;
+    CorePort& core = env.core(kNumHarts - 1, kDtlb);
+    const uint64_t answered = core.answered;
+    core.rate = 1.0;
+    core.push(req);
+    const uint64_t first = env.cycle() + kResetRelease;
+    uint64_t apb_setup = 0;
+    uint32_t id = 0;
+    env.run(kResetRelease - 1);
+    env.apb().post(false, kRegId, 0, [&](const ApbResult& result) {
+      if (result.error) env.fail("ID read after reset refused");
+      apb_setup = result.cycle - 1 - result.wait_states;
+      id = result.data;
+    });
+    env.run_until([&] { return core.answered > answered && core.inflight() == 0; }, 5000,
+                  "first translation after reset");
+    if (core.last_record.accept_cycle != first || core.last_record.req.va != req.va) {
+      env.fail(format("first translation after reset accepted at %llu, expected %llu",
+                      (unsigned long long)core.last_record.accept_cycle, (unsigned long long)first));
+    }
+    env.apb().flush();
+    if (apb_setup != first || id != kIdValue) {
+      env.fail(format("APB read after reset set up at %llu (expected %llu), read 0x%08x", (unsigned long long)apb_setup,
+                      (unsigned long long)first, id));
+    }
+
+    // The generation restarts after the cold reset and steps after the cluster reset
+    const int expected = cold ? 1 : (generation + 1) % kGenerations;
+    if (fabric.dut_generation() != expected) {
+      env.fail(format("link generation %d after the reset, expected %d", fabric.dut_generation(), expected));
+    }
+    fabric.wait_handshake();
+    LateAcks late(world, fabric);
+    const int later = ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}, {2, 0x0100}}),
+                                   actions_of(scene, 5, 1));
+    fabric.issue(1, local, actions_of(scene, 6, 1), 0);
+    world.wait_complete(later, 5000);
+    expect_cluster_status(world, world.shootdowns[later], 1, 0x0003, model::ST_DONE);
+    expect_cluster_status(world, world.shootdowns[later], 2, 0x0100, model::ST_DONE);
+    late.check("after the reset");
+    world.drain();
+    drain_log(world, true);
+  }
+}
+
+}  // namespace
+
+TB_TEST(xc_cold_reset_access) { reset_then_access(env, true); }
+
+TB_TEST(xc_cluster_reset_access) { reset_then_access(env, false); }
