@@ -861,6 +861,13 @@ void XcFabric::deliver_to_peer(XcPeer& peer, XcMessage& message) {
         break;
       }
 
+      auto extra = std::find(peer.extra_acks.begin(), peer.extra_acks.end(),
+                             std::make_pair(message.tracker, message.seq));
+      if (extra != peer.extra_acks.end()) {
+        peer.extra_acks.erase(extra);
+        break;
+      }
+
       // A request of this life sent again after the DUT's HELLO may be acknowledged twice
       bool copy = false;
       for (const PeerRequest& request : peer.requests) {

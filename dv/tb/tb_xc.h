@@ -147,6 +147,9 @@ class XcPeer {
   uint64_t blocked_serial = 0;
   int      absorbed = 0;             // flits taken into the receive buffer behind the held REQ
 
+  // ACKs of REQs injected by the test, as tracker and sequence number
+  std::vector<std::pair<int, uint16_t>> extra_acks;
+
   // Own requests
   std::deque<int> waiting;                               // indices into requests
   std::array<int, kTrackers> tracker_request{{-1, -1}};

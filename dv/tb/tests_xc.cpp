@@ -1114,12 +1114,16 @@ TB_TEST(xc_rx_malformed) {
     fabric.wait_quiet(3000);
   }
 
-  // A second REQ on a tracker whose context is in use, right behind the first
+  // A second REQ on a tracker whose context is in use, right behind the first, is not malformed:
+  // it waits for the context and is answered after the first
   fabric.issue(3, local, {World::addr_action(scene.pages[0], 1)}, 2);
   env.run_until([&] { return peer.tracker_request[0] >= 0; }, 1000, "the peer's REQ");
   const PeerRequest& held = peer.requests[peer.tracker_request[0]];
-  fabric.inject_raw(3, kVcReq, req_flits(3, own, 1, static_cast<uint16_t>(held.seq + 0x1000), 0), framed(3));
+  const uint16_t behind = static_cast<uint16_t>(held.seq + 0x1000);
+  peer.extra_acks.push_back({0, behind});
+  fabric.inject_raw(3, kVcReq, req_flits(3, own, 1, behind, 0), framed(3));
   fabric.wait_quiet(3000);
+  if (!peer.extra_acks.empty()) env.fail("the REQ behind a context in use was never answered");
   world.drain();
   scene.warm(local);
 
