@@ -346,7 +346,12 @@ void XcFabric::reset_port() {
     pulse_cycles_[vc].clear();
     assembly_[vc] = Assembly();
     current_[vc] = Current();
-    for (auto& queue : toward_dut_[vc]) queue.clear();
+
+    // Flits reaching the port during the reset are dropped; those still in transit arrive after it
+    const uint64_t now = env.cycle();
+    for (auto& queue : toward_dut_[vc]) {
+      while (!queue.empty() && queue.front().ready <= now) queue.pop_front();
+    }
 
     // A message cut by the reset is dropped by its receiver; whole ones are delivered
     for (auto& queue : toward_peer_[vc]) {
@@ -738,6 +743,7 @@ void XcFabric::delivered_to_dut(XcMessage& message) {
         break;
       }
       RemoteTrack& track = tracks_[{message.shootdown, source}];
+      if (track.ack_seen == 0) track.ack_seen = message.delivered;
       const Shootdown& request = world->shootdowns[message.shootdown];
       if (track.ack_delivered != 0 || (request.status_written && request.status_aw_cycle < message.delivered)) {
         ++late_acks;

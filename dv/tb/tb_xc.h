@@ -234,6 +234,7 @@ class XcFabric {
     uint64_t req_sent = 0;
     int      sends = 0;
     int      tracker = -1;
+    uint64_t ack_seen = 0;           // first ACK of the peer for it at the DUT, taken or not
     uint64_t ack_delivered = 0;      // first ACK the DUT may take for it
     uint32_t status = 0;
     uint64_t applied = 0;            // the peer last took it

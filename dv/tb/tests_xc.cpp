@@ -217,6 +217,64 @@ uint32_t random_harts(Env& env, uint32_t allowed) {
   return harts;
 }
 
+// =============================================================================
+// Late-ACK counter against the link model
+// =============================================================================
+
+constexpr int kLateCounter = 7;
+
+// ACK_DROPPED from a quiet point on, checked against the ACKs that the model expects dropped
+class LateAcks {
+ public:
+  LateAcks(World& world, XcFabric& fabric) : world_(world), fabric_(fabric) { start(); }
+
+  void start() {
+    fabric_.wait_quiet(20000);
+    world_.env.run(16);
+    world_.select_counter(kLateCounter, cnt_select(kEvAckDropped, 0));
+    world_.env.run(16);
+    base_ = world_.read_counter(kLateCounter);
+    late_ = fabric_.late_acks;
+    unsure_ = fabric_.late_acks_unsure;
+  }
+
+  // Counted after the link has drained; returns the count
+  int check(const char* when) {
+    fabric_.wait_quiet(40000);
+    world_.env.run(16);
+    const int seen = static_cast<int>(world_.read_counter(kLateCounter) - base_);
+    const int least = fabric_.late_acks - late_;
+    const int most = least + fabric_.late_acks_unsure - unsure_;
+    if (seen < least || seen > most) {
+      world_.env.fail(format("%s: ACK_DROPPED counted %d, expected %d to %d", when, seen, least, most));
+    }
+    return seen;
+  }
+
+ private:
+  World& world_;
+  XcFabric& fabric_;
+  uint64_t base_ = 0;
+  int late_ = 0;
+  int unsure_ = 0;
+};
+
+std::vector<Action> actions_of(const Scene& scene, int first, int count) {
+  std::vector<Action> actions;
+  for (int action = 0; action < count; ++action) {
+    actions.push_back(World::addr_action(scene.pages[(first + action) % scene.pages.size()], 1));
+  }
+  return actions;
+}
+
+void reset_block(World& world, int cycles) {
+  world.env.assert_reset(true);
+  world.note_reset();
+  world.env.run(cycles);
+  world.env.assert_reset(false);
+  world.env.run(kResetRelease);
+}
+
 }  // namespace
 
 // =============================================================================
@@ -446,7 +504,7 @@ TB_TEST(xc_late_ack) {
   fabric.configure(2, changed);
   const int next = ring_checked(world, 1 % kNumHarts, targets_of(world, local, {{2, 0x000F}}), actions);
   const XcFabric::RemoteTrack* first = nullptr;
-  env.run_until([&] { return (first = fabric.track(late, 2)) && first->ack_delivered != 0; }, 5000, "the late ACK");
+  env.run_until([&] { return (first = fabric.track(late, 2)) && first->ack_seen != 0; }, 5000, "the late ACK");
   if (world.shootdowns[next].completed) {
     env.fail("the request after the timed-out one completed before the late ACK came");
   }
@@ -858,6 +916,7 @@ TB_TEST(xc_random) {
   Scene scene(world, 16);
   const uint32_t local = world.all_harts_mask();
   scene.warm(local);
+  LateAcks late(world, fabric);
   start_traffic(world, scene, local, 0.3);
 
   for (int step = 0; step < 40; ++step) {
@@ -889,6 +948,7 @@ TB_TEST(xc_random) {
       env.assert_reset(false);
       env.run(kResetRelease);
       fabric.set_timeout(4000);
+      late.start();
     }
     if (step % 8 == 7) {
       for (uint64_t entry : drain_log(world, true)) {
@@ -904,6 +964,7 @@ TB_TEST(xc_random) {
   stop_traffic(world);
   world.drain();
   scene.warm(local);
+  report_figure("xc_random_acks_dropped", double(late.check("at the end")), "ACKs");
   report_figure("xc_random_requests", double(world.shootdowns.size()), "requests");
   report_figure("xc_random_dut_reqs", double(fabric.dut_reqs), "REQs");
   report_figure("xc_random_dut_acks", double(fabric.dut_acks), "ACKs");
@@ -920,6 +981,7 @@ TB_TEST(xc_random) {
   report_figure("xc_random_reqs_waiting_for_a_context", double(waited), "REQs");
   report_figure("xc_random_reqs_applied_twice", double(twice), "REQs");
   report_figure("xc_random_ack_flits_inside_reqs", double(fabric.acks_inside_reqs), "flits");
+  report_figure("xc_random_ack_flits_into_reqs", double(fabric.acks_into_reqs), "flits");
 }
 
 // =============================================================================
@@ -1122,8 +1184,8 @@ TB_TEST(xc_rx_malformed) {
   const uint16_t behind = static_cast<uint16_t>(held.seq + 0x1000);
   peer.extra_acks.push_back({0, behind});
   fabric.inject_raw(3, kVcReq, req_flits(3, own, 1, behind, 0), framed(3));
+  env.run_until([&] { return peer.extra_acks.empty(); }, 3000, "the ACK of the REQ behind a context in use");
   fabric.wait_quiet(3000);
-  if (!peer.extra_acks.empty()) env.fail("the REQ behind a context in use was never answered");
   world.drain();
   scene.warm(local);
 
@@ -1320,6 +1382,7 @@ TB_TEST(xc_cx_reset_no_timer) {
   Scene scene(world, 8);
   const uint32_t local = world.all_harts_mask();
   scene.warm(local);
+  LateAcks late(world, fabric);
   start_traffic(world, scene, local, 0.3);
   XcPeer& peer = fabric.peer(2);
 
@@ -1343,71 +1406,11 @@ TB_TEST(xc_cx_reset_no_timer) {
   fabric.wait_quiet(20000);
   stop_traffic(world);
   world.drain();
+  late.check("at the end");
   const std::vector<uint64_t> entries = drain_log(world, true);
   if (count_kind(entries, kLogTimeout) != 0) env.fail("a request timed out with the timer off");
 }
 
-// =============================================================================
-// Late-ACK counter against the link model
-// =============================================================================
-
-namespace {
-
-constexpr int kLateCounter = 7;
-
-// ACK_DROPPED from a quiet point on, checked against the ACKs that the model expects dropped
-class LateAcks {
- public:
-  LateAcks(World& world, XcFabric& fabric) : world_(world), fabric_(fabric) { start(); }
-
-  void start() {
-    fabric_.wait_quiet(20000);
-    world_.env.run(16);
-    world_.select_counter(kLateCounter, cnt_select(kEvAckDropped, 0));
-    world_.env.run(16);
-    base_ = world_.read_counter(kLateCounter);
-    late_ = fabric_.late_acks;
-    unsure_ = fabric_.late_acks_unsure;
-  }
-
-  // Counted after the link has drained; returns the count
-  int check(const char* when) {
-    fabric_.wait_quiet(40000);
-    world_.env.run(16);
-    const int seen = static_cast<int>(world_.read_counter(kLateCounter) - base_);
-    const int least = fabric_.late_acks - late_;
-    const int most = least + fabric_.late_acks_unsure - unsure_;
-    if (seen < least || seen > most) {
-      world_.env.fail(format("%s: ACK_DROPPED counted %d, expected %d to %d", when, seen, least, most));
-    }
-    return seen;
-  }
-
- private:
-  World& world_;
-  XcFabric& fabric_;
-  uint64_t base_ = 0;
-  int late_ = 0;
-  int unsure_ = 0;
-};
-
-std::vector<Action> actions_of(const Scene& scene, int first, int count) {
-  std::vector<Action> actions;
-  for (int action = 0; action < count; ++action) {
-    actions.push_back(World::addr_action(scene.pages[(first + action) % scene.pages.size()], 1));
-  }
-  return actions;
-}
-
-void reset_block(World& world, int cycles) {
-  world.env.assert_reset(true);
-  world.note_reset();
-  world.env.run(cycles);
-  world.env.assert_reset(false);
-  world.env.run(kResetRelease);
-}
-
-}  // namespace
 
 // =============================================================================
 // Reset cases of the revised rules
@@ -1577,9 +1580,10 @@ TB_TEST(xc_cx_peer_reset_again) {
 // block the first time, so that the block says HELLO twice in one life and a HELLO_ACK of
 // an earlier life is in flight across each later reset. No REQ may leave before the HELLO_ACK
 // of the current generation, and no ACK of an earlier life may complete a request.
-TB_TEST(xc_review_stale_hello_ack) {
+TB_TEST(xc_stale_hello_ack) {
   PeerConfig peer_cfg = slow_peer(100, 300);
   peer_cfg.hello_ack_latency = 400;
+  peer_cfg.undispatched = 1.0;
   Bench bench = make_bench(env, {{1, peer_cfg}});
   World& world = bench.world;
   XcFabric& fabric = bench.fabric;
@@ -1624,8 +1628,8 @@ TB_TEST(xc_review_stale_hello_ack) {
 
   // HELLO_ACKs of earlier lives reached the block and were ignored
   fabric.wait_quiet(10000);
-  report_figure("xc_review_stale_hello_acks_at_peer", double(peer.stale_answers), "HELLO_ACKs");
-  report_figure("xc_review_stale_hello_acks_at_block", double(fabric.stale_answers_to_dut), "HELLO_ACKs");
+  report_figure("xc_stale_hello_acks_at_peer", double(peer.stale_answers), "HELLO_ACKs");
+  report_figure("xc_stale_hello_acks_at_block", double(fabric.stale_answers_to_dut), "HELLO_ACKs");
   if (fabric.stale_answers_to_dut == 0) env.fail("no HELLO_ACK of an earlier life reached the block");
 }
 
@@ -1633,7 +1637,7 @@ TB_TEST(xc_review_stale_hello_ack) {
 // copies, but the link has no REQ credit: the block is inside a long REQ to another peer. Both
 // requests time out before the copies can leave, which frees their trackers at once, and both
 // trackers then serve the peer.
-TB_TEST(xc_review_resend_timeout) {
+TB_TEST(xc_resend_timeout) {
   Bench bench = make_bench(env, {{1, slow_peer(5000, 5000)}, {2, PeerConfig()}});
   World& world = bench.world;
   XcFabric& fabric = bench.fabric;
@@ -1683,7 +1687,7 @@ TB_TEST(xc_review_resend_timeout) {
 // resets alone holding an 8-action REQ that it took after its reset, so that the copy waits at
 // its REQ channel and the block, stuck inside the copy without REQ credits, must still send the
 // ACKs of the 8-action requests that the other peers keep sending it.
-TB_TEST(xc_review_credit_cycle) {
+TB_TEST(xc_credit_cycle) {
   PeerConfig peer_cfg = slow_peer(50, 200);
   Bench bench = make_bench(env, {{1, peer_cfg}, {2, PeerConfig()}, {3, PeerConfig()}});
   World& world = bench.world;
@@ -1736,12 +1740,12 @@ TB_TEST(xc_review_credit_cycle) {
     return true;
   }, 2000, "the ACKs of the other peers' requests while the block waits for REQ credits");
   if (!peer.blocked) env.fail("the copy stopped waiting before the other peers' ACKs were sent");
-  report_figure("xc_review_credit_cycle_ack_flits_inside_reqs", double(fabric.acks_inside_reqs - inside_before),
+  report_figure("xc_credit_cycle_ack_flits_inside_reqs", double(fabric.acks_inside_reqs - inside_before),
                 "flits");
   if (fabric.acks_inside_reqs == inside_before) env.fail("no ACK flit went between the flits of the block's REQ");
   world.wait_complete(held, 8000);
   expect_cluster_status(world, world.shootdowns[held], 1, 0x0101, model::ST_DONE);
-  report_figure("xc_review_credit_cycle_copy_wait", double(env.cycle() - blocked_at), "cycles");
+  report_figure("xc_credit_cycle_copy_wait", double(env.cycle() - blocked_at), "cycles");
   late.check("after the copy");
 }
 
