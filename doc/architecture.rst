@@ -1043,9 +1043,11 @@ it carries the current generation, and from then on sends REQs to that
 cluster and takes its ACKs.
 
 A HELLO reaches the head of the REQ buffer behind every REQ that its sender
-sent before it. It is handled there in the first cycle with no answer
-waiting for the distributor and no REQ being taken, and ACK intake stops
-until then, so the trackers and REQ bits see one change at a time. Handling
+sent before it. It is handled there in the first cycle with the ACK buffer
+empty, no answer waiting for the distributor and no REQ being taken, so the
+trackers and REQ bits see one change at a time. The ACK channel goes first
+because a HELLO_ACK of ``c`` that has already arrived must be taken before a
+HELLO of ``c``, which would otherwise be answered by another HELLO. Handling
 a HELLO from cluster ``c`` does the following in one cycle.
 
 - ``pt_xc_recv`` frees the contexts of ``c`` that are still arriving or

@@ -255,7 +255,6 @@ module pt_xc
     .tracker_slot_o    (tracker_slot),
     .cancel_valid_i    (req_cancel_valid_i),
     .cancel_slot_i     (req_cancel_slot_i),
-    .hello_wait_i      (hello_wait),
     .hello_valid_i     (hello_go),
     .hello_cluster_i   (hello_cluster),
     .busy_o            (track_busy),
@@ -274,13 +273,16 @@ module pt_xc
   // ===========================================================================
   // HELLO
   // ===========================================================================
-  // A HELLO at the head of the REQ channel is handled once no matched ACK
-  // waits for the distributor and no REQ is being taken, because both would
-  // touch the trackers and REQ bits that HELLO sets. ACK intake stops until
-  // then. A HELLO from a cluster whose HELLO_ACK is still awaited is answered
-  // by HELLO too, because this cluster's own HELLO may have been lost in that
-  // cluster's reset.
-  assign hello_go        = hello_wait && !track_busy && !(req_take_valid_o && req_take_ready_i);
+  // A HELLO at the head of the REQ channel is handled once the ACK channel
+  // is empty, no matched ACK waits for the distributor and no REQ is being
+  // taken, because each of them touches the trackers and REQ bits that HELLO
+  // sets. The ACK channel goes first so that a HELLO_ACK that has arrived is
+  // taken before a HELLO of the same cluster, which would otherwise be
+  // answered by one more HELLO. A HELLO from a cluster whose HELLO_ACK is
+  // still awaited is answered by HELLO too, because this cluster's own HELLO
+  // may have been lost in that cluster's reset.
+  assign hello_go        = hello_wait && !rx_valid[XC_VC_ACK] && !track_busy &&
+                           !(req_take_valid_o && req_take_ready_i);
   assign hello_again     = hello_go && !up[hello_cluster];
   assign hello_valid_o   = hello_go;
   assign hello_cluster_o = hello_cluster;

@@ -42,7 +42,6 @@ module pt_xc_track
   // Timeout of a request, and HELLO of a cluster
   input  logic              cancel_valid_i,
   input  logic [SLOT_W-1:0] cancel_slot_i,
-  input  logic              hello_wait_i,
   input  logic              hello_valid_i,
   input  logic [       2:0] hello_cluster_i,
   output logic              busy_o,
@@ -127,15 +126,12 @@ module pt_xc_track
   // ACK channel
   // ===========================================================================
   // An ACK is taken when the answer register is free, and only with the log
-  // empty, so a later timeout of the held answer still finds a log place. A
-  // HELLO at the head of the REQ channel stops the ACKs for the few cycles
-  // until it is handled, so the two never update a tracker together.
+  // empty, so a later timeout of the held answer still finds a log place.
   assign head      = pt_xc_head_t'(rx_flit_i);
   assign ack       = pt_xc_ack_t'(rx_flit_i);
   assign hello_ack = pt_xc_hello_t'(rx_flit_i);
 
-  assign pop        = rx_valid_i && (!res_valid_q || res_ready_i) && err_count == '0 &&
-                      !hello_wait_i;
+  assign pop        = rx_valid_i && (!res_valid_q || res_ready_i) && err_count == '0;
   assign rx_ready_o = pop;
 
   assign well_formed  = rx_head_i && rx_tail_i && head.dst == cluster_id_i &&
