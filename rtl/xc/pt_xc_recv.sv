@@ -94,6 +94,7 @@ module pt_xc_recv
   pt_xc_req_head_t      head;
   pt_xc_hello_t         hello_head;
   logic                 pop;
+  logic                 req_form;
   logic                 req_wait;
   logic                 hello_wait;
   logic                 head_ok;
@@ -165,17 +166,16 @@ module pt_xc_recv
   // is taken at once.
   assign head       = pt_xc_req_head_t'(rx_flit_i);
   assign hello_head = pt_xc_hello_t'(rx_flit_i);
-  assign head_ok  = head.dst == cluster_id_i && head.src != cluster_id_i;
-  assign src_peer = peer_of(head.src, cluster_id_i);
-  assign head_ctx = CTX_W'({src_peer, head.tracker});
-  assign is_req   = rx_head_i && head_ok && head.msg == XC_MSG_REQ;
-  assign is_hello = rx_head_i && head_ok && head.msg == XC_MSG_HELLO && rx_tail_i;
-  assign ctx_free = state_q[head_ctx] == CTX_FREE ||
-                    (in_message_q && !discard_q && msg_ctx_q == head_ctx);
-  assign req_ok   = is_req && !rx_tail_i && head.count != '0 &&
-                    head.count <= 4'(MAX_ACTIONS) && ctx_free;
-  assign req_wait = rx_valid_i && is_req && !rx_tail_i && head.count != '0 &&
-                    head.count <= 4'(MAX_ACTIONS) && !ctx_free;
+  assign head_ok    = head.dst == cluster_id_i && head.src != cluster_id_i;
+  assign src_peer   = peer_of(head.src, cluster_id_i);
+  assign head_ctx   = CTX_W'({src_peer, head.tracker});
+  assign is_req     = rx_head_i && head_ok && head.msg == XC_MSG_REQ;
+  assign is_hello   = rx_head_i && head_ok && head.msg == XC_MSG_HELLO && rx_tail_i;
+  assign req_form   = is_req && !rx_tail_i && head.count != '0 && head.count <= 4'(MAX_ACTIONS);
+  assign ctx_free   = state_q[head_ctx] == CTX_FREE ||
+                      (in_message_q && !discard_q && msg_ctx_q == head_ctx);
+  assign req_ok     = req_form && ctx_free;
+  assign req_wait   = rx_valid_i && req_form && !ctx_free;
 
   assign hello_wait      = rx_valid_i && is_hello;
   assign hello_wait_o    = hello_wait;

@@ -143,8 +143,11 @@ module pt_xc_tx
   `PT_ASSERT_STABLE(tx_req_stable, req_valid_i, req_ready_o,
                     {req_flit_i, req_head_i, req_tail_i})
 
-  `PT_ASSERT(tx_frame_req, xc_tx_valid_o && xc_tx_vc_o == XC_VC_REQ |-> xc_tx_head_o == !out_open_q)
-  `PT_ASSERT(tx_frame_ack, xc_tx_valid_o && xc_tx_vc_o == XC_VC_ACK |-> xc_tx_head_o && xc_tx_tail_o)
+  // Framing per channel on the link
+  `PT_ASSERT(tx_frame_req, xc_tx_valid_o && xc_tx_vc_o == XC_VC_REQ |->
+                           xc_tx_head_o == !out_open_q)
+  `PT_ASSERT(tx_frame_ack, xc_tx_valid_o && xc_tx_vc_o == XC_VC_ACK |->
+                           xc_tx_head_o && xc_tx_tail_o)
   `PT_ASSERT(tx_ack_first, ack_valid_i && has_credit[XC_VC_ACK] |-> send_ack)
 
   `PT_COVER(tx_ack_inside_req, send_ack && in_message_q)
