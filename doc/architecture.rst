@@ -1036,11 +1036,13 @@ reset clears. ``pt_top`` synchronizes ``cold_rst_ni`` alone through a
 second ``pt_reset_sync`` for them, and ``rst_ni`` and ``cold_rst_ni``
 together for the rest of the block. The generation steps by one in the
 second cycle after the block's reset is released, so the first life after a
-cold reset has generation 1. HELLO waits for that step. After reset
+cold reset has generation 1. HELLO waits for that step, and a HELLO_ACK
+that arrives before it is ignored, because it cannot answer a HELLO of the
+new life. After reset
 ``pt_xc_send`` sends one HELLO with the generation to every other cluster on
 the REQ channel, before any REQ. ``pt_xc_track`` takes a HELLO_ACK only when
-it carries the current generation, and from then on sends REQs to that
-cluster and takes its ACKs.
+it carries the current generation, and from then on the unit sends REQs to
+that cluster and takes its ACKs.
 
 A HELLO reaches the head of the REQ buffer behind every REQ that its sender
 sent before it. It is handled there in the first cycle with the ACK buffer
@@ -1061,6 +1063,26 @@ a HELLO from cluster ``c`` does the following in one cycle.
   every slot still waiting for ``c``.
 - When ``c`` has not yet answered this cluster's HELLO, ``pt_xc_send``
   queues another HELLO to ``c``.
+
+The invariants of these rules are checked by the concurrent assertions in
+the following table.
+
+====================  ===========  ===========================================
+Assertion             Module       Property
+====================  ===========  ===========================================
+recv_ctx_one          pt_xc_recv   A REQ starts only on a free context
+recv_req_waits        pt_xc_recv   A REQ on a context in use is not taken
+track_free_cause      pt_xc_track  A tracker is freed only by its ACK (or any
+                                   ACK when stale), by a timeout of a REQ
+                                   waiting to be sent again, or by HELLO
+track_up_current      pt_xc_track  A cluster is marked up only by its
+                                   HELLO_ACK of the current generation
+tx_frame_req          pt_xc_tx     REQ channel flits on the link are framed
+                                   as whole messages
+tx_frame_ack          pt_xc_tx     ACK channel flits carry head and tail
+tx_ack_first          pt_xc_tx     A waiting ACK flit with a credit is sent
+xc_gen_kept           pt_xc        The generation holds within a life
+====================  ===========  ===========================================
 
 15.5 Timing paths
 -----------------

@@ -237,6 +237,7 @@ module pt_xc
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .cluster_id_i      (cluster_id_i),
+    .gen_valid_i       (gen_valid),
     .gen_i             (gen_q),
     .rx_valid_i        (rx_valid[XC_VC_ACK]),
     .rx_ready_o        (rx_ready[XC_VC_ACK]),

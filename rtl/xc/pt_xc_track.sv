@@ -15,7 +15,8 @@ module pt_xc_track
   // verilator lint_on SYNCASYNCNET
   input logic [2:0] cluster_id_i,
 
-  // Link generation of this life
+  // Link generation of this life, valid from a few cycles after reset
+  input logic                gen_valid_i,
   input logic [XC_GEN_W-1:0] gen_i,
 
   // ACK channel from the receive buffer
@@ -139,8 +140,10 @@ module pt_xc_track
   assign is_ack       = well_formed && head.msg == XC_MSG_ACK;
   assign is_hello_ack = well_formed && head.msg == XC_MSG_HELLO_ACK;
 
-  // A HELLO_ACK of an earlier life answers a HELLO that this life never sent
-  assign take_up      = pop && is_hello_ack && hello_ack.gen == gen_i;
+  // A HELLO_ACK of an earlier life answers a HELLO that this life never
+  // sent. So does one that arrives before the generation has stepped, while
+  // gen_i still holds the number of the life before.
+  assign take_up      = pop && is_hello_ack && gen_valid_i && hello_ack.gen == gen_i;
 
   assign held      = held_q[ack.src][ack.tracker];
   assign seq_match = named_q[ack.src][ack.tracker] && seq_q[ack.src][ack.tracker] == ack.seq;
@@ -373,7 +376,7 @@ module pt_xc_track
     end
     `PT_ASSERT(track_up_current, $rose(up_q[cluster]) |->
                                  $past(pop && is_hello_ack && head.src == 3'(cluster) &&
-                                       hello_ack.gen == gen_i))
+                                       gen_valid_i && hello_ack.gen == gen_i))
   end
   `PT_ASSERT(track_ack_frees, free_by_ack != '0 |->
                               (matched || stale_q[ack.src][ack.tracker]))
