@@ -1848,3 +1848,47 @@ void reset_then_access(Env& env, bool cold) {
 TB_TEST(xc_cold_reset_access) { reset_then_access(env, true); }
 
 TB_TEST(xc_cluster_reset_access) { reset_then_access(env, false); }
+
+// =============================================================================
+// Link generation across many resets
+// =============================================================================
+
+// The block and one peer each reset 17 times, every HELLO handled before the next reset, so
+// that both generations wrap; then a cold reset restarts the block's at 1. A request in each
+// direction must complete after every reset.
+TB_TEST(xc_generation_wrap) {
+  Bench bench = make_bench(env, {{1, slow_peer(20, 60)}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+
+  for (int round = 0; round < 2 * (kGenerations + 1); ++round) {
+    if (round % 2 == 0) {
+      reset_block(world, 3);
+    } else {
+      fabric.reset_peer(1);
+    }
+    fabric.wait_handshake();
+    const int index = ring_checked(world, round % kNumHarts, targets_of(world, local, {{1, 0x0101}}),
+                                   actions_of(scene, round, 1));
+    const int remote = fabric.issue(1, local, actions_of(scene, round + 1, 1), round % kClusterHarts);
+    world.wait_complete(index, 3000);
+    expect_cluster_status(world, world.shootdowns[index], 1, 0x0101, model::ST_DONE);
+    env.run_until([&] { return peer.requests[remote].acked != 0; }, 3000, "the peer's request");
+  }
+  if (fabric.dut_generation() != (1 + kGenerations + 1) % kGenerations || peer.generation != 2) {
+    env.fail(format("generations %d at the block and %d at the peer after 17 resets each", fabric.dut_generation(),
+                    peer.generation));
+  }
+
+  env.cold_reset(5);
+  world.note_reset();
+  fabric.wait_handshake();
+  if (fabric.dut_generation() != 1 || peer.generation != 1) env.fail("the cold reset did not restart the generations");
+  const int last = ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}}), actions_of(scene, 0, 1));
+  world.wait_complete(last, 3000);
+  expect_cluster_status(world, world.shootdowns[last], 1, 0x0003, model::ST_DONE);
+}
