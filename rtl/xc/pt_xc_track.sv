@@ -15,7 +15,8 @@ module pt_xc_track
   // verilator lint_on SYNCASYNCNET
   input logic [2:0] cluster_id_i,
 
-  // Link generation of this life
+  // Link generation of this life, valid from a few cycles after reset
+  input logic                gen_valid_i,
   input logic [XC_GEN_W-1:0] gen_i,
 
   // ACK channel from the receive buffer
@@ -42,7 +43,6 @@ module pt_xc_track
   // Timeout of a request, and HELLO of a cluster
   input  logic              cancel_valid_i,
   input  logic [SLOT_W-1:0] cancel_slot_i,
-  input  logic              hello_wait_i,
   input  logic              hello_valid_i,
   input  logic [       2:0] hello_cluster_i,
   output logic              busy_o,
@@ -127,15 +127,12 @@ module pt_xc_track
   // ACK channel
   // ===========================================================================
   // An ACK is taken when the answer register is free, and only with the log
-  // empty, so a later timeout of the held answer still finds a log place. A
-  // HELLO at the head of the REQ channel stops the ACKs for the few cycles
-  // until it is handled, so the two never update a tracker together.
+  // empty, so a later timeout of the held answer still finds a log place.
   assign head      = pt_xc_head_t'(rx_flit_i);
   assign ack       = pt_xc_ack_t'(rx_flit_i);
   assign hello_ack = pt_xc_hello_t'(rx_flit_i);
 
-  assign pop        = rx_valid_i && (!res_valid_q || res_ready_i) && err_count == '0 &&
-                      !hello_wait_i;
+  assign pop        = rx_valid_i && (!res_valid_q || res_ready_i) && err_count == '0;
   assign rx_ready_o = pop;
 
   assign well_formed  = rx_head_i && rx_tail_i && head.dst == cluster_id_i &&
@@ -143,8 +140,10 @@ module pt_xc_track
   assign is_ack       = well_formed && head.msg == XC_MSG_ACK;
   assign is_hello_ack = well_formed && head.msg == XC_MSG_HELLO_ACK;
 
-  // A HELLO_ACK of an earlier life answers a HELLO that this life never sent
-  assign take_up      = pop && is_hello_ack && hello_ack.gen == gen_i;
+  // A HELLO_ACK of an earlier life answers a HELLO that this life never
+  // sent. So does one that arrives before the generation has stepped, while
+  // gen_i still holds the number of the life before.
+  assign take_up      = pop && is_hello_ack && gen_valid_i && hello_ack.gen == gen_i;
 
   assign held      = held_q[ack.src][ack.tracker];
   assign seq_match = named_q[ack.src][ack.tracker] && seq_q[ack.src][ack.tracker] == ack.seq;
@@ -377,7 +376,7 @@ module pt_xc_track
     end
     `PT_ASSERT(track_up_current, $rose(up_q[cluster]) |->
                                  $past(pop && is_hello_ack && head.src == 3'(cluster) &&
-                                       hello_ack.gen == gen_i))
+                                       gen_valid_i && hello_ack.gen == gen_i))
   end
   `PT_ASSERT(track_ack_frees, free_by_ack != '0 |->
                               (matched || stale_q[ack.src][ack.tracker]))
