@@ -944,7 +944,10 @@ slot's first bit rises, so REQs to one destination leave in doorbell order.
 A slot whose bits rise again for a REQ sent again after HELLO keeps the age
 it had. The pick is checked again when it is offered, and the take
 allocates the tracker. REQs that are sent again after HELLO go before any
-new REQ to that destination, each on the tracker it holds.
+new REQ to that destination, each on the tracker it holds and with its
+sequence number. Their slots reach the pick through a registered mask per
+destination, one cycle behind the trackers, so the trackers' slot numbers
+are not on the pick path.
 
 In the cycle after the take, the distributor gives the sequence number,
 initiating hart and action count of the slot and the status word, and the
@@ -1046,8 +1049,8 @@ that cluster and takes its ACKs.
 
 A HELLO reaches the head of the REQ buffer behind every REQ that its sender
 sent before it. It is handled there in the first cycle with the ACK buffer
-empty, no answer waiting for the distributor and no REQ being taken, so the
-trackers and REQ bits see one change at a time. The ACK channel goes first
+empty, no answer waiting for the distributor, no REQ being taken and no
+timeout pulse, so the trackers and REQ bits see one change at a time. The ACK channel goes first
 because a HELLO_ACK of ``c`` that has already arrived must be taken before a
 HELLO of ``c``, which would otherwise be answered by another HELLO. Handling
 a HELLO from cluster ``c`` does the following in one cycle.

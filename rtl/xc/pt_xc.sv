@@ -275,15 +275,16 @@ module pt_xc
   // HELLO
   // ===========================================================================
   // A HELLO at the head of the REQ channel is handled once the ACK channel
-  // is empty, no matched ACK waits for the distributor and no REQ is being
-  // taken, because each of them touches the trackers and REQ bits that HELLO
-  // sets. The ACK channel goes first so that a HELLO_ACK that has arrived is
-  // taken before a HELLO of the same cluster, which would otherwise be
-  // answered by one more HELLO. A HELLO from a cluster whose HELLO_ACK is
-  // still awaited is answered by HELLO too, because this cluster's own HELLO
-  // may have been lost in that cluster's reset.
+  // is empty, no matched ACK waits for the distributor, no REQ is being
+  // taken and no request times out, because each of them touches the
+  // trackers and REQ bits that HELLO sets. The ACK channel goes first so
+  // that a HELLO_ACK that has arrived is taken before a HELLO of the same
+  // cluster, which would otherwise be answered by one more HELLO. A HELLO
+  // from a cluster whose HELLO_ACK is still awaited is answered by HELLO
+  // too, because this cluster's own HELLO may have been lost in that
+  // cluster's reset.
   assign hello_go        = hello_wait && !rx_valid[XC_VC_ACK] && !track_busy &&
-                           !(req_take_valid_o && req_take_ready_i);
+                           !(req_take_valid_o && req_take_ready_i) && !req_cancel_valid_i;
   assign hello_again     = hello_go && !up[hello_cluster];
   assign hello_valid_o   = hello_go;
   assign hello_cluster_o = hello_cluster;
@@ -325,7 +326,7 @@ module pt_xc
   // ===========================================================================
   `PT_ASSERT_KNOWN(xc_link_known, {xc_tx_valid_o, xc_rx_credit_o, req_take_valid_o, res_valid_o,
                                    rmt_valid_o, hello_valid_o})
-  `PT_ASSERT(xc_hello_alone, hello_valid_o |-> !res_valid_o && !alloc_valid)
+  `PT_ASSERT(xc_hello_alone, hello_valid_o |-> !res_valid_o && !alloc_valid && !req_cancel_valid_i)
   `PT_ASSERT(xc_hello_peer, hello_valid_o |-> hello_cluster_o != cluster_id_i)
   `PT_ASSERT(xc_gen_kept, awake_q && life_q |=> $stable(gen_q))
 

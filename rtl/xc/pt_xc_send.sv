@@ -97,6 +97,8 @@ module pt_xc_send
   logic [MAX_CLUSTERS-1:0] resends;
   logic                    resend_pick;
   logic [SLOTS-1:0]        resend_column;
+  logic [MAX_CLUSTERS-1:0][SLOTS-1:0] resend_mask;
+  logic [MAX_CLUSTERS-1:0][SLOTS-1:0] resend_mask_q;
   logic                    pick_resend;
 
   // Age order of the slots, by the cycle their first REQ bit rose
@@ -174,13 +176,34 @@ module pt_xc_send
     end
   end
 
+  // Slots to send again, one mask per cluster. The mask is registered so that
+  // the trackers' slot numbers stay off the pick path. It lags the trackers
+  // by a cycle, which the check at the offer covers.
+  always_comb begin
+    resend_mask = '0;
+    for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+        if (resend_i[cluster][tracker]) begin
+          resend_mask[cluster][tracker_slot_i[cluster][tracker]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_mask_q <= '0;
+    end else begin
+      resend_mask_q <= resend_mask;
+    end
+  end
+
   always_comb begin
     for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
       resend_any[cluster] = resend_i[cluster] != '0;
       resends[cluster]    = 1'b0;
-      for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
-        resends[cluster] |= resend_i[cluster][tracker] &&
-                            aged[tracker_slot_i[cluster][tracker]][cluster];
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        resends[cluster] |= resend_mask_q[cluster][slot] && aged[slot][cluster];
       end
     end
   end
@@ -201,13 +224,9 @@ module pt_xc_send
   );
 
   // Slots held by a tracker that must send again
+  assign resend_column = resend_mask_q[cluster_pick];
+
   always_comb begin
-    resend_column = '0;
-    for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
-      if (resend_i[cluster_pick][tracker]) begin
-        resend_column[tracker_slot_i[cluster_pick][tracker]] = 1'b1;
-      end
-    end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       column[slot] = aged[slot][cluster_pick] && (!resend_pick || resend_column[slot]);
     end
@@ -228,11 +247,7 @@ module pt_xc_send
   always_comb begin
     resend_slot = '0;
     for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
-      for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
-        if (resend_i[cluster][tracker]) begin
-          resend_slot[tracker_slot_i[cluster][tracker]] = 1'b1;
-        end
-      end
+      resend_slot |= resend_mask_q[cluster];
     end
   end
 

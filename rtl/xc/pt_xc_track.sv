@@ -198,9 +198,11 @@ module pt_xc_track
       named_cluster_q <= alloc_cluster_i;
       named_tracker_q <= alloc_tracker_o;
 
+      // A REQ sent again keeps its sequence number, so the tracker stays
+      // named and the ACK of the first copy is still taken in the cycle after.
       if (alloc_valid_i) begin
-        held_q[alloc_cluster_i][alloc_tracker_o]  <= 1'b1;
-        named_q[alloc_cluster_i][alloc_tracker_o] <= 1'b0;
+        held_q[alloc_cluster_i][alloc_tracker_o]   <= 1'b1;
+        named_q[alloc_cluster_i][alloc_tracker_o]  <= reuse != '0;
         stale_q[alloc_cluster_i][alloc_tracker_o]  <= 1'b0;
         resend_q[alloc_cluster_i][alloc_tracker_o] <= 1'b0;
         slot_q[alloc_cluster_i][alloc_tracker_o]  <= alloc_slot_i;
@@ -353,8 +355,12 @@ module pt_xc_track
   // Assertions
   // ===========================================================================
   `PT_ASSERT_KNOWN(track_valid_known, {rx_ready_o, res_valid_o, err_valid_o, late_ack_o})
-  `PT_ASSERT_STABLE(track_res_stable, res_valid_o && !res_cancelled, res_ready_i,
-                    {res_slot_o, res_seq_o, res_cluster_o, res_word_o})
+  // An answer whose request times out while it waits is withdrawn
+  `PT_ASSERT(track_res_stable, res_valid_o && !res_ready_i && !res_cancelled |=>
+                               res_valid_o && $stable({res_slot_o, res_seq_o, res_cluster_o,
+                                                       res_word_o}))
+  `PT_ASSERT(track_resend_seq, named_valid_q && named_q[named_cluster_q][named_tracker_q] |->
+                               seq_q[named_cluster_q][named_tracker_q] == alloc_seq_i)
   `PT_ASSERT(track_err_room, err_push |-> err_push_ready)
   `PT_ASSERT(track_one_drop, !(dropped && res_cancelled))
   `PT_ASSERT(track_alloc_free, alloc_valid_i |-> (free_o[alloc_cluster_i] || reuse != '0) &&
