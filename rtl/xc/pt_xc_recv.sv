@@ -156,6 +156,7 @@ module pt_xc_recv
   logic                            hello_ack_push;
   pt_xc_hello_t                    hello_ack_flit;
   logic [PEERS-1:0][XC_GEN_W-1:0]  hello_ack_gen_q;
+  logic [XC_GEN_W-1:0]             hello_ack_gen;
   // verilog_format: on
 
   // ===========================================================================
@@ -437,7 +438,17 @@ module pt_xc_recv
     hello_ack_flit.msg = XC_MSG_HELLO_ACK;
     hello_ack_flit.src = cluster_id_i;
     hello_ack_flit.dst = cluster_of(hello_ack_peer, cluster_id_i);
-    hello_ack_flit.gen = hello_ack_gen_q[hello_ack_peer];
+    hello_ack_flit.gen = hello_ack_gen;
+  end
+
+  // Decoded, because the peer count is not a power of two
+  always_comb begin
+    hello_ack_gen = '0;
+    for (int unsigned peer = 0; peer < PEERS; peer++) begin
+      if (hello_ack_peer == PEER_W'(peer)) begin
+        hello_ack_gen = hello_ack_gen_q[peer];
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
