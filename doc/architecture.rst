@@ -1012,10 +1012,12 @@ cycles after the ACK arrived, and the completion record follows it.
 15.3 Remote-origin requests
 ---------------------------
 
-REQ flits are taken from the receive buffer in every cycle, with two
-exceptions. A REQ head whose context is still in use stays at the head of
-the buffer until the context is free, and a HELLO stays there until it is
-handled. Outside a reset every REQ finds its context free. The context is
+REQ channel flits pass from the receive buffer through a head register,
+which also holds the context number of the flit, so the context check starts
+from flops. The buffer returns the credit when a flit moves into the head
+register. A flit is taken from the head register in every cycle, with two
+exceptions. A REQ head whose context is still in use stays there until the
+context is free, and a HELLO stays there until it is handled. Outside a reset every REQ finds its context free. The context is
 ``2p + t`` (section 9.4 of the specification), and each pair of action
 flits is decoded and written into the remote action RAM at context x 8 +
 index in the next cycle. The write takes the RAM port, so a read by the
@@ -1047,13 +1049,14 @@ the REQ channel, before any REQ. ``pt_xc_track`` takes a HELLO_ACK only when
 it carries the current generation, and from then on the unit sends REQs to
 that cluster and takes its ACKs.
 
-A HELLO reaches the head of the REQ buffer behind every REQ that its sender
-sent before it. It is handled there in the first cycle with the ACK buffer
-empty, no answer waiting for the distributor, no REQ being taken and no
-timeout pulse, so the trackers and REQ bits see one change at a time. The ACK channel goes first
-because a HELLO_ACK of ``c`` that has already arrived must be taken before a
-HELLO of ``c``, which would otherwise be answered by another HELLO. Handling
-a HELLO from cluster ``c`` does the following in one cycle.
+A HELLO reaches the head register of the REQ channel behind every REQ that
+its sender sent before it. It is handled there in the first cycle with the
+ACK buffer empty, no answer waiting for the distributor, no REQ being taken
+and no timeout pulse, so the trackers and REQ bits see one change at a time.
+The ACK channel goes first because a HELLO_ACK of ``c`` that has already
+arrived must be taken before a HELLO of ``c``, which would otherwise be
+answered by another HELLO. Handling a HELLO from cluster ``c`` does the
+following in one cycle.
 
 - ``pt_xc_recv`` frees the contexts of ``c`` that are still arriving or
   ready, and marks those that the distributor already holds, so that their
@@ -1096,5 +1099,6 @@ the selected column and the age compare over 32 slots, into the pick
 register), the ACK match (receive buffer output, tracker select by
 cluster and tracker bit, 16-bit compare, into the answer register), and the
 action re-encoding after the payload RAM and its decoder, which ends in the
-action queue. The REQ buffer's ready (head decode, context state select)
-and the HELLO hand-off (answer register, take) are shorter.
+action queue. The REQ intake (context number from the head register,
+context state select, into the context state and the buffer's ready) and
+the HELLO hand-off (answer register, take) are shorter.

@@ -90,6 +90,14 @@ module pt_xc_recv
   logic       [CONTEXTS-1:0][COUNT_W-1:0]      count_q;
   logic       [PEERS-1:0]                      older_q;
 
+  // Head register
+  logic                 flit_valid_q;
+  logic [XC_FLIT_W-1:0] flit_q;
+  logic                 flit_head_q;
+  logic                 flit_tail_q;
+  logic [CTX_W-1:0]     flit_ctx_q;
+  pt_xc_req_head_t      arriving;
+
   // Incoming flit
   pt_xc_req_head_t      head;
   pt_xc_hello_t         hello_head;
@@ -160,38 +168,64 @@ module pt_xc_recv
   // verilog_format: on
 
   // ===========================================================================
+  // Head register
+  // ===========================================================================
+  // The flit at the head of the buffer is registered with its context number,
+  // so the context check below starts from flops. The buffer returns the
+  // credit when the flit moves here, which leaves one flit of room beyond the
+  // credits.
+  assign arriving   = pt_xc_req_head_t'(rx_flit_i);
+  assign rx_ready_o = !flit_valid_q || pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flit_valid_q <= 1'b0;
+    end else if (rx_ready_o) begin
+      flit_valid_q <= rx_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rx_valid_i && rx_ready_o) begin
+      flit_q      <= rx_flit_i;
+      flit_head_q <= rx_head_i;
+      flit_tail_q <= rx_tail_i;
+      flit_ctx_q  <= CTX_W'({peer_of(arriving.src, cluster_id_i), arriving.tracker});
+    end
+  end
+
+  // ===========================================================================
   // Incoming flits
   // ===========================================================================
   // A REQ whose context is still in use waits at the head of the channel,
   // and so does a HELLO until the link unit can handle it. Every other flit
   // is taken at once.
-  assign head       = pt_xc_req_head_t'(rx_flit_i);
-  assign hello_head = pt_xc_hello_t'(rx_flit_i);
+  assign head       = pt_xc_req_head_t'(flit_q);
+  assign hello_head = pt_xc_hello_t'(flit_q);
   assign head_ok    = head.dst == cluster_id_i && head.src != cluster_id_i;
-  assign src_peer   = peer_of(head.src, cluster_id_i);
-  assign head_ctx   = CTX_W'({src_peer, head.tracker});
-  assign is_req     = rx_head_i && head_ok && head.msg == XC_MSG_REQ;
-  assign is_hello   = rx_head_i && head_ok && head.msg == XC_MSG_HELLO && rx_tail_i;
-  assign req_form   = is_req && !rx_tail_i && head.count != '0 && head.count <= 4'(MAX_ACTIONS);
+  assign head_ctx   = flit_ctx_q;
+  assign src_peer   = head_ctx[CTX_W-1:1];
+  assign is_req     = flit_head_q && head_ok && head.msg == XC_MSG_REQ;
+  assign is_hello   = flit_head_q && head_ok && head.msg == XC_MSG_HELLO && flit_tail_q;
+  assign req_form   = is_req && !flit_tail_q && head.count != '0 && head.count <= 4'(MAX_ACTIONS);
   assign ctx_free   = state_q[head_ctx] == CTX_FREE ||
                       (in_message_q && !discard_q && msg_ctx_q == head_ctx);
   assign req_ok     = req_form && ctx_free;
-  assign req_wait   = rx_valid_i && req_form && !ctx_free;
+  assign req_wait   = flit_valid_q && req_form && !ctx_free;
 
-  assign hello_wait      = rx_valid_i && is_hello;
+  assign hello_wait      = flit_valid_q && is_hello;
   assign hello_wait_o    = hello_wait;
   assign hello_cluster_o = head.src;
 
-  assign rx_ready_o = !req_wait && !(hello_wait && !hello_i);
-  assign pop        = rx_valid_i && rx_ready_o;
+  assign pop = flit_valid_q && !req_wait && !(hello_wait && !hello_i);
 
   // A head flit inside a message ends that message, which is dropped. So do a
   // tail that comes early and a message longer than its count.
-  assign body      = pop && !rx_head_i && in_message_q && !discard_q;
+  assign body      = pop && !flit_head_q && in_message_q && !discard_q;
   assign body_last = flit_index_q == flit_last_q;
-  assign complete  = body && body_last && rx_tail_i;
+  assign complete  = body && body_last && flit_tail_q;
   assign abandon   = in_message_q && !discard_q &&
-                     ((pop && rx_head_i) || (body && (body_last != rx_tail_i)));
+                     ((pop && flit_head_q) || (body && (body_last != flit_tail_q)));
   assign start     = pop && req_ok;
   assign hello      = hello_i;
   assign hello_peer = src_peer;
@@ -204,14 +238,14 @@ module pt_xc_recv
       flit_index_q <= '0;
       flit_last_q  <= '0;
     end else if (pop) begin
-      if (rx_head_i) begin
-        in_message_q <= !rx_tail_i;
+      if (flit_head_q) begin
+        in_message_q <= !flit_tail_q;
         discard_q    <= !req_ok;
         msg_ctx_q    <= head_ctx;
         flit_index_q <= '0;
         flit_last_q  <= FLIT_IX_W'({head.count, 1'b0} - 1'b1);
       end else begin
-        if (rx_tail_i) begin
+        if (flit_tail_q) begin
           in_message_q <= 1'b0;
         end
         if (body && body_last) begin
@@ -224,7 +258,7 @@ module pt_xc_recv
 
   always_ff @(posedge clk_i) begin
     if (body && !flit_index_q[0]) begin
-      low_q <= rx_flit_i;
+      low_q <= flit_q;
     end
   end
 
@@ -245,7 +279,7 @@ module pt_xc_recv
   always_ff @(posedge clk_i) begin
     if (body && flit_index_q[0]) begin
       write_addr_q <= RAM_ADDR_W'({msg_ctx_q, flit_index_q[ACT_IX_W:1]});
-      write_raw_q  <= {rx_flit_i, low_q};
+      write_raw_q  <= {flit_q, low_q};
     end
   end
 
@@ -487,7 +521,9 @@ module pt_xc_recv
 
   // Actions were checked by the initiating cluster
   logic unused_decode;
-  assign unused_decode = ^{write_substituted, ack_count, peer_grant, head.rsvd, hello_head.rsvd,
+  assign unused_decode = ^{write_substituted, ack_count, peer_grant, head.rsvd, head.tracker,
+                           arriving.rsvd, arriving.harts, arriving.origin, arriving.count,
+                           arriving.seq, arriving.dst, arriving.msg, hello_head.rsvd,
                            hello_head.pad, hello_head.dst, hello_head.src, hello_head.msg};
 
   // ===========================================================================
