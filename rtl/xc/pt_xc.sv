@@ -210,6 +210,7 @@ module pt_xc
     .alloc_tracker_i   (alloc_tracker),
     .alloc_seq_valid_o (alloc_seq_valid),
     .alloc_seq_o       (alloc_seq),
+    .answer_wait_i     (track_busy),
     .pend_i            (req_pend_i),
     .take_valid_o      (req_take_valid_o),
     .take_ready_i      (req_take_ready_i),

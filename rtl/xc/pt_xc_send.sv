@@ -37,6 +37,9 @@ module pt_xc_send
   output logic              alloc_seq_valid_o,
   output logic [ SEQ_W-1:0] alloc_seq_o,
 
+  // A matched ACK waits for pt_sd_dist, which may clear a REQ bit
+  input  logic                                      answer_wait_i,
+
   // Requests waiting for a REQ, from pt_sd_dist
   input  logic [       SLOTS-1:0][MAX_CLUSTERS-1:0] pend_i,
   output logic                                      take_valid_o,
@@ -299,7 +302,9 @@ module pt_xc_send
                       candidates != '0;
 
   // The pick is checked again when it is offered, because the request may
-  // have timed out or the tracker gone meanwhile.
+  // have timed out or the tracker gone meanwhile. It is not offered while a
+  // matched ACK waits for the distributor, because that ACK can resolve the
+  // picked REQ and cancel a copy whose tracker it has already freed.
   always_comb begin
     pick_resend = 1'b0;
     for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
@@ -310,7 +315,7 @@ module pt_xc_send
 
   assign pick_live      = pend_i[pick_slot_q][pick_cluster_q] && up_i[pick_cluster_q] &&
                           (resend_any[pick_cluster_q] ? pick_resend : free_i[pick_cluster_q]);
-  assign take_valid_o   = pick_valid_q && pick_live;
+  assign take_valid_o   = pick_valid_q && pick_live && !answer_wait_i;
   assign take_slot_o    = pick_slot_q;
   assign take_cluster_o = pick_cluster_q;
   assign take           = take_valid_o && take_ready_i;

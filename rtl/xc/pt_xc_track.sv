@@ -97,6 +97,7 @@ module pt_xc_track
   logic        take_up;
   logic        held;
   logic        seq_match;
+  logic        timing_out;
   logic        matched;
   logic        freed;
   logic        dropped;
@@ -147,8 +148,10 @@ module pt_xc_track
 
   assign held      = held_q[ack.src][ack.tracker];
   assign seq_match = named_q[ack.src][ack.tracker] && seq_q[ack.src][ack.tracker] == ack.seq;
+  // An ACK that meets the timeout of its request in the same cycle is late
+  assign timing_out = cancel_valid_i && slot_q[ack.src][ack.tracker] == cancel_slot_i;
   assign matched   = pop && is_ack && up_q[ack.src] && held && seq_match &&
-                     !stale_q[ack.src][ack.tracker];
+                     !stale_q[ack.src][ack.tracker] && !timing_out;
   // Any ACK on the tracker of a timed-out request frees it, because the
   // request's own ACK may never come when its REQ met a context in use.
   assign freed     = pop && is_ack && up_q[ack.src] && held &&
@@ -160,7 +163,7 @@ module pt_xc_track
       reason = DROP_NOT_UP;
     end else if (!held) begin
       reason = DROP_NO_TRACKER;
-    end else if (stale_q[ack.src][ack.tracker]) begin
+    end else if (stale_q[ack.src][ack.tracker] || timing_out) begin
       reason = DROP_TIMED_OUT;
     end else begin
       reason = DROP_SEQ;
@@ -367,7 +370,9 @@ module pt_xc_track
                                up_q[alloc_cluster_i])
   `PT_ASSERT(track_resend_held, (resend_q & ~held_q) == '0 && (resend_q & stale_q) == '0)
   `PT_ASSERT_ONEHOT0(track_reuse_one, reuse)
-  `PT_ASSERT(track_alloc_alone, alloc_valid_i |-> !hello_valid_i && !cancel_valid_i)
+  `PT_ASSERT(track_alloc_alone, alloc_valid_i |-> !hello_valid_i &&
+                                !(cancel_valid_i && cancel_slot_i == alloc_slot_i))
+  `PT_ASSERT(track_alloc_spaced, alloc_valid_i |=> !alloc_valid_i)
   `PT_ASSERT(track_hello_alone, hello_valid_i |-> !res_valid_q && !pop)
   `PT_ASSERT(track_named_next, named_valid_q |-> alloc_seq_valid_i)
   `PT_ASSERT(track_own_idle, held_q[cluster_id_i] == '0 && !up_q[cluster_id_i])
@@ -385,7 +390,7 @@ module pt_xc_track
                                        gen_valid_i && hello_ack.gen == gen_i))
   end
   `PT_ASSERT(track_ack_frees, free_by_ack != '0 |->
-                              (matched || stale_q[ack.src][ack.tracker]))
+                              (matched || stale_q[ack.src][ack.tracker] || timing_out))
 
   `PT_COVER(track_matched, matched)
   `PT_COVER(track_cancel_resend, free_by_cancel != '0)
