@@ -943,7 +943,8 @@ Age is kept as a 32 x 32 matrix of flops, updated in the cycle after a
 slot's first bit rises, so REQs to one destination leave in doorbell order.
 A slot whose bits rise again for a REQ sent again after HELLO keeps the age
 it had. The pick is checked again when it is offered, and the take
-allocates the tracker. REQs that are sent again after HELLO go before any
+allocates the tracker. No take is offered while a matched ACK waits for the
+distributor, because that ACK can resolve the picked request. REQs that are sent again after HELLO go before any
 new REQ to that destination, each on the tracker it holds and with its
 sequence number. Their slots reach the pick through a registered mask per
 destination, one cycle behind the trackers, so the trackers' slot numbers
@@ -998,7 +999,8 @@ only with the answer register free and the 2-deep log queue empty, so an
 answer whose request times out while it waits still finds a log place.
 
 A timeout pulse from the distributor marks the trackers of its slot stale,
-and a stale tracker is freed by any ACK on it, which is then dropped. A
+and a stale tracker is freed by any ACK on it, which is then dropped. So is
+an ACK taken in the cycle of its request's timeout pulse. A
 tracker whose REQ waits to be sent again after HELLO is freed by the
 timeout at once instead, because the destination either lost that REQ or
 holds a copy that it answers with the old sequence number. A tracker is
