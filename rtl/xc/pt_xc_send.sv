@@ -15,6 +15,10 @@ module pt_xc_send
   // verilator lint_on SYNCASYNCNET
   input logic [2:0] cluster_id_i,
 
+  // Link generation of this life, valid from a few cycles after reset
+  input logic                gen_valid_i,
+  input logic [XC_GEN_W-1:0] gen_i,
+
   // Clusters that answered HELLO, free trackers and REQs to send again
   input logic [MAX_CLUSTERS-1:0]                               up_i,
   input logic [MAX_CLUSTERS-1:0]                               free_i,
@@ -32,6 +36,9 @@ module pt_xc_send
   input  logic              alloc_tracker_i,
   output logic              alloc_seq_valid_o,
   output logic [ SEQ_W-1:0] alloc_seq_o,
+
+  // A matched ACK waits for pt_sd_dist, which may clear a REQ bit
+  input  logic                                      answer_wait_i,
 
   // Requests waiting for a REQ, from pt_sd_dist
   input  logic [       SLOTS-1:0][MAX_CLUSTERS-1:0] pend_i,
@@ -93,12 +100,16 @@ module pt_xc_send
   logic [MAX_CLUSTERS-1:0] resends;
   logic                    resend_pick;
   logic [SLOTS-1:0]        resend_column;
+  logic [MAX_CLUSTERS-1:0][SLOTS-1:0] resend_mask;
+  logic [MAX_CLUSTERS-1:0][SLOTS-1:0] resend_mask_q;
   logic                    pick_resend;
 
   // Age order of the slots, by the cycle their first REQ bit rose
   logic [SLOTS-1:0]            row_any;
   logic [SLOTS-1:0]            row_any_q;
   logic [SLOTS-1:0]            rise;
+  logic [SLOTS-1:0]            resend_slot;
+  logic [SLOTS-1:0]            rise_new;
   logic [SLOTS-1:0][SLOTS-1:0] older_q;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] aged;
   logic [SLOTS-1:0][MAX_CLUSTERS-1:0] pend_q;
@@ -136,7 +147,7 @@ module pt_xc_send
   logic [XC_FLIT_W-1:0] head_flit_q;
   logic                 head_tail_q;
   pt_xc_req_head_t      req_head;
-  pt_xc_head_t          hello_head;
+  pt_xc_hello_t         hello_head;
 
   // Actions on their way to the link
   logic                            act_push;
@@ -168,13 +179,34 @@ module pt_xc_send
     end
   end
 
+  // Slots to send again, one mask per cluster. The mask is registered so that
+  // the trackers' slot numbers stay off the pick path. It lags the trackers
+  // by a cycle, which the check at the offer covers.
+  always_comb begin
+    resend_mask = '0;
+    for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+        if (resend_i[cluster][tracker]) begin
+          resend_mask[cluster][tracker_slot_i[cluster][tracker]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resend_mask_q <= '0;
+    end else begin
+      resend_mask_q <= resend_mask;
+    end
+  end
+
   always_comb begin
     for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
       resend_any[cluster] = resend_i[cluster] != '0;
       resends[cluster]    = 1'b0;
-      for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
-        resends[cluster] |= resend_i[cluster][tracker] &&
-                            aged[tracker_slot_i[cluster][tracker]][cluster];
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        resends[cluster] |= resend_mask_q[cluster][slot] && aged[slot][cluster];
       end
     end
   end
@@ -195,13 +227,9 @@ module pt_xc_send
   );
 
   // Slots held by a tracker that must send again
+  assign resend_column = resend_mask_q[cluster_pick];
+
   always_comb begin
-    resend_column = '0;
-    for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
-      if (resend_i[cluster_pick][tracker]) begin
-        resend_column[tracker_slot_i[cluster_pick][tracker]] = 1'b1;
-      end
-    end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       column[slot] = aged[slot][cluster_pick] && (!resend_pick || resend_column[slot]);
     end
@@ -210,7 +238,8 @@ module pt_xc_send
   // The pick works on a registered copy of the bits, which keeps the
   // distributor's logic out of the path. Slots whose bits rise in one cycle
   // are ordered by number, and a slot takes part in the pick from the cycle
-  // after its age is recorded.
+  // after its age is recorded. A slot whose bits rise again for a REQ sent
+  // again after HELLO keeps the age it had, so copies go in doorbell order.
   always_comb begin
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       row_any[slot] = pend_q[slot] != '0;
@@ -218,7 +247,15 @@ module pt_xc_send
     end
   end
 
-  assign rise = row_any & ~row_any_q;
+  always_comb begin
+    resend_slot = '0;
+    for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      resend_slot |= resend_mask_q[cluster];
+    end
+  end
+
+  assign rise     = row_any & ~row_any_q;
+  assign rise_new = rise & ~resend_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,11 +266,11 @@ module pt_xc_send
       pend_q    <= pend_i;
       row_any_q <= row_any;
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-        if (rise[slot]) begin
+        if (rise_new[slot]) begin
           for (int unsigned other = 0; other < SLOTS; other++) begin
             if (other != slot) begin
-              older_q[other][slot] <= !rise[other] || other < slot;
-              older_q[slot][other] <= rise[other] && slot < other;
+              older_q[other][slot] <= !rise_new[other] || other < slot;
+              older_q[slot][other] <= rise_new[other] && slot < other;
             end
           end
         end
@@ -259,12 +296,15 @@ module pt_xc_send
   end
 
   assign hello_left = hello_pend_q & ~own;
-  assign hello_load = !busy_q && !pick_valid_q && !head_valid_q && hello_left != '0;
+  assign hello_load = !busy_q && !pick_valid_q && !head_valid_q && hello_left != '0 &&
+                      gen_valid_i;
   assign pick_load  = !busy_q && !pick_valid_q && !head_valid_q && hello_left == '0 &&
                       candidates != '0;
 
   // The pick is checked again when it is offered, because the request may
-  // have timed out or the tracker gone meanwhile.
+  // have timed out or the tracker gone meanwhile. It is not offered while a
+  // matched ACK waits for the distributor, because that ACK can resolve the
+  // picked REQ and cancel a copy whose tracker it has already freed.
   always_comb begin
     pick_resend = 1'b0;
     for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
@@ -275,7 +315,7 @@ module pt_xc_send
 
   assign pick_live      = pend_i[pick_slot_q][pick_cluster_q] && up_i[pick_cluster_q] &&
                           (resend_any[pick_cluster_q] ? pick_resend : free_i[pick_cluster_q]);
-  assign take_valid_o   = pick_valid_q && pick_live;
+  assign take_valid_o   = pick_valid_q && pick_live && !answer_wait_i;
   assign take_slot_o    = pick_slot_q;
   assign take_cluster_o = pick_cluster_q;
   assign take           = take_valid_o && take_ready_i;
@@ -306,6 +346,9 @@ module pt_xc_send
   // ===========================================================================
   // HELLO after reset, one to every other cluster
   // ===========================================================================
+  // HELLO travels on the REQ channel, behind every REQ sent before it. It is
+  // sent again to a cluster whose HELLO_ACK is still awaited when that
+  // cluster's own HELLO arrives.
   always_comb begin
     hello_cluster = '0;
     for (int cluster = MAX_CLUSTERS - 1; cluster >= 0; cluster--) begin
@@ -320,6 +363,7 @@ module pt_xc_send
     hello_head.msg  = XC_MSG_HELLO;
     hello_head.src  = cluster_id_i;
     hello_head.dst  = hello_cluster;
+    hello_head.gen  = gen_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -15,6 +15,10 @@ module pt_xc_track
   // verilator lint_on SYNCASYNCNET
   input logic [2:0] cluster_id_i,
 
+  // Link generation of this life, valid from a few cycles after reset
+  input logic                gen_valid_i,
+  input logic [XC_GEN_W-1:0] gen_i,
+
   // ACK channel from the receive buffer
   input  logic                 rx_valid_i,
   output logic                 rx_ready_o,
@@ -39,12 +43,9 @@ module pt_xc_track
   // Timeout of a request, and HELLO of a cluster
   input  logic              cancel_valid_i,
   input  logic [SLOT_W-1:0] cancel_slot_i,
-  input  logic              hello_wait_i,
   input  logic              hello_valid_i,
   input  logic [       2:0] hello_cluster_i,
   output logic              busy_o,
-  output logic              hello_seen_o,
-  output logic [       2:0] hello_seen_cluster_o,
 
   // Matched ACKs to pt_sd_dist
   output logic                      res_valid_o,
@@ -88,17 +89,24 @@ module pt_xc_track
   // Incoming ACK
   pt_xc_head_t head;
   pt_xc_ack_t  ack;
+  pt_xc_hello_t hello_ack;
   logic        pop;
   logic        well_formed;
   logic        is_ack;
   logic        is_hello_ack;
-  logic        is_hello;
+  logic        take_up;
   logic        held;
   logic        seq_match;
+  logic        timing_out;
   logic        matched;
   logic        freed;
   logic        dropped;
   drop_e       reason;
+
+  // Causes that free a tracker
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] free_by_ack;
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] free_by_cancel;
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] free_by_hello;
 
   // Matched ACK waiting for pt_sd_dist
   logic                      res_valid_q;
@@ -120,29 +128,30 @@ module pt_xc_track
   // ACK channel
   // ===========================================================================
   // An ACK is taken when the answer register is free, and only with the log
-  // empty, so a later timeout of the held answer still finds a log place. A
-  // HELLO waiting on the other channel stops the ACKs until it is handled.
-  assign head = pt_xc_head_t'(rx_flit_i);
-  assign ack  = pt_xc_ack_t'(rx_flit_i);
+  // empty, so a later timeout of the held answer still finds a log place.
+  assign head      = pt_xc_head_t'(rx_flit_i);
+  assign ack       = pt_xc_ack_t'(rx_flit_i);
+  assign hello_ack = pt_xc_hello_t'(rx_flit_i);
 
-  assign pop        = rx_valid_i && (!res_valid_q || res_ready_i) && err_count == '0 &&
-                      !hello_wait_i;
+  assign pop        = rx_valid_i && (!res_valid_q || res_ready_i) && err_count == '0;
   assign rx_ready_o = pop;
 
   assign well_formed  = rx_head_i && rx_tail_i && head.dst == cluster_id_i &&
                         head.src != cluster_id_i;
   assign is_ack       = well_formed && head.msg == XC_MSG_ACK;
   assign is_hello_ack = well_formed && head.msg == XC_MSG_HELLO_ACK;
-  assign is_hello     = well_formed && head.msg == XC_MSG_HELLO;
 
-  // The HELLO copy of this channel follows every ACK sent before the reset
-  assign hello_seen_o         = pop && is_hello;
-  assign hello_seen_cluster_o = head.src;
+  // A HELLO_ACK of an earlier life answers a HELLO that this life never
+  // sent. So does one that arrives before the generation has stepped, while
+  // gen_i still holds the number of the life before.
+  assign take_up      = pop && is_hello_ack && gen_valid_i && hello_ack.gen == gen_i;
 
   assign held      = held_q[ack.src][ack.tracker];
   assign seq_match = named_q[ack.src][ack.tracker] && seq_q[ack.src][ack.tracker] == ack.seq;
+  // An ACK that meets the timeout of its request in the same cycle is late
+  assign timing_out = cancel_valid_i && slot_q[ack.src][ack.tracker] == cancel_slot_i;
   assign matched   = pop && is_ack && up_q[ack.src] && held && seq_match &&
-                     !stale_q[ack.src][ack.tracker];
+                     !stale_q[ack.src][ack.tracker] && !timing_out;
   // Any ACK on the tracker of a timed-out request frees it, because the
   // request's own ACK may never come when its REQ met a context in use.
   assign freed     = pop && is_ack && up_q[ack.src] && held &&
@@ -154,7 +163,7 @@ module pt_xc_track
       reason = DROP_NOT_UP;
     end else if (!held) begin
       reason = DROP_NO_TRACKER;
-    end else if (stale_q[ack.src][ack.tracker]) begin
+    end else if (stale_q[ack.src][ack.tracker] || timing_out) begin
       reason = DROP_TIMED_OUT;
     end else begin
       reason = DROP_SEQ;
@@ -192,9 +201,11 @@ module pt_xc_track
       named_cluster_q <= alloc_cluster_i;
       named_tracker_q <= alloc_tracker_o;
 
+      // A REQ sent again keeps its sequence number, so the tracker stays
+      // named and the ACK of the first copy is still taken in the cycle after.
       if (alloc_valid_i) begin
-        held_q[alloc_cluster_i][alloc_tracker_o]  <= 1'b1;
-        named_q[alloc_cluster_i][alloc_tracker_o] <= 1'b0;
+        held_q[alloc_cluster_i][alloc_tracker_o]   <= 1'b1;
+        named_q[alloc_cluster_i][alloc_tracker_o]  <= reuse != '0;
         stale_q[alloc_cluster_i][alloc_tracker_o]  <= 1'b0;
         resend_q[alloc_cluster_i][alloc_tracker_o] <= 1'b0;
         slot_q[alloc_cluster_i][alloc_tracker_o]  <= alloc_slot_i;
@@ -203,34 +214,51 @@ module pt_xc_track
         named_q[named_cluster_q][named_tracker_q] <= 1'b1;
       end
 
-      // A tracker of a timed-out request stays held for its late ACK
+      // A tracker of a timed-out request stays held for its late ACK. One
+      // whose REQ still waits to be sent again is freed at once, because no
+      // copy of that REQ is left to be answered with a sequence number
+      // other than the one the destination already holds.
       for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
         for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
           if (cancel_valid_i && held_q[cluster][tracker] &&
               slot_q[cluster][tracker] == cancel_slot_i) begin
-            stale_q[cluster][tracker]  <= 1'b1;
+            stale_q[cluster][tracker]  <= !resend_q[cluster][tracker];
             resend_q[cluster][tracker] <= 1'b0;
+          end
+          if (free_by_ack[cluster][tracker] || free_by_cancel[cluster][tracker] ||
+              free_by_hello[cluster][tracker]) begin
+            held_q[cluster][tracker] <= 1'b0;
           end
         end
       end
 
       if (freed) begin
-        held_q[ack.src][ack.tracker]   <= 1'b0;
         resend_q[ack.src][ack.tracker] <= 1'b0;
       end
-      if (pop && is_hello_ack) begin
+      if (take_up) begin
         up_q[head.src] <= 1'b1;
       end
-      // After HELLO a tracker keeps its request, whose REQ is sent again,
-      // and the tracker of a timed-out request is freed.
+      // After HELLO a tracker keeps its request, whose REQ is sent again
       if (hello_valid_i) begin
         for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
-          if (stale_q[hello_cluster_i][tracker]) begin
-            held_q[hello_cluster_i][tracker] <= 1'b0;
-          end else if (held_q[hello_cluster_i][tracker]) begin
+          if (held_q[hello_cluster_i][tracker] && !stale_q[hello_cluster_i][tracker]) begin
             resend_q[hello_cluster_i][tracker] <= 1'b1;
           end
         end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+        free_by_ack[cluster][tracker]    = freed && ack.src == 3'(cluster) &&
+                                           ack.tracker == 1'(tracker);
+        free_by_cancel[cluster][tracker] = cancel_valid_i && held_q[cluster][tracker] &&
+                                           resend_q[cluster][tracker] &&
+                                           slot_q[cluster][tracker] == cancel_slot_i;
+        free_by_hello[cluster][tracker]  = hello_valid_i && hello_cluster_i == 3'(cluster) &&
+                                           held_q[cluster][tracker] && stale_q[cluster][tracker];
       end
     end
   end
@@ -323,26 +351,50 @@ module pt_xc_track
 
   // Fields read through the other view of the flit
   logic unused_fields;
-  assign unused_fields = ^{head.body, ack.rsvd, ack.dst, ack.msg};
+  assign unused_fields = ^{head.body, ack.rsvd, ack.dst, ack.msg, hello_ack.rsvd, hello_ack.pad,
+                           hello_ack.dst, hello_ack.src, hello_ack.msg};
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `PT_ASSERT_KNOWN(track_valid_known, {rx_ready_o, res_valid_o, err_valid_o, late_ack_o})
-  `PT_ASSERT_STABLE(track_res_stable, res_valid_o && !res_cancelled, res_ready_i,
-                    {res_slot_o, res_seq_o, res_cluster_o, res_word_o})
+  // An answer whose request times out while it waits is withdrawn
+  `PT_ASSERT(track_res_stable, res_valid_o && !res_ready_i && !res_cancelled |=>
+                               res_valid_o && $stable({res_slot_o, res_seq_o, res_cluster_o,
+                                                       res_word_o}))
+  `PT_ASSERT(track_resend_seq, named_valid_q && named_q[named_cluster_q][named_tracker_q] |->
+                               seq_q[named_cluster_q][named_tracker_q] == alloc_seq_i)
   `PT_ASSERT(track_err_room, err_push |-> err_push_ready)
   `PT_ASSERT(track_one_drop, !(dropped && res_cancelled))
   `PT_ASSERT(track_alloc_free, alloc_valid_i |-> (free_o[alloc_cluster_i] || reuse != '0) &&
                                up_q[alloc_cluster_i])
   `PT_ASSERT(track_resend_held, (resend_q & ~held_q) == '0 && (resend_q & stale_q) == '0)
   `PT_ASSERT_ONEHOT0(track_reuse_one, reuse)
-  `PT_ASSERT(track_alloc_alone, alloc_valid_i |-> !hello_valid_i && !cancel_valid_i)
+  `PT_ASSERT(track_alloc_alone, alloc_valid_i |-> !hello_valid_i &&
+                                !(cancel_valid_i && cancel_slot_i == alloc_slot_i))
+  `PT_ASSERT(track_alloc_spaced, alloc_valid_i |=> !alloc_valid_i)
   `PT_ASSERT(track_hello_alone, hello_valid_i |-> !res_valid_q && !pop)
   `PT_ASSERT(track_named_next, named_valid_q |-> alloc_seq_valid_i)
   `PT_ASSERT(track_own_idle, held_q[cluster_id_i] == '0 && !up_q[cluster_id_i])
 
+  // A tracker is freed only by its own ACK, a timeout or a HELLO
+  for (genvar cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin : g_free_cause
+    for (genvar tracker = 0; tracker < XC_TRACKERS; tracker++) begin : g_tracker
+      `PT_ASSERT(track_free_cause, $fell(held_q[cluster][tracker]) |->
+                                   $past(free_by_ack[cluster][tracker] ||
+                                         free_by_cancel[cluster][tracker] ||
+                                         free_by_hello[cluster][tracker]))
+    end
+    `PT_ASSERT(track_up_current, $rose(up_q[cluster]) |->
+                                 $past(pop && is_hello_ack && head.src == 3'(cluster) &&
+                                       gen_valid_i && hello_ack.gen == gen_i))
+  end
+  `PT_ASSERT(track_ack_frees, free_by_ack != '0 |->
+                              (matched || stale_q[ack.src][ack.tracker] || timing_out))
+
   `PT_COVER(track_matched, matched)
+  `PT_COVER(track_cancel_resend, free_by_cancel != '0)
+  `PT_COVER(track_old_gen, pop && is_hello_ack && !take_up)
   `PT_COVER(track_late_timed_out, freed && !matched)
   `PT_COVER(track_seq_differs, dropped && reason == DROP_SEQ)
   `PT_COVER(track_not_up, dropped && reason == DROP_NOT_UP)
