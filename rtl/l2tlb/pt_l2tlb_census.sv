@@ -74,6 +74,19 @@ module pt_l2tlb_census
     logic [GHASH_W-1:0] ghash;
   } mark_t;
 
+  // Flop-wide clears of one cycle
+  typedef struct packed {
+    logic               flush;
+    logic               all;
+    logic               s;
+    logic               gpa;
+    logic [GHASH_W-1:0] hash_first;
+    logic [GHASH_W-1:0] hash_last;
+    logic               frag;
+    logic               scope_vs;
+    logic               keep_global;
+  } clear_t;
+
   // Only the mark fields of an entry are read
   // verilator lint_off UNUSEDSIGNAL
   function automatic mark_t mark_of(input pt_l2_entry_t entry);
@@ -86,92 +99,6 @@ module pt_l2tlb_census
     return mark;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
-
-
-  // ---------------------------------------------------------------------------
-  // Input register
-  // ===========================================================================
-  // The census runs one cycle behind the array on registered copies of every
-  // input, so that the S4 decisions and the class arithmetic fall in separate
-  // cycles. With the sorting register below, its counts lag the flops by two
-  // cycles and stay exact.
-  logic         [   SET_W-1:0] s3_set_q;
-  logic         [SP_SET_W-1:0] s3_mid_set_q;
-  logic         [SP_SET_W-1:0] s3_big_set_q;
-  logic         [ALL_WAYS-1:0] s3_valid_q;
-  logic         [   SET_W-1:0] s4_set_q;
-  logic         [SP_SET_W-1:0] s4_mid_set_q;
-  logic         [SP_SET_W-1:0] s4_big_set_q;
-  logic         [ALL_WAYS-1:0] s4_clear_q;
-  logic                        s4_write_q;
-  logic        [ALL_WAY_W-1:0] s4_write_way_q;
-  logic                        s4_purge_q;
-  logic                        s4_probe_q;
-  logic                        flush_q;
-  logic                        all_clear_q;
-  logic                        s_clear_q;
-  logic                        gpa_clear_q;
-  logic         [ GHASH_W-1:0] gpa_hash_first_q;
-  logic         [ GHASH_W-1:0] gpa_hash_last_q;
-  logic                        frag_clear_q;
-  logic                        frag_scope_vs_q;
-  logic                        frag_keep_global_q;
-  mark_t [ALL_WAYS-1:0] s3_mark_q;
-  mark_t                s4_write_mark_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q         <= '0;
-      s4_clear_q         <= '0;
-      s4_write_q         <= 1'b0;
-      s4_purge_q         <= 1'b0;
-      s4_probe_q         <= 1'b0;
-      flush_q            <= 1'b0;
-      all_clear_q        <= 1'b0;
-      s_clear_q          <= 1'b0;
-      gpa_clear_q        <= 1'b0;
-      frag_clear_q       <= 1'b0;
-      s3_set_q           <= '0;
-      s3_mid_set_q       <= '0;
-      s3_big_set_q       <= '0;
-      s4_set_q           <= '0;
-      s4_mid_set_q       <= '0;
-      s4_big_set_q       <= '0;
-      s4_write_way_q     <= '0;
-      gpa_hash_first_q   <= '0;
-      gpa_hash_last_q    <= '0;
-      frag_scope_vs_q    <= 1'b0;
-      frag_keep_global_q <= 1'b0;
-      s3_mark_q          <= '0;
-      s4_write_mark_q    <= '0;
-    end else begin
-      s3_valid_q         <= s3_valid_i;
-      s4_clear_q         <= s4_clear_i;
-      s4_write_q         <= s4_write_i;
-      s4_purge_q         <= s4_purge_i;
-      s4_probe_q         <= s4_probe_i;
-      flush_q            <= flush_i;
-      all_clear_q        <= all_clear_i;
-      s_clear_q          <= s_clear_i;
-      gpa_clear_q        <= gpa_clear_i;
-      frag_clear_q       <= frag_clear_i;
-      s3_set_q           <= s3_set_i;
-      s3_mid_set_q       <= s3_mid_set_i;
-      s3_big_set_q       <= s3_big_set_i;
-      s4_set_q           <= s4_set_i;
-      s4_mid_set_q       <= s4_mid_set_i;
-      s4_big_set_q       <= s4_big_set_i;
-      s4_write_way_q     <= s4_write_way_i;
-      gpa_hash_first_q   <= gpa_hash_first_i;
-      gpa_hash_last_q    <= gpa_hash_last_i;
-      frag_scope_vs_q    <= frag_scope_vs_i;
-      frag_keep_global_q <= frag_keep_global_i;
-      s4_write_mark_q    <= mark_of(s4_write_entry_i);
-      for (int unsigned way = 0; way < ALL_WAYS; way++) begin
-        s3_mark_q[way] <= mark_of(s3_entry_i[way]);
-      end
-    end
-  end
 
   function automatic int unsigned class_of(input mark_t mark);
     if (!mark.virt) begin
@@ -207,15 +134,86 @@ module pt_l2tlb_census
   endfunction
 
   // Same rules as the array's flop-wide clear masks
-  function automatic logic wide_hit(input mark_t mark);
+  function automatic logic wide_hit(input clear_t clear, input mark_t mark);
     logic scope;
-    scope = frag_scope_vs_q ? mark.virt : !mark.virt;
-    return flush_q || all_clear_q
-        || (s_clear_q && !mark.virt)
-        || (gpa_clear_q && mark.virt
-            && (mark.gbig || mark.ghash == gpa_hash_first_q || mark.ghash == gpa_hash_last_q))
-        || (frag_clear_q && mark.frag && scope && !(frag_keep_global_q && mark.glb));
+    scope = clear.scope_vs ? mark.virt : !mark.virt;
+    return clear.flush || clear.all
+        || (clear.s && !mark.virt)
+        || (clear.gpa && mark.virt
+            && (mark.gbig || mark.ghash == clear.hash_first || mark.ghash == clear.hash_last))
+        || (clear.frag && mark.frag && scope && !(clear.keep_global && mark.glb));
   endfunction
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+  // The census runs one cycle behind the array on registered copies of every
+  // input, so that the S4 decisions and the class arithmetic fall in separate
+  // cycles. The S4 write way is registered already decoded.
+  clear_t clear;
+
+  assign clear = '{
+          flush:       flush_i,
+          all:         all_clear_i,
+          s:           s_clear_i,
+          gpa:         gpa_clear_i,
+          hash_first:  gpa_hash_first_i,
+          hash_last:   gpa_hash_last_i,
+          frag:        frag_clear_i,
+          scope_vs:    frag_scope_vs_i,
+          keep_global: frag_keep_global_i
+      };
+
+  logic  [   SET_W-1:0] s3_set_q;
+  logic  [SP_SET_W-1:0] s3_mid_set_q;
+  logic  [SP_SET_W-1:0] s3_big_set_q;
+  logic  [ALL_WAYS-1:0] s3_valid_q;
+  mark_t [ALL_WAYS-1:0] s3_mark_q;
+  logic  [   SET_W-1:0] s4_set_q;
+  logic  [SP_SET_W-1:0] s4_mid_set_q;
+  logic  [SP_SET_W-1:0] s4_big_set_q;
+  logic  [ALL_WAYS-1:0] s4_clear_q;
+  logic  [ALL_WAYS-1:0] s4_write_here_q;
+  mark_t                s4_write_mark_q;
+  logic                 s4_purge_q;
+  logic                 s4_probe_q;
+  clear_t               clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_set_q        <= '0;
+      s3_mid_set_q    <= '0;
+      s3_big_set_q    <= '0;
+      s3_valid_q      <= '0;
+      s3_mark_q       <= '0;
+      s4_set_q        <= '0;
+      s4_mid_set_q    <= '0;
+      s4_big_set_q    <= '0;
+      s4_clear_q      <= '0;
+      s4_write_here_q <= '0;
+      s4_write_mark_q <= '0;
+      s4_purge_q      <= 1'b0;
+      s4_probe_q      <= 1'b0;
+      clear_q         <= '0;
+    end else begin
+      s3_set_q        <= s3_set_i;
+      s3_mid_set_q    <= s3_mid_set_i;
+      s3_big_set_q    <= s3_big_set_i;
+      s3_valid_q      <= s3_valid_i;
+      for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+        s3_mark_q[way] <= mark_of(s3_entry_i[way]);
+      end
+      s4_set_q        <= s4_set_i;
+      s4_mid_set_q    <= s4_mid_set_i;
+      s4_big_set_q    <= s4_big_set_i;
+      s4_clear_q      <= s4_clear_i;
+      s4_write_here_q <= s4_write_i ? ALL_WAYS'(1) << s4_write_way_i : '0;
+      s4_write_mark_q <= mark_of(s4_write_entry_i);
+      s4_purge_q      <= s4_purge_i;
+      s4_probe_q      <= s4_probe_i;
+      clear_q         <= clear;
+    end
+  end
 
   // ===========================================================================
   // S4 view of the op's ways
@@ -227,12 +225,7 @@ module pt_l2tlb_census
   logic  [ALL_WAYS-1:0]              s4_valid_q;
   mark_t [ALL_WAYS-1:0]              s4_mark_q;
   logic  [ALL_WAYS-1:0][CLASS_W-1:0] s4_class_q;
-  logic  [ALL_WAYS-1:0] write_here;
-  logic  [ALL_WAYS-1:0] same_set;
-  mark_t                write_mark;
-
-  assign write_here = s4_write_q ? ALL_WAYS'(1) << s4_write_way_q : '0;
-  assign write_mark = s4_write_mark_q;
+  logic  [ALL_WAYS-1:0]              same_set;
 
   always_comb begin
     for (int unsigned way = 0; way < ALL_WAYS; way++) begin
@@ -258,11 +251,14 @@ module pt_l2tlb_census
         logic  valid;
         old_mark = s3_mark_q[way];
         valid    = s3_valid_q[way];
+        new_mark = old_mark;
         if (same_set[way]) begin
-          valid = (valid && !s4_clear_q[way]) || write_here[way];
+          valid = (valid && !s4_clear_q[way]) || s4_write_here_q[way];
+          if (s4_write_here_q[way]) begin
+            new_mark = s4_write_mark_q;
+          end
         end
-        new_mark = same_set[way] && write_here[way] ? write_mark : old_mark;
-        s4_valid_q[way] <= valid && !wide_hit(old_mark);
+        s4_valid_q[way] <= valid && !wide_hit(clear_q, old_mark);
         s4_mark_q[way]  <= new_mark;
         s4_class_q[way] <= CLASS_W'(class_of(new_mark));
       end
@@ -272,42 +268,49 @@ module pt_l2tlb_census
   // ===========================================================================
   // Class counts
   // ===========================================================================
-  // The ways that leave are sorted into their classes in one cycle, and the
+  // Each class counts the ways of its class that leave, in one cycle, and the
   // counts are updated from that sorting in the next. The sum that a wide
   // clear removes is added up over two more cycles, in groups of classes.
   localparam int unsigned GROUP    = 9;
   localparam int unsigned GROUPS   = (CLASSES + GROUP - 1) / GROUP;
   localparam int unsigned GROUP_W  = CNT_W + $clog2(GROUP + 1);
 
+  logic [ ALL_WAYS-1:0]                way_wide;
   logic [ ALL_WAYS-1:0]                leaving;
   logic [ ALL_WAYS-1:0]                removed;
-  logic [  CLASSES-1:0]                hit;
-  logic [  CLASSES-1:0][WAY_CNT_W-1:0] leave_count;
-  logic [  CLASSES-1:0]                write_add;
   logic                                write_kept;
+  logic [  CLASSES-1:0]                hit;
+  logic [  CLASSES-1:0]                write_add;
+  logic [  CLASSES-1:0][WAY_CNT_W-1:0] leave_count;
   logic [WAY_CNT_W-1:0]                wide_leaving;
   logic [WAY_CNT_W-1:0]                op_removed;
   logic [WAY_CNT_W-1:0]                op_over;
 
   // Ways that leave in S4: cleared, or overwritten by the fill
-  assign leaving    = s4_valid_q & (s4_clear_q | write_here);
+  always_comb begin
+    for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+      way_wide[way] = wide_hit(clear_q, s4_mark_q[way]);
+    end
+  end
+
+  assign leaving    = s4_valid_q & (s4_clear_q | s4_write_here_q);
   assign removed    = s4_valid_q & s4_clear_q;
-  assign write_kept = s4_write_q && !wide_hit(s4_mark_q[s4_write_way_q]);
+  assign write_kept = (s4_write_here_q & ~way_wide) != '0;
 
   always_comb begin
-    leave_count  = '0;
+    for (int unsigned index = 0; index < CLASSES; index++) begin
+      hit[index]         = wide_hit(clear_q, class_mark(index));
+      write_add[index]   = write_kept && class_of(s4_write_mark_q) == index;
+      leave_count[index] = '0;
+      for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+        leave_count[index] += WAY_CNT_W'(leaving[way] && s4_class_q[way] == CLASS_W'(index));
+      end
+    end
     wide_leaving = '0;
     op_removed   = '0;
     op_over      = '0;
-    for (int unsigned index = 0; index < CLASSES; index++) begin
-      hit[index]       = wide_hit(class_mark(index));
-      write_add[index] = write_kept && class_of(write_mark) == index;
-    end
     for (int unsigned way = 0; way < ALL_WAYS; way++) begin
-      if (leaving[way]) begin
-        leave_count[s4_class_q[way]] += 1'b1;
-        wide_leaving += WAY_CNT_W'(wide_hit(s4_mark_q[way]));
-      end
+      wide_leaving += WAY_CNT_W'(leaving[way] && way_wide[way]);
       op_removed += WAY_CNT_W'(removed[way]);
       op_over += WAY_CNT_W'(removed[way] && s4_mark_q[way].frag);
     end
@@ -349,8 +352,8 @@ module pt_l2tlb_census
       op_over_q      <= op_over;
       purge_q        <= s4_purge_q;
       probe_q        <= s4_probe_q;
-      wide_q         <= !flush_q;
-      wide_over_q    <= !flush_q && (gpa_clear_q || frag_clear_q);
+      wide_q         <= !clear_q.flush;
+      wide_over_q    <= !clear_q.flush && (clear_q.gpa || clear_q.frag);
     end
   end
 
@@ -445,6 +448,6 @@ module pt_l2tlb_census
   endfunction
 
   `PT_ASSERT(census_no_underflow, counts_cover_leaving() && wide_sum >= SUM_W'(wide_leaving_qq))
-  `PT_ASSERT(census_one_wide, $onehot0({all_clear_q, s_clear_q, gpa_clear_q, frag_clear_q}))
+  `PT_ASSERT(census_one_wide, $onehot0({clear_q.all, clear_q.s, clear_q.gpa, clear_q.frag}))
 
 endmodule
