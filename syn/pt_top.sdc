@@ -14,15 +14,16 @@ set_clock_uncertainty 50 [get_clocks clk]
 # Port budgets: a fifth of the period outside the block on each side
 set data_inputs  [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs  [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
+set data_inputs  [lsearch -inline -all -not -exact $data_inputs [get_ports cold_rst_ni]]
 set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# The reset is asynchronous and released through the synchronizer
-set_input_delay  -max $input_max  -clock clk [get_ports rst_ni]
-set_input_delay  -min $input_min  -clock clk [get_ports rst_ni]
-set_false_path -from [get_ports rst_ni]
+# Both resets are asynchronous and released through the synchronizer
+set_input_delay  -max $input_max  -clock clk [get_ports {rst_ni cold_rst_ni}]
+set_input_delay  -min $input_min  -clock clk [get_ports {rst_ni cold_rst_ni}]
+set_false_path -from [get_ports {rst_ni cold_rst_ni}]
 
 # The cluster number is a static strap
 set_false_path -from [get_ports cluster_id_i*]
