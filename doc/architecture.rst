@@ -741,12 +741,23 @@ entry it replaces. Assertions check in simulation, every 16 cycles, that
 each class count agrees with the valid and mark flops.
 
 The census runs behind the array so that no step of it is longer than the
-clock. Its inputs are registered, the ways that leave are sorted into their
-classes in the next cycle and registered again, and the class counts are
-updated from that sorting, so the counts lag the flops by two cycles. The
+clock. Its inputs are registered, the S4 write way already decoded to one
+bit per way. In the next cycle each class adds up its own leaving ways, a
+sum of at most 12 bits, and the sums are registered again. The class counts
+are updated from these sums, so the counts lag the flops by two cycles. The
 sum that a wide clear removes is added up in six groups of nine classes and
 then across the groups, each in a cycle of its own. The L2 purge counts
-therefore reach the counter bank three cycles after those of the L1.
+therefore reach the counter bank three cycles after those of the L1. The
+following table gives the cycle, after the cycle of the clear, in which a
+purge count is first seen in a counter.
+
+===================  ==============  ============
+Purge count          Counter of one  Counter of
+                     hart            the cluster
+===================  ==============  ============
+ITLB or DTLB         5               6
+L2 slice             8               9
+===================  ==============  ============
 A parity error in the mark bits of an entry read from RAM can make the
 counts of two classes differ from the flops by one until the next flush.
 
@@ -754,9 +765,9 @@ The following table gives the flops declared in the RTL for the counters
 at 16 harts, counted from the source and not from a netlist. Synthesis
 removes the upper bits of the L1 and probe counts, which are constant zero.
 
-==============================================  =====
+==============================================  ======
 Part                                            Flops
-==============================================  =====
+==============================================  ======
 Counters, 8 x 48                                384
 Increments, 8 x 17                              136
 Per-counter hart picks, 8 x 12                  96
@@ -765,15 +776,16 @@ Walks in flight and cluster events              10
 Selects, freeze, upper-half latch (pt_regs)     100
 Per-hart event registers in pt_top, 16 x 39     624
 L1 count registers, 32 x 24                     768
-L2 census, 16 x about 1,420                     about 22,700
+L2 census, 16 x 1,501                           24,016
 L2 miss, merge and stale events, 16 x 3         48
 Cluster events and lost reports in pt_top       20
-==============================================  =====
+==============================================  ======
 
-The L2 census holds 54 class counts of 12 bits, the S4 valid bits and marks
-of 12 ways (108) and its registered counts (24) per hart, and about 640
-flops of input, sorting and group-sum registers. It is most of the cost,
-and it is the price of counting one-cycle clears exactly at the clock.
+Per hart, the L2 census holds 54 class counts of 12 bits (648), the S4
+valid bit, mark and class of 12 ways (180), its registered counts (24) and
+649 flops of input, sorting and group-sum registers. It is most of the
+cost, and it is the price of counting one-cycle clears exactly at the
+clock.
 
 12. Walk epoch and quiesce window
 =================================
