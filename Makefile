@@ -54,43 +54,52 @@ synth-%:
 	$(call synth,pt_top,$(PT_ROOT)/syn/pt_top.sdc,$(SYNTH_HARTS),$(FLIST_$*),$(BUILD)/synth/$*-$(SYNTH_HARTS))
 
 # Units kept apart, for their cell counts
-UNIT_MODULES := pt_l1tlb pt_l2tlb pt_sd_agent pt_walker pt_axi pt_sd_init pt_sd_dist pt_regs
+UNIT_MODULES := pt_l1tlb pt_l2tlb pt_l2tlb_census pt_sd_agent pt_walker pt_axi pt_sd_init \
+                pt_sd_dist pt_xc pt_regs pt_counters
 UNIT_HARTS   ?= 4
+UNIT_BUILD   ?= hyp
+UNIT_DIR     := $(BUILD)/synth/units-$(UNIT_BUILD)-$(UNIT_HARTS)
 
 synth-units:
-	$(call synth,pt_top,$(PT_ROOT)/syn/pt_top.sdc,$(UNIT_HARTS),$(FLIST_hyp),$(BUILD)/synth/units-$(UNIT_HARTS),$(UNIT_MODULES))
-	python3 $(PT_ROOT)/syn/unit_cells.py $(BUILD)/synth/units-$(UNIT_HARTS)/cells.txt
+	$(call synth,pt_top,$(PT_ROOT)/syn/pt_top.sdc,$(UNIT_HARTS),$(FLIST_$(UNIT_BUILD)),$(UNIT_DIR),$(UNIT_MODULES))
+	python3 $(PT_ROOT)/syn/unit_cells.py $(UNIT_DIR)/cells.txt $(UNIT_BUILD) $(UNIT_HARTS) | tee $(UNIT_DIR)/units.md
 
 # =============================================================================
 # Netlist runs from unknown state, outside CI
 # =============================================================================
 NETLIST_HARTS := 4
-NETLIST       := $(BUILD)/synth/hyp-$(NETLIST_HARTS)/pt_top.v
-NETLIST_TB    := $(PT_ROOT)/rtl/pkg/pt_cfg_pkg.sv $(PT_ROOT)/dv/netlist/tb_fakeram.sv $(NETLIST)
+NETLIST_DIR   := $(BUILD)/netlist
 RTL_SOURCES   := $(shell find $(PT_ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
-$(NETLIST): $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top.sdc
-	$(MAKE) synth-hyp SYNTH_HARTS=$(NETLIST_HARTS)
+netlist-reset: $(addprefix netlist-reset-,$(BUILDS))
+netlist-test: $(addprefix netlist-test-,$(BUILDS))
 
-netlist-reset: $(NETLIST)
-	mkdir -p $(BUILD)/netlist
-	$(call sim_netlist,$(NETLIST_TB) $(PT_ROOT)/dv/netlist/tb_netlist_reset.sv,tb_netlist_reset,$(BUILD)/netlist/reset.log)
-	@tail -1 $(BUILD)/netlist/reset.log
+$(BUILD)/synth/%-$(NETLIST_HARTS)/pt_top.v: $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top.sdc
+	$(MAKE) synth-$* SYNTH_HARTS=$(NETLIST_HARTS)
+
+$(addprefix netlist-reset-,$(BUILDS)): netlist-reset-%: $(BUILD)/synth/%-$(NETLIST_HARTS)/pt_top.v
+	mkdir -p $(NETLIST_DIR)
+	$(call sim_netlist,$(PT_ROOT)/rtl/pkg/pt_cfg_pkg.sv $(PT_ROOT)/dv/netlist/tb_fakeram.sv $< \
+	  $(PT_ROOT)/dv/netlist/tb_netlist_reset.sv,tb_netlist_reset,$(NETLIST_DIR)/reset-$*.log)
+	@tail -1 $(NETLIST_DIR)/reset-$*.log
 
 # One top-level test on the netlist, in the C++ harness
 NETLIST_TEST  ?= page_sizes
 NETLIST_CPP   := $(wildcard $(PT_ROOT)/dv/tb/*.cpp) \
                  $(filter-out %/model_selftest.cpp,$(wildcard $(PT_ROOT)/dv/model/*.cpp))
-NETLIST_FLAGS := --cc --exe --build -j 2 -O1 -Wno-fatal --top-module pt_top \
-                 -CFLAGS "-std=c++17 -O1 -I$(PT_ROOT)/dv/model -I$(PT_ROOT)/dv/tb -DTB_NUM_HARTS=$(NETLIST_HARTS)"
+NETLIST_FLAGS := --cc --exe --build -j 2 -O1 -Wno-fatal --top-module pt_top
+NETLIST_CFLAGS_hyp    := -std=c++17 -O1 -I$(PT_ROOT)/dv/model -I$(PT_ROOT)/dv/tb \
+                         -DTB_NUM_HARTS=$(NETLIST_HARTS)
+NETLIST_CFLAGS_native := $(NETLIST_CFLAGS_hyp) -DTB_NATIVE
 
-netlist-test: $(NETLIST)
-	mkdir -p $(BUILD)/netlist/tb
-	$(call sim_cpp_build,$(BUILD)/netlist/tb,$(NETLIST_FLAGS) $(ASAP7_CELL_MODELS) $(PT_ROOT)/dv/netlist/tb_fakeram.sv $(NETLIST) $(NETLIST_CPP)) \
-	  > $(BUILD)/netlist/tb/build.log 2>&1 || { tail -40 $(BUILD)/netlist/tb/build.log; exit 1; }
-	$(BUILD)/netlist/tb/Vpt_top +test=$(NETLIST_TEST) +seed=1 > $(BUILD)/netlist/test.log 2>&1 \
-	  || { tail -20 $(BUILD)/netlist/test.log; exit 1; }
-	@tail -1 $(BUILD)/netlist/test.log
+$(addprefix netlist-test-,$(BUILDS)): netlist-test-%: $(BUILD)/synth/%-$(NETLIST_HARTS)/pt_top.v
+	mkdir -p $(NETLIST_DIR)/tb-$*
+	$(call sim_cpp_build,$(NETLIST_DIR)/tb-$*,$(NETLIST_FLAGS) -CFLAGS "$(NETLIST_CFLAGS_$*)" \
+	  $(ASAP7_CELL_MODELS) $(PT_ROOT)/dv/netlist/tb_fakeram.sv $< $(NETLIST_CPP)) \
+	  > $(NETLIST_DIR)/tb-$*/build.log 2>&1 || { tail -40 $(NETLIST_DIR)/tb-$*/build.log; exit 1; }
+	$(NETLIST_DIR)/tb-$*/Vpt_top +test=$(NETLIST_TEST) +seed=1 > $(NETLIST_DIR)/test-$*.log 2>&1 \
+	  || { tail -20 $(NETLIST_DIR)/test-$*.log; exit 1; }
+	@tail -1 $(NETLIST_DIR)/test-$*.log
 
 # =============================================================================
 # Tests

@@ -21,12 +21,15 @@ CELL = re.compile(r"^\s*(\d+)\s+([\d.]+)\s+(\S+)$")
 
 UNITS = [
     ("pt_sd_agent", "Shootdown agent, per hart"),
-    ("pt_l2tlb", "L2 slice, per hart"),
+    ("pt_l2tlb", "L2 slice without its census, per hart"),
+    ("pt_l2tlb_census", "L2 census, per hart"),
     ("pt_walker", "Walker with walk caches"),
     ("pt_axi", "AXI manager"),
     ("pt_sd_init", "Shootdown initiator"),
     ("pt_sd_dist", "Shootdown distributor"),
-    ("pt_regs", "Registers"),
+    ("pt_xc", "Inter-cluster unit"),
+    ("pt_regs", "Registers without the counters"),
+    ("pt_counters", "Event counters"),
     ("pt_top", "Top level (reset, error merge, glue)"),
 ]
 
@@ -63,9 +66,10 @@ def read_report(path):
 
 
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: unit_cells.py CELL_REPORT")
-    modules = read_report(sys.argv[1])
+    if len(sys.argv) != 4:
+        sys.exit("usage: unit_cells.py CELL_REPORT BUILD HARTS")
+    report, build, harts = sys.argv[1:]
+    modules = read_report(report)
     if not modules:
         sys.exit("no module sections found")
 
@@ -88,6 +92,8 @@ def main():
             sys.exit(f"module {base} missing from the report")
         table.append((label, mean(groups[base])))
 
+    print(f"Units of the {build.upper()} build at {harts} harts, each built apart")
+    print()
     print("| Unit | Cells | Registers | Macros | Macro area (um2) | Cell area (um2) |")
     print("| --- | --- | --- | --- | --- | --- |")
     for label, row in table:

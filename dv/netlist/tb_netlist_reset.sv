@@ -300,35 +300,64 @@ module tb_netlist_reset;
   endtask
 
   // ===========================================================================
-  // Sequence
+  // Reset: the cold reset from power-up, or the cluster reset alone
   // ===========================================================================
-  initial begin
-    errors = 0;
+  task automatic reset_block(input bit cold);
+    string name;
+    name = cold ? "cold reset" : "cluster reset";
+    @(negedge clk_i);
+    #0.3;
     rst_ni = 1'b0;
-    cold_rst_ni = 1'b0;
-    #0.5;
-    check("reset asserted", 1'b1);
+    if (cold) begin
+      cold_rst_ni = 1'b0;
+    end
+    #0.2;
+    check({name, " asserted"}, 1'b1);
     repeat (RESET_CYCLES) begin
       @(negedge clk_i);
-      check("in reset", 1'b1);
+      check({"in ", name}, 1'b1);
     end
+
     // The release cycles are those before the next two rising edges
-    rst_ni = 1'b1;
+    rst_ni      = 1'b1;
     cold_rst_ni = 1'b1;
     for (int unsigned i = 0; i < RELEASE_CYCLES; i++) begin
       if (i != 0) begin
         @(negedge clk_i);
       end
       #0.1;
-      check("reset release", 1'b1);
+      check({name, " release"}, 1'b1);
     end
     repeat (IDLE_CYCLES) begin
       @(negedge clk_i);
-      check("after reset", 1'b0);
+      check({"after ", name}, 1'b0);
     end
+  endtask
 
-    // Bare translations on each port: misses that fill the L1 from the L2
-    // and the walker, then hits
+  // Bare translations on each port: misses that fill the L1 from the L2
+  // and the walker, then hits
+  task automatic translate_all();
+    repeat (2) begin
+      for (int unsigned hart = 0; hart < NUM_HARTS; hart++) begin
+        translate_bare(hart, 1'b0);
+        translate_bare(hart, 1'b1);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  // Both resets are low from time zero, when every flop is unknown. The
+  // cluster reset is given again alone once the block has run.
+  initial begin
+    errors      = 0;
+    rst_ni      = 1'b0;
+    cold_rst_ni = 1'b0;
+    #0.5;
+    check("cold reset from X", 1'b1);
+    reset_block(1'b1);
+
     hart_satp_i       = '0;
     hart_vsatp_i      = '0;
     hart_hgatp_i      = '0;
@@ -344,17 +373,16 @@ module tb_netlist_reset;
     dtlb_req_priv_u_i = '0;
     dtlb_req_virt_i   = '0;
     dtlb_req_hlvx_i   = '0;
-    repeat (2) begin
-      for (int unsigned hart = 0; hart < NUM_HARTS; hart++) begin
-        translate_bare(hart, 1'b0);
-        translate_bare(hart, 1'b1);
-      end
-    end
+    translate_all();
+
+    reset_block(1'b0);
+    translate_all();
+
     if (errors != 0) begin
       $fatal(1, "FAIL netlist reset: %0d unknown or wrong control outputs", errors);
     end
-    $display("PASS netlist reset: every control output known from reset through %0d Bare translations",
-             4 * NUM_HARTS);
+    $display("PASS netlist reset: control outputs known from X, after the cold reset, %s %0d",
+             "after a cluster reset alone and through Bare translations:", 8 * NUM_HARTS);
     $finish;
   end
 
