@@ -381,8 +381,8 @@ module tb_netlist_reset;
     if (errors != 0) begin
       $fatal(1, "FAIL netlist reset: %0d unknown or wrong control outputs", errors);
     end
-    $display("PASS netlist reset: control outputs known from X, after the cold reset, %s %0d",
-             "after a cluster reset alone and through Bare translations:", 8 * NUM_HARTS);
+    $display("PASS netlist reset: control outputs known from X through the cold reset, %s",
+             $sformatf("a cluster reset alone and %0d Bare translations", 8 * NUM_HARTS));
     $finish;
   end
 
