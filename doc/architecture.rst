@@ -108,6 +108,14 @@ result of a stale MSHR (no array write) and answers ``RES_RETRY`` to its
 waiters. A stale MSHR whose walk was never sent is not sent at all. It passes
 down the slice pipeline as a fill that answers ``RES_RETRY`` at once.
 
+The walker answers every hart through one result port and holds a result
+until its slice takes it. A slice whose pipeline is taken by a purge
+therefore takes a walk result all the same whenever every issued MSHR is
+stale, which holds for the whole of a window once the arrays have drained.
+The result is dropped at once and its MSHR retires as one whose walk was
+never sent. A window of one hart, which can last thousands of cycles, would
+otherwise stall the walks of every other hart.
+
 A leaf entry from the walker holds the translation at the size that the
 slice and the L1 will cache:
 
@@ -153,7 +161,9 @@ Signal             Meaning
 ``drained_o``      In the L1, stages S1 and S2 are empty. In the L2, no
                    lookup or fill is in S2 to S4 and no answer is pending.
 ``busy_o``         Some accepted request, miss or MSHR is still outstanding.
-``starving_o``     Some miss has been made stale ``STALE_LIMIT`` times.
+``starving_o``     Some miss has been made stale ``STALE_LIMIT`` times, or
+                   in the L1 some request has seen ``STALE_LIMIT`` windows
+                   open.
 ``purge_*``        One action (``pt_purge_t``) per transfer.
 ``purge_done_o``   One bit per agent FIFO tag, pulsed when that action is
                    fully applied. Several bits may pulse in one cycle.
@@ -396,6 +406,8 @@ Read of the set a fill writes      An operation whose set matches a writing
 Fill for a page already in a set   Written to that way, else the first
                                    invalid way, else the PLRU victim
 Stale fill                         No write, every waiter gets ``RES_RETRY``
+Walker result during a purge       Taken and dropped (it is stale), and the
+                                   MSHR retires through S1 as a retry
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
 Flush in the cycle of a fill       Clears apply after the write
 First cycle after reset            S1 issues nothing, purge port not ready
@@ -792,9 +804,14 @@ never sent goes down the pipeline as a retry and costs no walk. A stale L1
 miss entry keeps its waiters and asks again after the hold. Each L1 miss
 entry and MSHR counts how often it was made stale, and an L1 miss entry also
 counts each ``RES_RETRY``, so a walk ended by a shootdown does not restart
-its count. At ``STALE_LIMIT`` (2) its
-array raises ``starving_o`` and the agent opens no new window until that miss
-is answered, which bounds the delay of any request by one walk. A walk that
+its count. A request can also be delayed without a miss entry of its own,
+while it waits for a free miss entry, or when its miss entry answered
+another waiter and its replay missed again. Each L1 therefore also counts,
+per tag, the windows that open while the request is in flight. At
+``STALE_LIMIT`` (2) on either count the array raises ``starving_o``, and the
+agent opens no new window until that miss or request is answered, which
+bounds the delay of any request by one walk after its second window. The
+walk itself is not slowed by other harts' windows (section 2.2). A walk that
 read its PTEs before the request either ends with ``RES_RETRY`` (section 6.3)
 or, for a hart that was not targeted, cannot fill the walk caches.
 

@@ -451,6 +451,43 @@ module pt_l1tlb
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Windows seen by each request
+  // ---------------------------------------------------------------------------
+  // A request that waits for a miss entry, or whose miss entry was freed and
+  // retaken by a replay, has no miss that counts its windows. Each request
+  // therefore counts the windows opened while it is in flight, and one that
+  // has seen STALE_LIMIT of them holds off the next window as a starving
+  // miss does.
+  localparam int unsigned WINDOW_CNT_W = $clog2(STALE_LIMIT + 1);
+
+  logic [L1_TAGS-1:0][WINDOW_CNT_W-1:0] windows_q;
+  logic [L1_TAGS-1:0]                   request_starving;
+  logic                                 miss_starving;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      windows_q <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < L1_TAGS; tag++) begin
+        if (epoch_bump_i && inflight_q[tag] && windows_q[tag] != WINDOW_CNT_W'(STALE_LIMIT)) begin
+          windows_q[tag] <= windows_q[tag] + 1'b1;
+        end
+      end
+      if (accept) begin
+        windows_q[req_i.tag] <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < L1_TAGS; tag++) begin
+      request_starving[tag] = inflight_q[tag] && windows_q[tag] == WINDOW_CNT_W'(STALE_LIMIT);
+    end
+  end
+
+  assign starving_o = miss_starving || request_starving != '0;
+
   // ===========================================================================
   // Units
   // ===========================================================================
@@ -534,7 +571,7 @@ module pt_l1tlb
       .epoch_bump_i   (epoch_bump_i),
       .busy_o         (miss_busy),
       .entry_busy_o   (miss_entry_busy),
-      .starving_o     (starving_o),
+      .starving_o     (miss_starving),
       .miss_valid_o   (miss_valid_o),
       .miss_ready_i   (miss_ready_i),
       .miss_o         (miss_o)
@@ -579,6 +616,7 @@ module pt_l1tlb
   // Assertions
   // ===========================================================================
   `PT_ASSERT(l1_no_tag_reuse, accept |-> !inflight_q[req_i.tag])
+  `PT_ASSERT(l1_no_accept_at_bump, epoch_bump_i |-> !accept)
   `PT_ASSERT(l1_answer_once, rsp_valid_d |-> inflight_q[rsp_d.tag])
   `PT_ASSERT_ONEHOT0(l1_one_hit, good_hit ? s2_hit : '0)
   `PT_ASSERT(l1_fill_id_range, fill_valid_i |-> int'(fill_i.id) < L1_MISSES)

@@ -92,6 +92,9 @@ module pt_l2tlb
   logic                             purge_go;
   logic                             fill_go;
   logic                             fill_room;
+  logic                             drop_ready;
+  logic                             drop_room;
+  logic                             walk_drop;
   logic                             imiss_go;
   logic                             dmiss_go;
   logic                             grant_purge;
@@ -253,6 +256,8 @@ module pt_l2tlb
   // behind a writing fill in S2 always waits one cycle.
   assign fill_room = !s1_block && !purge_op_valid && !(s2_op.kind == OP_FILL && s2_op.writes);
   assign fill_go   = walk_rsp_valid_i && fill_room;
+  assign drop_room = live_q && drop_ready;
+  assign walk_drop = walk_rsp_valid_i && !fill_room && drop_room;
   assign imiss_go  = imiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(iop, s2_op);
   assign dmiss_go  = dmiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(dop, s2_op);
 
@@ -303,7 +308,7 @@ module pt_l2tlb
   assign purge_ready_o    = purge_ready && live_q;
   assign imiss_ready_o    = grant_i;
   assign dmiss_ready_o    = grant_d;
-  assign walk_rsp_ready_o = fill_room;
+  assign walk_rsp_ready_o = fill_room || drop_room;
 
   // ===========================================================================
   // Pipeline registers
@@ -542,6 +547,9 @@ module pt_l2tlb
       .dwait_access_o(dwait_access),
       .dwait_priv_u_o(dwait_priv_u),
       .dwait_hlvx_o  (dwait_hlvx),
+      .drop_ready_o  (drop_ready),
+      .drop_valid_i  (walk_drop),
+      .drop_id_i     (walk_rsp_i.id),
       .retire_valid_o(retire_valid),
       .retire_id_o   (retire_id),
       .retire_grant_i(grant_retire),
@@ -793,6 +801,7 @@ module pt_l2tlb
   `PT_ASSERT(l2_dfill_once, dfill_valid_o |-> dopen_q[MISS_ID_W'(dfill_o.id)])
   `PT_ASSERT_ONEHOT0(l2_s1_one_grant, {grant_purge, grant_fill, grant_retire, grant_i, grant_d})
   `PT_ASSERT(l2_no_lookup_in_hold, hold_i |-> !grant_i && !grant_d)
+  `PT_ASSERT(l2_purge_results_stale, purge_op_valid |-> drop_ready)
   `PT_ASSERT(l2_write_leaf, s4_write |-> s4_result_q == RES_LEAF)
   `PT_ASSERT(l2_bubble_before_write, s4_write |-> s2_op.kind == OP_NONE)
   `PT_ASSERT(l2_must_walk_not_answered, s4_answer_hit |-> !s4_op.miss.must_walk)

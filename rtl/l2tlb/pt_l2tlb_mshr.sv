@@ -41,7 +41,12 @@ module pt_l2tlb_mshr
     output logic       [L1_MISSES-1:0] dwait_priv_u_o,
     output logic       [L1_MISSES-1:0] dwait_hlvx_o,
 
-    // Stale MSHR whose walk was never asked for, retired through the pipeline
+    // Stale walk result taken from the walker without a pipeline slot
+    output logic                 drop_ready_o,
+    input  logic                 drop_valid_i,
+    input  logic [MSHR_ID_W-1:0] drop_id_i,
+
+    // Stale MSHR without a walk in flight, retired through the pipeline
     output logic                 retire_valid_o,
     output logic [MSHR_ID_W-1:0] retire_id_o,
     input  logic                 retire_grant_i,
@@ -177,8 +182,15 @@ module pt_l2tlb_mshr
   assign walk_o.ctx        = mshr_q[walk_id_q].ctx;
 
   // ---------------------------------------------------------------------------
-  // Retirement of stale MSHRs that were never sent
+  // Retirement of stale MSHRs without a walk in flight
   // ---------------------------------------------------------------------------
+  // While every issued MSHR is stale, any walk result is stale. It can then be
+  // taken at once and dropped, and the MSHR retires like one never sent. A
+  // purge holds the pipeline for up to a sweep per action, and the walker
+  // answers all harts through one port, so a result left waiting there would
+  // stall every other hart's walks.
+  assign drop_ready_o      = (valid_q & issued_q & ~stale_q) == '0;
+
   assign retire_candidates = valid_q & stale_q & ~issued_q & ~retiring_q;
   assign retire_valid_o    = retire_candidates != '0;
 
@@ -195,8 +207,9 @@ module pt_l2tlb_mshr
   // MSHR state
   // ---------------------------------------------------------------------------
   // The epoch marks every valid MSHR. One whose walk was not asked for yet is
-  // never sent; it goes down the pipeline as a retry instead, which saves a
-  // walk whose result would be dropped.
+  // never sent. It goes down the pipeline as a retry instead, which saves a
+  // walk whose result would be dropped. A dropped result makes its MSHR
+  // unissued, so it retires the same way.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q    <= '0;
@@ -212,6 +225,9 @@ module pt_l2tlb_mshr
       for (int unsigned i = 0; i < L2_MSHRS; i++) begin
         if (issue && issue_grant[i]) begin
           issued_q[i] <= 1'b1;
+        end
+        if (drop_valid_i && drop_id_i == MSHR_ID_W'(i)) begin
+          issued_q[i] <= 1'b0;
         end
         if (retire_grant_i && retire_id_o == MSHR_ID_W'(i)) begin
           retiring_q[i] <= 1'b1;
@@ -314,6 +330,9 @@ module pt_l2tlb_mshr
   `PT_ASSERT(mshr_fill_valid,
              fill_valid_i |-> valid_q[fill_id_i] && (issued_q[fill_id_i] || retiring_q[fill_id_i]))
   `PT_ASSERT(mshr_retire_unissued, retire_grant_i |-> retire_valid_o)
+  `PT_ASSERT(mshr_drop_stale, drop_valid_i |-> drop_ready_o && valid_q[drop_id_i]
+                                            && issued_q[drop_id_i] && stale_q[drop_id_i])
+  `PT_ASSERT(mshr_drop_not_fill, !(drop_valid_i && fill_valid_i && fill_id_i == drop_id_i))
   `PT_ASSERT(mshr_issue_fresh, issue |-> !stale_q[issue_id])
   `PT_ASSERT(mshr_fill_has_waiter, fill_valid_i |-> (fill_iwait_o | fill_dwait_o) != '0)
   `PT_ASSERT(mshr_miss_or_fill, !(miss_valid_i && fill_valid_i))
