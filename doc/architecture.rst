@@ -689,7 +689,11 @@ by the default mask before it reaches the walker. Error reports reach the
 16-entry log (``pt_errlog``) through merge stages that hold one pending report
 per source (one per hart for its ITLB, DTLB and L2, one across the harts) and
 through the initiator's and distributor's own queues. A report that meets a
-full merge stage or a full log is counted as lost, one count per report.
+full merge stage or a full log is counted as lost, one count per report. The
+merge stages flag each lost report, ``pt_top`` registers the flags (four per
+hart) and counts them, and the log registers that count with its own before
+the saturating add, so a loss reaches ERR_STATUS three cycles after the
+report.
 
 11.1 Event counters
 -------------------
@@ -779,7 +783,7 @@ Per-hart event registers in pt_top, 16 x 39     624
 L1 count registers, 32 x 24                     768
 L2 census, 16 x about 1,420                     about 22,700
 L2 miss, merge and stale events, 16 x 3         48
-Cluster events and lost reports in pt_top       20
+Cluster events and lost reports in pt_top       66
 ==============================================  =====
 
 The L2 census holds 54 class counts of 12 bits, the S4 valid bits and marks

@@ -16,7 +16,8 @@ module pt_err_merge
   output logic                err_valid_o,
   input  logic                err_ready_i,
   output pt_err_t             err_o,
-  output logic                err_lost_o
+  output logic                err_lost_o,
+  output logic    [N-1:0]     err_lost_each_o
 );
 
   localparam int unsigned IDX_W = N > 1 ? $clog2(N) : 1;
@@ -55,7 +56,8 @@ module pt_err_merge
 
   assign take        = err_valid_o && err_ready_i;
   assign unused_index = ^grant_index;
-  assign err_lost_o  = (err_valid_i & pending_q & ~(take ? grant : '0)) != '0;
+  assign err_lost_each_o = err_valid_i & pending_q & ~(take ? grant : '0);
+  assign err_lost_o      = err_lost_each_o != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -38,6 +38,7 @@ module pt_errlog
   logic             take;
   logic             push_ready;
   logic [LOST_W:0]  lost_inc;
+  logic [LOST_W:0]  lost_inc_q;
   logic [LOST_W+8:0] lost_sum;
   logic [7:0]       lost_q;
 
@@ -82,16 +83,23 @@ module pt_errlog
   // ---------------------------------------------------------------------------
   // Lost-entry count, saturating
   // ---------------------------------------------------------------------------
+  // Every lost report counts. The reports of one cycle are summed into a
+  // register first, which keeps the wide sum and the saturating add apart.
+  // A clear drops the sum in flight and keeps the reports of its own cycle.
   assign lost_inc = (LOST_W + 1)'(take && !push_ready) + (LOST_W + 1)'(err_lost_i);
-  assign lost_sum = (LOST_W + 9)'(lost_q) + (LOST_W + 9)'(lost_inc);
+  assign lost_sum = (LOST_W + 9)'(lost_q) + (LOST_W + 9)'(lost_inc_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lost_q <= '0;
-    end else if (lost_clear_i) begin
-      lost_q <= 8'(lost_inc);
+      lost_inc_q <= '0;
+      lost_q     <= '0;
     end else begin
-      lost_q <= lost_sum[LOST_W+8:8] != '0 ? 8'hFF : lost_sum[7:0];
+      lost_inc_q <= lost_inc;
+      if (lost_clear_i) begin
+        lost_q <= '0;
+      end else begin
+        lost_q <= lost_sum[LOST_W+8:8] != '0 ? 8'hFF : lost_sum[7:0];
+      end
     end
   end
 
@@ -106,5 +114,7 @@ module pt_errlog
   `PT_ASSERT(errlog_pop_nonempty, pop_i |-> head_valid_o)
   `PT_ASSERT(errlog_irq_level, head_valid_o == (count_o != '0))
   `PT_ASSERT(errlog_lost_saturates, lost_q == 8'hFF && !lost_clear_i |=> lost_q == 8'hFF)
+  `PT_ASSERT(errlog_lost_counts, !lost_clear_i && lost_q != 8'hFF
+                                 |=> lost_q == 8'hFF || lost_q == $past(lost_q + 8'(lost_inc_q)))
 
 endmodule

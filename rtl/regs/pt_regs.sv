@@ -10,7 +10,7 @@ module pt_regs
 #(
   parameter int unsigned NUM_HARTS = 16,
   parameter int unsigned NUM_ERR   = ERR_SRCS,
-  parameter int unsigned LOST_W    = 5
+  parameter int unsigned LOST_W    = 7
 ) (
   input logic       clk_i,
   input logic       rst_ni,

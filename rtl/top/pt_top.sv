@@ -145,7 +145,7 @@ module pt_top
 );
 
   localparam int unsigned NUM_ERR = ERR_SRCS;
-  localparam int unsigned LOST_W  = $clog2(NUM_HARTS + 2);
+  localparam int unsigned LOST_W  = $clog2(4 * NUM_HARTS + 2);
 
   logic rst_any_n;
   logic rst_n;
@@ -251,9 +251,9 @@ module pt_top
   logic [NUM_HARTS-1:0]         tlb_err_valid;
   pt_err_t [NUM_HARTS-1:0]      tlb_err;
   logic [NUM_HARTS-1:0]         tlb_err_ready;
-  logic [NUM_HARTS-1:0]         tlb_err_lost;
-  logic                         tlb_err_lost_all;
-  logic [NUM_HARTS:0]           err_lost_q;
+  logic [NUM_HARTS-1:0][2:0]    tlb_err_lost;
+  logic [NUM_HARTS-1:0]         tlb_err_lost_all;
+  logic [4*NUM_HARTS-1:0]       err_lost_q;
 
   // Event counters
   pt_hart_event_t [NUM_HARTS-1:0] hart_event;
@@ -510,14 +510,15 @@ module pt_top
     pt_err_merge #(
       .N (3)
     ) u_err_merge (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .err_valid_i (array_err_valid),
-      .err_i       (array_err_hart),
-      .err_valid_o (tlb_err_valid[hart]),
-      .err_ready_i (tlb_err_ready[hart]),
-      .err_o       (tlb_err[hart]),
-      .err_lost_o  (tlb_err_lost[hart])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .err_valid_i     (array_err_valid),
+      .err_i           (array_err_hart),
+      .err_valid_o     (tlb_err_valid[hart]),
+      .err_ready_i     (tlb_err_ready[hart]),
+      .err_o           (tlb_err[hart]),
+      .err_lost_o      (),
+      .err_lost_each_o (tlb_err_lost[hart])
     );
 
     // Events of the hart, registered before they travel to the counters
@@ -762,14 +763,15 @@ module pt_top
   pt_err_merge #(
     .N (NUM_HARTS)
   ) u_tlb_err_merge (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .err_valid_i (tlb_err_valid),
-    .err_i       (tlb_err),
-    .err_valid_o (err_valid[ERR_SRC_TLB]),
-    .err_ready_i (err_ready[ERR_SRC_TLB]),
-    .err_o       (err[ERR_SRC_TLB]),
-    .err_lost_o  (tlb_err_lost_all)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .err_valid_i     (tlb_err_valid),
+    .err_i           (tlb_err),
+    .err_valid_o     (err_valid[ERR_SRC_TLB]),
+    .err_ready_i     (err_ready[ERR_SRC_TLB]),
+    .err_o           (err[ERR_SRC_TLB]),
+    .err_lost_o      (),
+    .err_lost_each_o (tlb_err_lost_all)
   );
 
   // ===========================================================================
