@@ -517,7 +517,10 @@ module pt_top
       .err_valid_o     (tlb_err_valid[hart]),
       .err_ready_i     (tlb_err_ready[hart]),
       .err_o           (tlb_err[hart]),
+      // The lost count takes every report from the vector
+      // verilator lint_off PINCONNECTEMPTY
       .err_lost_o      (),
+      // verilator lint_on PINCONNECTEMPTY
       .err_lost_each_o (tlb_err_lost[hart])
     );
 
@@ -770,7 +773,9 @@ module pt_top
     .err_valid_o     (err_valid[ERR_SRC_TLB]),
     .err_ready_i     (err_ready[ERR_SRC_TLB]),
     .err_o           (err[ERR_SRC_TLB]),
+    // verilator lint_off PINCONNECTEMPTY
     .err_lost_o      (),
+    // verilator lint_on PINCONNECTEMPTY
     .err_lost_each_o (tlb_err_lost_all)
   );
 
