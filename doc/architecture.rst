@@ -125,7 +125,8 @@ slice and the L1 will cache:
   ``size``. The L2 additionally sets it for a leaf larger than 1 GiB that it
   stores as a 1 GiB fragment.
 * ``ghash`` is ``pt_ghash`` of the guest physical page number of the entry,
-  and ``gbig`` is set when the G-stage leaf is larger than 2 MiB or the
+  which depends only on its 2 MiB frame. ``gbig`` is set when the G-stage
+  leaf is larger than ``size``, when it is larger than 2 MiB, or when the
   G-stage is Bare. Both are zero for V=0.
 * ``perm`` holds the VS-stage (or single-stage) R, W, X, U and D bits and
   ``gperm`` the G-stage R, W, X and D bits (all ones for V=0).
@@ -224,8 +225,13 @@ An entry whose ``frag`` flag is set is treated as covering its whole original
 page, so every ADDR action of its scope covers it (an allowed overpurge). A
 V=1 entry is covered by a GPA action when ``gbig`` is set or its ``ghash``
 equals the hash of a 2 MiB frame that the range overlaps (an allowed
-overpurge for hash aliases). The following table gives the rules for the L1
-and for the L2 probes and sweeps.
+overpurge for hash aliases). A GPA action therefore removes a 4 KiB entry
+under a 2 MiB G-stage leaf whatever its range, as the interface specification
+requires of every entry whose G-stage page is larger than the entry. A 1 GiB
+entry is removed by every GPA action too, because its hash names only one
+2 MiB frame of it. Only 4 KiB and 2 MiB entries of their own G-stage size are
+matched by hash. The following table gives the rules for the L1 and for the
+L2 probes and sweeps.
 
 =======  ====================================================================
 Kind     Covered entries

@@ -126,7 +126,10 @@ module pt_walker_step
     res.entry.vs_bare = HYP && wctx.virt && vs_bare;
     res.entry.ppn     = hppn & ~keep;
     res.entry.frag    = !vs_bare && vs_lvl > size_lvl;
-    res.entry.gbig    = wctx.virt && (g_bare || g_lvl > LVL_W'(1));
+    // Every GPA action removes an entry whose G-stage page is larger than the
+    // entry. A G-stage page above 2 MiB is marked as well, because the guest
+    // hash names only one 2 MiB frame of it.
+    res.entry.gbig    = wctx.virt && (g_bare || g_lvl > LVL_W'(1) || g_lvl > size_lvl);
     res.entry.ghash   = wctx.virt ? pt_ghash(FULL_VPN_W'(gppn)) : '0;
     res.entry.perm    = '1;
     res.entry.gperm   = '1;
