@@ -814,9 +814,9 @@ never sent goes down the pipeline as a retry and costs no walk. A stale L1
 miss entry keeps its waiters and asks again after the hold. Each L1 miss
 entry and MSHR counts how often it was made stale, and an L1 miss entry also
 counts each ``RES_RETRY``, so a walk ended by a shootdown does not restart
-its count. A request can also be delayed without a miss entry of its own,
-while it waits for a free miss entry, or when its miss entry answered
-another waiter and its replay missed again. Each L1 therefore also counts,
+its count. A request can also be delayed with no miss entry counting for
+it, while it waits for a free miss entry, or after its replay misses again
+and takes a fresh entry. Each L1 therefore also counts,
 per tag, the windows that open while the request is in flight. At
 ``STALE_LIMIT`` (2) on either count the array raises ``starving_o``, and the
 agent opens no new window until that miss or request is answered, which

@@ -454,8 +454,8 @@ module pt_l1tlb
   // ---------------------------------------------------------------------------
   // Windows seen by each request
   // ---------------------------------------------------------------------------
-  // A request that waits for a miss entry, or whose miss entry was freed and
-  // retaken by a replay, has no miss that counts its windows. Each request
+  // A request that waits for a miss entry, or whose replay misses again and
+  // takes a fresh entry, has no miss that counts its windows. Each request
   // therefore counts the windows opened while it is in flight, and one that
   // has seen STALE_LIMIT of them holds off the next window as a starving
   // miss does.
