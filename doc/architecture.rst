@@ -9,9 +9,10 @@ One ``pt_top`` serves one cluster of ``NUM_HARTS`` harts (16 in the product,
 4 for layout). Each hart has an ITLB, a DTLB, an L2 TLB slice and a shootdown
 agent. One page-table walker with its walk caches, one AXI5 manager, one
 shootdown initiator and distributor and one APB4 register block are shared by
-the cluster. Everything runs on ``clk_i``. The asynchronous reset ``rst_ni``
-is released through a two-stage synchronizer (``pt_reset_sync``), and every
-unit is reset by its output.
+the cluster. Everything runs on ``clk_i``. The asynchronous resets ``rst_ni`` and
+``cold_rst_ni`` are combined and released through a two-stage synchronizer
+(``pt_reset_sync``), and every unit is reset by its output. Only the link
+generation of section 15.4 is reset by the cold reset alone.
 
 The build is chosen by the define ``PT_NATIVE``, which sets the package
 parameter ``HYP`` in ``pt_cfg_pkg``. The file lists ``rtl/pt_hyp.f`` and
@@ -108,6 +109,14 @@ result of a stale MSHR (no array write) and answers ``RES_RETRY`` to its
 waiters. A stale MSHR whose walk was never sent is not sent at all. It passes
 down the slice pipeline as a fill that answers ``RES_RETRY`` at once.
 
+The walker answers every hart through one result port and holds a result
+until its slice takes it. A slice whose pipeline is taken by a purge
+therefore takes a walk result all the same whenever every issued MSHR is
+stale, which holds for the whole of a window once the arrays have drained.
+The result is dropped at once and its MSHR retires as one whose walk was
+never sent. A window of one hart, which can last thousands of cycles, would
+otherwise stall the walks of every other hart.
+
 A leaf entry from the walker holds the translation at the size that the
 slice and the L1 will cache:
 
@@ -117,7 +126,8 @@ slice and the L1 will cache:
   ``size``. The L2 additionally sets it for a leaf larger than 1 GiB that it
   stores as a 1 GiB fragment.
 * ``ghash`` is ``pt_ghash`` of the guest physical page number of the entry,
-  and ``gbig`` is set when the G-stage leaf is larger than 2 MiB or the
+  which depends only on its 2 MiB frame. ``gbig`` is set when the G-stage
+  leaf is larger than ``size``, when it is larger than 2 MiB, or when the
   G-stage is Bare. Both are zero for V=0.
 * ``perm`` holds the VS-stage (or single-stage) R, W, X, U and D bits and
   ``gperm`` the G-stage R, W, X and D bits (all ones for V=0).
@@ -153,7 +163,9 @@ Signal             Meaning
 ``drained_o``      In the L1, stages S1 and S2 are empty. In the L2, no
                    lookup or fill is in S2 to S4 and no answer is pending.
 ``busy_o``         Some accepted request, miss or MSHR is still outstanding.
-``starving_o``     Some miss has been made stale ``STALE_LIMIT`` times.
+``starving_o``     Some miss has been made stale ``STALE_LIMIT`` times, or
+                   in the L1 some request has seen ``STALE_LIMIT`` windows
+                   open.
 ``purge_*``        One action (``pt_purge_t``) per transfer.
 ``purge_done_o``   One bit per agent FIFO tag, pulsed when that action is
                    fully applied. Several bits may pulse in one cycle.
@@ -214,8 +226,13 @@ An entry whose ``frag`` flag is set is treated as covering its whole original
 page, so every ADDR action of its scope covers it (an allowed overpurge). A
 V=1 entry is covered by a GPA action when ``gbig`` is set or its ``ghash``
 equals the hash of a 2 MiB frame that the range overlaps (an allowed
-overpurge for hash aliases). The following table gives the rules for the L1
-and for the L2 probes and sweeps.
+overpurge for hash aliases). A GPA action therefore removes a 4 KiB entry
+under a 2 MiB G-stage leaf whatever its range, as the interface specification
+requires of every entry whose G-stage page is larger than the entry. A 1 GiB
+entry is removed by every GPA action too, because its hash names only one
+2 MiB frame of it. Only 4 KiB and 2 MiB entries of their own G-stage size are
+matched by hash. The following table gives the rules for the L1 and for the
+L2 probes and sweeps.
 
 =======  ====================================================================
 Kind     Covered entries
@@ -396,6 +413,8 @@ Read of the set a fill writes      An operation whose set matches a writing
 Fill for a page already in a set   Written to that way, else the first
                                    invalid way, else the PLRU victim
 Stale fill                         No write, every waiter gets ``RES_RETRY``
+Walker result during a purge       Taken and dropped (it is stale), and the
+                                   MSHR retires through S1 as a retry
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
 Flush in the cycle of a fill       Clears apply after the write
 First cycle after reset            S1 issues nothing, purge port not ready
@@ -677,7 +696,11 @@ by the default mask before it reaches the walker. Error reports reach the
 16-entry log (``pt_errlog``) through merge stages that hold one pending report
 per source (one per hart for its ITLB, DTLB and L2, one across the harts) and
 through the initiator's and distributor's own queues. A report that meets a
-full merge stage or a full log is counted as lost, one count per report.
+full merge stage or a full log is counted as lost, one count per report. The
+merge stages flag each lost report, ``pt_top`` registers the flags (four per
+hart) and counts them, and the log registers that count with its own before
+the saturating add, so a loss reaches ERR_STATUS three cycles after the
+report.
 
 11.1 Event counters
 -------------------
@@ -778,7 +801,7 @@ Per-hart event registers in pt_top, 16 x 39     624
 L1 count registers, 32 x 24                     768
 L2 census, 16 x 1,501                           24,016
 L2 miss, merge and stale events, 16 x 3         48
-Cluster events and lost reports in pt_top       20
+Cluster events and lost reports in pt_top       66
 ==============================================  ======
 
 Per hart, the L2 census holds 54 class counts of 12 bits (648), the S4
@@ -804,9 +827,14 @@ never sent goes down the pipeline as a retry and costs no walk. A stale L1
 miss entry keeps its waiters and asks again after the hold. Each L1 miss
 entry and MSHR counts how often it was made stale, and an L1 miss entry also
 counts each ``RES_RETRY``, so a walk ended by a shootdown does not restart
-its count. At ``STALE_LIMIT`` (2) its
-array raises ``starving_o`` and the agent opens no new window until that miss
-is answered, which bounds the delay of any request by one walk. A walk that
+its count. A request can also be delayed with no miss entry counting for
+it, while it waits for a free miss entry, or after its replay misses again
+and takes a fresh entry. Each L1 therefore also counts,
+per tag, the windows that open while the request is in flight. At
+``STALE_LIMIT`` (2) on either count the array raises ``starving_o``, and the
+agent opens no new window until that miss or request is answered, which
+bounds the delay of any request by one walk after its second window. The
+walk itself is not slowed by other harts' windows (section 2.2). A walk that
 read its PTEs before the request either ends with ``RES_RETRY`` (section 6.3)
 or, for a hart that was not targeted, cannot fill the walk caches.
 
@@ -923,17 +951,19 @@ hypervisor context is ignored.
 ======================
 
 ``pt_xc`` joins the cluster to the chip fabric through one transmit and one
-receive link. It is made of five parts, listed in the following table.
+receive link. It holds the link generation and is made of the five parts
+listed in the following table.
 
 ==============  ==============================================================
 Part            Work
 ==============  ==============================================================
 pt_xc_rx        Receive buffer of 4 flits per virtual channel, one credit
                 pulse per flit taken out, registered
-pt_xc_tx        Credit counters, channel choice, link output register
-pt_xc_send      HELLO after reset, REQ pick, take and action reads
-pt_xc_track     Trackers, ACK match, HELLO_ACK, late-ACK log and event
-pt_xc_recv      REQ intake, remote action RAM, contexts, ACK and HELLO_ACK
+pt_xc_tx        Credit counters, channel choice per flit, link output register
+pt_xc_send      HELLO, REQ pick, take and action reads
+pt_xc_track     Trackers, ACK match, HELLO_ACK check, late-ACK log and event
+pt_xc_recv      REQ and HELLO intake, remote action RAM, contexts, ACK and
+                HELLO_ACK
 ==============  ==============================================================
 
 15.1 Sending a REQ
@@ -950,24 +980,35 @@ slot among that destination's bits, into a register. The pick works on a
 registered copy of the bits, so the distributor's logic is not on its path.
 Age is kept as a 32 x 32 matrix of flops, updated in the cycle after a
 slot's first bit rises, so REQs to one destination leave in doorbell order.
-The pick is checked again when it is offered, and the take allocates the
-tracker. A REQ that is sent again after HELLO goes first and reuses its
-tracker.
+A slot whose bits rise again for a REQ sent again after HELLO keeps the age
+it had. The pick is checked again when it is offered, and the take
+allocates the tracker. REQs that are sent again after HELLO go before any
+new REQ to that destination, each on the tracker it holds and with its
+sequence number. Their slots reach the pick through a registered mask per
+destination, one cycle behind the trackers, so the trackers' slot numbers
+are not on the pick path.
 
 In the cycle after the take, the distributor gives the sequence number,
 initiating hart and action count of the slot and the status word, and the
 head flit is built. The actions are read from the payload RAM through the
 distributor, which grants the port in every cycle that dispatch does not
 use it, and in every other cycle when dispatch reads too, so one action
-every two cycles keeps the link busy. Each read is re-encoded to the payload format into a 2-deep action
-queue that feeds two flits. The slot is held by ``req_hold_valid_o`` until
-its last action has been read, so its completion cannot free the payload
-RAM under the link. Only one REQ is in progress at a time.
+every two cycles keeps the link busy. Each read is re-encoded to the
+payload format into a 2-deep action queue that feeds two flits. The slot is
+held by ``req_hold_valid_o`` until its last action has been read, so its
+completion cannot free the payload RAM under the link. Only one REQ is in
+progress at a time.
+
+``pt_xc_tx`` chooses the channel of every flit separately. A waiting ACK
+channel flit takes the link register whenever that channel has a credit,
+also between two flits of a REQ, and a REQ channel flit takes it otherwise.
+Head and tail marks belong to the channel of the flit, so a REQ stays whole
+on its own channel and an ACK never waits for a REQ credit.
 
 The following table gives the cycles from the hand-off of a request with
-targets in one other cluster that has answered HELLO, with credits available
-and the sender idle. As in section 13, the counts are read from the RTL's
-registers.
+targets in one other cluster that has answered HELLO, with credits available,
+the sender idle and no ACK waiting. As in section 13, the counts are read
+from the RTL's registers.
 
 =====  ========================================================================
 Cycle  Step
@@ -991,19 +1032,17 @@ There are 2 trackers for each cluster number, each holding its slot and
 sequence number. ``pt_xc_track`` takes one flit of the ACK channel per cycle.
 An ACK that matches a held tracker of a cluster that has answered HELLO is
 loaded into the answer register toward the distributor and frees the tracker.
-Any other ACK is dropped, logged and pulses ``late_ack_o``. A timeout pulse
-from the distributor marks the trackers of its slot stale, and a stale
-tracker is freed by any ACK on it, which is then dropped. ACKs are taken only with
-the answer register free and the 2-deep log queue empty, so an answer whose
-request times out while it waits still finds a log place.
+Any other ACK is dropped, logged and pulses ``late_ack_o``. ACKs are taken
+only with the answer register free and the 2-deep log queue empty, so an
+answer whose request times out while it waits still finds a log place.
 
-HELLO arrives as two copies, one on each channel. ``pt_xc_recv`` and
-``pt_xc_track`` note the copy of their channel in a flag per cluster, and
-the HELLO is handled once both flags of a cluster are set, no answer is
-waiting and no REQ is being taken. ACKs are not taken while a HELLO waits. It marks every live tracker of that cluster for sending again, frees
-its stale trackers, tells the distributor to re-arm the REQ bits of that
-cluster, and, when that cluster has not yet answered this cluster's own
-HELLO, queues another HELLO to it on both channels.
+A timeout pulse from the distributor marks the trackers of its slot stale,
+and a stale tracker is freed by any ACK on it, which is then dropped. A
+tracker whose REQ waits to be sent again after HELLO is freed by the
+timeout at once instead, because the destination either lost that REQ or
+holds a copy that it answers with the old sequence number. A tracker is
+freed in exactly these three ways (its ACK, a timeout, a HELLO), which an
+assertion checks.
 
 An ACK that arrives on the receive link resolves its request 2 cycles later.
 With the local targets already done, the status vector write is taken 7
@@ -1012,23 +1051,82 @@ cycles after the ACK arrived, and the completion record follows it.
 15.3 Remote-origin requests
 ---------------------------
 
-REQ flits are taken from the receive buffer in every cycle. The context is
-``2p + t`` (section 9.4 of the specification), and each pair of action flits
-is decoded and written into the remote action RAM at context x 8 + index in
-the next cycle. The write takes the RAM port, so a read by the distributor
-waits for one cycle at most. A context whose tail has arrived becomes ready,
-and the ready contexts are offered to the distributor one at a time, the
-clusters taking turns and each cluster's contexts in arrival order. The
-distributor reads the actions through ``rmt_rd`` in the same way as it reads
-the payload RAM.
+REQ flits are taken from the receive buffer in every cycle, with two
+exceptions. A REQ head whose context is still in use stays at the head of
+the buffer until the context is free, and a HELLO stays there until it is
+handled. Outside a reset every REQ finds its context free. The context is
+``2p + t`` (section 9.4 of the specification), and each pair of action
+flits is decoded and written into the remote action RAM at context x 8 +
+index in the next cycle. The write takes the RAM port, so a read by the
+distributor waits for one cycle at most. A context whose tail has arrived
+becomes ready, and the ready contexts are offered to the distributor one at
+a time, the clusters taking turns and each cluster's contexts in arrival
+order. The distributor reads the actions through ``rmt_rd`` in the same way
+as it reads the payload RAM.
 
 A finished context comes back from ``pt_sd_dist_ctx`` with its status word
 and becomes an ACK in a 2-deep queue of the ACK channel, which also takes
-HELLO_ACK and the ACK-channel copies of HELLO, in that order of priority. A HELLO frees the sender's contexts that are still arriving or
-waiting, and marks the others so that their ACK is dropped. HELLO_ACK is
-queued once both contexts of the sender are free.
+HELLO_ACK at lower priority. The context is free from that cycle. Its
+release therefore waits only on the local harts, the walker and room in the
+ACK queue, and the queue drains on ACK credits alone.
 
-15.4 Timing paths
+15.4 Reset and link generation
+------------------------------
+
+The 4-bit link generation is held in ``pt_xc`` by flops that only the cold
+reset clears. ``pt_top`` synchronizes ``cold_rst_ni`` alone through a
+second ``pt_reset_sync`` for them, and ``rst_ni`` and ``cold_rst_ni``
+together for the rest of the block. The generation steps by one in the
+second cycle after the block's reset is released, so the first life after a
+cold reset has generation 1. HELLO waits for that step, and a HELLO_ACK
+that arrives before it is ignored, because it cannot answer a HELLO of the
+new life. After reset
+``pt_xc_send`` sends one HELLO with the generation to every other cluster on
+the REQ channel, before any REQ. ``pt_xc_track`` takes a HELLO_ACK only when
+it carries the current generation, and from then on the unit sends REQs to
+that cluster and takes its ACKs.
+
+A HELLO reaches the head of the REQ buffer behind every REQ that its sender
+sent before it. It is handled there in the first cycle with the ACK buffer
+empty, no answer waiting for the distributor, no REQ being taken and no
+timeout pulse, so the trackers and REQ bits see one change at a time. The ACK channel goes first
+because a HELLO_ACK of ``c`` that has already arrived must be taken before a
+HELLO of ``c``, which would otherwise be answered by another HELLO. Handling
+a HELLO from cluster ``c`` does the following in one cycle.
+
+- ``pt_xc_recv`` frees the contexts of ``c`` that are still arriving or
+  ready, and marks those that the distributor already holds, so that their
+  ACK is dropped when they finish.
+- ``pt_xc_recv`` records the HELLO's generation for ``c``, replacing one
+  still waiting. HELLO_ACK with that generation is queued once both
+  contexts of ``c`` are free, behind every ACK queued for ``c`` before.
+- ``pt_xc_track`` marks every held tracker of ``c`` for sending again and
+  frees its stale ones, and the distributor sets the REQ bit of ``c`` in
+  every slot still waiting for ``c``.
+- When ``c`` has not yet answered this cluster's HELLO, ``pt_xc_send``
+  queues another HELLO to ``c``.
+
+The invariants of these rules are checked by the concurrent assertions in
+the following table.
+
+====================  ===========  ===========================================
+Assertion             Module       Property
+====================  ===========  ===========================================
+recv_ctx_one          pt_xc_recv   A REQ starts only on a free context
+recv_req_waits        pt_xc_recv   A REQ on a context in use is not taken
+track_free_cause      pt_xc_track  A tracker is freed only by its ACK (or any
+                                   ACK when stale), by a timeout of a REQ
+                                   waiting to be sent again, or by HELLO
+track_up_current      pt_xc_track  A cluster is marked up only by its
+                                   HELLO_ACK of the current generation
+tx_frame_req          pt_xc_tx     REQ channel flits on the link are framed
+                                   as whole messages
+tx_frame_ack          pt_xc_tx     ACK channel flits carry head and tail
+tx_ack_first          pt_xc_tx     A waiting ACK flit with a credit is sent
+xc_gen_kept           pt_xc        The generation holds within a life
+====================  ===========  ===========================================
+
+15.5 Timing paths
 -----------------
 
 Every link output comes from a register. The longest paths are the REQ pick
@@ -1037,4 +1135,5 @@ the selected column and the age compare over 32 slots, into the pick
 register), the ACK match (receive buffer output, tracker select by
 cluster and tracker bit, 16-bit compare, into the answer register), and the
 action re-encoding after the payload RAM and its decoder, which ends in the
-action queue.
+action queue. The REQ buffer's ready (head decode, context state select)
+and the HELLO hand-off (answer register, take) are shorter.
