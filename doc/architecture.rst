@@ -271,8 +271,8 @@ response. The following table lists the stages.
 =======  =====================================================================
 Stage    Work
 =======  =====================================================================
-S1       Take a replay from the wait buffer, else a new request (ready is
-         low during a replay or a hold). Build the walk context from the
+S1       Take a replay from the replay register, else a new request (ready
+         is low during a replay or a hold). Build the walk context from the
          hart's CSRs. Compare the VPN, V, ``vs_bare``, ASID and VMID of
          every entry, each 9-bit VPN chunk masked by the entry's size, and
          check the VA range.
@@ -297,7 +297,7 @@ the A/D update against the current page tables.
 Every part of the L1 is in flops. A TLB holds 32 or 48 entries of
 ``pt_tlb_entry_t`` with a parity bit and a valid bit each, a tree PLRU, one
 pending fill, 4 miss entries, one miss request register, 8 wait-buffer slots
-(one per tag) and the purge compare registers.
+(one per tag), the replay register and the purge compare registers.
 
 A request that S2 cannot answer leaves the pipeline into the wait-buffer slot
 of its tag, so S2 never stalls. It joins a miss entry with the same page and
@@ -306,7 +306,9 @@ waits for any miss entry to answer. The L2 answer goes straight to the owner
 of the miss entry through a second permission check, and the owner takes the
 response register in the cycle after the fill arrives. Every other waiter
 becomes ready, or takes the fault, and replays through S1 oldest first, ahead
-of new requests.
+of new requests. The oldest ready slot is copied into the replay register,
+which feeds S1 in the next cycle, so a waiter replays two cycles after the
+fill arrives.
 
 4.3 Hazards
 -----------
@@ -340,7 +342,8 @@ A range of at most 512 pages touches at most two 2 MiB frames, which keeps
 the compare to the first and last frame.
 
 The paths to watch are the 48-entry S1 compare, which includes the pending
-fill, and the S2 chain from the multiple-hit tree through the entry select,
+fill and starts from the replay register rather than the oldest-first pick,
+and the S2 chain from the multiple-hit tree through the entry select,
 parity and permission check to the response register. The direct answer
 runs from the L2 answer register through the fill check to the same
 register. The fill's overlap compare starts from the pending-fill register,

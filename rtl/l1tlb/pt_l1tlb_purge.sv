@@ -52,6 +52,16 @@ module pt_l1tlb_purge
   assign last_page     = purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1;
   assign crosses       = {2'b00, purge_i.action.vpn[8:0]} + 11'(purge_i.action.pages) > 11'd512;
 
+  // The last frame's hash comes from an increment of the first frame rather
+  // than from the full sum, which keeps the wide add off the hash.
+  logic [FULL_VPN_W-1:0] next_frame;
+  logic [   GHASH_W-1:0] first_hash;
+  logic [   GHASH_W-1:0] next_hash;
+
+  assign next_frame    = {purge_i.action.vpn[FULL_VPN_W-1:9] + 1'b1, 9'd0};
+  assign first_hash    = pt_ghash(purge_i.action.vpn);
+  assign next_hash     = pt_ghash(next_frame);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
@@ -65,8 +75,8 @@ module pt_l1tlb_purge
       a_purge_q      <= purge_i;
       a_last_q       <= last_page[VPN_W-1:0];
       a_crosses_q    <= crosses;
-      a_first_hash_q <= pt_ghash(purge_i.action.vpn);
-      a_last_hash_q  <= pt_ghash(last_page);
+      a_first_hash_q <= first_hash;
+      a_last_hash_q  <= crosses ? next_hash : first_hash;
     end
   end
 
@@ -194,6 +204,8 @@ module pt_l1tlb_purge
   end
 
   `PT_ASSERT_STABLE(purge_handshake_stable, purge_valid_i, purge_ready_o, purge_i)
+  `PT_ASSERT(purge_last_hash, accept && purge_i.action.kind == SD_GPA
+                             |-> (crosses ? next_hash : first_hash) == pt_ghash(last_page))
   `PT_ASSERT(
       purge_range_pages,
       accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))

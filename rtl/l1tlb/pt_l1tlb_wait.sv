@@ -99,18 +99,48 @@ module pt_l1tlb_wait
     end
   end
 
+  // The pick is registered, so the oldest-first choice and the slot mux stay
+  // off the stage 1 compare. A picked slot is idle while its request waits in
+  // the register.
+  pt_xlate_req_t pick_req;
+  pt_wctx_t      pick_ctx;
+  logic          pick_fault;
+  logic          pick_valid_q;
+  pt_xlate_req_t pick_req_q;
+  pt_wctx_t      pick_ctx_q;
+  logic          pick_fault_q;
+
   always_comb begin
-    replay_req_o   = '0;
-    replay_ctx_o   = '0;
-    replay_fault_o = 1'b0;
+    pick_req   = '0;
+    pick_ctx   = '0;
+    pick_fault = 1'b0;
     for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
-      replay_req_o |= oldest[slot] ? req_q[slot] : '0;
-      replay_ctx_o |= oldest[slot] ? ctx_q[slot] : '0;
-      replay_fault_o |= oldest[slot] && state_q[slot] == SLOT_FAULT;
+      pick_req |= oldest[slot] ? req_q[slot] : '0;
+      pick_ctx |= oldest[slot] ? ctx_q[slot] : '0;
+      pick_fault |= oldest[slot] && state_q[slot] == SLOT_FAULT;
     end
   end
 
-  assign replay_valid_o = candidate != '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+    end else begin
+      pick_valid_q <= candidate != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (candidate != '0) begin
+      pick_req_q   <= pick_req;
+      pick_ctx_q   <= pick_ctx;
+      pick_fault_q <= pick_fault;
+    end
+  end
+
+  assign replay_valid_o = pick_valid_q;
+  assign replay_req_o   = pick_req_q;
+  assign replay_ctx_o   = pick_ctx_q;
+  assign replay_fault_o = pick_fault_q;
   assign record_o       = record_q[record_tag_i];
 
   // ---------------------------------------------------------------------------
@@ -255,7 +285,7 @@ module pt_l1tlb_wait
   `PT_ASSERT(wait_owner_waits, answer_valid_i && owner_done_i |-> waiter[owner_tag_i])
   `PT_ASSERT(wait_linked_to_busy_miss, linked)
   `PT_ASSERT_ONEHOT0(wait_replay_onehot, oldest)
-  `PT_ASSERT(wait_replay_picked, replay_valid_o |-> oldest != '0)
+  `PT_ASSERT(wait_pick_taken, candidate != '0 |-> oldest != '0)
   `PT_ASSERT(wait_claim_not_done, done_valid_i |-> !(put_valid_i && put_req_i.tag == done_tag_i))
 
 endmodule
