@@ -272,8 +272,8 @@ response. The following table lists the stages.
 =======  =====================================================================
 Stage    Work
 =======  =====================================================================
-S1       Take a replay from the wait buffer, else a new request (ready is
-         low during a replay or a hold). Build the walk context from the
+S1       Take a replay from the replay register, else a new request (ready
+         is low during a replay or a hold). Build the walk context from the
          hart's CSRs. Compare the VPN, V, ``vs_bare``, ASID and VMID of
          every entry, each 9-bit VPN chunk masked by the entry's size, and
          check the VA range.
@@ -298,7 +298,7 @@ the A/D update against the current page tables.
 Every part of the L1 is in flops. A TLB holds 32 or 48 entries of
 ``pt_tlb_entry_t`` with a parity bit and a valid bit each, a tree PLRU, one
 pending fill, 4 miss entries, one miss request register, 8 wait-buffer slots
-(one per tag) and the purge compare registers.
+(one per tag), the replay register and the purge compare registers.
 
 A request that S2 cannot answer leaves the pipeline into the wait-buffer slot
 of its tag, so S2 never stalls. It joins a miss entry with the same page and
@@ -307,7 +307,9 @@ waits for any miss entry to answer. The L2 answer goes straight to the owner
 of the miss entry through a second permission check, and the owner takes the
 response register in the cycle after the fill arrives. Every other waiter
 becomes ready, or takes the fault, and replays through S1 oldest first, ahead
-of new requests.
+of new requests. The oldest ready slot is copied into the replay register,
+which feeds S1 in the next cycle, so a waiter replays two cycles after the
+fill arrives.
 
 4.3 Hazards
 -----------
@@ -341,7 +343,8 @@ A range of at most 512 pages touches at most two 2 MiB frames, which keeps
 the compare to the first and last frame.
 
 The paths to watch are the 48-entry S1 compare, which includes the pending
-fill, and the S2 chain from the multiple-hit tree through the entry select,
+fill and starts from the replay register rather than the oldest-first pick,
+and the S2 chain from the multiple-hit tree through the entry select,
 parity and permission check to the response register. The direct answer
 runs from the L2 answer register through the fill check to the same
 register. The fill's overlap compare starts from the pending-fill register,
@@ -1051,10 +1054,12 @@ cycles after the ACK arrived, and the completion record follows it.
 15.3 Remote-origin requests
 ---------------------------
 
-REQ flits are taken from the receive buffer in every cycle, with two
-exceptions. A REQ head whose context is still in use stays at the head of
-the buffer until the context is free, and a HELLO stays there until it is
-handled. Outside a reset every REQ finds its context free. The context is
+REQ channel flits pass from the receive buffer through a head register,
+which also holds the context number of the flit, so the context check starts
+from flops. The buffer returns the credit when a flit moves into the head
+register. A flit is taken from the head register in every cycle, with two
+exceptions. A REQ head whose context is still in use stays there until the
+context is free, and a HELLO stays there until it is handled. Outside a reset every REQ finds its context free. The context is
 ``2p + t`` (section 9.4 of the specification), and each pair of action
 flits is decoded and written into the remote action RAM at context x 8 +
 index in the next cycle. The write takes the RAM port, so a read by the
@@ -1086,13 +1091,14 @@ the REQ channel, before any REQ. ``pt_xc_track`` takes a HELLO_ACK only when
 it carries the current generation, and from then on the unit sends REQs to
 that cluster and takes its ACKs.
 
-A HELLO reaches the head of the REQ buffer behind every REQ that its sender
-sent before it. It is handled there in the first cycle with the ACK buffer
-empty, no answer waiting for the distributor, no REQ being taken and no
-timeout pulse, so the trackers and REQ bits see one change at a time. The ACK channel goes first
-because a HELLO_ACK of ``c`` that has already arrived must be taken before a
-HELLO of ``c``, which would otherwise be answered by another HELLO. Handling
-a HELLO from cluster ``c`` does the following in one cycle.
+A HELLO reaches the head register of the REQ channel behind every REQ that
+its sender sent before it. It is handled there in the first cycle with the
+ACK buffer empty, no answer waiting for the distributor, no REQ being taken
+and no timeout pulse, so the trackers and REQ bits see one change at a time.
+The ACK channel goes first because a HELLO_ACK of ``c`` that has already
+arrived must be taken before a HELLO of ``c``, which would otherwise be
+answered by another HELLO. Handling a HELLO from cluster ``c`` does the
+following in one cycle.
 
 - ``pt_xc_recv`` frees the contexts of ``c`` that are still arriving or
   ready, and marks those that the distributor already holds, so that their
@@ -1135,5 +1141,6 @@ the selected column and the age compare over 32 slots, into the pick
 register), the ACK match (receive buffer output, tracker select by
 cluster and tracker bit, 16-bit compare, into the answer register), and the
 action re-encoding after the payload RAM and its decoder, which ends in the
-action queue. The REQ buffer's ready (head decode, context state select)
-and the HELLO hand-off (answer register, take) are shorter.
+action queue. The REQ intake (context number from the head register,
+context state select, into the context state and the buffer's ready) and
+the HELLO hand-off (answer register, take) are shorter.
