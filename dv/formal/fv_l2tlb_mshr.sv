@@ -1,0 +1,359 @@
+// =============================================================================
+// fv_l2tlb_mshr.sv : L2 MSHR merge and retirement
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module fv_l2tlb_mshr
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+(
+  input logic       clk_i,
+  input logic       rst_ni,
+  input logic       hold_i,
+  input logic       epoch_bump_i,
+  input logic [2:0] s1_id_i,
+
+  // Miss offered by S4, legal only for a miss entry with nothing outstanding
+  input logic       miss_offer_i,
+  input logic       miss_port_d_i,
+  input logic [1:0] miss_entry_i,
+  input logic [1:0] miss_page_i,
+  input logic       miss_asid_i,
+  input logic       miss_must_walk_i,
+  input logic [1:0] miss_access_i,
+
+  // Fill offered by S4, legal only for an MSHR that was walked or retired
+  input logic       fill_offer_i,
+  input logic [2:0] fill_pick_i,
+  input logic       retire_take_i,
+  input logic       walk_ready_i
+);
+  localparam int unsigned PORTS = 2;
+
+  typedef struct packed {
+    logic [1:0] page;
+    logic       asid;
+    logic       must_walk;
+    logic [1:0] access;
+  } key_t;
+
+  // ---------------------------------------------------------------------------
+  // Legal stimulus
+  // ---------------------------------------------------------------------------
+  logic [PORTS-1:0][L1_MISSES-1:0] outstanding_q;
+  key_t [PORTS-1:0][L1_MISSES-1:0] waiter_key_q;
+  logic [L2_MSHRS-1:0]             answer_due_q;
+  logic [L2_MSHRS-1:0]             walked_q;
+  logic [L2_MSHRS-1:0]             retired_q;
+
+  logic         fill_valid;
+  logic         miss_valid;
+  pt_miss_req_t miss;
+  key_t         miss_key;
+
+  assign fill_valid = fill_offer_i && answer_due_q[fill_pick_i];
+  assign miss_valid = miss_offer_i && !fill_valid && !outstanding_q[miss_port_d_i][miss_entry_i];
+
+  assign miss_key = '{page: miss_page_i, asid: miss_asid_i, must_walk: miss_must_walk_i,
+                      access: miss_access_i};
+
+  always_comb begin
+    miss           = '0;
+    miss.id        = miss_entry_i;
+    miss.vpn       = FULL_VPN_W'(miss_page_i);
+    miss.access    = pt_access_e'(miss_access_i);
+    miss.must_walk = miss_must_walk_i;
+    miss.ctx.asid  = ASID_W'(miss_asid_i);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit
+  // ---------------------------------------------------------------------------
+  logic [FULL_VPN_W-1:0]  s1_vpn;
+  pt_wctx_t               s1_ctx;
+  logic                   miss_join;
+  logic [L1_MISSES-1:0]   fill_iwait;
+  logic [L1_MISSES-1:0]   fill_dwait;
+  logic                   fill_stale;
+  pt_access_e [L1_MISSES-1:0] iwait_access;
+  logic [L1_MISSES-1:0]   iwait_priv_u;
+  logic [L1_MISSES-1:0]   iwait_hlvx;
+  pt_access_e [L1_MISSES-1:0] dwait_access;
+  logic [L1_MISSES-1:0]   dwait_priv_u;
+  logic [L1_MISSES-1:0]   dwait_hlvx;
+  logic                   retire_valid;
+  logic [MSHR_ID_W-1:0]   retire_id;
+  logic                   retire_grant;
+  logic                   walk_valid;
+  pt_walk_req_t           walk;
+  logic                   full;
+  logic                   any_valid;
+  logic                   starving;
+
+  assign retire_grant = retire_take_i && retire_valid;
+
+  pt_l2tlb_mshr u_mshr (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .hold_i         (hold_i),
+    .epoch_bump_i   (epoch_bump_i),
+    .s1_id_i        (s1_id_i),
+    .s1_vpn_o       (s1_vpn),
+    .s1_ctx_o       (s1_ctx),
+    .miss_valid_i   (miss_valid),
+    .miss_port_d_i  (miss_port_d_i),
+    .miss_i         (miss),
+    .miss_join_o    (miss_join),
+    .fill_valid_i   (fill_valid),
+    .fill_id_i      (fill_pick_i),
+    .fill_iwait_o   (fill_iwait),
+    .fill_dwait_o   (fill_dwait),
+    .fill_stale_o   (fill_stale),
+    .iwait_access_o (iwait_access),
+    .iwait_priv_u_o (iwait_priv_u),
+    .iwait_hlvx_o   (iwait_hlvx),
+    .dwait_access_o (dwait_access),
+    .dwait_priv_u_o (dwait_priv_u),
+    .dwait_hlvx_o   (dwait_hlvx),
+    .retire_valid_o (retire_valid),
+    .retire_id_o    (retire_id),
+    .retire_grant_i (retire_grant),
+    .walk_valid_o   (walk_valid),
+    .walk_ready_i   (walk_ready_i),
+    .walk_o         (walk),
+    .full_o         (full),
+    .any_valid_o    (any_valid),
+    .starving_o     (starving)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference state: waiters, walks and answers due
+  // ---------------------------------------------------------------------------
+  logic                        walk_taken;
+  logic [PORTS-1:0][L1_MISSES-1:0] answered;
+
+  assign walk_taken = walk_valid && walk_ready_i;
+
+  always_comb begin
+    answered = '0;
+    if (fill_valid) begin
+      answered[0] = fill_iwait;
+      answered[1] = fill_dwait;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      answer_due_q  <= '0;
+      walked_q      <= '0;
+      retired_q     <= '0;
+    end else begin
+      outstanding_q <= outstanding_q & ~answered;
+      if (miss_valid) begin
+        outstanding_q[miss_port_d_i][miss_entry_i] <= 1'b1;
+      end
+      if (walk_taken) begin
+        answer_due_q[walk.id] <= 1'b1;
+        walked_q[walk.id]     <= 1'b1;
+      end
+      if (retire_grant) begin
+        answer_due_q[retire_id] <= 1'b1;
+        retired_q[retire_id]    <= 1'b1;
+      end
+      if (fill_valid) begin
+        answer_due_q[fill_pick_i] <= 1'b0;
+        walked_q[fill_pick_i]     <= 1'b0;
+        retired_q[fill_pick_i]    <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (miss_valid) begin
+      waiter_key_q[miss_port_d_i][miss_entry_i] <= miss_key;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // MSHR view, read through the hierarchy
+  // ---------------------------------------------------------------------------
+  logic [L2_MSHRS-1:0] mshr_valid;
+  logic [L2_MSHRS-1:0] mshr_stale;
+  key_t [L2_MSHRS-1:0] mshr_key;
+  logic [L2_MSHRS-1:0] mshr_wide;
+  logic [PORTS-1:0][L1_MISSES-1:0] mshr_wait [L2_MSHRS];
+
+  for (genvar m = 0; m < L2_MSHRS; m++) begin : g_view
+    assign mshr_valid[m]        = u_mshr.valid_q[m];
+    assign mshr_stale[m]        = u_mshr.stale_q[m];
+    assign mshr_key[m].page     = u_mshr.mshr_q[m].vpn[1:0];
+    assign mshr_key[m].asid     = u_mshr.mshr_q[m].ctx.asid[0];
+    assign mshr_key[m].must_walk = u_mshr.mshr_q[m].must_walk;
+    assign mshr_key[m].access   = u_mshr.mshr_q[m].access;
+    // Bits that the stimulus always drives to zero must stay zero
+    assign mshr_wide[m]         = u_mshr.mshr_q[m].vpn[FULL_VPN_W-1:2] != '0
+                                  || u_mshr.mshr_q[m].ctx.asid[ASID_W-1:1] != '0;
+    assign mshr_wait[m][0]      = u_mshr.iwait_q[m];
+    assign mshr_wait[m][1]      = u_mshr.dwait_q[m];
+  end
+
+  function automatic logic same_walk(input key_t a, input key_t b);
+    return a.page == b.page && a.asid == b.asid && a.must_walk == b.must_walk
+           && (!a.must_walk || a.access == b.access);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  logic one_fresh_per_page;
+  logic joins_fresh_match;
+  logic waiter_held_once;
+  logic waiter_page_matches;
+  logic no_empty_mshr;
+  logic fill_answers_own;
+  logic fill_answers_waiting;
+  logic walk_once;
+  logic walk_matches;
+  logic retire_legal;
+
+  always_comb begin
+    one_fresh_per_page = 1'b1;
+    for (int i = 0; i < L2_MSHRS; i++) begin
+      for (int j = i + 1; j < L2_MSHRS; j++) begin
+        if (mshr_valid[i] && mshr_valid[j] && !mshr_stale[i] && !mshr_stale[j]
+            && same_walk(mshr_key[i], mshr_key[j])) begin
+          one_fresh_per_page = 1'b0;
+        end
+      end
+    end
+
+    joins_fresh_match = 1'b1;
+    if (miss_valid && !epoch_bump_i) begin
+      for (int m = 0; m < L2_MSHRS; m++) begin
+        if (mshr_valid[m] && !mshr_stale[m] && same_walk(mshr_key[m], miss_key) && !miss_join) begin
+          joins_fresh_match = 1'b0;
+        end
+      end
+    end
+
+    waiter_held_once    = 1'b1;
+    waiter_page_matches = 1'b1;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int e = 0; e < L1_MISSES; e++) begin
+        int unsigned holders;
+        holders = 0;
+        for (int m = 0; m < L2_MSHRS; m++) begin
+          if (mshr_valid[m] && mshr_wait[m][p][e]) begin
+            holders++;
+            if (!same_walk(mshr_key[m], waiter_key_q[p][e])) begin
+              waiter_page_matches = 1'b0;
+            end
+          end
+        end
+        if (holders != (outstanding_q[p][e] ? 1 : 0)) begin
+          waiter_held_once = 1'b0;
+        end
+      end
+    end
+
+    no_empty_mshr = 1'b1;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if (mshr_valid[m] && (mshr_wait[m] == '0 || mshr_wide[m])) begin
+        no_empty_mshr = 1'b0;
+      end
+    end
+
+    fill_answers_own = !fill_valid
+                       || (mshr_valid[fill_pick_i]
+                           && fill_iwait == mshr_wait[fill_pick_i][0]
+                           && fill_dwait == mshr_wait[fill_pick_i][1]);
+    fill_answers_waiting = (answered & ~outstanding_q) == '0;
+
+    walk_once    = !walk_valid || (!walked_q[walk.id] && !retired_q[walk.id]);
+    walk_matches = !walk_valid
+                   || (mshr_valid[walk.id] && mshr_key[walk.id].page == walk.vpn[1:0]
+                       && walk.vpn[FULL_VPN_W-1:2] == '0
+                       && ASID_W'(mshr_key[walk.id].asid) == walk.ctx.asid);
+    retire_legal = !retire_valid
+                   || (mshr_valid[retire_id] && mshr_stale[retire_id]
+                       && !walked_q[retire_id] && !retired_q[retire_id]);
+  end
+
+  // Retirement is checked one cycle on: the answered MSHR is free, and no
+  // other MSHR was freed
+  logic                fill_q;
+  logic [2:0]          fill_id_q;
+  logic [L2_MSHRS-1:0] valid_before_q;
+  logic                freed_own;
+  logic                freed_only_own;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q         <= 1'b0;
+      fill_id_q      <= '0;
+      valid_before_q <= '0;
+    end else begin
+      fill_q         <= fill_valid;
+      fill_id_q      <= fill_pick_i;
+      valid_before_q <= mshr_valid;
+    end
+  end
+
+  always_comb begin
+    freed_own      = !fill_q || !mshr_valid[fill_id_q];
+    freed_only_own = 1'b1;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if (valid_before_q[m] && !mshr_valid[m] && !(fill_q && fill_id_q == 3'(m))) begin
+        freed_only_own = 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (rst_ni && started_q) begin
+      assert (one_fresh_per_page);
+      assert (joins_fresh_match);
+      assert (waiter_held_once);
+      assert (waiter_page_matches);
+      assert (no_empty_mshr);
+      assert (fill_answers_own);
+      assert (fill_answers_waiting);
+      assert (walk_once);
+      assert (walk_matches);
+      assert (retire_legal);
+      assert (freed_own);
+      assert (freed_only_own);
+    end
+  end
+`else
+  `PT_ASSERT(mshr_one_fresh_per_page, one_fresh_per_page)
+  `PT_ASSERT(mshr_joins_fresh_match, joins_fresh_match)
+  `PT_ASSERT(mshr_waiter_held_once, waiter_held_once)
+  `PT_ASSERT(mshr_waiter_page_matches, waiter_page_matches)
+  `PT_ASSERT(mshr_no_empty, no_empty_mshr)
+  `PT_ASSERT(mshr_fill_answers_own, fill_answers_own)
+  `PT_ASSERT(mshr_fill_answers_waiting, fill_answers_waiting)
+  `PT_ASSERT(mshr_walk_once, walk_once)
+  `PT_ASSERT(mshr_walk_matches, walk_matches)
+  `PT_ASSERT(mshr_retire_legal, retire_legal)
+  `PT_ASSERT(mshr_freed_own, freed_own)
+  `PT_ASSERT(mshr_freed_only_own, freed_only_own)
+
+  // Sequence forms: an answered MSHR is free in the next cycle, and a miss
+  // offered to a matching fresh MSHR joins it
+  mshr_answer_frees: assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_valid |=> !mshr_valid[$past(fill_pick_i)])
+    else $error("[%m] answered MSHR still valid");
+`endif
+endmodule
