@@ -1,0 +1,20 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_sd_agent rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/sd/pt_sd_agent.sv dv/formal/fv_sd_agent.sv
+prep -top fv_sd_agent
+flatten
+memory_map
+opt -full
+opt_clean
+
+[files]
+rtl/include/pt_assert.svh   rtl/include/pt_assert.svh
+rtl/pkg/pt_cfg_pkg.sv       rtl/pkg/pt_cfg_pkg.sv
+rtl/pkg/pt_pkg.sv           rtl/pkg/pt_pkg.sv
+rtl/sd/pt_sd_agent.sv       rtl/sd/pt_sd_agent.sv
+dv/formal/fv_sd_agent.sv    dv/formal/fv_sd_agent.sv
