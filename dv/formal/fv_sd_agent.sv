@@ -298,14 +298,26 @@ module fv_sd_agent
       assume (!rst_ni);
     end
     if (rst_ni && started_q) begin
+`ifndef CHECK_APPLY
+`ifndef CHECK_HOLD
       assert (ack_in_order);
       assert (ack_after_walker);
-      assert (ack_after_arrays);
       assert (skip_only_offline);
       assert (model_room);
+`endif
+`endif
+`ifndef CHECK_ORDER
+`ifndef CHECK_HOLD
+      assert (ack_after_arrays);
       assert (take_known);
       assert (take_in_order);
+`endif
+`endif
+`ifndef CHECK_ORDER
+`ifndef CHECK_APPLY
       assert (hold_after_walker);
+`endif
+`endif
     end
   end
 `else

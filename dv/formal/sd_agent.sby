@@ -1,3 +1,8 @@
+[tasks]
+order
+apply
+hold
+
 [options]
 mode prove
 
@@ -5,7 +10,9 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_sd_agent rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/sd/pt_sd_agent.sv dv/formal/fv_sd_agent.sv
+order: read_slang -DCHECK_ORDER -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_sd_agent rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/sd/pt_sd_agent.sv dv/formal/fv_sd_agent.sv
+apply: read_slang -DCHECK_APPLY -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_sd_agent rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/sd/pt_sd_agent.sv dv/formal/fv_sd_agent.sv
+hold: read_slang -DCHECK_HOLD -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_sd_agent rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/sd/pt_sd_agent.sv dv/formal/fv_sd_agent.sv
 prep -top fv_sd_agent
 flatten
 memory_map

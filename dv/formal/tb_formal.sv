@@ -148,6 +148,78 @@ module tb_formal;
   );
 
   // ---------------------------------------------------------------------------
+  // Distributor, 2 harts, slots 0 and 1, one remote cluster
+  // ---------------------------------------------------------------------------
+  logic                   dist_rq_offer;
+  logic                   dist_rq_slot;
+  logic [1:0]             dist_rq_seq;
+  logic                   dist_rq_two;
+  logic [1:0]             dist_rq_local;
+  logic [1:0]             dist_rq_remote;
+  logic [1:0]             dist_agent_ready;
+  logic                   dist_walker_ready;
+  logic                   dist_walker_step;
+  logic [1:0]             dist_offline;
+  logic [1:0]             dist_ack_pick;
+  logic [1:0]             dist_ack_skip;
+  logic                   dist_take_pick;
+  logic                   dist_take_slot;
+  logic                   dist_res_pick;
+  logic                   dist_res_slot;
+  logic [1:0]             dist_res_skip;
+  logic                   dist_wr_ready;
+  logic                   dist_rsp_pick;
+  logic                   dist_rsp_err;
+  logic                   dist_err_ready;
+
+  fv_sd_dist #(.TIMEOUT (40)) u_dist (
+    .clk_i (clk), .rst_ni (rst_n), .rq_offer_i (dist_rq_offer), .rq_slot_i (dist_rq_slot),
+    .rq_seq_i (dist_rq_seq), .rq_two_i (dist_rq_two), .rq_local_i (dist_rq_local),
+    .rq_remote_i (dist_rq_remote), .agent_ready_i (dist_agent_ready),
+    .walker_ready_i (dist_walker_ready), .walker_step_i (dist_walker_step),
+    .offline_i (dist_offline), .ack_pick_i (dist_ack_pick), .ack_skip_i (dist_ack_skip),
+    .take_pick_i (dist_take_pick), .take_slot_i (dist_take_slot), .res_pick_i (dist_res_pick),
+    .res_slot_i (dist_res_slot), .res_skip_i (dist_res_skip), .wr_ready_i (dist_wr_ready),
+    .rsp_pick_i (dist_rsp_pick), .rsp_err_i (dist_rsp_err),
+    .err_ready_i (dist_err_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // L1 wait buffer
+  // ---------------------------------------------------------------------------
+  logic                 wait_put_offer;
+  logic [TAG_W-1:0]     wait_put_tag;
+  logic [1:0]           wait_put_kind;
+  logic [1:0]           wait_put_miss_id;
+  logic [1:0]           wait_put_access;
+  logic                 wait_answer_valid;
+  logic [1:0]           wait_answer_id;
+  logic [1:0]           wait_answer_result;
+  logic                 wait_answer_dep;
+  logic [1:0]           wait_answer_access;
+  logic [TAG_W-1:0]     wait_owner_tag;
+  logic                 wait_owner_done;
+  logic                 wait_wake;
+  logic [L1_MISSES-1:0] wait_miss_busy;
+  logic                 wait_alloc_replay;
+  logic [TAG_W-1:0]     wait_alloc_tag;
+  logic                 wait_done_valid;
+  logic [TAG_W-1:0]     wait_done_tag;
+  logic [TAG_W-1:0]     wait_record_tag;
+
+  fv_l1tlb_wait u_wait (
+    .clk_i (clk), .rst_ni (rst_n), .put_offer_i (wait_put_offer), .put_tag_i (wait_put_tag),
+    .put_kind_i (wait_put_kind), .put_miss_id_i (wait_put_miss_id),
+    .put_access_i (wait_put_access), .answer_valid_i (wait_answer_valid),
+    .answer_id_i (wait_answer_id), .answer_result_i (wait_answer_result),
+    .answer_dep_i (wait_answer_dep), .answer_access_i (wait_answer_access),
+    .owner_tag_i (wait_owner_tag), .owner_done_i (wait_owner_done), .wake_i (wait_wake),
+    .miss_busy_i (wait_miss_busy), .alloc_replay_i (wait_alloc_replay),
+    .alloc_tag_i (wait_alloc_tag), .done_valid_i (wait_done_valid), .done_tag_i (wait_done_tag),
+    .record_tag_i (wait_record_tag)
+  );
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   int unsigned cycle;
@@ -205,6 +277,46 @@ module tb_formal;
       agent_starving      <= '0;
       agent_purge_ready   <= '0;
       agent_done_pick     <= '0;
+      dist_rq_offer       <= 1'b0;
+      dist_rq_slot        <= 1'b0;
+      dist_rq_seq         <= '0;
+      dist_rq_two         <= 1'b0;
+      dist_rq_local       <= '0;
+      dist_rq_remote      <= '0;
+      dist_agent_ready    <= '0;
+      dist_walker_ready   <= 1'b0;
+      dist_walker_step    <= 1'b0;
+      dist_offline        <= '0;
+      dist_ack_pick       <= '0;
+      dist_ack_skip       <= '0;
+      dist_take_pick      <= 1'b0;
+      dist_take_slot      <= 1'b0;
+      dist_res_pick       <= 1'b0;
+      dist_res_slot       <= 1'b0;
+      dist_res_skip       <= '0;
+      dist_wr_ready       <= 1'b0;
+      dist_rsp_pick       <= 1'b0;
+      dist_rsp_err        <= 1'b0;
+      dist_err_ready      <= 1'b0;
+      wait_put_offer      <= 1'b0;
+      wait_put_tag        <= '0;
+      wait_put_kind       <= '0;
+      wait_put_miss_id    <= '0;
+      wait_put_access     <= '0;
+      wait_answer_valid   <= 1'b0;
+      wait_answer_id      <= '0;
+      wait_answer_result  <= '0;
+      wait_answer_dep     <= 1'b0;
+      wait_answer_access  <= '0;
+      wait_owner_tag      <= '0;
+      wait_owner_done     <= 1'b0;
+      wait_wake           <= 1'b0;
+      wait_miss_busy      <= '0;
+      wait_alloc_replay   <= 1'b0;
+      wait_alloc_tag      <= '0;
+      wait_done_valid     <= 1'b0;
+      wait_done_tag       <= '0;
+      wait_record_tag     <= '0;
     end else begin
       fifo_flush      <= $urandom_range(99) == 0;
       fifo_push_valid <= $urandom_range(2) != 0;
@@ -279,6 +391,50 @@ module tb_formal;
       for (int a = 0; a < 3; a++) begin
         agent_done_pick[a] <= AGENT_FIFO'($urandom);
       end
+
+      // Distributor: acks and ACKs slow in some periods, so timeouts occur
+      dist_rq_offer     <= $urandom_range(3) == 0;
+      dist_rq_slot      <= 1'($urandom);
+      dist_rq_seq       <= 2'($urandom);
+      dist_rq_two       <= $urandom_range(3) == 0;
+      dist_rq_local     <= 2'($urandom);
+      dist_rq_remote    <= 2'($urandom);
+      dist_agent_ready  <= 2'($urandom);
+      dist_walker_ready <= $urandom_range(3) != 0;
+      dist_walker_step  <= 1'($urandom);
+      dist_offline      <= $urandom_range(15) == 0 ? 2'($urandom) : 2'b00;
+      dist_ack_pick     <= cycle % 1000 < 700 ? 2'($urandom) : 2'b00;
+      dist_ack_skip     <= $urandom_range(7) == 0 ? 2'($urandom) : 2'b00;
+      dist_take_pick    <= 1'($urandom);
+      dist_take_slot    <= 1'($urandom);
+      dist_res_pick     <= cycle % 1000 < 700 ? $urandom_range(3) == 0 : 1'b0;
+      dist_res_slot     <= 1'($urandom);
+      dist_res_skip     <= $urandom_range(7) == 0 ? 2'($urandom) : 2'b00;
+      dist_wr_ready     <= $urandom_range(2) != 0;
+      dist_rsp_pick     <= 1'($urandom);
+      dist_rsp_err      <= $urandom_range(31) == 0;
+      dist_err_ready    <= $urandom_range(3) != 0;
+
+      // Wait buffer
+      wait_put_offer     <= $urandom_range(2) == 0;
+      wait_put_tag       <= TAG_W'($urandom);
+      wait_put_kind      <= 2'($urandom);
+      wait_put_miss_id   <= 2'($urandom);
+      wait_put_access    <= 2'($urandom_range(2));
+      wait_answer_valid  <= $urandom_range(3) == 0;
+      wait_answer_id     <= 2'($urandom);
+      wait_answer_result <= 2'($urandom_range(2));
+      wait_answer_dep    <= 1'($urandom);
+      wait_answer_access <= 2'($urandom_range(2));
+      wait_owner_tag     <= TAG_W'($urandom);
+      wait_owner_done    <= 1'($urandom);
+      wait_wake          <= $urandom_range(3) == 0;
+      wait_miss_busy     <= L1_MISSES'($urandom);
+      wait_alloc_replay  <= 1'($urandom);
+      wait_alloc_tag     <= TAG_W'($urandom);
+      wait_done_valid    <= $urandom_range(3) == 0;
+      wait_done_tag      <= TAG_W'($urandom);
+      wait_record_tag    <= TAG_W'($urandom);
     end
   end
 
