@@ -151,7 +151,12 @@ FORMAL_PROOFS := $(basename $(notdir $(wildcard $(PT_ROOT)/dv/formal/*.sby)))
 coverage:
 	$(MAKE) -f $(PT_ROOT)/dv/coverage/coverage.mk coverage
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
+FORMAL_JOBS   ?= 8
+
+# The proofs run side by side and share the job slots with the tasks
+# inside each proof
+formal:
+	$(MAKE) -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) formal-sim
 
 formal-%:
 	mkdir -p $(BUILD)/formal

@@ -17,21 +17,23 @@ module fv_err_merge
 );
   localparam int unsigned WAIT_W = $clog2(N + 1);
 
-  logic    err_valid;
-  pt_err_t err;
-  logic    err_lost;
+  logic             err_valid;
+  pt_err_t          err;
+  logic             err_lost;
+  logic    [N-1:0]  err_lost_each;
 
   pt_err_merge #(
     .N (N)
   ) u_merge (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .err_valid_i (err_valid_i),
-    .err_i       (err_i),
-    .err_valid_o (err_valid),
-    .err_ready_i (err_ready_i),
-    .err_o       (err),
-    .err_lost_o  (err_lost)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .err_valid_i     (err_valid_i),
+    .err_i           (err_i),
+    .err_valid_o     (err_valid),
+    .err_ready_i     (err_ready_i),
+    .err_o           (err),
+    .err_lost_o      (err_lost),
+    .err_lost_each_o (err_lost_each)
   );
 
   // ---------------------------------------------------------------------------
@@ -86,12 +88,14 @@ module fv_err_merge
   logic leaves_pending;
   logic leaves_intact;
   logic lost_matches;
+  logic lost_each_matches;
   logic wait_bounded;
 
   assign valid_matches  = err_valid == (model_pending_q != '0);
   assign leaves_pending = !err_valid || (err.hart < 4'(N) && model_pending_q[err.hart]);
   assign leaves_intact  = !err_valid || err == model_held_q[err.hart];
-  assign lost_matches   = err_lost == ((err_valid_i & full) != '0);
+  assign lost_matches      = err_lost == ((err_valid_i & full) != '0);
+  assign lost_each_matches = err_lost_each == (err_valid_i & full);
 
   always_comb begin
     wait_bounded = 1'b1;
@@ -123,6 +127,7 @@ module fv_err_merge
       assert (leaves_pending);
       assert (leaves_intact);
       assert (lost_matches);
+      assert (lost_each_matches);
       assert (wait_bounded);
     end
   end
@@ -131,6 +136,7 @@ module fv_err_merge
   `PT_ASSERT(merge_leaves_pending, leaves_pending)
   `PT_ASSERT(merge_leaves_intact, leaves_intact)
   `PT_ASSERT(merge_lost_matches, lost_matches)
+  `PT_ASSERT(merge_lost_each_matches, lost_each_matches)
   `PT_ASSERT(merge_wait_bounded, wait_bounded)
 `endif
 endmodule

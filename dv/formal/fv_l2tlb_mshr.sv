@@ -27,7 +27,11 @@ module fv_l2tlb_mshr
   input logic       fill_offer_i,
   input logic [2:0] fill_pick_i,
   input logic       retire_take_i,
-  input logic       walk_ready_i
+  input logic       walk_ready_i,
+
+  // Walk result dropped at the walker port, legal for a walk in flight
+  input logic       drop_offer_i,
+  input logic [2:0] drop_pick_i
 );
   localparam int unsigned PORTS = 2;
 
@@ -48,11 +52,15 @@ module fv_l2tlb_mshr
   logic [L2_MSHRS-1:0]             retired_q;
 
   logic         fill_valid;
+  logic         drop_valid;
+  logic         drop_ready;
   logic         miss_valid;
   pt_miss_req_t miss;
   key_t         miss_key;
 
   assign fill_valid = fill_offer_i && answer_due_q[fill_pick_i];
+  assign drop_valid = drop_offer_i && drop_ready && walked_q[drop_pick_i] && answer_due_q[drop_pick_i]
+                      && !(fill_valid && fill_pick_i == drop_pick_i);
   assign miss_valid = miss_offer_i && !fill_valid && !outstanding_q[miss_port_d_i][miss_entry_i];
 
   assign miss_key = '{page: miss_page_i, asid: miss_asid_i, must_walk: miss_must_walk_i,
@@ -116,6 +124,9 @@ module fv_l2tlb_mshr
     .dwait_access_o (dwait_access),
     .dwait_priv_u_o (dwait_priv_u),
     .dwait_hlvx_o   (dwait_hlvx),
+    .drop_ready_o   (drop_ready),
+    .drop_valid_i   (drop_valid),
+    .drop_id_i      (drop_pick_i),
     .retire_valid_o (retire_valid),
     .retire_id_o    (retire_id),
     .retire_grant_i (retire_grant),
@@ -161,6 +172,11 @@ module fv_l2tlb_mshr
       if (retire_grant) begin
         answer_due_q[retire_id] <= 1'b1;
         retired_q[retire_id]    <= 1'b1;
+      end
+      // A dropped result leaves its MSHR to retire as one never walked
+      if (drop_valid) begin
+        answer_due_q[drop_pick_i] <= 1'b0;
+        walked_q[drop_pick_i]     <= 1'b0;
       end
       if (fill_valid) begin
         answer_due_q[fill_pick_i] <= 1'b0;

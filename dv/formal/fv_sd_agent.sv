@@ -33,6 +33,31 @@ module fv_sd_agent
   // Requests between the walker and the bus, kept far inside the dseq window
   localparam int unsigned AHEAD   = 6;
 
+  // The hart stays online in the proof of the online modes only
+  logic online;
+
+`ifdef ONLINE_ONLY
+  assign online = 1'b1;
+`else
+  assign online = online_i;
+`endif
+
+  logic [OPEN-1:0][DSEQ_W-1:0] open_dseq_q;
+  logic [OPEN-1:0]             open_slot_q;
+  logic [OPEN-1:0]             open_two_q;
+  logic [OPEN-1:0][2:0][1:0]   open_taken_q;
+  logic [OPEN_W-1:0]           head_q;
+  logic [OPEN_W:0]             count_q;
+  logic [2:0][AGENT_FIFO-1:0][DSEQ_W-1:0] due_dseq_q;
+  logic [2:0]                  array_took_q;
+  logic [2:0][8:0]             array_last_q;
+  logic                        applied_q;
+  logic [DSEQ_W-1:0]           applied_dseq_q;
+  logic                        was_offline_q;
+
+  logic [2:0] took;
+  logic       push;
+
   // ---------------------------------------------------------------------------
   // Dispatch bus: requests of one or two actions, back to back, payload held
   // until taken. The action's page carries its dseq and index.
@@ -51,7 +76,10 @@ module fv_sd_agent
   logic [DSEQ_W-1:0] ahead;
 
   assign bus_taken  = bus_valid_q && (disp_ready || !bus_target_q);
-  assign ahead      = loaded_dseq_q - done_dseq_q;
+  // Requests in flight are bounded by the distributor's slots: the bus stays
+  // close to the walker and to the oldest request not yet acked
+  assign ahead      = count_q != '0 && pt_dseq_le(open_dseq_q[head_q], done_dseq_q)
+                      ? loaded_dseq_q - open_dseq_q[head_q] : loaded_dseq_q - done_dseq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,7 +150,7 @@ module fv_sd_agent
   pt_sd_agent u_agent (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .online_i           (online_i),
+    .online_i           (online),
     .offline_o          (offline),
     .disp_valid_i       (bus_valid_q),
     .disp_i             (bus_q),
@@ -149,21 +177,6 @@ module fv_sd_agent
   // Reference model: targeted requests in dispatch order, and the actions
   // each array has taken of them
   // ---------------------------------------------------------------------------
-  logic [OPEN-1:0][DSEQ_W-1:0] open_dseq_q;
-  logic [OPEN-1:0]             open_slot_q;
-  logic [OPEN-1:0]             open_two_q;
-  logic [OPEN-1:0][2:0][1:0]   open_taken_q;
-  logic [OPEN_W-1:0]           head_q;
-  logic [OPEN_W:0]             count_q;
-  logic [2:0][AGENT_FIFO-1:0][DSEQ_W-1:0] due_dseq_q;
-  logic [2:0]                  array_took_q;
-  logic [2:0][8:0]             array_last_q;
-  logic                        applied_q;
-  logic [DSEQ_W-1:0]           applied_dseq_q;
-  logic                        was_offline_q;
-
-  logic [2:0] took;
-  logic       push;
 
   assign took = purge_valid & purge_ready_i;
   assign push = bus_taken && bus_q.first && bus_target_q;
@@ -184,7 +197,7 @@ module fv_sd_agent
       applied_dseq_q <= '0;
       was_offline_q  <= 1'b0;
     end else begin
-      if (!online_i) begin
+      if (!online) begin
         was_offline_q <= 1'b1;
       end
 

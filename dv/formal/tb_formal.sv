@@ -84,6 +84,8 @@ module tb_formal;
   logic [2:0] mshr_fill_pick;
   logic       mshr_retire_take;
   logic       mshr_walk_ready;
+  logic       mshr_drop_offer;
+  logic [2:0] mshr_drop_pick;
 
   fv_l2tlb_mshr u_mshr (
     .clk_i (clk), .rst_ni (rst_n), .hold_i (mshr_hold), .epoch_bump_i (mshr_bump),
@@ -91,7 +93,8 @@ module tb_formal;
     .miss_entry_i (mshr_miss_entry), .miss_page_i (mshr_miss_page), .miss_asid_i (mshr_miss_asid),
     .miss_must_walk_i (mshr_miss_must_walk), .miss_access_i (mshr_miss_access),
     .fill_offer_i (mshr_fill_offer), .fill_pick_i (mshr_fill_pick),
-    .retire_take_i (mshr_retire_take), .walk_ready_i (mshr_walk_ready)
+    .retire_take_i (mshr_retire_take), .walk_ready_i (mshr_walk_ready),
+    .drop_offer_i (mshr_drop_offer), .drop_pick_i (mshr_drop_pick)
   );
 
   // ---------------------------------------------------------------------------
@@ -249,6 +252,8 @@ module tb_formal;
       mshr_fill_pick      <= '0;
       mshr_retire_take    <= 1'b0;
       mshr_walk_ready     <= 1'b0;
+      mshr_drop_offer     <= 1'b0;
+      mshr_drop_pick      <= '0;
       l1m_hold            <= 1'b0;
       l1m_bump            <= 1'b0;
       l1m_page            <= '0;
@@ -353,6 +358,8 @@ module tb_formal;
       mshr_fill_pick      <= 3'($urandom);
       mshr_retire_take    <= 1'($urandom);
       mshr_walk_ready     <= $urandom_range(2) != 0;
+      mshr_drop_offer     <= $urandom_range(3) == 0;
+      mshr_drop_pick      <= 3'($urandom);
 
       // L1 miss entries: ready high and no hold for half of each period
       l1m_hold         <= cycle % 1000 < 500 ? 1'b0 : $urandom_range(3) == 0;
