@@ -199,9 +199,12 @@ module fv_l1tlb_wait
       assume (!rst_ni);
     end
     if (rst_ni && started_q) begin
+`ifdef CHECK_BOUND
       assert (replay_in_time);
+`else
       assert (released_after_answer);
       assert (replay_from_waiting);
+`endif
     end
   end
 `else

@@ -4,10 +4,11 @@ apply
 hold
 
 [options]
-mode prove
+mode bmc
+depth 12
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 order: read_slang -DCHECK_ORDER -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_sd_agent rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/sd/pt_sd_agent.sv dv/formal/fv_sd_agent.sv

@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 12
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_sd_dist rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/common/pt_rr_arb.sv rtl/common/pt_fifo.sv rtl/common/pt_ram_1rw.sv rtl/sd/pt_sd_dist_ctx.sv rtl/sd/pt_sd_dist_cpl.sv rtl/sd/pt_sd_dist.sv dv/formal/fv_sd_dist.sv

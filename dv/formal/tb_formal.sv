@@ -223,6 +223,65 @@ module tb_formal;
   );
 
   // ---------------------------------------------------------------------------
+  // Link trackers, peers 1 and 2
+  // ---------------------------------------------------------------------------
+  logic [XC_GEN_W-1:0] track_gen;
+  logic                track_rx_offer;
+  logic [1:0]          track_rx_kind;
+  logic [1:0]          track_rx_src;
+  logic                track_rx_dst;
+  logic                track_rx_tracker;
+  logic [1:0]          track_rx_seq;
+  logic [XC_GEN_W-1:0] track_rx_gen;
+  logic                track_rx_head;
+  logic                track_rx_tail;
+  logic                track_alloc_offer;
+  logic                track_alloc_peer;
+  logic                track_alloc_slot;
+  logic                track_cancel_valid;
+  logic                track_cancel_slot;
+  logic                track_hello_offer;
+  logic                track_hello_peer;
+  logic                track_res_ready;
+  logic                track_err_ready;
+
+  fv_xc_track u_track (
+    .clk_i (clk), .rst_ni (rst_n), .gen_i (track_gen), .rx_offer_i (track_rx_offer),
+    .rx_kind_i (track_rx_kind), .rx_src_i (track_rx_src), .rx_dst_i (track_rx_dst),
+    .rx_tracker_i (track_rx_tracker), .rx_seq_i (track_rx_seq), .rx_gen_i (track_rx_gen),
+    .rx_head_i (track_rx_head), .rx_tail_i (track_rx_tail), .alloc_offer_i (track_alloc_offer),
+    .alloc_peer_i (track_alloc_peer), .alloc_slot_i (track_alloc_slot),
+    .cancel_valid_i (track_cancel_valid), .cancel_slot_i (track_cancel_slot),
+    .hello_offer_i (track_hello_offer), .hello_peer_i (track_hello_peer),
+    .res_ready_i (track_res_ready), .err_ready_i (track_err_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Remote-origin contexts, clusters 1 and 2
+  // ---------------------------------------------------------------------------
+  logic       recv_msg_offer;
+  logic       recv_msg_hello;
+  logic       recv_msg_src;
+  logic       recv_msg_tracker;
+  logic [1:0] recv_msg_seq;
+  logic       recv_msg_two;
+  logic [1:0] recv_msg_harts;
+  logic       recv_hello_take;
+  logic       recv_rmt_ready;
+  logic       recv_done_offer;
+  logic [1:0] recv_done_pick;
+  logic [3:0] recv_done_word;
+  logic       recv_ack_ready;
+
+  fv_xc_recv u_recv (
+    .clk_i (clk), .rst_ni (rst_n), .msg_offer_i (recv_msg_offer), .msg_hello_i (recv_msg_hello),
+    .msg_src_i (recv_msg_src), .msg_tracker_i (recv_msg_tracker), .msg_seq_i (recv_msg_seq),
+    .msg_two_i (recv_msg_two), .msg_harts_i (recv_msg_harts), .hello_take_i (recv_hello_take),
+    .rmt_ready_i (recv_rmt_ready), .done_offer_i (recv_done_offer),
+    .done_pick_i (recv_done_pick), .done_word_i (recv_done_word), .ack_ready_i (recv_ack_ready)
+  );
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   int unsigned cycle;
@@ -322,6 +381,37 @@ module tb_formal;
       wait_done_valid     <= 1'b0;
       wait_done_tag       <= '0;
       wait_record_tag     <= '0;
+      track_rx_offer      <= 1'b0;
+      track_rx_kind       <= '0;
+      track_rx_src        <= '0;
+      track_rx_dst        <= 1'b0;
+      track_rx_tracker    <= 1'b0;
+      track_rx_seq        <= '0;
+      track_rx_gen        <= '0;
+      track_rx_head       <= 1'b0;
+      track_rx_tail       <= 1'b0;
+      track_alloc_offer   <= 1'b0;
+      track_alloc_peer    <= 1'b0;
+      track_alloc_slot    <= 1'b0;
+      track_cancel_valid  <= 1'b0;
+      track_cancel_slot   <= 1'b0;
+      track_hello_offer   <= 1'b0;
+      track_hello_peer    <= 1'b0;
+      track_res_ready     <= 1'b0;
+      track_err_ready     <= 1'b0;
+      recv_msg_offer      <= 1'b0;
+      recv_msg_hello      <= 1'b0;
+      recv_msg_src        <= 1'b0;
+      recv_msg_tracker    <= 1'b0;
+      recv_msg_seq        <= '0;
+      recv_msg_two        <= 1'b0;
+      recv_msg_harts      <= '0;
+      recv_hello_take     <= 1'b0;
+      recv_rmt_ready      <= 1'b0;
+      recv_done_offer     <= 1'b0;
+      recv_done_pick      <= '0;
+      recv_done_word      <= '0;
+      recv_ack_ready      <= 1'b0;
     end else begin
       fifo_flush      <= $urandom_range(99) == 0;
       fifo_push_valid <= $urandom_range(2) != 0;
@@ -442,6 +532,49 @@ module tb_formal;
       wait_done_valid    <= $urandom_range(3) == 0;
       wait_done_tag      <= TAG_W'($urandom);
       wait_record_tag    <= TAG_W'($urandom);
+
+      // Link trackers: mostly well-formed ACKs and HELLO_ACKs to this
+      // cluster, the generation right most of the time
+      track_rx_offer     <= $urandom_range(2) == 0;
+      track_rx_kind      <= $urandom_range(7) == 0 ? 2'($urandom) : 2'($urandom_range(1) * 2);
+      track_rx_src       <= $urandom_range(15) == 0 ? 2'($urandom) : 2'($urandom_range(1, 2));
+      track_rx_dst       <= $urandom_range(15) == 0;
+      track_rx_tracker   <= 1'($urandom);
+      track_rx_seq       <= 2'($urandom);
+      track_rx_gen       <= $urandom_range(3) == 0 ? XC_GEN_W'($urandom) : track_gen;
+      track_rx_head      <= $urandom_range(15) != 0;
+      track_rx_tail      <= $urandom_range(15) != 0;
+      track_alloc_offer  <= $urandom_range(3) == 0;
+      track_alloc_peer   <= 1'($urandom);
+      track_alloc_slot   <= 1'($urandom);
+      track_cancel_valid <= $urandom_range(31) == 0;
+      track_cancel_slot  <= 1'($urandom);
+      track_hello_offer  <= $urandom_range(63) == 0;
+      track_hello_peer   <= 1'($urandom);
+      track_res_ready    <= $urandom_range(3) != 0;
+      track_err_ready    <= $urandom_range(3) != 0;
+
+      // Remote-origin contexts: REQs of both trackers and rare HELLOs
+      recv_msg_offer   <= $urandom_range(2) == 0;
+      recv_msg_hello   <= $urandom_range(31) == 0;
+      recv_msg_src     <= 1'($urandom);
+      recv_msg_tracker <= 1'($urandom);
+      recv_msg_seq     <= 2'($urandom);
+      recv_msg_two     <= 1'($urandom);
+      recv_msg_harts   <= 2'($urandom);
+      recv_hello_take  <= $urandom_range(3) == 0;
+      recv_rmt_ready   <= $urandom_range(2) == 0;
+      recv_done_offer  <= $urandom_range(3) == 0;
+      recv_done_pick   <= 2'($urandom);
+      recv_done_word   <= 4'($urandom);
+      recv_ack_ready   <= $urandom_range(3) != 0;
+    end
+  end
+
+  // One link generation for each life of the checker
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_gen <= XC_GEN_W'($urandom);
     end
   end
 
