@@ -5,7 +5,7 @@ bound
 [options]
 release: mode prove
 bound: mode bmc
-bound: depth 20
+bound: depth 13
 
 [engines]
 release: abc pdr

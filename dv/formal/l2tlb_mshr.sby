@@ -1,3 +1,7 @@
+[tasks]
+merge
+answer
+
 [options]
 mode prove
 
@@ -5,7 +9,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_l2tlb_mshr rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/l2tlb/pt_l2tlb_pkg.sv rtl/common/pt_rr_arb.sv rtl/l2tlb/pt_l2tlb_mshr.sv dv/formal/fv_l2tlb_mshr.sv
+merge: read_slang -DCHECK_MERGE -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_l2tlb_mshr rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/l2tlb/pt_l2tlb_pkg.sv rtl/common/pt_rr_arb.sv rtl/l2tlb/pt_l2tlb_mshr.sv dv/formal/fv_l2tlb_mshr.sv
+answer: read_slang -DCHECK_ANSWER -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_l2tlb_mshr rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/l2tlb/pt_l2tlb_pkg.sv rtl/common/pt_rr_arb.sv rtl/l2tlb/pt_l2tlb_mshr.sv dv/formal/fv_l2tlb_mshr.sv
 prep -top fv_l2tlb_mshr
 flatten
 memory_map

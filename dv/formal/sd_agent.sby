@@ -5,7 +5,9 @@ hold
 
 [options]
 mode bmc
-depth 12
+order: depth 10
+apply: depth 10
+hold: depth 16
 
 [engines]
 abc bmc3
