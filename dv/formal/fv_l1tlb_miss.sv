@@ -31,8 +31,8 @@ module fv_l1tlb_miss
   input logic       fill_retry_i,
   input logic       miss_ready_i
 );
-  // A free entry is asked for within this many cycles with ready high and
-  // no hold: one turn of each entry through the miss request register
+  // A live entry is asked for within this many cycles with ready high and
+  // no hold, one turn of each entry through the miss request register
   localparam int unsigned SEND_BOUND = 2 * L1_MISSES + 2;
 
   typedef struct packed {
@@ -302,8 +302,8 @@ module fv_l1tlb_miss
   `PT_ASSERT(miss_request_matches, miss_matches)
   `PT_ASSERT(miss_asked_in_time, miss_sent_in_time)
 
-  // Sequence form of the send bound, under stimulus that keeps ready high
-  // and hold low: a live entry that has not asked does so in time
+  // Sequence form of the send bound, for stimulus that keeps ready high and
+  // hold low
   for (genvar m = 0; m < L1_MISSES; m++) begin : g_sent
     miss_asked: assert property (@(posedge clk_i) disable iff (!rst_ni)
       live_q[m] && !sent_q[m] && miss_ready_i && !hold_i

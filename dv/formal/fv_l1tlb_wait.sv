@@ -139,8 +139,8 @@ module fv_l1tlb_wait
   end
 
   // ---------------------------------------------------------------------------
-  // Reference: cycles each slot has been ready to replay, and the entry
-  // answered in the previous cycle
+  // Cycles each slot has been ready to replay, and the entry answered in
+  // the previous cycle
   // ---------------------------------------------------------------------------
   logic [L1_TAGS-1:0][3:0] ready_age_q;
   logic                    released_q;
@@ -212,8 +212,8 @@ module fv_l1tlb_wait
   `PT_ASSERT(wait_released_after_answer, released_after_answer)
   `PT_ASSERT(wait_replay_from_waiting, replay_from_waiting)
 
-  // Sequence form: a request released by its entry's answer is replayed or
-  // answered within the bound
+  // A request released by its entry's answer is replayed or answered within
+  // the bound
   for (genvar t = 0; t < L1_TAGS; t++) begin : g_released
     wait_released: assert property (@(posedge clk_i) disable iff (!rst_ni)
       answer_valid && answer_result != RES_RETRY && slot_state[t] == WAIT_FILL

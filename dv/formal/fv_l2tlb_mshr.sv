@@ -139,7 +139,7 @@ module fv_l2tlb_mshr
   );
 
   // ---------------------------------------------------------------------------
-  // Reference state: waiters, walks and answers due
+  // Reference waiters, walks and answers due
   // ---------------------------------------------------------------------------
   logic                        walk_taken;
   logic [PORTS-1:0][L1_MISSES-1:0] answered;
@@ -297,8 +297,8 @@ module fv_l2tlb_mshr
                        && !walked_q[retire_id] && !retired_q[retire_id]);
   end
 
-  // Retirement is checked one cycle on: the answered MSHR is free, and no
-  // other MSHR was freed
+  // Checked one cycle on, the answered MSHR is free and no other MSHR was
+  // freed
   logic                fill_q;
   logic [2:0]          fill_id_q;
   logic [L2_MSHRS-1:0] valid_before_q;
@@ -370,8 +370,8 @@ module fv_l2tlb_mshr
   `PT_ASSERT(mshr_freed_own, freed_own)
   `PT_ASSERT(mshr_freed_only_own, freed_only_own)
 
-  // Sequence forms: an answered MSHR is free in the next cycle, and a miss
-  // offered to a matching fresh MSHR joins it
+  // Sequence form of the retirement, an answered MSHR is free in the next
+  // cycle
   mshr_answer_frees: assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_valid |=> !mshr_valid[$past(fill_pick_i)])
     else $error("[%m] answered MSHR still valid");

@@ -59,8 +59,8 @@ module fv_sd_agent
   logic       push;
 
   // ---------------------------------------------------------------------------
-  // Dispatch bus: requests of one or two actions, back to back, payload held
-  // until taken. The action's page carries its dseq and index.
+  // Dispatch bus with requests of one or two actions, back to back, each
+  // held until taken. The action's page carries its dseq and index.
   // ---------------------------------------------------------------------------
   logic              bus_valid_q;
   pt_sd_disp_t       bus_q;
@@ -76,8 +76,8 @@ module fv_sd_agent
   logic [DSEQ_W-1:0] ahead;
 
   assign bus_taken  = bus_valid_q && (disp_ready || !bus_target_q);
-  // Requests in flight are bounded by the distributor's slots: the bus stays
-  // close to the walker and to the oldest request not yet acked
+  // The distributor's slots keep the bus close to the walker and to the
+  // oldest request not yet acked
   assign ahead      = count_q != '0 && pt_dseq_le(open_dseq_q[head_q], done_dseq_q)
                       ? loaded_dseq_q - open_dseq_q[head_q] : loaded_dseq_q - done_dseq_q;
 
@@ -174,8 +174,8 @@ module fv_sd_agent
   );
 
   // ---------------------------------------------------------------------------
-  // Reference model: targeted requests in dispatch order, and the actions
-  // each array has taken of them
+  // Reference model of the targeted requests in dispatch order, and of the
+  // actions each array has taken of them
   // ---------------------------------------------------------------------------
 
   assign took = purge_valid & purge_ready_i;
@@ -343,8 +343,7 @@ module fv_sd_agent
   `PT_ASSERT(agent_take_in_order, take_in_order)
   `PT_ASSERT(agent_hold_after_walker, hold_after_walker)
 
-  // Sequence form of the release: once the hold falls, the walker has
-  // passed every action the arrays took
+  // Once the hold falls, the walker has passed every action the arrays took
   agent_release: assert property (@(posedge clk_i) disable iff (!rst_ni)
     $fell(hold) && applied_q |-> pt_dseq_le(applied_dseq_q, done_dseq_q))
     else $error("[%m] ports reopened before the walker passed the window");

@@ -222,7 +222,7 @@ module fv_sd_dist
   );
 
   // ---------------------------------------------------------------------------
-  // Agents: each acks its requests in dispatch order, after the walker
+  // Agents ack their requests in dispatch order, after the walker
   // ---------------------------------------------------------------------------
 
   assign disp_taken = disp_valid && walker_ready_i && ((disp_targets & ~agent_ready) == '0);
@@ -271,7 +271,7 @@ module fv_sd_dist
   end
 
   // ---------------------------------------------------------------------------
-  // Link: one tracker per slot toward cluster 1, ACK only while it is held
+  // One tracker per slot toward cluster 1, answered only while held
   // ---------------------------------------------------------------------------
 
   assign take_valid = take_pick_i && rmt_pend[take_slot_i][REMOTE] && !held_q[take_slot_i];

@@ -41,7 +41,7 @@ module fv_xc_recv
   logic [1:0]               msg_ctx_q;
 
   // ---------------------------------------------------------------------------
-  // Legal stimulus: whole messages, flits held until taken
+  // Whole messages, each flit held until taken
   // ---------------------------------------------------------------------------
   logic                 rx_valid_q;
   logic [XC_FLIT_W-1:0] rx_flit_q;
@@ -148,7 +148,7 @@ module fv_xc_recv
   );
 
   // ---------------------------------------------------------------------------
-  // Reference: a context is held from its REQ head until its ACK is queued.
+  // A context is held from its REQ head until its ACK is queued.
   // A HELLO drops the complete contexts of its cluster not yet handed over,
   // or, where one is being offered in that cycle, lets it go on as handed
   // over with its ACK suppressed. Until one or the other is seen, the

@@ -59,9 +59,9 @@ module fv_xc_track
   logic [PEERS-1:0][XC_TRACKERS-1:0]      renamed_q;
 
   // ---------------------------------------------------------------------------
-  // Legal stimulus: an ACK-channel flit held until taken, a REQ only on a free
-  // tracker of a cluster that is up, its number a cycle later, and a HELLO
-  // handled only with the ACK buffer empty and no REQ taken
+  // An ACK-channel flit is held until taken, a REQ goes only on a free
+  // tracker of a cluster that is up with its number a cycle later, and a
+  // HELLO is handled only with the ACK buffer empty and no REQ taken
   // ---------------------------------------------------------------------------
   logic                 rx_valid_q;
   logic [XC_FLIT_W-1:0] rx_flit_q;
@@ -437,7 +437,7 @@ module fv_xc_track
   `PT_ASSERT(track_freed_by_both, freed_by_both)
 `endif
 
-  // Sequence form: a tracker stays held until an event that may free it
+  // A tracker stays held until an event that may free it
   for (genvar p = 0; p < PEERS; p++) begin : g_held
     for (genvar t = 0; t < XC_TRACKERS; t++) begin : g_tracker
       track_held: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -433,7 +433,7 @@ module tb_formal;
         merge_err[i].info <= {$urandom, $urandom};
       end
 
-      // MSHRs: a burst of misses, then answers, with rare shootdowns
+      // MSHRs, bursts of misses and answers with rare shootdowns
       mshr_hold           <= $urandom_range(15) == 0;
       mshr_bump           <= $urandom_range(63) == 0;
       mshr_s1_id          <= 3'($urandom);
@@ -451,7 +451,7 @@ module tb_formal;
       mshr_drop_offer     <= $urandom_range(3) == 0;
       mshr_drop_pick      <= 3'($urandom);
 
-      // L1 miss entries: ready high and no hold for half of each period
+      // L1 miss entries, ready high and no hold for half of each period
       l1m_hold         <= cycle % 1000 < 500 ? 1'b0 : $urandom_range(3) == 0;
       l1m_bump         <= $urandom_range(63) == 0;
       l1m_page         <= 2'($urandom);
@@ -469,7 +469,7 @@ module tb_formal;
       l1m_fill_retry   <= $urandom_range(5) == 0;
       l1m_miss_ready   <= cycle % 1000 < 500 ? 1'b1 : 1'($urandom);
 
-      // Agent: long online stretches, offline spells now and then
+      // Agent online for long stretches, offline now and then
       if (cycle % 3000 == 2000) begin
         agent_online <= 1'b0;
       end else if (cycle % 3000 == 2400) begin
@@ -489,7 +489,7 @@ module tb_formal;
         agent_done_pick[a] <= AGENT_FIFO'($urandom);
       end
 
-      // Distributor: acks and ACKs slow in some periods, so timeouts occur
+      // Distributor acks and ACKs withheld in some periods, so timeouts occur
       dist_rq_offer     <= $urandom_range(3) == 0;
       dist_rq_slot      <= 1'($urandom);
       dist_rq_seq       <= 2'($urandom);
@@ -533,8 +533,8 @@ module tb_formal;
       wait_done_tag      <= TAG_W'($urandom);
       wait_record_tag    <= TAG_W'($urandom);
 
-      // Link trackers: mostly well-formed ACKs and HELLO_ACKs to this
-      // cluster, the generation right most of the time
+      // Link trackers get mostly well-formed ACKs and HELLO_ACKs to this
+      // cluster, with the right generation most of the time
       track_rx_offer     <= $urandom_range(2) == 0;
       track_rx_kind      <= $urandom_range(7) == 0 ? 2'($urandom) : 2'($urandom_range(1) * 2);
       track_rx_src       <= $urandom_range(15) == 0 ? 2'($urandom) : 2'($urandom_range(1, 2));
@@ -554,7 +554,7 @@ module tb_formal;
       track_res_ready    <= $urandom_range(3) != 0;
       track_err_ready    <= $urandom_range(3) != 0;
 
-      // Remote-origin contexts: REQs of both trackers and rare HELLOs
+      // Remote-origin contexts, REQs of both trackers and rare HELLOs
       recv_msg_offer   <= $urandom_range(2) == 0;
       recv_msg_hello   <= $urandom_range(31) == 0;
       recv_msg_src     <= 1'($urandom);
