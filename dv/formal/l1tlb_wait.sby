@@ -3,6 +3,7 @@ release
 bound
 
 [options]
+timeout 1200
 release: mode prove
 bound: mode bmc
 bound: depth 13

@@ -3,6 +3,7 @@ merge
 answer
 
 [options]
+timeout 1200
 mode prove
 
 [engines]

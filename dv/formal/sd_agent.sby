@@ -4,6 +4,7 @@ apply
 hold
 
 [options]
+timeout 1200
 mode bmc
 order: depth 10
 apply: depth 10

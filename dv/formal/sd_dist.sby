@@ -1,6 +1,7 @@
 [options]
+timeout 1200
 mode bmc
-depth 12
+depth 14
 
 [engines]
 abc bmc3

@@ -4,6 +4,7 @@ both
 resend
 
 [options]
+timeout 1200
 mode prove
 both: expect fail
 resend: expect fail
