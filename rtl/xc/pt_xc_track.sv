@@ -15,7 +15,8 @@ module pt_xc_track
   // verilator lint_on SYNCASYNCNET
   input logic [2:0] cluster_id_i,
 
-  // Link generation of this life
+  // Link generation of this life, valid from a few cycles after reset
+  input logic                gen_valid_i,
   input logic [XC_GEN_W-1:0] gen_i,
 
   // ACK channel from the receive buffer
@@ -139,8 +140,10 @@ module pt_xc_track
   assign is_ack       = well_formed && head.msg == XC_MSG_ACK;
   assign is_hello_ack = well_formed && head.msg == XC_MSG_HELLO_ACK;
 
-  // A HELLO_ACK of an earlier life answers a HELLO that this life never sent
-  assign take_up      = pop && is_hello_ack && hello_ack.gen == gen_i;
+  // A HELLO_ACK of an earlier life answers a HELLO that this life never
+  // sent. So does one that arrives before the generation has stepped, while
+  // gen_i still holds the number of the life before.
+  assign take_up      = pop && is_hello_ack && gen_valid_i && hello_ack.gen == gen_i;
 
   assign held      = held_q[ack.src][ack.tracker];
   assign seq_match = named_q[ack.src][ack.tracker] && seq_q[ack.src][ack.tracker] == ack.seq;
@@ -195,9 +198,11 @@ module pt_xc_track
       named_cluster_q <= alloc_cluster_i;
       named_tracker_q <= alloc_tracker_o;
 
+      // A REQ sent again keeps its sequence number, so the tracker stays
+      // named and the ACK of the first copy is still taken in the cycle after.
       if (alloc_valid_i) begin
-        held_q[alloc_cluster_i][alloc_tracker_o]  <= 1'b1;
-        named_q[alloc_cluster_i][alloc_tracker_o] <= 1'b0;
+        held_q[alloc_cluster_i][alloc_tracker_o]   <= 1'b1;
+        named_q[alloc_cluster_i][alloc_tracker_o]  <= reuse != '0;
         stale_q[alloc_cluster_i][alloc_tracker_o]  <= 1'b0;
         resend_q[alloc_cluster_i][alloc_tracker_o] <= 1'b0;
         slot_q[alloc_cluster_i][alloc_tracker_o]  <= alloc_slot_i;
@@ -350,8 +355,12 @@ module pt_xc_track
   // Assertions
   // ===========================================================================
   `PT_ASSERT_KNOWN(track_valid_known, {rx_ready_o, res_valid_o, err_valid_o, late_ack_o})
-  `PT_ASSERT_STABLE(track_res_stable, res_valid_o && !res_cancelled, res_ready_i,
-                    {res_slot_o, res_seq_o, res_cluster_o, res_word_o})
+  // An answer whose request times out while it waits is withdrawn
+  `PT_ASSERT(track_res_stable, res_valid_o && !res_ready_i && !res_cancelled |=>
+                               res_valid_o && $stable({res_slot_o, res_seq_o, res_cluster_o,
+                                                       res_word_o}))
+  `PT_ASSERT(track_resend_seq, named_valid_q && named_q[named_cluster_q][named_tracker_q] |->
+                               seq_q[named_cluster_q][named_tracker_q] == alloc_seq_i)
   `PT_ASSERT(track_err_room, err_push |-> err_push_ready)
   `PT_ASSERT(track_one_drop, !(dropped && res_cancelled))
   `PT_ASSERT(track_alloc_free, alloc_valid_i |-> (free_o[alloc_cluster_i] || reuse != '0) &&
@@ -373,7 +382,7 @@ module pt_xc_track
     end
     `PT_ASSERT(track_up_current, $rose(up_q[cluster]) |->
                                  $past(pop && is_hello_ack && head.src == 3'(cluster) &&
-                                       hello_ack.gen == gen_i))
+                                       gen_valid_i && hello_ack.gen == gen_i))
   end
   `PT_ASSERT(track_ack_frees, free_by_ack != '0 |->
                               (matched || stale_q[ack.src][ack.tracker]))
