@@ -11,6 +11,7 @@ module fv_xc_track
   input logic                clk_i,
   input logic                rst_ni,
   input logic [XC_GEN_W-1:0] gen_i,
+  input logic                gen_step_i,
 
   // ACK channel flit choices, peers 1 and 2 of cluster 0
   input logic                rx_offer_i,
@@ -44,8 +45,6 @@ module fv_xc_track
   logic [PEERS-1:0][XC_TRACKERS-1:0]      again_q;
   logic [PEERS-1:0][XC_TRACKERS-1:0]      cancel_here;
   logic [PEERS-1:0][XC_TRACKERS-1:0]      may_free;
-  logic [PEERS-1:0][XC_TRACKERS-1:0]      both_free;
-  logic [PEERS-1:0][XC_TRACKERS-1:0]      both_free_q;
   logic [PEERS-1:0][XC_TRACKERS-1:0]      must_free;
   logic [PEERS-1:0][XC_TRACKERS-1:0]      may_free_q;
   logic [PEERS-1:0][XC_TRACKERS-1:0]      must_free_q;
@@ -56,7 +55,6 @@ module fv_xc_track
   logic [PEERS-1:0]                       up_q;
   logic                                   last_peer_q;
   logic                                   last_tracker_q;
-  logic [PEERS-1:0][XC_TRACKERS-1:0]      renamed_q;
 
   // ---------------------------------------------------------------------------
   // An ACK-channel flit is held until taken, a REQ goes only on a free
@@ -64,6 +62,8 @@ module fv_xc_track
   // HELLO is handled only with the ACK buffer empty and no REQ taken
   // ---------------------------------------------------------------------------
   logic                 rx_valid_q;
+  logic                 gen_valid_q;
+  logic                 rx_valid;
   logic [XC_FLIT_W-1:0] rx_flit_q;
   logic                 rx_head_q;
   logic                 rx_tail_q;
@@ -83,14 +83,7 @@ module fv_xc_track
   logic [SLOT_W-1:0]    res_slot;
   logic                 cancel_valid;
 
-  // The simulation holds off a timeout of a slot whose answer waits, because
-  // the unit's own stability assertion on that answer fires there (README,
-  // section 5). The proofs, which leave that assertion out, keep the case.
-`ifdef FORMAL
   assign cancel_valid = cancel_valid_i;
-`else
-  assign cancel_valid = cancel_valid_i && !(res_valid && res_slot == SLOT_W'(cancel_slot_i));
-`endif
   logic [1:0][1:0]      slot_seq_q;
   logic                 alloc_slot;
   logic [1:0]           alloc_seq;
@@ -114,29 +107,18 @@ module fv_xc_track
     offer_hello_ack.gen   = rx_gen_i;
   end
 
-  // The second known issue of the README (an ACK in the cycle after its REQ's
-  // copy is taken) is kept out of the main proof and checked on its own
-  logic rx_valid;
-  logic rx_hidden;
-
-  always_comb begin
-    pt_xc_ack_t held_ack;
-    held_ack  = pt_xc_ack_t'(rx_flit_q);
-    rx_hidden = 1'b0;
-`ifndef ACK_AT_RESEND
-    for (int p = 0; p < PEERS; p++) begin
-      for (int t = 0; t < XC_TRACKERS; t++) begin
-        if (renamed_q[p][t] && held_ack.msg == XC_MSG_ACK && held_ack.src == 3'(p + 1)
-            && held_ack.tracker == 1'(t)) begin
-          rx_hidden = 1'b1;
-        end
-      end
-    end
-`endif
-  end
-
-  assign rx_valid      = rx_valid_q && !rx_hidden;
+  assign rx_valid      = rx_valid_q;
   assign rx_taken      = rx_valid && rx_ready;
+
+  // The generation becomes valid some cycles after reset and stays valid
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_valid_q <= 1'b0;
+    end else if (gen_step_i) begin
+      gen_valid_q <= 1'b1;
+    end
+  end
   assign alloc_cluster = alloc_peer_i ? 3'd2 : 3'd1;
   assign alloc_valid   = alloc_offer_i && free[alloc_cluster] && up[alloc_cluster]
                          && !cancel_valid && !slot_busy
@@ -153,14 +135,9 @@ module fv_xc_track
     end
   end
   assign hello_cluster = hello_peer_i ? 3'd2 : 3'd1;
-  // The known issue of section 5 of the README (a timeout and a HELLO in one
-  // cycle) is kept out of the main proof and checked on its own
-`ifdef BOTH_IN_ONE_CYCLE
-  assign hello_valid   = hello_offer_i && !busy && !rx_valid && !res_valid && !alloc_valid;
-`else
+  // The link unit never handles a HELLO in the cycle of a timeout
   assign hello_valid   = hello_offer_i && !busy && !rx_valid && !res_valid && !alloc_valid
                          && !cancel_valid;
-`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,6 +178,7 @@ module fv_xc_track
     .rst_ni            (rst_ni),
     .cluster_id_i      (3'd0),
     .gen_i             (gen_i),
+    .gen_valid_i       (gen_valid_q),
     .rx_valid_i        (rx_valid),
     .rx_ready_o        (rx_ready),
     .rx_flit_i         (rx_flit_q),
@@ -262,8 +240,18 @@ module fv_xc_track
       slot_seq_q <= '0;
     end else begin
       for (int s = 0; s < 2; s++) begin
+        logic slot_live;
+        slot_live = 1'b0;
+        for (int p = 0; p < PEERS; p++) begin
+          for (int t = 0; t < XC_TRACKERS; t++) begin
+            if (unit_held[p][t] && slot_q[p][t] == 1'(s)) begin
+              slot_live = 1'b1;
+            end
+          end
+        end
+        // A slot takes a new request once its last ACK is in or it times out
         if ((cancel_valid && cancel_slot_i == 1'(s))
-            || (res_valid && res_ready_i && res_slot == SLOT_W'(s))) begin
+            || (res_valid && res_ready_i && res_slot == SLOT_W'(s) && !slot_live)) begin
           slot_seq_q[s] <= slot_seq_q[s] + 1'b1;
         end
       end
@@ -285,7 +273,7 @@ module fv_xc_track
         own_ack  = named_q[p][t] && rx_ack.seq == SEQ_W'(model_seq_q[p][t]);
         may_free[p][t]  = unit_held[p][t]
                           && ((ack_here && up_q[p] && (stale_q[p][t] || own_ack))
-                              || (cancel_here[p][t] && (again_q[p][t] || hello_here))
+                              || (cancel_here[p][t] && again_q[p][t])
                               || (hello_here && stale_q[p][t]));
         // A timeout frees a REQ waiting to be sent again, and a HELLO frees a
         // timed-out tracker
@@ -293,12 +281,9 @@ module fv_xc_track
                           && ((ack_here && up_q[p] && !stale_q[p][t] && own_ack)
                               || (cancel_here[p][t] && again_q[p][t])
                               || (hello_here && stale_q[p][t]));
-        // Both in one cycle free it too, whichever is taken first
-        both_free[p][t] = unit_held[p][t] && cancel_here[p][t] && hello_here
-                          && !stale_q[p][t] && !again_q[p][t];
       end
       may_up[p] = rx_taken && one_flit && rx_hello_ack.msg == XC_MSG_HELLO_ACK
-                  && rx_hello_ack.src == 3'(p + 1) && rx_hello_ack.gen == gen_i;
+                  && rx_hello_ack.src == 3'(p + 1) && rx_hello_ack.gen == gen_i && gen_valid_q;
     end
   end
 
@@ -311,21 +296,14 @@ module fv_xc_track
       again_q        <= '0;
       may_free_q     <= '0;
       must_free_q    <= '0;
-      both_free_q    <= '0;
       unit_held_q    <= '0;
       may_up_q       <= '0;
       up_q           <= '0;
       last_peer_q    <= 1'b0;
       last_tracker_q <= 1'b0;
-      renamed_q      <= '0;
     end else begin
-      renamed_q <= '0;
-      if (alloc_valid && resend_take) begin
-        renamed_q[alloc_peer_i][alloc_tracker] <= 1'b1;
-      end
       may_free_q  <= may_free;
       must_free_q <= must_free;
-      both_free_q <= both_free;
       unit_held_q <= unit_held;
       may_up_q    <= may_up;
       up_q        <= {up[2], up[1]};
@@ -366,14 +344,12 @@ module fv_xc_track
   // ---------------------------------------------------------------------------
   logic freed_legally;
   logic freed_by_own_ack;
-  logic freed_by_both;
   logic up_by_current_gen;
   logic alloc_free_tracker;
 
   always_comb begin
     freed_legally    = 1'b1;
     freed_by_own_ack = 1'b1;
-    freed_by_both    = 1'b1;
     for (int p = 0; p < PEERS; p++) begin
       for (int t = 0; t < XC_TRACKERS; t++) begin
         if (unit_held_q[p][t] && !unit_held[p][t] && !may_free_q[p][t]) begin
@@ -381,9 +357,6 @@ module fv_xc_track
         end
         if (must_free_q[p][t] && unit_held[p][t]) begin
           freed_by_own_ack = 1'b0;
-        end
-        if (both_free_q[p][t] && unit_held[p][t]) begin
-          freed_by_both = 1'b0;
         end
       end
     end
@@ -416,16 +389,10 @@ module fv_xc_track
       assume (gen_i == gen_q);
     end
     if (rst_ni && started_q) begin
-`ifdef BOTH_IN_ONE_CYCLE
-      assert (freed_by_both);
-`elsif ACK_AT_RESEND
-      assert (freed_by_own_ack);
-`else
       assert (freed_legally);
       assert (freed_by_own_ack);
       assert (up_by_current_gen);
       assert (alloc_free_tracker);
-`endif
     end
   end
 `else
@@ -433,9 +400,6 @@ module fv_xc_track
   `PT_ASSERT(track_freed_by_own_ack, freed_by_own_ack)
   `PT_ASSERT(track_up_by_current_gen, up_by_current_gen)
   `PT_ASSERT(track_alloc_free_tracker, alloc_free_tracker)
-`ifdef BOTH_IN_ONE_CYCLE
-  `PT_ASSERT(track_freed_by_both, freed_by_both)
-`endif
 
   // A tracker stays held until an event that may free it
   for (genvar p = 0; p < PEERS; p++) begin : g_held

@@ -226,6 +226,7 @@ module tb_formal;
   // Link trackers, peers 1 and 2
   // ---------------------------------------------------------------------------
   logic [XC_GEN_W-1:0] track_gen;
+  logic                track_gen_step;
   logic                track_rx_offer;
   logic [1:0]          track_rx_kind;
   logic [1:0]          track_rx_src;
@@ -246,7 +247,8 @@ module tb_formal;
   logic                track_err_ready;
 
   fv_xc_track u_track (
-    .clk_i (clk), .rst_ni (rst_n), .gen_i (track_gen), .rx_offer_i (track_rx_offer),
+    .clk_i (clk), .rst_ni (rst_n), .gen_i (track_gen), .gen_step_i (track_gen_step),
+    .rx_offer_i (track_rx_offer),
     .rx_kind_i (track_rx_kind), .rx_src_i (track_rx_src), .rx_dst_i (track_rx_dst),
     .rx_tracker_i (track_rx_tracker), .rx_seq_i (track_rx_seq), .rx_gen_i (track_rx_gen),
     .rx_head_i (track_rx_head), .rx_tail_i (track_rx_tail), .alloc_offer_i (track_alloc_offer),
@@ -381,6 +383,7 @@ module tb_formal;
       wait_done_valid     <= 1'b0;
       wait_done_tag       <= '0;
       wait_record_tag     <= '0;
+      track_gen_step      <= 1'b0;
       track_rx_offer      <= 1'b0;
       track_rx_kind       <= '0;
       track_rx_src        <= '0;
@@ -535,6 +538,7 @@ module tb_formal;
 
       // Link trackers get mostly well-formed ACKs and HELLO_ACKs to this
       // cluster, with the right generation most of the time
+      track_gen_step     <= $urandom_range(3) == 0;
       track_rx_offer     <= $urandom_range(2) == 0;
       track_rx_kind      <= $urandom_range(7) == 0 ? 2'($urandom) : 2'($urandom_range(1) * 2);
       track_rx_src       <= $urandom_range(15) == 0 ? 2'($urandom) : 2'($urandom_range(1, 2));

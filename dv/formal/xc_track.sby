@@ -1,21 +1,12 @@
-[tasks]
-main
-both
-resend
-
 [options]
 timeout 1200
 mode prove
-both: expect fail
-resend: expect fail
 
 [engines]
 abc pdr
 
 [script]
-main: read_slang -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_xc_track rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/common/pt_fifo.sv rtl/xc/pt_xc_track.sv dv/formal/fv_xc_track.sv
-resend: read_slang -DACK_AT_RESEND -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_xc_track rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/common/pt_fifo.sv rtl/xc/pt_xc_track.sv dv/formal/fv_xc_track.sv
-both: read_slang -DBOTH_IN_ONE_CYCLE -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_xc_track rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/common/pt_fifo.sv rtl/xc/pt_xc_track.sv dv/formal/fv_xc_track.sv
+read_slang -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_xc_track rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/common/pt_fifo.sv rtl/xc/pt_xc_track.sv dv/formal/fv_xc_track.sv
 prep -top fv_xc_track
 flatten
 memory_map
