@@ -338,14 +338,11 @@ module fv_l2tlb_mshr
       assume (!rst_ni);
     end
     if (rst_ni && started_q) begin
-`ifndef CHECK_ANSWER
       assert (one_fresh_per_page);
       assert (joins_fresh_match);
       assert (waiter_held_once);
       assert (waiter_page_matches);
       assert (no_empty_mshr);
-`endif
-`ifndef CHECK_MERGE
       assert (fill_answers_own);
       assert (fill_answers_waiting);
       assert (walk_once);
@@ -353,7 +350,6 @@ module fv_l2tlb_mshr
       assert (retire_legal);
       assert (freed_own);
       assert (freed_only_own);
-`endif
     end
   end
 `else

@@ -1,7 +1,3 @@
-[tasks]
-merge
-answer
-
 [options]
 timeout 1200
 mode prove
@@ -10,8 +6,7 @@ mode prove
 abc pdr
 
 [script]
-merge: read_slang -DCHECK_MERGE -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_l2tlb_mshr rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/l2tlb/pt_l2tlb_pkg.sv rtl/common/pt_rr_arb.sv rtl/l2tlb/pt_l2tlb_mshr.sv dv/formal/fv_l2tlb_mshr.sv
-answer: read_slang -DCHECK_ANSWER -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_l2tlb_mshr rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/l2tlb/pt_l2tlb_pkg.sv rtl/common/pt_rr_arb.sv rtl/l2tlb/pt_l2tlb_mshr.sv dv/formal/fv_l2tlb_mshr.sv
+read_slang -DFORMAL -DPT_NO_ASSERT -I rtl/include --top fv_l2tlb_mshr rtl/pkg/pt_cfg_pkg.sv rtl/pkg/pt_pkg.sv rtl/l2tlb/pt_l2tlb_pkg.sv rtl/common/pt_rr_arb.sv rtl/l2tlb/pt_l2tlb_mshr.sv dv/formal/fv_l2tlb_mshr.sv
 prep -top fv_l2tlb_mshr
 flatten
 memory_map

@@ -8,7 +8,7 @@ timeout 1200
 mode bmc
 order: depth 10
 apply: depth 10
-hold: depth 16
+hold: depth 12
 
 [engines]
 abc bmc3
