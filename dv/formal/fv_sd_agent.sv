@@ -33,15 +33,6 @@ module fv_sd_agent
   // Requests between the walker and the bus, kept far inside the dseq window
   localparam int unsigned AHEAD   = 6;
 
-  // The hart stays online in the proof of the online modes only
-  logic online;
-
-`ifdef ONLINE_ONLY
-  assign online = 1'b1;
-`else
-  assign online = online_i;
-`endif
-
   logic [OPEN-1:0][DSEQ_W-1:0] open_dseq_q;
   logic [OPEN-1:0]             open_slot_q;
   logic [OPEN-1:0]             open_two_q;
@@ -150,7 +141,7 @@ module fv_sd_agent
   pt_sd_agent u_agent (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
-    .online_i           (online),
+    .online_i           (online_i),
     .offline_o          (offline),
     .disp_valid_i       (bus_valid_q),
     .disp_i             (bus_q),
@@ -197,7 +188,7 @@ module fv_sd_agent
       applied_dseq_q <= '0;
       was_offline_q  <= 1'b0;
     end else begin
-      if (!online) begin
+      if (!online_i) begin
         was_offline_q <= 1'b1;
       end
 
