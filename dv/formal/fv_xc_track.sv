@@ -58,8 +58,9 @@ module fv_xc_track
 
   // ---------------------------------------------------------------------------
   // An ACK-channel flit is held until taken, a REQ goes only on a free
-  // tracker of a cluster that is up with its number a cycle later, and a
-  // HELLO is handled only with the ACK buffer empty and no REQ taken
+  // tracker of a cluster that is up with its number a cycle later and never
+  // right after another REQ, and a HELLO is handled only with the ACK buffer
+  // empty and no REQ taken
   // ---------------------------------------------------------------------------
   logic                 rx_valid_q;
   logic                 gen_valid_q;
@@ -121,7 +122,7 @@ module fv_xc_track
   end
   assign alloc_cluster = alloc_peer_i ? 3'd2 : 3'd1;
   assign alloc_valid   = alloc_offer_i && free[alloc_cluster] && up[alloc_cluster]
-                         && !cancel_valid && !slot_busy
+                         && !cancel_valid && !slot_busy && !seq_valid_q
                          && (!resend_take || again_q[alloc_peer_i][alloc_tracker]);
 
   // A slot has one REQ per cluster, sent again only after HELLO
@@ -251,7 +252,8 @@ module fv_xc_track
         end
         // A slot takes a new request once its last ACK is in or it times out
         if ((cancel_valid && cancel_slot_i == 1'(s))
-            || (res_valid && res_ready_i && res_slot == SLOT_W'(s) && !slot_live)) begin
+            || (res_valid && res_ready_i && res_slot == SLOT_W'(s) && !slot_live
+                && !(alloc_valid && alloc_slot_i == 1'(s)))) begin
           slot_seq_q[s] <= slot_seq_q[s] + 1'b1;
         end
       end
