@@ -143,16 +143,19 @@ module fv_l1tlb_wait
   // the previous cycle
   // ---------------------------------------------------------------------------
   logic [L1_TAGS-1:0][3:0] ready_age_q;
+  logic [L1_TAGS-1:0]      was_ready_q;
   logic                    released_q;
   logic [MISS_ID_W-1:0]    released_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_age_q   <= '0;
+      was_ready_q   <= '0;
       released_q    <= 1'b0;
       released_id_q <= '0;
     end else begin
       for (int t = 0; t < L1_TAGS; t++) begin
+        was_ready_q[t] <= slot_state[t] == READY || slot_state[t] == FAULT;
         if ((slot_state[t] == READY || slot_state[t] == FAULT)
             && !(replay_valid && replay_req.tag == TAG_W'(t))) begin
           ready_age_q[t] <= ready_age_q[t] + 1'b1;
@@ -183,9 +186,8 @@ module fv_l1tlb_wait
         released_after_answer = 1'b0;
       end
     end
-    replay_from_waiting = !replay_valid
-                          || slot_state[replay_req.tag] == READY
-                          || slot_state[replay_req.tag] == FAULT;
+    // The replay leaves a register, one cycle after its slot was picked
+    replay_from_waiting = !replay_valid || was_ready_q[replay_req.tag];
   end
 
 `ifdef FORMAL

@@ -29,6 +29,7 @@ module fv_xc_recv
   input logic       ack_ready_i
 );
   localparam int unsigned CONTEXTS = 4;
+  localparam logic [2:0]  CTX_FREE = 3'd0;
 
   // ---------------------------------------------------------------------------
   // Reference contexts 2p + t of clusters 1 and 2
@@ -38,6 +39,8 @@ module fv_xc_recv
   logic [CONTEXTS-1:0]      limbo_q;
   logic [CONTEXTS-1:0]      complete_q;
   logic [CONTEXTS-1:0][1:0] seq_q;
+  logic [CONTEXTS-1:0][1:0] head_seq_q;
+  logic [CONTEXTS-1:0]      was_free_q;
   logic [1:0]               msg_ctx_q;
 
   // ---------------------------------------------------------------------------
@@ -148,25 +151,32 @@ module fv_xc_recv
   );
 
   // ---------------------------------------------------------------------------
-  // A context is held from its REQ head until its ACK is queued.
-  // A HELLO drops the complete contexts of its cluster not yet handed over,
-  // or, where one is being offered in that cycle, lets it go on as handed
-  // over with its ACK suppressed. Until one or the other is seen, the
-  // context is in limbo.
   // ---------------------------------------------------------------------------
-  pt_xc_req_head_t rx_head;
-  logic            req_start;
-  logic [1:0]      start_ctx;
-  logic            hello_src;
-  logic            handoff;
-  logic [1:0]      handoff_ctx;
+  // A context is held from the cycle its REQ starts on it until its ACK is
+  // queued. The head flit may wait in the unit for a busy context, so the
+  // start is seen where the context leaves its free state. A HELLO drops
+  // the complete contexts of its cluster not yet handed over or, where one
+  // is being offered in that cycle, lets it go on as handed over with its
+  // ACK suppressed. Until one or the other is seen, the context is in limbo.
+  // ---------------------------------------------------------------------------
+  pt_xc_req_head_t     rx_head;
+  logic                req_head;
+  logic [1:0]          head_ctx;
+  logic [CONTEXTS-1:0] started;
+  logic                hello_src;
+  logic                handoff;
+  logic [1:0]          handoff_ctx;
 
   assign rx_head     = pt_xc_req_head_t'(rx_flit_q);
-  assign req_start   = rx_taken && rx_head_q && rx_head.msg == XC_MSG_REQ;
-  assign start_ctx   = {rx_head.src == 3'd2, rx_head.tracker};
+  assign req_head    = rx_taken && rx_head_q && rx_head.msg == XC_MSG_REQ;
+  assign head_ctx    = {rx_head.src == 3'd2, rx_head.tracker};
   assign hello_src   = hello_cluster == 3'd2;
   assign handoff     = rmt_valid && rmt_ready_i;
   assign handoff_ctx = rmt.slot[1:0];
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_start
+    assign started[c] = was_free_q[c] && u_recv.state_q[c] != CTX_FREE;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,14 +185,29 @@ module fv_xc_recv
       limbo_q    <= '0;
       complete_q <= '0;
       seq_q      <= '0;
+      head_seq_q <= '0;
+      was_free_q <= '1;
       msg_ctx_q  <= '0;
     end else begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        was_free_q[c] <= u_recv.state_q[c] == CTX_FREE;
+        if (started[c]) begin
+          held_q[c]     <= 1'b1;
+          limbo_q[c]    <= 1'b0;
+          complete_q[c] <= 1'b0;
+          seq_q[c]      <= head_seq_q[c];
+        end
+      end
       if (hello) begin
         for (int t = 0; t < 2; t++) begin
           if (!handed_q[{hello_src, 1'(t)}]) begin
             limbo_q[{hello_src, 1'(t)}] <= held_q[{hello_src, 1'(t)}];
           end
         end
+      end
+      if (req_head) begin
+        head_seq_q[head_ctx] <= rx_head.seq[1:0];
+        msg_ctx_q            <= head_ctx;
       end
       if (rx_taken && !rx_head_q && rx_tail_q) begin
         complete_q[msg_ctx_q] <= 1'b1;
@@ -196,13 +221,6 @@ module fv_xc_recv
         handed_q[handoff_ctx] <= 1'b1;
         limbo_q[handoff_ctx]  <= 1'b0;
       end
-      if (req_start) begin
-        held_q[start_ctx]     <= 1'b1;
-        limbo_q[start_ctx]    <= 1'b0;
-        complete_q[start_ctx] <= 1'b0;
-        seq_q[start_ctx]      <= rx_head.seq[1:0];
-        msg_ctx_q             <= start_ctx;
-      end
     end
   end
 
@@ -212,7 +230,15 @@ module fv_xc_recv
   logic one_request;
   logic handed_once;
 
-  assign one_request = !req_start || !handed_q[start_ctx] && (!held_q[start_ctx] || limbo_q[start_ctx]);
+  always_comb begin
+    one_request = 1'b1;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      if (started[c] && (handed_q[c] || (held_q[c] && !limbo_q[c]))) begin
+        one_request = 1'b0;
+      end
+    end
+  end
+
   assign handed_once = !handoff
                        || (rmt.slot[SLOT_W-1:2] == '0 && held_q[handoff_ctx] && !handed_q[handoff_ctx]
                            && complete_q[handoff_ctx] && rmt.seq == SEQ_W'(seq_q[handoff_ctx]));
