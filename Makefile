@@ -97,7 +97,8 @@ netlist-test: $(NETLIST)
 # =============================================================================
 test: unit refmodel top chip spike
 
-unit: $(addprefix unit-,$(filter-out $(UNIT_XFAIL),$(UNIT_TESTS))) $(addprefix xfail-unit-,$(UNIT_XFAIL))
+unit: $(addprefix unit-,$(filter-out $(UNIT_XFAIL),$(UNIT_TESTS))) $(addprefix xfail-unit-,$(UNIT_XFAIL)) \
+      unit-l2tlb-native
 
 xfail-unit-%:
 	@rm -f $(BUILD)/unit/$*.log
@@ -110,6 +111,12 @@ unit-%:
 	mkdir -p $(BUILD)/unit
 	$(call sim_sv,$(FLIST_hyp) $(PT_ROOT)/dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.log)
 	@tail -1 $(BUILD)/unit/$*.log
+
+# The L2 slice testbench once more on the NATIVE build
+unit-l2tlb-native:
+	mkdir -p $(BUILD)/unit
+	$(call sim_sv,$(FLIST_native) $(PT_ROOT)/dv/unit/l2tlb/tb.f,tb_l2tlb,$(SEED),$(BUILD)/unit/l2tlb-native.log)
+	@grep -h -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/l2tlb-native.log | tail -1
 
 build-unit-%:
 	$(call sim_sv_check,$(FLIST_hyp) $(PT_ROOT)/dv/unit/$*/tb.f,tb_$*)

@@ -770,8 +770,10 @@ module tb_l2tlb;
     expect_lookup(page(REG_4K, 'h2_0101), ctx_b, 1'b0, "other ASID walks");
     expect_lookup(page(REG_GLOBAL, 'h77), ctx_a, 1'b0, "global fill");
     expect_lookup(page(REG_GLOBAL, 'h77), ctx_b, 1'b1, "global hit from another ASID");
-    expect_lookup(page(REG_4K, 'h2_0101), ctx_v, 1'b0, "guest entry walks");
-    expect_lookup(page(REG_4K, 'h2_0101), ctx_v, 1'b1, "guest entry hit");
+    if (HYP) begin
+      expect_lookup(page(REG_4K, 'h2_0101), ctx_v, 1'b0, "guest entry walks");
+      expect_lookup(page(REG_4K, 'h2_0101), ctx_v, 1'b1, "guest entry hit");
+    end
     end_test();
   endtask
 
@@ -1096,7 +1098,9 @@ module tb_l2tlb;
     fill_page(r2, ctx_a);
     fill_page(g, ctx_a);
     fill_page(f, ctx_a);
-    fill_page(pv, ctx_v);
+    if (HYP) begin
+      fill_page(pv, ctx_v);
+    end
 
     do_purge(make_action(SD_ADDR, p1, 1, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
     if (latency > 8) begin
@@ -1105,7 +1109,9 @@ module tb_l2tlb;
     expect_lookup(p1 + 1, ctx_a, 1'b1, "page beside the range");
     expect_lookup(q, ctx_a, 1'b1, "2M page outside the range");
     expect_lookup(r1, ctx_a, 1'b1, "2M page outside the range");
-    expect_lookup(pv, ctx_v, 1'b1, "guest page under an S-scope action");
+    if (HYP) begin
+      expect_lookup(pv, ctx_v, 1'b1, "guest page under an S-scope action");
+    end
     expect_lookup(p1, ctx_a, 1'b0, "purged page");
     expect_lookup(f, ctx_a, 1'b0, "fragment of its scope");
 
@@ -1124,8 +1130,10 @@ module tb_l2tlb;
     do_purge(make_action(SD_ADDR, p1 + 1, 1, 1'b0, 1'b1, 32'(ctx_a.asid), 0, 1'b0), 4, latency);
     expect_lookup(p1 + 1, ctx_a, 1'b0, "page of the action's ASID");
 
-    do_purge(make_action(SD_ADDR, pv, 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 5, latency);
-    expect_lookup(pv, ctx_v, 1'b0, "guest page under a VS-scope action");
+    if (HYP) begin
+      do_purge(make_action(SD_ADDR, pv, 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 5, latency);
+      expect_lookup(pv, ctx_v, 1'b0, "guest page under a VS-scope action");
+    end
 
     x = page(REG_4K, 'h7_0000);
     fill_page(x, ctx_a);
@@ -1188,12 +1196,19 @@ module tb_l2tlb;
     fill_page(a3, ctx_c);
     fill_page(gl, ctx_a);
     fill_page(sp, ctx_b);
-    fill_page(v5, ctx_v);
-    fill_page(v6, ctx_w);
+    if (HYP) begin
+      fill_page(v5, ctx_v);
+      fill_page(v6, ctx_w);
+    end
 
+    // The NATIVE build has no VMID, so its third sweep is of an ASID with no entry
     push_purge(make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 32'(ctx_a.asid), 0, 1'b0), 2, accepted[0]);
     push_purge(make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 32'(ctx_b.asid), 0, 1'b0), 3, accepted[1]);
-    push_purge(make_action(SD_VMID, '0, 0, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 4, accepted[2]);
+    if (HYP) begin
+      push_purge(make_action(SD_VMID, '0, 0, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 4, accepted[2]);
+    end else begin
+      push_purge(make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 9, 0, 1'b0), 4, accepted[2]);
+    end
     waited = 0;
     while (!(done_seen[2] && done_seen[3] && done_seen[4]) && waited < WAIT_LIMIT) begin
       tick();
@@ -1208,15 +1223,19 @@ module tb_l2tlb;
     end
     expect_lookup(a3, ctx_c, 1'b1, "ASID not named");
     expect_lookup(gl, ctx_a, 1'b1, "global page under an ASID action");
-    expect_lookup(v6, ctx_w, 1'b1, "VMID not named");
+    if (HYP) begin
+      expect_lookup(v6, ctx_w, 1'b1, "VMID not named");
+    end
     expect_lookup(a1, ctx_a, 1'b0, "first ASID");
     expect_lookup(a2, ctx_b, 1'b0, "second ASID");
     expect_lookup(sp, ctx_b, 1'b0, "superpage of the second ASID");
-    expect_lookup(v5, ctx_v, 1'b0, "VMID named");
+    if (HYP) begin
+      expect_lookup(v5, ctx_v, 1'b0, "VMID named");
 
-    do_purge(make_action(SD_ALL, '0, 0, 1'b1, 1'b0, 0, 32'(ctx_w.vmid), 1'b0), 5, latency);
-    expect_lookup(a3, ctx_c, 1'b1, "S entry under a VS-scope ALL");
-    expect_lookup(v6, ctx_w, 1'b0, "VS-scope ALL of the VMID");
+      do_purge(make_action(SD_ALL, '0, 0, 1'b1, 1'b0, 0, 32'(ctx_w.vmid), 1'b0), 5, latency);
+      expect_lookup(a3, ctx_c, 1'b1, "S entry under a VS-scope ALL");
+      expect_lookup(v6, ctx_w, 1'b0, "VS-scope ALL of the VMID");
+    end
     end_test();
   endtask
 
@@ -1359,25 +1378,32 @@ module tb_l2tlb;
   // Flush and ALL
   // ===========================================================================
   task automatic test_flush();
-    vpn_t s_page;
-    vpn_t v_page;
-    int   latency;
+    vpn_t     s_page;
+    vpn_t     v_page;
+    pt_wctx_t ctx_guest;
+    int       latency;
     begin_test("flush_all");
+
+    // The NATIVE build has no V=1 entry, so a second ASID stands in for the guest
+    ctx_guest = HYP ? ctx_v : ctx_c;
     s_page = page(REG_4K, 'h9_0001);
     v_page = page(REG_2M, 'h9_0000);
     fill_page(s_page, ctx_a);
-    fill_page(v_page, ctx_v);
+    fill_page(v_page, ctx_guest);
     do_purge(make_action(SD_ALL, '0, 0, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
     if (latency > 4) begin
       fail($sformatf("S-scope ALL took %0d cycles", latency));
     end
-    expect_lookup(v_page, ctx_v, 1'b1, "V=1 entry under an S-scope ALL");
+    if (HYP) begin
+      expect_lookup(v_page, ctx_v, 1'b1, "V=1 entry under an S-scope ALL");
+    end
     expect_lookup(s_page, ctx_a, 1'b0, "V=0 entry under an S-scope ALL");
+    fill_page(v_page, ctx_guest);
     do_purge(make_action(SD_ALL, '0, 0, 1'b0, 1'b0, 0, 0, 1'b1), 1, latency);
-    expect_lookup(v_page, ctx_v, 1'b0, "entry under ALL with every");
+    expect_lookup(v_page, ctx_guest, 1'b0, "entry under ALL with every");
     fill_page(s_page, ctx_a);
     pulse_flush();
-    expect_lookup(v_page, ctx_v, 1'b0, "entry after a flush");
+    expect_lookup(v_page, ctx_guest, 1'b0, "entry after a flush");
     expect_lookup(s_page, ctx_a, 1'b0, "entry after a flush");
     end_test();
   endtask
@@ -1541,6 +1567,9 @@ module tb_l2tlb;
   endfunction
 
   function automatic pt_wctx_t random_ctx();
+    if (!HYP) begin
+      return $urandom_range(1) ? ctx_a : ctx_b;
+    end
     unique case ($urandom_range(
         4
     ))
@@ -1597,6 +1626,9 @@ module tb_l2tlb;
       end
       action = make_action(SD_ALL, '0, 0, 1'b0, 1'b0, 0, 0, 1'b0);
       choice = $urandom_range(7);
+      if (!HYP && (choice == 4 || choice == 5)) begin
+        choice = 6;
+      end
       unique case (choice)
         0, 1, 2: begin
           action       = make_action(SD_ADDR, pick_page(), 1, 1'b0, 1'b0, 0, 0, 1'b0);
@@ -1741,10 +1773,6 @@ module tb_l2tlb;
         in_use[port][id]  = 1'b0;
       end
     end
-    // Guest contexts, VS-scope and GPA actions are used throughout
-    if (!HYP) begin
-      $fatal(1, "tb_l2tlb runs on the HYP build only");
-    end
 
     rst_n = 1'b0;
     tick(4);
@@ -1762,8 +1790,10 @@ module tb_l2tlb;
     test_addr_probe();
     test_sweep();
     test_addr_burst();
-    test_gpa();
-    test_vs_bare();
+    if (HYP) begin
+      test_gpa();
+      test_vs_bare();
+    end
     test_flush();
     test_parity();
     test_faults();
