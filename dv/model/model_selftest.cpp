@@ -11,6 +11,7 @@
 
 #include "pt_builder.h"
 #include "pt_model.h"
+#include "pt_shadow.h"
 #include "sparse_mem.h"
 
 using namespace model;
@@ -905,6 +906,56 @@ void remap_random() {
   }
 }
 
+// =============================================================================
+// Purge counts of the TLB shadow
+// =============================================================================
+
+void shadow_gpa() {
+  WalkResult small_under_mega;
+  small_under_mega.virt = true;
+  small_under_mega.vaddr = 0x1000;
+  small_under_mega.vmid = 5;
+  small_under_mega.page_shift = 12;
+  small_under_mega.g_page_shift = 21;
+  small_under_mega.gpa = 0x4000'1000;
+
+  WalkResult mega_under_small = small_under_mega;
+  mega_under_small.vaddr = 0x20'0000;
+  mega_under_small.page_shift = 21;
+  mega_under_small.g_page_shift = 12;
+  mega_under_small.gpa = 0x4220'0000;
+
+  WalkResult giga_under_giga = small_under_mega;
+  giga_under_giga.vaddr = 0x4000'0000;
+  giga_under_giga.page_shift = 30;
+  giga_under_giga.g_page_shift = 30;
+  giga_under_giga.gpa = 0x8000'0000;
+
+  const ShadowEntry small = shadow_entry(small_under_mega, false, false);
+  const ShadowEntry fragment = shadow_entry(mega_under_small, false, false);
+  const ShadowEntry giga = shadow_entry(giga_under_giga, false, true);
+  expect_true(small.gbig, "4 KiB entry under a 2 MiB G-stage leaf is under a larger G-stage page");
+  expect_true(!fragment.gbig && fragment.frag, "4 KiB piece of a 2 MiB guest page is a fragment");
+  expect_true(giga.gbig, "1 GiB entry under a 1 GiB G-stage leaf, whose hash names one 2 MiB frame");
+
+  // A GPA action far from every guest page: only the entry under the larger G-stage leaf goes
+  TlbShadow shadow(Build::Hyp, 1);
+  shadow.note_answer(0, 1, small_under_mega, false, false);
+  shadow.note_answer(0, 1, mega_under_small, false, false);
+  Action far;
+  far.kind = static_cast<uint8_t>(SdKind::Gpa);
+  far.vmid = 5;
+  far.pages = 1;
+  far.address = 0x7654'3000;
+  expect_true(guest_frame_hash(far.address) != small.ghash && guest_frame_hash(far.address) != fragment.ghash,
+              "GPA range hashes apart from both entries");
+  const PurgeCount count = shadow.apply(0, far);
+  expect_true(count.purged == 2 && count.overpurged == 2, "GPA removes the DTLB and L2 entries under the 2 MiB leaf",
+              std::to_string(count.purged) + " purged, " + std::to_string(count.overpurged) + " overpurged");
+  expect_true(shadow.entries(0, TlbArray::Dtlb) == 1 && shadow.entries(0, TlbArray::L2) == 1,
+              "entries under a 4 KiB G-stage page stay");
+}
+
 }  // namespace
 
 int main() {
@@ -916,6 +967,7 @@ int main() {
   offline_and_random();
   random_two_stage();
   remap_random();
+  shadow_gpa();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -65,8 +65,12 @@ ShadowEntry shadow_entry(const WalkResult& walk, bool vs_bare, bool l2) {
   entry.global = walk.global || entry.vs_bare;
   entry.asid = entry.global ? 0 : walk.asid;
   entry.vmid = walk.virt ? walk.vmid : 0;
-  entry.gbig = walk.virt && walk.g_page_shift > kMegaShift;
+  // The hash names one 2 MiB guest frame, so an entry under a G-stage page
+  // larger than itself or than 2 MiB goes with every GPA action
+  entry.gbig = walk.virt && (walk.g_page_shift > entry.shift || walk.g_page_shift > kMegaShift);
   entry.ghash = walk.virt ? guest_frame_hash(walk.gpa) : 0;
+  entry.g_shift = walk.virt ? walk.g_page_shift : 64;
+  entry.gpa = entry.g_shift < 64 ? walk.gpa & ~(size_of(entry.g_shift) - 1) : 0;
   return entry;
 }
 
@@ -176,7 +180,7 @@ Removal removal(const ShadowEntry& entry, const Action& action, bool l2) {
 
 }  // namespace
 
-PurgeCount TlbShadow::apply(unsigned hart, const Action& requested) {
+PurgeCount TlbShadow::apply(unsigned hart, const Action& requested, const Observer& observer) {
   const Action action = executed_action(requested, build_);
   PurgeCount count;
   for (unsigned which = 0; which < 3; ++which) {
@@ -185,6 +189,7 @@ PurgeCount TlbShadow::apply(unsigned hart, const Action& requested) {
     std::vector<ShadowEntry> kept;
     for (const ShadowEntry& entry : entries) {
       const Removal result = removal(entry, action, l2);
+      if (observer) observer(TlbArray(which), entry, action, result.removed);
       if (!result.removed) {
         kept.push_back(entry);
         continue;

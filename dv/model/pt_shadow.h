@@ -5,6 +5,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 #include "pt_model.h"
@@ -24,8 +25,10 @@ struct ShadowEntry {
   bool     vs_bare = false;
   bool     global = false;
   bool     frag = false;       // smaller than the translation it caches
-  bool     gbig = false;       // G-stage leaf above 2 MiB, or G-stage Bare
+  bool     gbig = false;       // G-stage leaf larger than the entry or than 2 MiB, or Bare
   uint8_t  ghash = 0;
+  uint64_t gpa = 0;            // G-stage page holding the entry's guest page
+  unsigned g_shift = 64;       // G-stage leaf, 64 without a G-stage
   uint16_t asid = 0;
   uint16_t vmid = 0;
 };
@@ -61,8 +64,10 @@ class TlbShadow {
   // A successful answer on a port (0 ITLB, 1 DTLB); an L1 hit leaves the L2 alone
   void note_answer(unsigned hart, int port, const WalkResult& walk, bool vs_bare, bool l1_hit);
 
-  // One executed action on one hart: removes the covered entries and counts them
-  PurgeCount apply(unsigned hart, const Action& action);
+  // One executed action on one hart: removes the covered entries and counts them.
+  // The observer sees every entry of the hart with the executed action.
+  using Observer = std::function<void(TlbArray, const ShadowEntry&, const Action&, bool removed)>;
+  PurgeCount apply(unsigned hart, const Action& action, const Observer& observer = nullptr);
 
   // Every entry of the hart is gone (reset, offline flush)
   void clear(unsigned hart);
