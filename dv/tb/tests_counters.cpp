@@ -580,6 +580,79 @@ TB_TEST(cnt_purge_gpa_hash) {
 }
 
 // =============================================================================
+// Purged and overpurged entries: 4 KiB entry under a 2 MiB G-stage leaf
+// =============================================================================
+
+TB_TEST(cnt_purge_gpa_large_g) {
+  World& world = World::create(env);
+  need_hyp(env);
+  world.track_purges();
+  model::PtBuilder& builder = world.builder;
+  const int hart = 2 % kNumHarts;
+
+  // Guest page A sits in a 2 MiB G-stage leaf (frame 0x200), guest page B in
+  // a 4 KiB one (frame 0x201), and the action names frame 0x203
+  const int g_space = builder.new_space(Mode::Sv39x4);
+  const int vs_space = builder.new_space(Mode::Sv39, g_space, 0x1'0000'0000);
+  const uint64_t a_va = 0x10'0000;
+  const uint64_t b_va = 0x11'0000;
+  const uint64_t a_gpa = 0x4000'3000;
+  const uint64_t b_gpa = 0x4020'0000;
+  const uint64_t far_gpa = 0x4060'0000;
+  builder.map(vs_space, a_va, a_gpa, 0, model::PTE_LEAF_RWX);
+  builder.map(vs_space, b_va, b_gpa, 0, model::PTE_LEAF_RWX);
+  builder.map(g_space, 0x4000'0000, 0x1'2000'0000, 1, model::PTE_LEAF_RWX | model::PTE_U);
+  builder.map(g_space, b_gpa, 0x9100'0000, 0, model::PTE_LEAF_RWX | model::PTE_U);
+  builder.take_journal();
+  const uint8_t far_hash = model::guest_frame_hash(far_gpa);
+  if (far_hash == model::guest_frame_hash(a_gpa) || far_hash == model::guest_frame_hash(b_gpa)) {
+    env.fail("guest frames collide, the test needs distinct hashes");
+  }
+
+  auto touch = [&](uint16_t vmid, bool with_b) {
+    env.csr[hart].vsatp = builder.satp(vs_space, 1);
+    env.csr[hart].hgatp = builder.hgatp(g_space, vmid);
+    for (int port = 0; port < 2; ++port) {
+      XlateReq req = request(a_va, port);
+      req.virt = true;
+      world.translate(hart, port, req);
+      if (!with_b) continue;
+      req.va = b_va;
+      world.translate(hart, port, req);
+    }
+  };
+  touch(6, false);
+  touch(5, true);
+
+  // A GPA action of VMID 5 on a range that neither guest page overlaps. A's
+  // G-stage page is larger than A's entries, so they go as overpurges: the
+  // ITLB, DTLB and L2 entries of VMID 5, and the L2 entry of VMID 6.
+  model::Action action;
+  action.kind = static_cast<uint8_t>(model::SdKind::Gpa);
+  action.vmid = 5;
+  action.pages = 1;
+  action.address = far_gpa;
+  const RingResult ring = world.ring(0, World::local_targets(1u << hart), {action});
+  world.wait_complete(ring.index);
+  const uint64_t expected = 3 + 1;
+  if (world.purges_expected.purged != expected || world.purges_expected.overpurged != expected) {
+    env.fail(format("the model counts %llu purged and %llu overpurged, the construction %llu each",
+                    (unsigned long long)world.purges_expected.purged,
+                    (unsigned long long)world.purges_expected.overpurged, (unsigned long long)expected));
+  }
+
+  // B still hits the DTLB, A walks again
+  uint64_t latency = 0;
+  XlateReq req = request(b_va, kDtlb);
+  req.virt = true;
+  world.translate(hart, kDtlb, req, &latency);
+  if (latency != 2) env.fail(format("guest page under a 4 KiB G-stage leaf took %llu cycles", (unsigned long long)latency));
+  req.va = a_va;
+  world.translate(hart, kDtlb, req, &latency);
+  if (latency <= 2) env.fail("guest page under a 2 MiB G-stage leaf still hits the DTLB after the GPA action");
+}
+
+// =============================================================================
 // Per hart and summed over the cluster
 // =============================================================================
 
