@@ -4,6 +4,10 @@
 
 #include "tb_access.h"
 
+#include <cstdio>
+#include <cstdlib>
+#include <map>
+
 #include "tb_bits.h"
 #include "tb_env.h"
 #include "verilated_vpi.h"
@@ -95,5 +99,37 @@ std::string l2_way_path(int hart, bool superpage, int way, int set) {
   return format("g_hart[%d].u_l2tlb.u_array.%s[%d].u_ram.storage_q[%d]", hart,
                 superpage ? "g_sp_ram" : "g_small_ram", way, set);
 }
+
+// =============================================================================
+// Cover points
+// =============================================================================
+
+namespace {
+
+struct PlanPoints {
+  std::map<std::string, uint64_t> counts;
+  std::string stem;
+
+  ~PlanPoints() {
+    const char* folder = std::getenv("PT_COVERAGE_DIR");
+    if (!folder || stem.empty()) return;
+    const std::string path = std::string(folder) + "/" + stem + ".points";
+    FILE* file = std::fopen(path.c_str(), "w");
+    if (!file) return;
+    for (const auto& [name, count] : counts) std::fprintf(file, "%s %llu\n", name.c_str(), (unsigned long long)count);
+    std::fclose(file);
+  }
+};
+
+PlanPoints& plan_points() {
+  static PlanPoints points;
+  return points;
+}
+
+}  // namespace
+
+void cover(const std::string& name) { ++plan_points().counts[name]; }
+
+void cover_run(const std::string& stem) { plan_points().stem = stem; }
 
 }  // namespace tb

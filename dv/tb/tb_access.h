@@ -79,4 +79,13 @@ struct EntryLayout {
 std::string l1_path(int hart, int port, const std::string& name);
 std::string l2_way_path(int hart, bool superpage, int way, int set);
 
+// =============================================================================
+// Cover points of the test plan
+// =============================================================================
+
+// Counts a hit of a named point. When PT_COVERAGE_DIR is set, the counts of the
+// run are written there as STEM.points at exit, one "name count" a line.
+void cover(const std::string& name);
+void cover_run(const std::string& stem);
+
 }  // namespace tb

@@ -5,8 +5,12 @@
 #include "tb_world.h"
 
 #include <algorithm>
+#include <array>
 #include <cstring>
 #include <deque>
+#include <map>
+
+#include "tb_access.h"
 
 namespace tb {
 
@@ -66,6 +70,13 @@ World::World(Env& environment, int reset_cycles)
                     unsigned(env.dut().cluster_id_i)));
   }
   model.reset(new model::PtModel(mem, build, kNumHarts, cluster));
+  cover_run(format("%s-%s-%llu", env.native() ? "native" : "hyp", env.options.test.c_str(),
+                   (unsigned long long)env.options.seed));
+  plan_ = std::make_shared<Plan>();
+  std::weak_ptr<Plan> plan = plan_;
+  env.samplers.push_back([this, plan] {
+    if (!plan.expired()) plan_sample();
+  });
   env.final_checks.push_back([this] {
     this->env.run_until([this] { return outstanding_shootdowns() == 0; }, 50000, "completion of every request");
   });
@@ -248,6 +259,7 @@ RingResult World::ring_page(int initiator, const model::TargetMask& targets,
     shootdown.doorbell_cycle = bell.cycle;
     shootdowns.push_back(shootdown);
     result.index = static_cast<int>(shootdowns.size() - 1);
+    plan_doorbell(result.index);
   }
 
   const ApbResult status = apb.read(cmd_reg(initiator, kCmdStatus));
@@ -297,6 +309,18 @@ uint64_t World::accepted_by(int hart) const {
 void World::set_online(uint32_t mask) {
   const ApbResult result = env.apb().write(kRegOnline, mask);
   if (result.error) env.fail("ONLINE write refused");
+
+  // A target of a request in flight changes state
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    if (((mask ^ online_mask) >> hart & 1) == 0) continue;
+    for (const Shootdown& shootdown : shootdowns) {
+      if (shootdown.completed || !model::target_bit(shootdown.request.targets, model::SD_CLUSTER_HARTS * cluster + hart)) {
+        continue;
+      }
+      cover(mask >> hart & 1 ? "online_during_request" : "offline_during_request");
+      break;
+    }
+  }
 
   // A hart is back for certain once its ports have opened again
   for (int hart = 0; hart < kNumHarts; ++hart) {
@@ -362,9 +386,71 @@ void World::check_purge_counts() {
   ++purge_checks;
 }
 
+namespace {
+
+// What one executed action did to one hart's shadow, for the cover points
+struct ActionView {
+  model::Action action;
+  bool removed[3] = {};
+  std::vector<uint64_t> superpages[3];
+  bool kept_global = false;
+  bool combined = false;
+  bool mega = false;
+  bool giga = false;
+
+  void observe(model::TlbArray which, const model::ShadowEntry& entry, const model::Action& executed, bool gone) {
+    action = executed;
+    const auto kind = static_cast<model::SdKind>(executed.kind);
+    const uint64_t first = executed.address & ~uint64_t{0xFFF};
+    const uint64_t last = first + uint64_t{executed.pages} * 0x1000 - 1;
+    if (!gone) {
+      const bool in_scope = entry.virt == executed.scope_vs && (!entry.virt || entry.vmid == executed.vmid);
+      kept_global |= kind == model::SdKind::Asid && entry.global && !entry.vs_bare && in_scope;
+      return;
+    }
+    removed[unsigned(which)] = true;
+    if (kind == model::SdKind::Addr && !entry.frag && entry.shift >= 21) {
+      superpages[unsigned(which)].push_back(entry.base);
+      mega |= executed.pages == 1 && entry.shift == 21;
+      giga |= executed.pages == 1 && entry.shift == 30;
+    }
+    if (kind == model::SdKind::Gpa && entry.virt && entry.g_shift < 64 &&
+        (executed.every || entry.vmid == executed.vmid)) {
+      const uint64_t end = entry.gpa + ((uint64_t{1} << entry.g_shift) - 1);
+      combined |= entry.gpa <= last && first <= end;
+    }
+  }
+
+  void report() const {
+    static const char* const kKinds[] = {"addr", "asid", "gpa", "vmid", "all"};
+    static const char* const kArrays[] = {"itlb", "dtlb", "l2"};
+    if (action.kind > 4) return;
+    for (unsigned which = 0; which < 3; ++which) {
+      if (removed[which]) cover(format("purge_%s_%s", kKinds[action.kind], kArrays[which]));
+      std::vector<uint64_t> bases = superpages[which];
+      std::sort(bases.begin(), bases.end());
+      if (std::unique(bases.begin(), bases.end()) - bases.begin() >= 2) cover("addr_straddles_superpages");
+    }
+    if (mega) cover("addr_4k_removes_2m");
+    if (giga) cover("addr_4k_removes_1g");
+    if (kept_global) cover("asid_keeps_global");
+    if (combined) cover("gpa_removes_combined");
+  }
+};
+
+}  // namespace
+
 // Applies a completed request to the shadow of every hart that applied it
 void World::apply_to_shadow(const Shootdown& shootdown) {
   const std::vector<uint8_t>& status = shootdown.status_bytes;
+  auto apply = [&](int hart, const model::Action& action) {
+    ActionView view;
+    purges_expected += shadow->apply(hart, action,
+                                     [&view](model::TlbArray which, const model::ShadowEntry& entry,
+                                             const model::Action& executed,
+                                             bool removed) { view.observe(which, entry, executed, removed); });
+    view.report();
+  };
   for (int hart = 0; hart < kNumHarts; ++hart) {
     if (!model::target_bit(shootdown.request.targets, hart)) continue;
     if (status.size() < 32 || model::status_of(status.data(), hart) != model::ST_DONE) continue;
@@ -372,10 +458,263 @@ void World::apply_to_shadow(const Shootdown& shootdown) {
       model::Action all;
       all.kind = static_cast<uint8_t>(model::SdKind::All);
       all.every = true;
-      purges_expected += shadow->apply(hart, all);
+      apply(hart, all);
       continue;
     }
-    for (const model::Action& action : shootdown.request.actions) purges_expected += shadow->apply(hart, action);
+    for (const model::Action& action : shootdown.request.actions) apply(hart, action);
+  }
+}
+
+// =============================================================================
+// Cover points of the test plan and send-backs
+// =============================================================================
+
+namespace {
+
+enum LinkType : unsigned { kLinkReq = 1, kLinkAck = 2, kLinkHello = 3, kLinkHelloAck = 4 };
+constexpr int kClusters = 8;
+constexpr uint64_t kNever = ~uint64_t{0};
+
+const char* link_name(unsigned type) {
+  static const char* const kNames[] = {"req", "ack", "hello", "hello_ack"};
+  return kNames[type - 1];
+}
+
+}  // namespace
+
+struct World::Plan {
+  // Walk handshakes of each slice
+  Signal walk_valid{"walk_valid"};
+  Signal walk_ready{"walk_ready"};
+  Signal rsp_valid{"walk_rsp_valid"};
+  Signal rsp_ready{"walk_rsp_ready"};
+  uint64_t walks_asked[kNumHarts] = {};
+  uint64_t walks_answered[kNumHarts] = {};
+  std::map<int, std::array<uint64_t, kNumHarts>> asked_at_doorbell;
+
+  // Walks asked before a completed request's doorbell and not answered at its completion
+  uint64_t late_walks[kNumHarts] = {};
+
+  // Trackers toward each cluster, from the REQs sent and the ACKs received
+  struct Tracker {
+    bool     held = false;
+    uint16_t seq = 0;
+    uint64_t sent = 0;
+    uint64_t acked = 0;
+  };
+  Tracker trackers[kClusters][2];
+  uint64_t hellos_sent[kClusters] = {};
+  uint64_t hello_received[kClusters] = {};
+  std::map<uint16_t, uint64_t> timed_out;
+
+  // Remote-origin contexts, from the REQs taken off the receive link and the ACKs sent
+  struct Context {
+    bool     taken = false;
+    uint64_t taken_cycle = 0;
+    uint64_t freed_cycle = kNever;
+  };
+  Context contexts[kClusters][2];
+  struct RxFlit {
+    bool     req = false;
+    int      source = 0;
+    int      tracker = 0;
+    uint64_t arrival = 0;
+  };
+  std::deque<RxFlit> rx_req_channel;
+
+  // Oldest request of each port and the windows that have sent it back
+  struct Waiting {
+    uint64_t accept = kNever;
+    int      sendbacks = 0;
+    uint64_t window_end = 0;
+    uint64_t deadline = kNever;
+  };
+  Waiting waiting[kNumHarts][2];
+
+  void forget() {
+    for (int hart = 0; hart < kNumHarts; ++hart) {
+      walks_asked[hart] = walks_answered[hart] = late_walks[hart] = 0;
+      waiting[hart][0] = waiting[hart][1] = Waiting{};
+    }
+    asked_at_doorbell.clear();
+    for (int peer = 0; peer < kClusters; ++peer) {
+      trackers[peer][0] = trackers[peer][1] = Tracker{};
+      contexts[peer][0] = contexts[peer][1] = Context{};
+      hellos_sent[peer] = hello_received[peer] = 0;
+    }
+    timed_out.clear();
+    rx_req_channel.clear();
+  }
+};
+
+void World::plan_doorbell(int index) {
+  Plan& plan = *plan_;
+  std::array<uint64_t, kNumHarts> asked;
+  std::copy(plan.walks_asked, plan.walks_asked + kNumHarts, asked.begin());
+  plan.asked_at_doorbell[index] = asked;
+
+  // Two requests of different initiators with overlapping targets wait for dispatch together
+  const Shootdown& second = shootdowns[index];
+  auto targets = [&](const Shootdown& shootdown, int hart) {
+    return model::target_bit(shootdown.request.targets, model::SD_CLUSTER_HARTS * cluster + hart);
+  };
+  for (const Shootdown& first : shootdowns) {
+    if (&first == &second || first.completed || first.payload_read || first.initiator == second.initiator) continue;
+    bool overlap = false;
+    for (int hart = 0; hart < kNumHarts; ++hart) overlap |= targets(first, hart) && targets(second, hart);
+    if (overlap && (targets(first, first.initiator) || targets(second, second.initiator))) {
+      cover("two_initiators_overlap_self");
+    }
+  }
+}
+
+void World::plan_completion(int index, const std::vector<uint8_t>& record) {
+  Plan& plan = *plan_;
+  const Shootdown& shootdown = shootdowns[index];
+  const uint64_t now = env.cycle();
+  if (record.size() >= 8 && record[6] != 0) plan.timed_out[shootdown.seq] = now;
+  const auto asked = plan.asked_at_doorbell.find(index);
+
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    const unsigned target = model::SD_CLUSTER_HARTS * cluster + hart;
+    if (!model::target_bit(shootdown.request.targets, target)) continue;
+    if (shootdown.status_bytes.size() < 32 || model::status_of(shootdown.status_bytes.data(), target) != model::ST_DONE) {
+      continue;
+    }
+
+    // A walk asked before the request whose result comes after the hart's acknowledgement
+    if (asked != plan.asked_at_doorbell.end() && asked->second[hart] > plan.walks_answered[hart]) {
+      plan.late_walks[hart] = std::max(plan.late_walks[hart], asked->second[hart] - plan.walks_answered[hart]);
+    }
+
+    // The window that applied this request opened after the doorbell, so a
+    // request accepted before the doorbell and still unanswered was sent back
+    for (int port = 0; port < 2; ++port) {
+      const uint64_t oldest = env.core(hart, port).oldest_accept();
+      if (oldest == kNever || oldest >= shootdown.doorbell_cycle) continue;
+      Plan::Waiting& waiting = plan.waiting[hart][port];
+      if (waiting.accept != oldest) waiting = Plan::Waiting{oldest, 0, 0, kNever};
+      if (waiting.sendbacks > 0 && shootdown.doorbell_cycle <= waiting.window_end) continue;
+      waiting.window_end = now;
+      if (++waiting.sendbacks == 2) {
+        cover("request_sent_back_twice");
+        if (sendback_bound) waiting.deadline = now + sendback_bound();
+      }
+    }
+  }
+  if (asked != plan.asked_at_doorbell.end()) plan.asked_at_doorbell.erase(asked);
+}
+
+void World::plan_sample() {
+  Plan& plan = *plan_;
+  Vpt_top& dut = env.dut();
+  const uint64_t now = env.cycle();
+  if (env.in_reset()) {
+    plan.forget();
+    return;
+  }
+  if (env.reset_release_cycles() > 0) return;
+
+  // Walks of each slice
+  const std::vector<uint32_t> asked_valid = plan.walk_valid.read();
+  const std::vector<uint32_t> asked_ready = plan.walk_ready.read();
+  const std::vector<uint32_t> answer_valid = plan.rsp_valid.read();
+  const std::vector<uint32_t> answer_ready = plan.rsp_ready.read();
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    if (words_field(asked_valid, hart, 1) && words_field(asked_ready, hart, 1)) ++plan.walks_asked[hart];
+    if (words_field(answer_valid, hart, 1) && words_field(answer_ready, hart, 1)) {
+      ++plan.walks_answered[hart];
+      if (plan.late_walks[hart] > 0) {
+        --plan.late_walks[hart];
+        cover("fill_after_ack");
+      }
+    }
+  }
+
+  // Send-back bound
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    for (int port = 0; port < 2; ++port) {
+      Plan::Waiting& waiting = plan.waiting[hart][port];
+      if (waiting.deadline == kNever) continue;
+      if (env.core(hart, port).oldest_accept() != waiting.accept) {
+        waiting = Plan::Waiting{};
+      } else if (now > waiting.deadline) {
+        env.fail(format("starvation: hart %d %s request accepted at %llu, sent back twice by cycle %llu, expected an "
+                        "answer by cycle %llu, none seen",
+                        hart, port == kItlb ? "ITLB" : "DTLB", (unsigned long long)waiting.accept,
+                        (unsigned long long)waiting.window_end, (unsigned long long)waiting.deadline));
+      }
+    }
+  }
+
+  // Error log entries read out
+  if (dut.apb_psel_i && dut.apb_penable_i && dut.apb_pready_o && !dut.apb_pwrite_i && dut.apb_paddr_i == kRegErrHi) {
+    const unsigned kind = dut.apb_prdata_o >> 28;
+    if (kind >= 1 && kind <= 9) cover(format("errlog_kind_%u", kind));
+  }
+
+  // Messages sent
+  if (dut.xc_tx_valid_o && dut.xc_tx_head_o) {
+    const uint64_t flit = dut.xc_tx_flit_o;
+    const unsigned type = flit & 0xF;
+    const int peer = flit >> 7 & 7;
+    const int tracker = flit >> 10 & 1;
+    const uint16_t seq = flit >> 11 & 0xFFFF;
+    if (type >= kLinkReq && type <= kLinkHelloAck) cover(format("link_tx_%s", link_name(type)));
+    if (type == kLinkHello && plan.hellos_sent[peer]++ > 0) cover("link_hello_again");
+    if (type == kLinkReq) {
+      // A tracker reused with no ACK since a HELLO, and its request timed out after that HELLO
+      Plan::Tracker& held = plan.trackers[peer][tracker];
+      if (held.held && held.seq != seq && held.acked < held.sent && plan.hello_received[peer] > held.sent) {
+        const auto expired = plan.timed_out.find(held.seq);
+        if (expired != plan.timed_out.end() && expired->second > plan.hello_received[peer]) {
+          cover("link_tracker_freed_by_timeout");
+        }
+      }
+      held.held = true;
+      held.seq = seq;
+      held.sent = now;
+    }
+    if (type == kLinkAck || type == kLinkHelloAck) {
+      for (int which = 0; which < 2; ++which) {
+        Plan::Context& context = plan.contexts[peer][which];
+        if ((type == kLinkHelloAck || which == tracker) && context.taken && context.freed_cycle == kNever) {
+          context.freed_cycle = now;
+        }
+      }
+    }
+  }
+
+  // REQ channel flits taken by the block, in arrival order
+  if ((dut.xc_rx_credit_o & 1) && !plan.rx_req_channel.empty()) {
+    const Plan::RxFlit taken = plan.rx_req_channel.front();
+    plan.rx_req_channel.pop_front();
+    if (taken.req) {
+      Plan::Context& context = plan.contexts[taken.source][taken.tracker];
+      if (context.taken && context.taken_cycle < taken.arrival && context.freed_cycle != kNever &&
+          context.freed_cycle >= taken.arrival) {
+        cover("link_req_waits_context");
+      }
+      context = Plan::Context{true, now, kNever};
+    }
+  }
+
+  // Messages received
+  if (dut.xc_rx_valid_i) {
+    const uint64_t flit = dut.xc_rx_flit_i;
+    const unsigned type = flit & 0xF;
+    const int peer = flit >> 4 & 7;
+    const int vc = dut.xc_rx_vc_i & 1;
+    const bool head = dut.xc_rx_head_i;
+    const bool request_channel = type == kLinkReq || type == kLinkHello;
+    if (vc == 0) plan.rx_req_channel.push_back(Plan::RxFlit{head && type == kLinkReq, peer, int(flit >> 10 & 1), now});
+    if (head && type >= kLinkReq && type <= kLinkHelloAck && request_channel == (vc == 0) &&
+        (flit >> 7 & 7) == cluster) {
+      cover(format("link_rx_%s", link_name(type)));
+      if (type == kLinkHello) plan.hello_received[peer] = now;
+      Plan::Tracker& held = plan.trackers[peer][flit >> 10 & 1];
+      if (type == kLinkAck && held.held && held.seq == uint16_t(flit >> 11 & 0xFFFF)) held.acked = now;
+    }
   }
 }
 
@@ -432,6 +771,7 @@ void World::on_write(const WriteEvent& event) {
       shootdown.completion_aw_cycle = event.aw_cycle;
       shootdown.completion_cycle = env.cycle();
       shootdown.completion_resp = event.resp;
+      plan_completion(static_cast<int>(&shootdown - shootdowns.data()), event.data);
       if (shadow) apply_to_shadow(shootdown);
       if (!result.ok) env.fail(format("request %u completion: %s", shootdown.seq, result.message.c_str()));
       return;

@@ -6,6 +6,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -199,7 +200,18 @@ class World {
   // Model helpers
   static model::XlateReq to_model(const XlateReq& req, int tag);
 
+  // A request that two quiesce windows of its hart have sent back must be
+  // answered within this many cycles of the second. No check while unset.
+  std::function<uint64_t()> sendback_bound;
+
  private:
+  // Cover points of the test plan, and the send-backs of each port's oldest request
+  struct Plan;
+  std::shared_ptr<Plan> plan_;
+  void plan_sample();
+  void plan_doorbell(int index);
+  void plan_completion(int index, const std::vector<uint8_t>& record);
+
   RingResult ring_page(int initiator, const model::TargetMask& targets, const std::vector<model::Action>& actions,
                        uint64_t base, bool payload_error, bool write_page);
   void on_write(const WriteEvent& event);

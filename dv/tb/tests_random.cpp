@@ -88,6 +88,19 @@ constexpr uint64_t kMaxAge = 3000 * kNumHarts;
 // Answering every miss once traffic stops
 constexpr uint64_t kDrainLimit = 15000 * kNumHarts;
 
+// Send-back bound. After the second send-back the hart opens no new window
+// until the request is answered, so the request waits at most for the rest of
+// the current window (64 cycles of joining and a sweep hold of about 270
+// cycles, taken as 300, for each request in flight), then for a walker slot,
+// its own walk and one restart after a failed A/D update, each walk at most 24
+// PTE reads at the slowest memory latency of the run plus 16 cycles of
+// handshakes.
+constexpr uint64_t kJoinCycles    = 64;
+constexpr uint64_t kSweepHold     = 300;
+constexpr uint64_t kWalkReads     = 24;
+constexpr uint64_t kReadHandshake = 16;
+constexpr uint64_t kWalks         = 3;
+
 void check_ages(Env& env) {
   for (int hart = 0; hart < kNumHarts; ++hart) {
     for (int port = 0; port < 2; ++port) {
@@ -113,6 +126,7 @@ class RandomRun {
   Knobs  knobs;
   Tally  tally;
   bool   hyp = false;
+  int    slowest_read = 0;
 
   std::vector<Space> spaces;          // V=0 and VS-stage spaces
   std::vector<int>   plain;           // indices of the V=0 spaces
@@ -369,6 +383,7 @@ void RandomRun::randomize_axi() {
   axi.r_gap = 0.05 * double(env.random(0, 6));
   axi.b_gap = 0.05 * double(env.random(0, 6));
   axi.interleave = env.chance(0.5);
+  slowest_read = std::max(slowest_read, axi.latency_max);
 
   // Slow payload reads keep requests waiting while their command page moves on
   env.axi().slow.clear();
@@ -779,6 +794,10 @@ void RandomRun::reset_in_flight() {
 void RandomRun::run() {
   randomize_axi();
   start_traffic();
+  world.sendback_bound = [this] {
+    const uint64_t window = kJoinCycles + kSweepHold * uint64_t(knobs.max_outstanding);
+    return window + kWalks * kWalkReads * (uint64_t(slowest_read) + kReadHandshake);
+  };
 
   // No answer at all while requests wait is a hang
   uint64_t last_answered = env.total_answered();
@@ -864,6 +883,7 @@ void RandomRun::finish() {
                   (unsigned long long)tally.base_moves, (unsigned long long)tally.offline,
                   (unsigned long long)tally.context, (unsigned long long)tally.partition,
                   (unsigned long long)tally.resets, (unsigned long long)world.responses_checked));
+  world.sendback_bound = nullptr;
 }
 
 void random_run(Env& env, const Knobs& knobs) {
