@@ -661,7 +661,10 @@ void World::plan_sample() {
     const int tracker = flit >> 10 & 1;
     const uint16_t seq = flit >> 11 & 0xFFFF;
     if (type >= kLinkReq && type <= kLinkHelloAck) cover(format("link_tx_%s", link_name(type)));
-    if (type == kLinkHello && plan.hellos_sent[peer]++ > 0) cover("link_hello_again");
+    if (env.options.verbose) env.note(format("link: sent head 0x%016llx", (unsigned long long)flit));
+    if (type == kLinkHello && plan.hellos_sent[peer]++ > 0 && plan.hello_received[peer] > 0) {
+      cover("link_hello_again");
+    }
     if (type == kLinkReq) {
       // A tracker reused with no ACK since a HELLO, and its request timed out after that HELLO
       Plan::Tracker& held = plan.trackers[peer][tracker];
@@ -708,6 +711,7 @@ void World::plan_sample() {
     const bool head = dut.xc_rx_head_i;
     const bool request_channel = type == kLinkReq || type == kLinkHello;
     if (vc == 0) plan.rx_req_channel.push_back(Plan::RxFlit{head && type == kLinkReq, peer, int(flit >> 10 & 1), now});
+    if (env.options.verbose && head) env.note(format("link: took head 0x%016llx on VC %d", (unsigned long long)flit, vc));
     if (head && type >= kLinkReq && type <= kLinkHelloAck && request_channel == (vc == 0) &&
         (flit >> 7 & 7) == cluster) {
       cover(format("link_rx_%s", link_name(type)));
