@@ -571,10 +571,11 @@ entry do not hold the page that the coverage rule needs:
   larger than 1 GiB in the L2 TLB. It does not hold the size of its VS-stage
   page. Every ADDR action removes every fragment of its scope (in the L2 TLB
   of every VMID, and with ``use_asid`` of every ASID except global entries).
-* A V=1 entry holds a 4-bit hash of its guest page, not the page. A GPA
-  action removes every V=1 entry whose hash matches that of the first or the
-  last page of the range, and every V=1 entry whose G-stage page is larger
-  than the entry (in the L2 TLB of every VMID).
+* A V=1 entry holds a 4-bit hash of the 2 MiB guest frame of its page, not
+  the page. A GPA action removes every V=1 entry whose hash matches that of
+  the first or the last page of the range, and every V=1 entry whose G-stage
+  page is larger than the entry or larger than 2 MiB (in the L2 TLB of every
+  VMID).
 
 An entry removed by an action is counted as overpurged exactly when it is a
 fragment removed by an ADDR action, or a V=1 entry removed by a GPA action.
@@ -877,7 +878,10 @@ afterwards. Handling a HELLO from cluster ``c`` does the following.
    ``c`` of timed-out requests are freed.
 4. When the receiver itself still waits for the HELLO_ACK of ``c``, it sends
    ``c`` its HELLO again, with its current generation, because its first
-   HELLO may have been dropped while ``c`` was in reset.
+   HELLO may have been dropped while ``c`` was in reset. This HELLO
+   leaves before any REQ to ``c`` that has not started, even when the
+   HELLO_ACK of ``c`` arrives first, because a REQ ahead of it would be
+   dropped with the contexts of item 1 and never sent again.
 
 No target is marked skipped for a reset alone. A request completes from its
 ACK as usual. Because of the copies sent again, a cluster can receive the
