@@ -580,6 +580,64 @@ TB_TEST(cnt_purge_gpa_hash) {
 }
 
 // =============================================================================
+// Purged entries: ranges that straddle two superpages
+// =============================================================================
+
+TB_TEST(cnt_purge_straddle) {
+  World& world = World::create(env);
+  world.track_purges();
+  model::PtBuilder& builder = world.builder;
+  const int space = builder.new_space(Mode::Sv39);
+  const uint64_t mega = 0x4000'0000;
+  const uint64_t giga = 0x1'0000'0000;
+  builder.map(space, mega, 0xA000'0000, 1, model::PTE_LEAF_RWX);
+  builder.map(space, mega + 0x20'0000, 0xA020'0000, 1, model::PTE_LEAF_RWX);
+  builder.map(space, giga, 0x1'8000'0000, 2, model::PTE_LEAF_RWX);
+  builder.map(space, giga + 0x4000'0000, 0x1'C000'0000, 2, model::PTE_LEAF_RWX);
+  builder.take_journal();
+  std::vector<int> harts = {0, kNumHarts - 1};
+  harts.erase(std::unique(harts.begin(), harts.end()), harts.end());
+  uint32_t targets = 0;
+  for (int hart : harts) {
+    env.csr[hart].satp = builder.satp(space, 1);
+    targets |= 1u << hart;
+  }
+
+  auto touch = [&](uint64_t first) {
+    for (int hart : harts) {
+      for (int port = 0; port < 2; ++port) {
+        world.translate(hart, port, request(first + 0x100, port));
+        world.translate(hart, port, request(first + (first == mega ? 0x20'0000 : 0x4000'0000) + 0x100, port));
+      }
+    }
+  };
+
+  // The last 4 KiB of one superpage and the first of the next: both entries
+  // go from the ITLB, DTLB and L2 of each target
+  struct Step {
+    uint64_t first;
+    uint64_t range;
+  };
+  for (const Step& step : {Step{mega, mega + 0x1F'F000}, Step{giga, giga + 0x3FFF'F000}}) {
+    touch(step.first);
+    const model::PurgeCount before = world.purges_expected;
+    const RingResult ring = world.ring(0, World::local_targets(targets), {World::addr_action(step.range, 2)});
+    world.wait_complete(ring.index);
+    const uint64_t expected = 2 * 3 * harts.size();
+    const uint64_t purged = world.purges_expected.purged - before.purged;
+    if (purged != expected || world.purges_expected.overpurged != before.overpurged) {
+      env.fail(format("straddle at 0x%llx: the model counts %llu purged, the construction %llu",
+                      (unsigned long long)step.range, (unsigned long long)purged, (unsigned long long)expected));
+    }
+    for (int hart : harts) {
+      uint64_t latency = 0;
+      world.translate(hart, kDtlb, request(step.first + 0x100, kDtlb), &latency);
+      if (latency <= 2) env.fail(format("hart %d: first superpage still hits the DTLB after the straddle", hart));
+    }
+  }
+}
+
+// =============================================================================
 // Purged and overpurged entries: 4 KiB entry under a 2 MiB G-stage leaf
 // =============================================================================
 
