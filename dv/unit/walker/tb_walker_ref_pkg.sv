@@ -479,7 +479,8 @@ package tb_walker_ref_pkg;
           d: gs.leaf[7] || req.access == ACC_STORE
       };
     end
-    x.gbig  = ctx.virt && (ctx.g_mode == MODE_BARE || gs.level >= 2);
+    // The guest hash names one 2 MiB frame, so a larger G-stage page goes with every GPA action
+    x.gbig  = ctx.virt && (ctx.g_mode == MODE_BARE || gs.level >= 2 || gs.level > size_level);
     x.ghash = ctx.virt ? pt_ghash(FULL_VPN_W'(gpa >> 12)) : '0;
     return x;
   endfunction
