@@ -784,6 +784,12 @@ Purge count          Counter of one  Counter of
 ITLB or DTLB         5               6
 L2 slice             8               9
 ===================  ==============  ============
+
+The clear of CNT_CTRL comes straight from the APB access, so it is
+registered once before it reaches the 384 counter flops. The counters read
+as zero in the cycle between, and a read that follows the clearing write
+sees zero.
+
 A parity error in the mark bits of an entry read from RAM can make the
 counts of two classes differ from the flops by one until the next flush.
 

@@ -224,6 +224,7 @@ module pt_counters
   // ===========================================================================
   logic [COUNTERS-1:0][    INC_W-1:0] inc_q;
   logic [COUNTERS-1:0][COUNTER_W-1:0] count_q;
+  logic                               clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,10 +242,21 @@ module pt_counters
     end
   end
 
+  // The clear comes straight from the APB access, so it is registered before
+  // it reaches the counters. The counts read as zero in the cycle between, so
+  // an access right after the clearing write already sees it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
-    end else if (clear_i) begin
+    end else if (clear_q) begin
       count_q <= '0;
     end else if (!freeze_i) begin
       for (int unsigned c = 0; c < COUNTERS; c++) begin
@@ -253,7 +265,7 @@ module pt_counters
     end
   end
 
-  assign count_o = count_q;
+  assign count_o = clear_q ? '0 : count_q;
 
   // ===========================================================================
   // Assertions
