@@ -766,6 +766,7 @@ void XcFabric::emit(XcPeer& peer, XcMessage message, uint64_t delay) {
   if (message.type == kXcHello) delay += peer.cfg.hello_latency;
   if (message.type == kXcAck) delay += peer.cfg.ack_latency;
   if (message.type == kXcHelloAck) delay += peer.cfg.hello_ack_latency;
+  if (message.type == kXcReq) delay += peer.cfg.req_latency;
   message.ready = env.cycle() + latency() + delay;
   auto& queue = toward_dut_[message.vc()][peer.cluster];
   if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);

@@ -87,6 +87,7 @@ struct PeerConfig {
   uint64_t hello_latency = 0;
   uint64_t ack_latency = 0;
   uint64_t hello_ack_latency = 0;
+  uint64_t req_latency = 0;
 
   // Chance that a DUT context is not yet dispatched when the DUT's HELLO is handled
   double undispatched = 0.5;

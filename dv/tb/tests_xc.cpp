@@ -1572,6 +1572,46 @@ TB_TEST(xc_cx_peer_reset_again) {
   if (fabric.resent_reqs == 0) env.fail("no REQ was sent again");
 }
 
+// A peer's 8-action REQ sent while the block is in reset arrives after it, and the peer sends
+// it again on the block's HELLO. The copy reaches the block right behind the first and waits
+// for its context, with a REQ of another peer behind it. The block answers both copies and the
+// other peer's request.
+TB_TEST(xc_cx_copy_at_block) {
+  PeerConfig peer_cfg;
+  peer_cfg.req_latency = 300;
+  PeerConfig later = peer_cfg;
+  later.req_latency = 320;
+  Bench bench = make_bench(env, {{1, peer_cfg}, {2, later}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+  const int ignored = peer.acks_ignored;
+
+  env.assert_reset(true);
+  world.note_reset();
+  const int copied = fabric.issue(1, local, actions_of(scene, 0, 8), 3);
+  env.run(4);
+  env.assert_reset(false);
+  env.run(kResetRelease);
+  env.run_until([&] { return peer.requests[copied].copies == 2 && fabric.peer(2).answered == fabric.dut_generation(); },
+                1000, "the copy after the block's HELLO");
+  const int behind = fabric.issue(2, local, actions_of(scene, 2, 1), 4);
+  fabric.wait_handshake();
+  env.run_until([&] { return peer.requests[copied].acked != 0 && fabric.peer(2).requests[behind].acked != 0; }, 3000,
+                "the ACKs of both requests");
+  env.run_until([&] { return peer.acks_ignored > ignored; }, 3000, "the ACK of the copy");
+  fabric.wait_quiet(5000);
+  if (peer.acks_ignored != ignored + 1) {
+    env.fail(format("the peer took %d second ACKs, expected one for the copy", peer.acks_ignored - ignored));
+  }
+  world.drain();
+  scene.warm(local);
+  drain_log(world);
+}
+
 // =============================================================================
 // Review cases of the revised rules
 // =============================================================================
