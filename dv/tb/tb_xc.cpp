@@ -369,6 +369,7 @@ void XcFabric::reset_port() {
     any_req_seq_[index] = false;
     XcPeer& peer = peers_[index];
     peer.dut_hellos = 0;
+    peer.dut_hello_cycles.clear();
 
     // The DUT forgot these requests; the peer learns it from the HELLO
     for (int request : peer.tracker_request) {
@@ -577,6 +578,7 @@ void XcFabric::from_dut(XcMessage& message) {
       env.fail(format("DUT sent HELLO of generation %d, expected %d", message.generation, dut_generation_));
     }
     ++peer.dut_hellos;
+    peer.dut_hello_cycles.push_back(message.sent);
     if (peer.dut_hellos > 1 + hellos_before_answer_[message.dst]) {
       env.fail(format("DUT sent HELLO %d to cluster %d, which sent it %d HELLOs before its HELLO_ACK", peer.dut_hellos,
                       message.dst, hellos_before_answer_[message.dst]));
@@ -728,6 +730,7 @@ void XcFabric::delivered_to_dut(XcMessage& message) {
 
     case kXcHelloAck:
       if (message.generation == dut_generation_) {
+        if (!answer_taken_[source]) answer_cycle_[source] = message.delivered;
         answer_taken_[source] = true;
       } else {
         ++stale_answers_to_dut;

@@ -130,6 +130,7 @@ class XcPeer {
 
   // The DUT's handshake
   int  dut_hellos = 0;               // HELLOs of the DUT since its last reset
+  std::vector<uint64_t> dut_hello_cycles;   // when the DUT sent each of them
   int  answer_owed = -1;             // generation of the HELLO_ACK to send, -1 none
   int  answered = -1;                // generation of the last HELLO_ACK sent
 
@@ -225,6 +226,7 @@ class XcFabric {
   // The DUT's link generation as the specification steps it
   int dut_generation() const { return dut_generation_; }
   bool answer_taken(int index) const { return answer_taken_[index]; }
+  uint64_t answer_taken_cycle(int index) const { return answer_cycle_[index]; }
 
   // The DUT's transmitter inside a message of the VC, and its credits in hand
   bool dut_inside(int vc) const { return assembly_[vc].open; }
@@ -331,6 +333,7 @@ class XcFabric {
   bool cold_ = true;
   int  dut_generation_ = 0;
   std::array<bool, kClusters> answer_taken_{};       // HELLO_ACK of the DUT's generation taken
+  std::array<uint64_t, kClusters> answer_cycle_{};
   std::array<int, kClusters> hellos_before_answer_{};
   std::array<uint16_t, kClusters> last_req_seq_{};
   std::array<bool, kClusters> any_req_seq_{};

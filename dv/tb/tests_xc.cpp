@@ -1932,3 +1932,52 @@ TB_TEST(xc_generation_wrap) {
   world.wait_complete(last, 3000);
   expect_cluster_status(world, world.shootdowns[last], 1, 0x0003, model::ST_DONE);
 }
+
+// =============================================================================
+// Protocol model counterexamples
+// =============================================================================
+
+// The block and a peer reset together, and each takes the other's HELLO while it waits for
+// the other's HELLO_ACK, so each queues its HELLO again. The block's last HELLO is held by
+// the lack of REQ credits until after the block has taken the peer's HELLO_ACK, and a request
+// to the peer is rung in that cycle. Its REQ must not overtake that HELLO, whose
+// handling at the peer would suppress the REQ's ACK: the request completes done, and no ACK
+// is dropped.
+TB_TEST(xc_mc_hello_again_first) {
+  PeerConfig peer_cfg;
+  peer_cfg.hello_ack_latency = 100;
+  Bench bench = make_bench(env, {{1, peer_cfg}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.latency_min = fabric.latency_max = 5;
+  Scene scene(world, 4);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& peer = fabric.peer(1);
+
+  // REQ credits stay out from the release on, so that only the first four HELLOs leave
+  env.assert_reset(true);
+  world.note_reset();
+  env.run(4);
+  env.assert_reset(false);
+  env.run(kResetRelease);
+  fabric.credit_hold_until[kVcReq] = ~uint64_t(0);
+  fabric.reset_peer(1);
+  env.run_until([&] { return peer.dut_hellos > 0; }, 200, "the block's first HELLO at cluster 1");
+  env.run_until([&] { return fabric.answer_taken(1); }, 1000, "the peer's HELLO_ACK at the block");
+  if (fabric.hellos_to_dut_from(1, peer.reset_cycle) == 0) env.fail("the peer's HELLO came after its HELLO_ACK");
+  fabric.set_timeout(3000);
+  const int request = ring_checked(world, 0, targets_of(world, local, {{1, 0x0003}}), actions_of(scene, 0, 1));
+  env.run(80);
+  fabric.credit_hold_until[kVcReq] = 0;
+
+  world.wait_complete(request, 5000);
+  expect_cluster_status(world, world.shootdowns[request], 1, 0x0003, model::ST_DONE);
+  if (peer.dut_hellos < 2 || peer.dut_hello_cycles.back() <= fabric.answer_taken_cycle(1)) {
+    env.fail("the block's last HELLO did not wait past its HELLO_ACK, so the case was not reached");
+  }
+  fabric.wait_quiet(5000);
+  env.run(20);
+  const std::vector<uint64_t> entries = drain_log(world);
+  if (count_kind(entries, kLogBadAck) != 0) env.fail("an ACK was dropped");
+}
