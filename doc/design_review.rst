@@ -7,12 +7,15 @@ porthole-tlb review
 
 The architecture was reviewed before design work by reading it against the
 requirements and working concrete cases through it. A second set of cases
-was worked on the specification later. Rows 24 to 29 come from the protocol
-model of the inter-cluster link, which was checked while its RTL was
-written. The following table lists every fault found, its severity, the
-change made, and the test or run that covers it. Tests are named as in the regression list of the top-level testbench
-(``dv/tests/cases/regression.list``), unit testbenches as ``unit-NAME``, and
-protocol models as ``model-NAME``.
+was worked on the specification later. Rows 24 to 29 come from the first
+protocol model of the inter-cluster link, which was checked while its RTL
+was written. Rows 30 to 32 come from a review of the revised reset rules of
+the link, and row 33 from the link model of those rules, which was run
+before their RTL. The following table lists every fault found, its
+severity, the change made, and the test or run that covers it. Tests are
+named as in the regression lists of the top-level testbench
+(``dv/tests/cases``), unit testbenches as ``unit-NAME``, and protocol model
+runs as ``model-NAME``.
 
 .. list-table::
    :header-rows: 1
@@ -205,10 +208,12 @@ protocol models as ``model-NAME``.
        and the old ACK then freed it again while the peer still held the
        resent REQ.
      - Serious
-     - HELLO is sent on both channels, and a receiver handles it only once
-       both copies have arrived, so every ACK sent before the reset is taken
-       first.
-     - model-xc_link, xc_cx_ack_overtaken
+     - A HELLO no longer frees a live tracker. Its REQ is sent again with the
+       same tracker and sequence number, so an ACK sent before the reset
+       resolves the request it answers, and the ACK of the copy no longer
+       matches a tracker and is dropped as late. (The first fix, HELLO on
+       both channels, was withdrawn with the revised reset rules.)
+     - model-xc_link-two_resets, xc_cx_ack_overtaken
    * - 26
      - An ACK that resolved a request between the HELLO and the resend left
        the resend armed, so the request was sent a second time and
@@ -239,7 +244,52 @@ protocol models as ``model-NAME``.
        dropped and its request times out. A cluster that resets twice before
        its HELLO is handled everywhere has not been shown safe.
      - Serious
-     - Open. HELLO_ACK on both channels, with a peer's REQs dropped until the
-       REQ-channel copy arrives, closes the first two cases in the protocol
-       model. It is not built. The specification lists the three cases.
-     - model-xc_link (two-reset run not finished), unit-xc reset test
+     - A REQ that finds its context in use waits at the head of the REQ
+       channel until the context is free, and is never dropped for it. A
+       4-bit link generation, kept across the cluster reset, travels in
+       HELLO and is echoed by HELLO_ACK, and only the current one is taken.
+       HELLO travels on the REQ channel only and is handled in its place.
+     - model-xc_link-two_resets, model-xc_link-three_resets,
+       xc_cx_req_taken_twice, xc_cx_timeout_reset, xc_cx_peer_reset_again,
+       chip_reset_twice, unit-xc
+   * - 30
+     - Two clusters reset together and one sends HELLO again. It takes the
+       answer to its first HELLO, sends a REQ and resets again, and then
+       takes the answer to its second HELLO in its third life. Sequence
+       numbers restart at a reset, so the ACK of the REQ of the second life
+       completes a request of the third that the peer never applied.
+     - Serious
+     - HELLO carries the sender's link generation, which only the cold
+       reset clears, and HELLO_ACK echoes it. A HELLO_ACK of any other
+       generation is ignored.
+     - model-xc_link-stale_answer, xc_stale_hello_ack, xc_generation_wrap
+   * - 31
+     - A cluster resets and loses a peer's REQ. The peer queues it to be sent
+       again, and the request times out before the copy leaves. The timeout
+       cancels the copy, and the tracker waits for an ACK that never comes.
+       Two such leaks stop every request from that peer.
+     - Serious
+     - A timeout that cancels a copy not yet sent frees its tracker at once.
+     - model-xc_link-timeout, xc_resend_timeout, unit-xc
+   * - 32
+     - Two clusters reset together and each sends again an 8-action REQ that
+       the other already took. Each copy waits for its context at the head
+       of the other's REQ channel and fills the buffer. Each transmitter is
+       inside its REQ with no credit and cannot send the ACKs that would
+       free those contexts.
+     - Serious
+     - ACK flits are sent between the flits of a REQ whenever an ACK credit
+       is free, so ACKs never wait for REQ credits.
+     - xc_credit_cycle, chip_reset_together, unit-xc (both units reset with
+       slow harts). The link model does not show this rule to be needed at
+       the sizes it runs (Protocol models, section 5).
+   * - 33
+     - Two clusters reset together, and each takes the other's HELLO before
+       the HELLO_ACK and queues its own HELLO again. One takes the HELLO_ACK
+       and sends a REQ, which overtakes its queued HELLO. The peer dispatches
+       the REQ, then handles the HELLO behind it and suppresses the REQ's
+       ACK. Nothing sends the REQ again, and its tracker is lost.
+     - Serious
+     - A HELLO queued again to a cluster leaves before any REQ to that cluster
+       that has not started.
+     - model-xc_link-both_reset, xc_mc_hello_again_first
