@@ -119,7 +119,7 @@ xfail-unit-%:
 unit-%:
 	mkdir -p $(BUILD)/unit
 	$(call sim_sv,$(FLIST_hyp) $(PT_ROOT)/dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.log)
-	@grep -h -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*.log | tail -1
+	@grep -h -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/unit/$*.log | tail -1 | grep .
 
 # The L2 slice testbench once more on the NATIVE build
 unit-l2tlb-native:
