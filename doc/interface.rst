@@ -375,6 +375,9 @@ and two hits reports the parity error. Each array of a hart reports at most
 one error per cycle. A report that meets an earlier report of the same array
 still waiting for the log is dropped and counted as lost, as is a report that
 meets a full log. The lost-entry count adds every dropped report, up to 255.
+The probes of an ADDR action visit the pages of its range in ascending
+order, starting with its first page, so parity errors that it finds in
+different sets of one array are reported in that order.
 
 Event counters
 ^^^^^^^^^^^^^^
