@@ -109,6 +109,14 @@ result of a stale MSHR (no array write) and answers ``RES_RETRY`` to its
 waiters. A stale MSHR whose walk was never sent is not sent at all. It passes
 down the slice pipeline as a fill that answers ``RES_RETRY`` at once.
 
+The walker answers every hart through one result port and holds a result
+until its slice takes it. A slice whose pipeline is taken by a purge
+therefore takes a walk result all the same whenever every issued MSHR is
+stale, which holds for the whole of a window once the arrays have drained.
+The result is dropped at once and its MSHR retires as one whose walk was
+never sent. A window of one hart, which can last thousands of cycles, would
+otherwise stall the walks of every other hart.
+
 A leaf entry from the walker holds the translation at the size that the
 slice and the L1 will cache:
 
@@ -118,7 +126,8 @@ slice and the L1 will cache:
   ``size``. The L2 additionally sets it for a leaf larger than 1 GiB that it
   stores as a 1 GiB fragment.
 * ``ghash`` is ``pt_ghash`` of the guest physical page number of the entry,
-  and ``gbig`` is set when the G-stage leaf is larger than 2 MiB or the
+  which depends only on its 2 MiB frame. ``gbig`` is set when the G-stage
+  leaf is larger than ``size``, when it is larger than 2 MiB, or when the
   G-stage is Bare. Both are zero for V=0.
 * ``perm`` holds the VS-stage (or single-stage) R, W, X, U and D bits and
   ``gperm`` the G-stage R, W, X and D bits (all ones for V=0).
@@ -154,7 +163,9 @@ Signal             Meaning
 ``drained_o``      In the L1, stages S1 and S2 are empty. In the L2, no
                    lookup or fill is in S2 to S4 and no answer is pending.
 ``busy_o``         Some accepted request, miss or MSHR is still outstanding.
-``starving_o``     Some miss has been made stale ``STALE_LIMIT`` times.
+``starving_o``     Some miss has been made stale ``STALE_LIMIT`` times, or
+                   in the L1 some request has seen ``STALE_LIMIT`` windows
+                   open.
 ``purge_*``        One action (``pt_purge_t``) per transfer.
 ``purge_done_o``   One bit per agent FIFO tag, pulsed when that action is
                    fully applied. Several bits may pulse in one cycle.
@@ -215,8 +226,13 @@ An entry whose ``frag`` flag is set is treated as covering its whole original
 page, so every ADDR action of its scope covers it (an allowed overpurge). A
 V=1 entry is covered by a GPA action when ``gbig`` is set or its ``ghash``
 equals the hash of a 2 MiB frame that the range overlaps (an allowed
-overpurge for hash aliases). The following table gives the rules for the L1
-and for the L2 probes and sweeps.
+overpurge for hash aliases). A GPA action therefore removes a 4 KiB entry
+under a 2 MiB G-stage leaf whatever its range, as the interface specification
+requires of every entry whose G-stage page is larger than the entry. A 1 GiB
+entry is removed by every GPA action too, because its hash names only one
+2 MiB frame of it. Only 4 KiB and 2 MiB entries of their own G-stage size are
+matched by hash. The following table gives the rules for the L1 and for the
+L2 probes and sweeps.
 
 =======  ====================================================================
 Kind     Covered entries
@@ -256,8 +272,8 @@ response. The following table lists the stages.
 =======  =====================================================================
 Stage    Work
 =======  =====================================================================
-S1       Take a replay from the wait buffer, else a new request (ready is
-         low during a replay or a hold). Build the walk context from the
+S1       Take a replay from the replay register, else a new request (ready
+         is low during a replay or a hold). Build the walk context from the
          hart's CSRs. Compare the VPN, V, ``vs_bare``, ASID and VMID of
          every entry, each 9-bit VPN chunk masked by the entry's size, and
          check the VA range.
@@ -282,7 +298,7 @@ the A/D update against the current page tables.
 Every part of the L1 is in flops. A TLB holds 32 or 48 entries of
 ``pt_tlb_entry_t`` with a parity bit and a valid bit each, a tree PLRU, one
 pending fill, 4 miss entries, one miss request register, 8 wait-buffer slots
-(one per tag) and the purge compare registers.
+(one per tag), the replay register and the purge compare registers.
 
 A request that S2 cannot answer leaves the pipeline into the wait-buffer slot
 of its tag, so S2 never stalls. It joins a miss entry with the same page and
@@ -291,7 +307,9 @@ waits for any miss entry to answer. The L2 answer goes straight to the owner
 of the miss entry through a second permission check, and the owner takes the
 response register in the cycle after the fill arrives. Every other waiter
 becomes ready, or takes the fault, and replays through S1 oldest first, ahead
-of new requests.
+of new requests. The oldest ready slot is copied into the replay register,
+which feeds S1 in the next cycle, so a waiter replays two cycles after the
+fill arrives.
 
 4.3 Hazards
 -----------
@@ -325,7 +343,8 @@ A range of at most 512 pages touches at most two 2 MiB frames, which keeps
 the compare to the first and last frame.
 
 The paths to watch are the 48-entry S1 compare, which includes the pending
-fill, and the S2 chain from the multiple-hit tree through the entry select,
+fill and starts from the replay register rather than the oldest-first pick,
+and the S2 chain from the multiple-hit tree through the entry select,
 parity and permission check to the response register. The direct answer
 runs from the L2 answer register through the fill check to the same
 register. The fill's overlap compare starts from the pending-fill register,
@@ -397,6 +416,8 @@ Read of the set a fill writes      An operation whose set matches a writing
 Fill for a page already in a set   Written to that way, else the first
                                    invalid way, else the PLRU victim
 Stale fill                         No write, every waiter gets ``RES_RETRY``
+Walker result during a purge       Taken and dropped (it is stale), and the
+                                   MSHR retires through S1 as a retry
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
 Flush in the cycle of a fill       Clears apply after the write
 First cycle after reset            S1 issues nothing, purge port not ready
@@ -678,7 +699,11 @@ by the default mask before it reaches the walker. Error reports reach the
 16-entry log (``pt_errlog``) through merge stages that hold one pending report
 per source (one per hart for its ITLB, DTLB and L2, one across the harts) and
 through the initiator's and distributor's own queues. A report that meets a
-full merge stage or a full log is counted as lost, one count per report.
+full merge stage or a full log is counted as lost, one count per report. The
+merge stages flag each lost report, ``pt_top`` registers the flags (four per
+hart) and counts them, and the log registers that count with its own before
+the saturating add, so a loss reaches ERR_STATUS three cycles after the
+report.
 
 11.1 Event counters
 -------------------
@@ -768,7 +793,7 @@ Per-hart event registers in pt_top, 16 x 39     624
 L1 count registers, 32 x 24                     768
 L2 census, 16 x about 1,420                     about 22,700
 L2 miss, merge and stale events, 16 x 3         48
-Cluster events and lost reports in pt_top       20
+Cluster events and lost reports in pt_top       66
 ==============================================  =====
 
 The L2 census holds 54 class counts of 12 bits, the S4 valid bits and marks
@@ -793,9 +818,14 @@ never sent goes down the pipeline as a retry and costs no walk. A stale L1
 miss entry keeps its waiters and asks again after the hold. Each L1 miss
 entry and MSHR counts how often it was made stale, and an L1 miss entry also
 counts each ``RES_RETRY``, so a walk ended by a shootdown does not restart
-its count. At ``STALE_LIMIT`` (2) its
-array raises ``starving_o`` and the agent opens no new window until that miss
-is answered, which bounds the delay of any request by one walk. A walk that
+its count. A request can also be delayed with no miss entry counting for
+it, while it waits for a free miss entry, or after its replay misses again
+and takes a fresh entry. Each L1 therefore also counts,
+per tag, the windows that open while the request is in flight. At
+``STALE_LIMIT`` (2) on either count the array raises ``starving_o``, and the
+agent opens no new window until that miss or request is answered, which
+bounds the delay of any request by one walk after its second window. The
+walk itself is not slowed by other harts' windows (section 2.2). A walk that
 read its PTEs before the request either ends with ``RES_RETRY`` (section 6.3)
 or, for a hart that was not targeted, cannot fill the walk caches.
 
