@@ -369,6 +369,7 @@ void XcFabric::reset_port() {
     any_req_seq_[index] = false;
     XcPeer& peer = peers_[index];
     peer.dut_hellos = 0;
+    peer.dut_hello_cycles.clear();
 
     // The DUT forgot these requests; the peer learns it from the HELLO
     for (int request : peer.tracker_request) {
@@ -577,6 +578,7 @@ void XcFabric::from_dut(XcMessage& message) {
       env.fail(format("DUT sent HELLO of generation %d, expected %d", message.generation, dut_generation_));
     }
     ++peer.dut_hellos;
+    peer.dut_hello_cycles.push_back(message.sent);
     if (peer.dut_hellos > 1 + hellos_before_answer_[message.dst]) {
       env.fail(format("DUT sent HELLO %d to cluster %d, which sent it %d HELLOs before its HELLO_ACK", peer.dut_hellos,
                       message.dst, hellos_before_answer_[message.dst]));
@@ -728,6 +730,7 @@ void XcFabric::delivered_to_dut(XcMessage& message) {
 
     case kXcHelloAck:
       if (message.generation == dut_generation_) {
+        if (!answer_taken_[source]) answer_cycle_[source] = message.delivered;
         answer_taken_[source] = true;
       } else {
         ++stale_answers_to_dut;
@@ -766,6 +769,7 @@ void XcFabric::emit(XcPeer& peer, XcMessage message, uint64_t delay) {
   if (message.type == kXcHello) delay += peer.cfg.hello_latency;
   if (message.type == kXcAck) delay += peer.cfg.ack_latency;
   if (message.type == kXcHelloAck) delay += peer.cfg.hello_ack_latency;
+  if (message.type == kXcReq) delay += peer.cfg.req_latency;
   message.ready = env.cycle() + latency() + delay;
   auto& queue = toward_dut_[message.vc()][peer.cluster];
   if (!queue.empty()) message.ready = std::max(message.ready, queue.back().ready);
