@@ -3,6 +3,7 @@
 # draw.sh : draws mutant lines and faults for one unit
 # =============================================================================
 # Usage: draw.sh UNIT TEST COUNT SEED [CONTROL]
+# UNIT is a folder under rtl/ or a file pattern under the root (rtl/sd/pt_sd_dist_cpl.sv).
 # Appends COUNT rows to mutants.tsv for the RTL files of UNIT: CONTROL of them
 # (half by default) from control lines (valid, ready, state, hold, enables,
 # counters) and the rest from other logic. Candidates are logic lines only: no comments,
@@ -46,6 +47,7 @@ fi
 
 case "$unit" in
   sd_init|sd_dist|sd_agent) files="$(ls "$root"/rtl/sd/pt_"$unit"*.sv)" ;;
+  *.sv)                     files="$(ls "$root"/$unit)" ;;
   *)                        files="$(ls "$root"/rtl/"$unit"/*.sv)" ;;
 esac
 
