@@ -78,8 +78,9 @@ grep -v -F -x -f "$taken" "$candidates" > "$candidates.new" || true
 mv "$candidates.new" "$candidates"
 
 pattern='valid|ready|state|hold|busy|done|stall|grant|_en|flush|stale|count|take|push|pop|fire|load'
-control="$(grep -E "$pattern" "$candidates" || true)"
-data="$(grep -v -E "$pattern" "$candidates" || true)"
+# Matched on the line's text only, not its file name (pt_counters)
+control="$(grep -E "^[^:]*:[0-9]+:.*($pattern)" "$candidates" || true)"
+data="$(grep -v -E "^[^:]*:[0-9]+:.*($pattern)" "$candidates" || true)"
 
 half="${5:-$(( (count + 1) / 2 ))}"
 pick() {
