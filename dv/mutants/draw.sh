@@ -84,7 +84,7 @@ data="$(grep -v -E "^[^:]*:[0-9]+:.*($pattern)" "$candidates" || true)"
 
 half="${5:-$(( (count + 1) / 2 ))}"
 pick() {
-  printf '%s\n' "$1" | grep -v '^$' \
+  printf '%s\n' "$1" | sed '/^$/d' \
     | shuf -n "$2" --random-source=<(openssl enc -aes-256-ctr -pass pass:"$seed$3" -nosalt < /dev/zero 2> /dev/null)
 }
 
