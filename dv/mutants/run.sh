@@ -3,9 +3,10 @@
 # run.sh : applies each mutant to a copy and runs its test
 # =============================================================================
 # Usage: run.sh TEST...
-# Runs every row of mutants.tsv whose test is named. A mutant is killed when
-# its test fails, the cycle watchdog included. A copy that does not build is
-# reported and fails the run, since its row must leave the table.
+# Runs every row of mutants.tsv whose test is named, MUTANT_JOBS at a time. A
+# mutant is killed when its test fails, the cycle watchdog included. A copy that
+# does not build, or a run that reaches MUTANT_TIMEOUT seconds of wall clock, is
+# no kill: it is reported and fails the run.
 set -uo pipefail
 
 here="$(cd "$(dirname "$0")" && pwd)"
@@ -13,72 +14,153 @@ root="$(cd "$here/../.." && pwd)"
 table="$here/mutants.tsv"
 waivers="$here/waivers.tsv"
 work="$root/build/mutants"
+jobs="${MUTANT_JOBS:-4}"
+limit="${MUTANT_TIMEOUT:-300}"
 mkdir -p "$work"
 
-killed=0
-survived=0
-waived=0
-broken=0
+fresh_copy() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$1/"
+}
 
+# Waits until fewer than the allowed number of runs are in flight
+throttle() {
+  while [ "$(jobs -r -p | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+}
+
+# -----------------------------------------------------------------------------
+# Control runs
+# -----------------------------------------------------------------------------
 # Every named test must pass on an unchanged copy, or no kill means anything
-control="$work/control"
-rm -rf "$control"
-mkdir -p "$control"
-cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$control/"
+control_run() {
+  local name="$1" copy="$work/control-$1"
+  fresh_copy "$copy"
+  if timeout "$limit" make -s -C "$copy" PT_ROOT="$copy" "$name" > "$copy/run.log" 2>&1; then
+    echo pass > "$work/control-$name.result"
+    rm -rf "$copy"
+  else
+    echo fail > "$work/control-$name.result"
+  fi
+}
+
 for name in "$@"; do
-  if ! make -s -C "$control" PT_ROOT="$control" "$name" > "$control/$name.log" 2>&1; then
-    echo "control run of $name fails on the unchanged design"
+  rm -f "$work/control-$name.result"
+  throttle
+  control_run "$name" &
+done
+wait
+
+for name in "$@"; do
+  if [ "$(cat "$work/control-$name.result" 2> /dev/null)" != pass ]; then
+    echo "control run of $name fails on the unchanged design (log in $work/control-$name)"
     exit 1
   fi
 done
-rm -rf "$control"
 
-while IFS=$'\t' read -r id kind file line test old new; do
-  [[ "$id" =~ ^[0-9]+$ ]] || continue
-  wanted=0
-  for name in "$@"; do
-    [ "$name" = "$test" ] && wanted=1
-  done
-  [ "$wanted" = 1 ] || continue
-
-  copy="$work/$id"
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$root/tools" "$root/Makefile" "$copy/"
+# -----------------------------------------------------------------------------
+# Mutant runs
+# -----------------------------------------------------------------------------
+# Writes one word to ID.result: killed, survived, gone, broken or timeout
+mutant_run() {
+  local id="$1" file="$2" line="$3" test="$4" old="$5" new="$6"
+  local copy="$work/$id" result="$work/$id.result" current matches status
+  fresh_copy "$copy"
 
   # A line that moved is found again by its text, if that text is unique
   current="$(sed -n "${line}p" "$copy/$file")"
   if [ "$current" != "$old" ]; then
     matches="$(grep -n -F -x -- "$old" "$copy/$file" | cut -d: -f1)"
     if [ "$(printf '%s\n' "$matches" | grep -c .)" != 1 ]; then
-      echo "mutant $id: line $file:$line is gone"
-      broken=$((broken + 1))
-      continue
+      echo gone > "$result"
+      return
     fi
     line="$matches"
   fi
-  MUTANT_OLD="$old" MUTANT_NEW="$new" MUTANT_LINE="$line" \
+  MUTANT_NEW="$new" MUTANT_LINE="$line" \
     perl -i -pe 'if ($. == $ENV{MUTANT_LINE}) { $_ = "$ENV{MUTANT_NEW}\n" }' "$copy/$file"
+  echo "$line" > "$work/$id.line"
 
-  if ! make -s -C "$copy" PT_ROOT="$copy" "build-$test" > "$copy/build.log" 2>&1; then
-    echo "mutant $id ($kind, $file:$line): does not build"
-    broken=$((broken + 1))
-    continue
+  timeout "$limit" make -s -C "$copy" PT_ROOT="$copy" "build-$test" > "$copy/build.log" 2>&1
+  status=$?
+  if [ "$status" = 124 ]; then
+    echo timeout > "$result"
+    return
+  elif [ "$status" != 0 ]; then
+    echo broken > "$result"
+    return
   fi
-  if make -s -C "$copy" PT_ROOT="$copy" "$test" > "$copy/run.log" 2>&1; then
-    if cut -f1 "$waivers" | grep -q -x "$id"; then
-      echo "mutant $id ($kind, $file:$line): survived $test, waived"
-      waived=$((waived + 1))
-    else
-      echo "mutant $id ($kind, $file:$line): SURVIVED $test"
-      survived=$((survived + 1))
-    fi
+
+  timeout "$limit" make -s -C "$copy" PT_ROOT="$copy" "$test" > "$copy/run.log" 2>&1
+  status=$?
+  if [ "$status" = 124 ]; then
+    echo timeout > "$result"
+  elif [ "$status" = 0 ]; then
+    echo survived > "$result"
   else
-    echo "mutant $id ($kind, $file:$line): killed by $test"
-    killed=$((killed + 1))
+    echo killed > "$result"
+    rm -rf "$copy"
   fi
-  rm -rf "$copy"
+}
+
+wanted() {
+  local name
+  for name in "${@:2}"; do
+    [ "$name" = "$1" ] && return 0
+  done
+  return 1
+}
+
+while IFS=$'\t' read -r id kind file line test old new; do
+  [[ "$id" =~ ^[0-9]+$ ]] || continue
+  wanted "$test" "$@" || continue
+  rm -f "$work/$id.result" "$work/$id.line"
+  throttle
+  mutant_run "$id" "$file" "$line" "$test" "$old" "$new" &
+done < "$table"
+wait
+
+# -----------------------------------------------------------------------------
+# Results, in table order
+# -----------------------------------------------------------------------------
+killed=0
+survived=0
+waived=0
+broken=0
+
+while IFS=$'\t' read -r id kind file line test old new; do
+  [[ "$id" =~ ^[0-9]+$ ]] || continue
+  wanted "$test" "$@" || continue
+  [ -f "$work/$id.line" ] && line="$(cat "$work/$id.line")"
+  where="$kind, $file:$line"
+  case "$(cat "$work/$id.result" 2> /dev/null)" in
+    killed)
+      echo "mutant $id ($where): killed by $test"
+      killed=$((killed + 1)) ;;
+    survived)
+      if cut -f1 "$waivers" | grep -q -x "$id"; then
+        echo "mutant $id ($where): survived $test, waived"
+        waived=$((waived + 1))
+      else
+        echo "mutant $id ($where): SURVIVED $test"
+        survived=$((survived + 1))
+      fi ;;
+    gone)
+      echo "mutant $id: line $file:$line is gone"
+      broken=$((broken + 1)) ;;
+    broken)
+      echo "mutant $id ($where): does not build"
+      broken=$((broken + 1)) ;;
+    timeout)
+      echo "mutant $id ($where): no result within ${limit} s of $test"
+      broken=$((broken + 1)) ;;
+    *)
+      echo "mutant $id ($where): no result"
+      broken=$((broken + 1)) ;;
+  esac
 done < "$table"
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken"
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken broken or timed out"
 [ "$survived" = 0 ] && [ "$broken" = 0 ] && [ "$waived" -le 2 ] && [ "$killed" -gt 0 ]
