@@ -154,7 +154,7 @@ random-long:
 # =============================================================================
 # Mutants of the units whose own tests pass
 # =============================================================================
-MUTANT_TESTS ?= unit-axi unit-regs unit-sd unit-l1tlb unit-l2tlb unit-walker unit-agent
+MUTANT_TESTS ?= unit-axi unit-regs unit-sd unit-l1tlb unit-l2tlb unit-walker unit-agent unit-xc
 
 mutants:
 	$(PT_ROOT)/dv/mutants/run.sh $(MUTANT_TESTS)
