@@ -1398,6 +1398,81 @@ module tb_xc;
     finish_test("reset cancel", fails_before);
   endtask
 
+  // Both requests toward the peer time out while its harts are slow, so both
+  // trackers wait for ACKs that the peer's reset then loses. The peer's HELLO
+  // must free both, or no later request could be sent.
+  task automatic test_reset_stale(input int unsigned rounds);
+    int unsigned fails_before = checks_failed;
+    for (int r = 0; r < rounds; r++) begin
+      automatic int unsigned victim = $urandom_range(0, 1);
+      automatic int unsigned other = 1 - victim;
+      automatic int unsigned hellos_before = hellos[other];
+      automatic int unsigned timed_before = timed_out[other];
+      automatic int unsigned start = cycle;
+      automatic int unsigned done_before;
+      automatic int unsigned issued_before;
+      automatic int first;
+      automatic int second;
+      ack_min   = 1_000;
+      ack_delay = 1_200;
+      first = free_slot(other);
+      void'(ring(other, 1'b0));
+      second = free_slot(other);
+      void'(ring(other, 1'b0));
+      while (!(slot_table[other][first].sends != 0 && slot_table[other][second].sends != 0 &&
+               taken[other].size() == 0) && cycle - start < SETTLE) begin
+        @(posedge clk);
+      end
+      repeat (40) @(posedge clk);
+      timeout_cycles = 1;
+      start = cycle;
+      while (timed_out[other] - timed_before < 2 && cycle - start < SETTLE) @(posedge clk);
+      timeout_cycles = 0;
+      check(timed_out[other] - timed_before == 2, $sformatf(
+            "reset stale: %0d requests of unit %0d timed out, 2 expected",
+            timed_out[other] - timed_before, other));
+      repeat ($urandom_range(1, 30)) @(posedge clk);
+      reset_unit(victim, $urandom_range(1, 20));
+      ack_min   = 1;
+      ack_delay = 8;
+      start = cycle;
+      while (hellos[other] == hellos_before && cycle - start < SETTLE) @(posedge clk);
+      check(hellos[other] > hellos_before, $sformatf("reset stale: unit %0d saw no HELLO", other));
+      wait_ready("reset stale");
+      done_before   = resolved[0] + resolved[1];
+      issued_before = issued[0] + issued[1];
+      traffic(20, 3);
+      drain("reset stale");
+      check(resolved[0] + resolved[1] - done_before == issued[0] + issued[1] - issued_before,
+            "reset stale: every later request answered");
+    end
+    finish_test("reset stale", fails_before);
+  endtask
+
+  // A REQ cut short by the head of the next message is dropped, and the
+  // message that cut it is taken, whichever context the two name
+  task automatic test_cut_short(input int unsigned count);
+    int unsigned fails_before = checks_failed;
+    int unsigned done_before = resolved[0] + resolved[1];
+    int unsigned issued_before = issued[0] + issued[1];
+    fork
+      traffic(40, 4);
+      for (int i = 0; i < count; i++) begin
+        automatic int unsigned u = $urandom_range(0, 1);
+        automatic int unsigned actions = $urandom_range(1, MAX_ACTIONS);
+        junk_flit(u, XC_VC_REQ, junk_req(u, peer_of(u), cluster_of(u), actions), 1'b1, 1'b0);
+        for (int k = 0; k < $urandom_range(0, 2 * actions - 1); k++) begin
+          junk_flit(u, XC_VC_REQ, 64'($urandom), 1'b0, 1'b0);
+        end
+        repeat ($urandom_range(2, 30)) @(posedge clk);
+      end
+    join
+    drain("cut short");
+    check(resolved[0] + resolved[1] - done_before == issued[0] + issued[1] - issued_before,
+          "cut short: every request answered");
+    finish_test("cut short", fails_before);
+  endtask
+
   // Both units reset in one cycle with slow harts, REQs of 8 actions and a
   // REQ channel slower than the ACK channel. Each unit sends its REQs on the
   // first HELLO_ACK and again on the other's second HELLO, so each copy waits
@@ -1538,6 +1613,8 @@ module tb_xc;
     test_reset_twice(6);
     test_reset_cancel(3);
     test_reset_copies(4);
+    test_reset_stale(3);
+    test_cut_short(40);
 
     $display("requests %0d/%0d, answered %0d/%0d, timed out %0d/%0d, dispatched %0d/%0d",
              issued[0], issued[1], resolved[0], resolved[1], timed_out[0], timed_out[1],
