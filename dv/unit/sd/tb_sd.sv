@@ -483,6 +483,14 @@ module tb_sd
     end
   end
 
+  // The completion record is 16 bytes, one beat, so nothing past it is written
+  always @(posedge clk) begin
+    if (rst_n && wr_valid && wr_ready && wr_req.addr[7:0] == 8'(SD_COMPL_OFS)) begin
+      check(!wr_req.beats_m1, $sformatf("completion record at %h written as 32 bytes",
+                                        wr_req.addr));
+    end
+  end
+
   always @(negedge clk) begin
     for (int hart = 0; hart < NUM_HARTS; hart++) begin
       agent_ready[hart] = random_ready ? ($urandom_range(4) != 0) : 1'b1;
