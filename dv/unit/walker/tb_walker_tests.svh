@@ -1035,6 +1035,84 @@ task automatic test_random_two_stage(input int count);
   end_test("random two-stage", mark);
 endtask
 
+task automatic test_purge_scopes();
+  int unsigned       mark;
+  pt_wctx_t          s1;
+  pt_wctx_t          s2;
+  pt_wctx_t          v5;
+  pt_wctx_t          v6;
+  pt_action_t        acts[$];
+  logic [DSEQ_W-1:0] dseq;
+  int unsigned       vs_virt;
+  int unsigned       vs_plain;
+  int unsigned       g_all;
+  int unsigned       nest_all;
+  int unsigned       nest_six;
+  begin_test("walk-cache purges by scope, nested and G-stage entries kept", mark);
+  do_reset();
+  dseq = '0;
+  warm_caches(s1, s2, v5, v6);
+  if (nest_entries(5) == 0 || nest_entries(6) == 0 || g_entries(5) == 0 || g_entries(6) == 0)
+    fail("warm-up left no nested or G-stage entries");
+
+  // Scope S actions keep every V=1, G-stage and nested entry
+  vs_virt  = vs_entries(1, -1, -1);
+  g_all    = g_entries(-1);
+  nest_all = nest_entries(-1);
+  acts = '{action(SD_ASID, 1'b0, 1'b0, 1, 0)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (vs_entries(1, -1, -1) != vs_virt || g_entries(-1) != g_all || nest_entries(-1) != nest_all)
+    fail("scope S ASID purge removed V=1, G-stage or nested entries");
+  acts = '{action(SD_ALL, 1'b0, 1'b0, 0, 0)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (vs_entries(1, -1, -1) != vs_virt || g_entries(-1) != g_all || nest_entries(-1) != nest_all)
+    fail("scope S ALL purge removed V=1, G-stage or nested entries");
+
+  // Scope VS ASID of VMID 5: its V=1 and nested entries, never the G stage
+  nest_six = nest_entries(6);
+  acts = '{action(SD_ASID, 1'b1, 1'b0, 1, 5)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (vs_entries(1, 5, 1) != 0 || nest_entries(5) != 0)
+    fail("scope VS ASID purge left V=1 or nested entries of VMID 5");
+  if (g_entries(-1) != g_all || nest_entries(6) != nest_six || vs_entries(1, 6, -1) == 0)
+    fail("scope VS ASID purge removed G-stage entries or entries of VMID 6");
+
+  // Scope VS ALL of VMID 6: its V=1 and nested entries, never the G stage
+  acts = '{action(SD_ALL, 1'b1, 1'b0, 0, 6)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (vs_entries(1, 6, -1) != 0 || nest_entries(6) != 0)
+    fail("scope VS ALL purge left V=1 or nested entries of VMID 6");
+  if (g_entries(-1) != g_all) fail("scope VS ALL purge removed G-stage entries");
+
+  // GPA with every: nested entries of every VMID, nothing else
+  for (int k = 0; k < 3; k++) begin
+    queue[2].push_back(make_req(v5, 64'h80_0000_0000 * k + 64'h4000_0000, ACC_LOAD, 1'b1, 0));
+    queue[3].push_back(make_req(v6, 64'h80_0000_0000 * k + 64'h4000_0000, ACC_LOAD, 1'b1, 0));
+  end
+  wait_idle();
+  vs_virt = vs_entries(1, -1, -1);
+  vs_plain = vs_entries(0, -1, -1);
+  g_all   = g_entries(-1);
+  if (nest_entries(5) == 0 || nest_entries(6) == 0) fail("second warm-up left no nested entries");
+  acts = '{action(SD_GPA, 1'b1, 1'b1, 0, 5)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (nest_entries(-1) != 0) fail("GPA purge with every left nested entries");
+  if (vs_entries(1, -1, -1) != vs_virt || vs_entries(0, -1, -1) != vs_plain
+      || g_entries(-1) != g_all)
+    fail("GPA purge with every removed VS-stage or G-stage entries");
+  end_test("walk-cache purges by scope, nested and G-stage entries kept", mark);
+endtask
+
 // ===========================================================================
 // Sequence
 // ===========================================================================
@@ -1081,6 +1159,7 @@ initial begin
     test_two_stage_faults();
     test_budget();
     test_partitions();
+    test_purge_scopes();
     test_random_two_stage(400);
   end
 
