@@ -32,9 +32,11 @@ line="$(grep -n -F -x -- "$old" "$work/$file" | cut -d: -f1)"
 MUTANT_NEW="$new" MUTANT_LINE="$line" \
   perl -i -pe 'if ($. == $ENV{MUTANT_LINE}) { $_ = "$ENV{MUTANT_NEW}\n" }' "$work/$file"
 
-# Only ports and flop outputs are matched, so that the logic between them is
-# compared on each design's own values
-hide='rename -hide w:* x:* %d t:*dff* %co:+[Q] w:* %i %d'
+# The signal that the line assigns is left out of the matching, so that the
+# logic it feeds is compared on each design's own value
+lhs="$(printf '%s\n' "$old" | perl -ne 'print $1 if /^\s*(?:assign\s+)?([A-Za-z_]\w*)\s*<?=[^=]/')"
+hide=""
+[ -n "$lhs" ] && hide="rename -hide w:$lhs w:*.$lhs"
 
 sources() {
   sed -e "s|\${PT_ROOT}|$1|g" -e 's|^+incdir+|-I |' "$root/rtl/pt_hyp.f" | tr '\n' ' '
