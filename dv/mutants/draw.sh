@@ -3,6 +3,7 @@
 # draw.sh : draws mutant lines and faults for one unit
 # =============================================================================
 # Usage: draw.sh UNIT TEST COUNT SEED [CONTROL]
+# UNIT is a folder under rtl/ or a file pattern under the root (rtl/sd/pt_sd_dist_cpl.sv).
 # Appends COUNT rows to mutants.tsv for the RTL files of UNIT: CONTROL of them
 # (half by default) from control lines (valid, ready, state, hold, enables,
 # counters) and the rest from other logic. Candidates are logic lines only: no comments,
@@ -46,6 +47,7 @@ fi
 
 case "$unit" in
   sd_init|sd_dist|sd_agent) files="$(ls "$root"/rtl/sd/pt_"$unit"*.sv)" ;;
+  *.sv)                     files="$(ls "$root"/$unit)" ;;
   *)                        files="$(ls "$root"/rtl/"$unit"/*.sv)" ;;
 esac
 
@@ -76,12 +78,13 @@ grep -v -F -x -f "$taken" "$candidates" > "$candidates.new" || true
 mv "$candidates.new" "$candidates"
 
 pattern='valid|ready|state|hold|busy|done|stall|grant|_en|flush|stale|count|take|push|pop|fire|load'
-control="$(grep -E "$pattern" "$candidates" || true)"
-data="$(grep -v -E "$pattern" "$candidates" || true)"
+# Matched on the line's text only, not its file name (pt_counters)
+control="$(grep -E "^[^:]*:[0-9]+:.*($pattern)" "$candidates" || true)"
+data="$(grep -v -E "^[^:]*:[0-9]+:.*($pattern)" "$candidates" || true)"
 
 half="${5:-$(( (count + 1) / 2 ))}"
 pick() {
-  printf '%s\n' "$1" | grep -v '^$' \
+  printf '%s\n' "$1" | sed '/^$/d' \
     | shuf -n "$2" --random-source=<(openssl enc -aes-256-ctr -pass pass:"$seed$3" -nosalt < /dev/zero 2> /dev/null)
 }
 
