@@ -485,4 +485,13 @@ package tb_walker_ref_pkg;
     return x;
   endfunction
 
+  // PTE reads of a walk whose every non-leaf level hits a walk cache. Only
+  // the leaf of each paged stage is read.
+  function automatic int unsigned leaf_reads(input pt_wctx_t ctx);
+    if (!ctx.virt) begin
+      return 1;
+    end
+    return int'(ctx.s_mode != MODE_BARE) + int'(ctx.g_mode != MODE_BARE);
+  endfunction
+
 endpackage

@@ -1113,6 +1113,65 @@ task automatic test_purge_scopes();
   end_test("walk-cache purges by scope, nested and G-stage entries kept", mark);
 endtask
 
+task automatic test_purge_addr();
+  int unsigned       mark;
+  pt_wctx_t          c;
+  pt_fill_t          got;
+  pt_action_t        acts[$];
+  logic [63:0]       va;
+  addr_t             gpa;
+  int unsigned       prior;
+  logic [DSEQ_W-1:0] dseq;
+  begin_test("ADDR purge keeps the walk caches", mark);
+  do_reset();
+  dseq = '0;
+
+  // Three pages under one VS leaf table and one G leaf table
+  c   = two_stage_ctx(MODE_SV48, MODE_SV48, 16'h41, 14'h7);
+  va  = 64'h23_4567_8000;
+  gpa = map_guest(c, va, 0, V | R | U | A | D, 0, V | R | U | A | D);
+  for (int k = 1; k < 3; k++) begin
+    map_s(c.s_root, MODE_SV48, 1'b1, c.g_root, c.g_mode, va + 64'h1000 * k,
+          PPN_W'((gpa >> 12) + k), 0, V | R | U | A | D, '0);
+    map_g(c.g_root, c.g_mode, gpa + 56'h1000 * k, random_ppn(0), 0, V | R | U | A | D);
+  end
+
+  // Cold walk, then a warm one to show the caches hold every level
+  walk_one(0, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("cold walk", got, PG_4K);
+  prior = reads;
+  walk_one(0, make_req(c, va + 64'h1000, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("warm walk before the purge", got, PG_4K);
+  if (reads - prior != leaf_reads(c))
+    fail($sformatf("warm walk before the purge read %0d PTEs, expected %0d", reads - prior,
+                   leaf_reads(c)));
+
+  // ADDR over all three pages in scope VS of VMID 7, with and without the
+  // ASID, and in scope S
+  acts = '{
+      action(SD_ADDR, 1'b1, 1'b0, 0, 7),
+      action(SD_ADDR, 1'b1, 1'b0, 16'h41, 7),
+      action(SD_ADDR, 1'b0, 1'b0, 0, 0)
+  };
+  acts[1].use_asid = 1'b1;
+  foreach (acts[i]) begin
+    acts[i].vpn   = FULL_VPN_W'(va >> 12);
+    acts[i].pages = 10'd3;
+  end
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+
+  // Leaf PTEs only, as before the purge
+  prior = reads;
+  walk_one(0, make_req(c, va + 64'h2000, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("walk after the purge", got, PG_4K);
+  if (reads - prior != leaf_reads(c))
+    fail($sformatf("walk after the ADDR purge read %0d PTEs, expected %0d", reads - prior,
+                   leaf_reads(c)));
+  end_test("ADDR purge keeps the walk caches", mark);
+endtask
+
 // ===========================================================================
 // Sequence
 // ===========================================================================
@@ -1160,6 +1219,7 @@ initial begin
     test_budget();
     test_partitions();
     test_purge_scopes();
+    test_purge_addr();
     test_random_two_stage(400);
   end
 
