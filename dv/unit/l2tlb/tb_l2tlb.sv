@@ -375,6 +375,7 @@ module tb_l2tlb;
   longint                       done_cycle         [AGENT_FIFO];
   int unsigned                  err_count;
   pt_err_t                      last_err;
+  pt_err_t                      err_log            [$];
   bit                           purge_taken;
   longint                       purge_accept_cycle;
 
@@ -456,6 +457,7 @@ module tb_l2tlb;
       if (err_valid) begin
         err_count++;
         last_err = err;
+        err_log.push_back(err);
       end
     end
   end
@@ -691,6 +693,14 @@ module tb_l2tlb;
     dut.u_array.g_sp_ram[1].u_ram.storage_q[set][0] ^= 1'b1;
     dut.u_array.g_sp_ram[2].u_ram.storage_q[set][0] ^= 1'b1;
     dut.u_array.g_sp_ram[3].u_ram.storage_q[set][0] ^= 1'b1;
+  endtask
+
+  // Flips the parity bit of the 2 MiB ways of one set. Way 3 is left alone
+  // because its set index comes from VA[35:30].
+  task automatic corrupt_2m_set(input int unsigned set);
+    dut.u_array.g_sp_ram[0].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_sp_ram[1].u_ram.storage_q[set][0] ^= 1'b1;
+    dut.u_array.g_sp_ram[2].u_ram.storage_q[set][0] ^= 1'b1;
   endtask
 
   // Flips the parity bit of every 4 KiB way of one set in the RAM models
@@ -1443,6 +1453,50 @@ module tb_l2tlb;
     end_test();
   endtask
 
+  // Errors found by one ADDR action leave in the order of its pages
+  task automatic test_addr_parity_order();
+    vpn_t        first;
+    vpn_t        second;
+    int unsigned first_set;
+    int unsigned second_set;
+    int          latency;
+    begin_test("addr_parity_order");
+    pulse_flush();
+    first      = page(REG_2M, 'h12 << 9) + 9;
+    second     = page(REG_2M, 'h13 << 9) + 4;
+    first_set  = int'(first[14:9]);
+    second_set = int'(second[14:9]);
+    fill_page(first, ctx_a);
+    fill_page(second, ctx_a);
+    settle();
+
+    corrupt_2m_set(first_set);
+    corrupt_2m_set(second_set);
+    err_log.delete();
+    do_purge(make_action(SD_ADDR, page(REG_2M, ('h13 << 9) - 1), 2, 1'b0, 1'b0, 0, 0, 1'b0), 1,
+             latency);
+    tick(4);
+
+    if (err_log.size() != 2) begin
+      fail($sformatf("%0d errors reported, expected 2", err_log.size()));
+    end
+    foreach (err_log[i]) begin
+      if (err_log[i].kind != ERR_L2_PARITY || err_log[i].info[0] != 1'b1
+          || err_log[i].info[19:16] > 4'd2) begin
+        fail($sformatf("error %0d kind %0d info %h", i, err_log[i].kind, err_log[i].info));
+      end
+    end
+    if (err_log.size() == 2 && (err_log[0].info[15:8] != 8'(first_set)
+                                || err_log[1].info[15:8] != 8'(second_set))) begin
+      fail($sformatf("parity errors reported for sets %h then %h, expected %h then %h",
+                     err_log[0].info[15:8], err_log[1].info[15:8], 8'(first_set), 8'(second_set)));
+    end
+
+    expect_lookup(first, ctx_a, 1'b0, "first 2M page after the purge");
+    expect_lookup(second, ctx_a, 1'b0, "second 2M page after the purge");
+    end_test();
+  endtask
+
   // ===========================================================================
   // Faults reach the waiters they concern
   // ===========================================================================
@@ -1796,6 +1850,7 @@ module tb_l2tlb;
     end
     test_flush();
     test_parity();
+    test_addr_parity_order();
     test_faults();
     test_hold();
     if (!$value$plusargs("random_cycles=%d", random_cycles)) begin
