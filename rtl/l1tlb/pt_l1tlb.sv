@@ -160,6 +160,7 @@ module pt_l1tlb
   logic                        s2_va_ok_q;
   logic                        s2_fault_q;
   logic          [ENTRIES-1:0] s2_hit_q;
+  logic          [ENTRIES-1:0] entry_valid_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,7 +182,7 @@ module pt_l1tlb
       s2_ident_q <= s1_ident && !s1_fault;
       s2_va_ok_q <= s1_va_ok;
       s2_fault_q <= s1_fault;
-      s2_hit_q   <= s1_ident || s1_fault ? '0 : s1_hit;
+      s2_hit_q   <= s1_ident || s1_fault ? '0 : s1_hit & entry_valid_next;
     end
   end
 
@@ -207,8 +208,10 @@ module pt_l1tlb
   logic                        hit_must_walk;
   logic          [   PA_W-1:0] hit_paddr;
 
-  // Entries cleared since stage 1 no longer count as hits
-  assign s2_hit = s2_hit_q & entry_valid;
+  // Entries cleared while the request was in stage 1 were already dropped from
+  // the hit vector as it was registered, so no valid bit is on the way to the
+  // stage 2 outcome.
+  assign s2_hit = s2_hit_q;
 
   // Two or more hits, as a balanced tree
   always_comb begin
@@ -523,6 +526,7 @@ module pt_l1tlb
       .touch_valid_i    (s2_valid_q && good_hit),
       .touch_index_i    (hit_index),
       .valid_o          (entry_valid),
+      .valid_next_o     (entry_valid_next),
       .entries_o        (entries)
   );
 
@@ -619,6 +623,7 @@ module pt_l1tlb
   `PT_ASSERT(l1_no_accept_at_bump, epoch_bump_i |-> !accept)
   `PT_ASSERT(l1_answer_once, rsp_valid_d |-> inflight_q[rsp_d.tag])
   `PT_ASSERT_ONEHOT0(l1_one_hit, good_hit ? s2_hit : '0)
+  `PT_ASSERT(l1_hit_valid, s2_valid_q |-> (s2_hit & ~entry_valid) == '0)
   `PT_ASSERT(l1_fill_id_range, fill_valid_i |-> int'(fill_i.id) < L1_MISSES)
   `PT_ASSERT(l1_put_not_answered, put_valid |-> !(rsp_valid_d && rsp_d.tag == s2_req_q.tag))
   `PT_ASSERT_KNOWN(l1_rsp_valid_known, rsp_valid_o)

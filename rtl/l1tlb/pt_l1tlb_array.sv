@@ -42,6 +42,7 @@ module pt_l1tlb_array
 
     // State seen by stage 2 and the purge compare
     output logic          [ENTRIES-1:0] valid_o,
+    output logic          [ENTRIES-1:0] valid_next_o,
     output pt_tlb_entry_t [ENTRIES-1:0] entries_o
 );
 
@@ -57,8 +58,9 @@ module pt_l1tlb_array
   pt_tlb_entry_t               pending_entry_q;
   logic                        write;
 
-  assign valid_o   = valid_q;
-  assign entries_o = entry_q;
+  assign valid_o      = valid_q;
+  assign valid_next_o = valid_d;
+  assign entries_o    = entry_q;
 
   // ---------------------------------------------------------------------------
   // Lookup compare
@@ -179,12 +181,31 @@ module pt_l1tlb_array
 
   assign write_clear = write ? overlap & ~overlap_first : '0;
 
+  // The index for the replacement touch is encoded from each source apart and
+  // selected last, which keeps the overlap compare short on the way to the tree.
+  logic [INDEX_W-1:0] overlap_index;
+  logic [INDEX_W-1:0] invalid_index;
+
   always_comb begin
-    write_index = '0;
-    for (int unsigned index = 0; index < ENTRIES; index++) begin
-      if (write_select[index]) begin
-        write_index = INDEX_W'(index);
+    overlap_index = '0;
+    invalid_index = '0;
+    for (int index = ENTRIES - 1; index >= 0; index--) begin
+      if (overlap[index]) begin
+        overlap_index = INDEX_W'(index);
       end
+      if (!valid_q[index]) begin
+        invalid_index = INDEX_W'(index);
+      end
+    end
+  end
+
+  always_comb begin
+    if (overlap != '0) begin
+      write_index = overlap_index;
+    end else if (valid_q != '1) begin
+      write_index = invalid_index;
+    end else begin
+      write_index = plru_victim;
     end
   end
 
@@ -236,6 +257,7 @@ module pt_l1tlb_array
 
   `PT_ASSERT_ONEHOT0(array_write_onehot, write_select)
   `PT_ASSERT(array_write_target, write |-> write_select != '0)
+  `PT_ASSERT(array_write_index, write |-> write_select[write_index])
   `PT_ASSERT(array_hit_valid, (lookup_hit_o & ~valid_q & ~(write ? write_select : '0)) == '0)
   `PT_ASSERT(array_touch_valid, touch_valid_i |-> valid_q[touch_index_i])
   `PT_ASSERT_KNOWN(array_valid_known, valid_q)

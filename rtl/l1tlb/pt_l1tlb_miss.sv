@@ -73,7 +73,6 @@ module pt_l1tlb_miss
 
   logic         [L1_MISSES-1:0]              busy;
   logic         [L1_MISSES-1:0]              send;
-  logic         [L1_MISSES-1:0]              join_match;
   logic         [MISS_ID_W-1:0]              send_id;
   logic                                      load;
 
@@ -98,6 +97,15 @@ module pt_l1tlb_miss
     end
   end
 
+  // Both outcomes of the must-walk bit are compared, and the bit, which comes
+  // late from the stage 2 check, only selects between them.
+  logic [L1_MISSES-1:0] join_plain;
+  logic [L1_MISSES-1:0] join_walk;
+  logic                 plain_valid;
+  logic [MISS_ID_W-1:0] plain_id;
+  logic                 walk_valid;
+  logic [MISS_ID_W-1:0] walk_id;
+
   always_comb begin
     for (int unsigned id = 0; id < L1_MISSES; id++) begin
       logic page_match;
@@ -107,20 +115,26 @@ module pt_l1tlb_miss
                 && entry_vs_bare[id] == key_vs_bare_i
                 && req_q[id].ctx.asid == key_asid_i
                 && (!key_virt_i || req_q[id].ctx.vmid == key_vmid_i);
-      join_match[id] = page_match && req_q[id].must_walk == key_must_walk_i
-                    && (!key_must_walk_i || req_q[id].access == key_access_i);
+      join_plain[id] = page_match && !req_q[id].must_walk;
+      join_walk[id]  = page_match && req_q[id].must_walk && req_q[id].access == key_access_i;
     end
   end
 
   always_comb begin
-    join_valid_o = 1'b0;
-    join_id_o    = '0;
+    plain_valid  = 1'b0;
+    plain_id     = '0;
+    walk_valid   = 1'b0;
+    walk_id      = '0;
     free_valid_o = 1'b0;
     free_id_o    = '0;
     for (int id = L1_MISSES - 1; id >= 0; id--) begin
-      if (join_match[id]) begin
-        join_valid_o = 1'b1;
-        join_id_o    = MISS_ID_W'(id);
+      if (join_plain[id]) begin
+        plain_valid = 1'b1;
+        plain_id    = MISS_ID_W'(id);
+      end
+      if (join_walk[id]) begin
+        walk_valid = 1'b1;
+        walk_id    = MISS_ID_W'(id);
       end
       if (!busy[id]) begin
         free_valid_o = 1'b1;
@@ -128,6 +142,9 @@ module pt_l1tlb_miss
       end
     end
   end
+
+  assign join_valid_o = key_must_walk_i ? walk_valid : plain_valid;
+  assign join_id_o    = key_must_walk_i ? walk_id : plain_id;
 
   // ---------------------------------------------------------------------------
   // Answer lookup

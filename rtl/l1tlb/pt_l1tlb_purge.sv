@@ -42,7 +42,7 @@ module pt_l1tlb_purge
   logic      [     VPN_W-1:0] a_last_q;
   logic                       a_crosses_q;
   logic      [   GHASH_W-1:0] a_first_hash_q;
-  logic      [   GHASH_W-1:0] a_last_hash_q;
+  logic      [   GHASH_W-1:0] a_next_hash_q;
 
   assign purge_ready_o = 1'b1;
   assign accept        = purge_valid_i && purge_ready_o;
@@ -52,8 +52,9 @@ module pt_l1tlb_purge
   assign last_page     = purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1;
   assign crosses       = {2'b00, purge_i.action.vpn[8:0]} + 11'(purge_i.action.pages) > 11'd512;
 
-  // The last frame's hash comes from an increment of the first frame rather
-  // than from the full sum, which keeps the wide add off the hash.
+  // The next frame's hash comes from an increment of the first frame rather
+  // than from the full sum, which keeps the wide add off the hash. It is kept
+  // whether or not the range crosses, so the range add is off it as well.
   logic [FULL_VPN_W-1:0] next_frame;
   logic [   GHASH_W-1:0] first_hash;
   logic [   GHASH_W-1:0] next_hash;
@@ -76,7 +77,7 @@ module pt_l1tlb_purge
       a_last_q       <= last_page[VPN_W-1:0];
       a_crosses_q    <= crosses;
       a_first_hash_q <= first_hash;
-      a_last_hash_q  <= crosses ? next_hash : first_hash;
+      a_next_hash_q  <= next_hash;
     end
   end
 
@@ -144,7 +145,7 @@ module pt_l1tlb_purge
         SD_GPA: begin
           covered[index] = entry.virt && (action.every || vmid_eq)
                         && (entry.gbig || entry.ghash == a_first_hash_q
-                            || entry.ghash == a_last_hash_q);
+                            || (a_crosses_q && entry.ghash == a_next_hash_q));
         end
         SD_VMID: begin
           covered[index] = entry.virt && vmid_eq;

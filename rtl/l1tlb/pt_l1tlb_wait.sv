@@ -170,8 +170,16 @@ module pt_l1tlb_wait
   end
 
   // A claim that ends without taking an entry may leave a free entry behind
-  // for requests that were held back, so they are woken as by a fill.
-  assign entry_wait_end = (entry_wait_q & ~entry_wait_d) != '0;
+  // for requests that were held back, so they are woken as by a fill. The end
+  // is formed from the two claim updates rather than from entry_wait_d, so the
+  // late put and done strobes meet only at its last gates.
+  logic done_ends;
+  logic put_ends;
+
+  assign done_ends      = done_valid_i && entry_wait_q[done_tag_i]
+                       && !(put_valid_i && put_wait_entry_i && put_req_i.tag == done_tag_i);
+  assign put_ends       = put_valid_i && !put_wait_entry_i && entry_wait_q[put_req_i.tag];
+  assign entry_wait_end = done_ends || put_ends;
   assign wake           = wake_i || entry_wait_end;
 
   // ---------------------------------------------------------------------------
@@ -286,6 +294,7 @@ module pt_l1tlb_wait
   `PT_ASSERT(wait_linked_to_busy_miss, linked)
   `PT_ASSERT_ONEHOT0(wait_replay_onehot, oldest)
   `PT_ASSERT(wait_pick_taken, candidate != '0 |-> oldest != '0)
+  `PT_ASSERT(wait_claim_end, entry_wait_end == ((entry_wait_q & ~entry_wait_d) != '0))
   `PT_ASSERT(wait_claim_not_done, done_valid_i |-> !(put_valid_i && put_req_i.tag == done_tag_i))
 
 endmodule
