@@ -276,11 +276,10 @@ S1       Take a replay from the replay register, else a new request (ready
          is low during a replay or a hold). Build the walk context from the
          hart's CSRs. Compare the VPN, V, ``vs_bare``, ASID and VMID of
          every entry, each 9-bit VPN chunk masked by the entry's size, and
-         check the VA range.
-S2       Drop hits on entries cleared since S1. Detect several hits, select
-         the entry, check parity and permissions (``pt_l1tlb_check``) and
-         form the physical address. Answer, or send the request to the wait
-         buffer and a miss entry.
+         check the VA range. Drop hits on entries cleared in this cycle.
+S2       Detect several hits, select the entry, check parity and
+         permissions (``pt_l1tlb_check``) and form the physical address.
+         Answer, or send the request to the wait buffer and a miss entry.
 Out      Response register, one cycle after S2.
 =======  =====================================================================
 
@@ -321,7 +320,8 @@ Case                               Resolution
 =================================  ===========================================
 Lookup while a fill is written     S1 compares the pending fill at the entry
                                    it takes and masks the entries it replaces
-Entry cleared between S1 and S2    S2 masks its hits with the valid flops
+Entry cleared between S1 and S2    S1 registers its hits masked with the
+                                   next state of the valid flops
 Fill for a page already held       The fill takes the first entry overlapping
                                    it at the larger size, clears the others
 Fill answer while S2 is busy       The S2 request goes to the wait buffer
@@ -336,19 +336,25 @@ All four miss entries busy         The request waits for any miss answer
 --------------------------
 
 The purge compare has two stages. The cycle of acceptance registers the
-action, its last page and the guest hashes of its first and last 2 MiB
-frames. The next cycle compares every entry against the coverage rule and
-clears the covered valid bits, and ``purge_done_o`` pulses one cycle later.
-A range of at most 512 pages touches at most two 2 MiB frames, which keeps
-the compare to the first and last frame.
+action, its last page, whether the range crosses into the next 2 MiB
+frame, and the guest hashes of its first frame and of the next frame. The
+next cycle compares every entry against the coverage rule and clears the
+covered valid bits, and ``purge_done_o`` pulses one cycle later. A range of
+at most 512 pages touches at most two 2 MiB frames, which keeps the compare
+to the first frame and, for a crossing range, the next one.
 
 The paths to watch are the 48-entry S1 compare, which includes the pending
 fill and starts from the replay register rather than the oldest-first pick,
-and the S2 chain from the multiple-hit tree through the entry select,
-parity and permission check to the response register. The direct answer
-runs from the L2 answer register through the fill check to the same
-register. The fill's overlap compare starts from the pending-fill register,
-which keeps it off the L2 port.
+and the S2 chain from the hit register through the multiple-hit tree, the
+entry select, parity and permission check to the response register and the
+wait-buffer slot states. The S2 hit register holds no hit on an entry that
+was cleared while the request was in S1, so no valid flop is on that chain.
+The must-walk bit from the check only selects between two miss-entry joins,
+one for each value, which are compared in parallel. The direct answer runs
+from the L2 answer register through the fill check to the same register.
+The fill's overlap compare starts from the pending-fill register, which
+keeps it off the L2 port, and the PLRU touch index is encoded from the
+overlap, the first invalid entry and the victim apart and selected last.
 
 5. L2 TLB slice
 ===============
