@@ -126,7 +126,7 @@ the make target that measured it and the test or report it comes from.
 | Formal proofs of the FIFO, arbiter and error merge | all proved | 7 of 7 full proofs | `make formal` |
 | Protocol models | no error | no error in all three | `make model` |
 | Line and branch coverage, 4 harts, before the inter-cluster unit | 90% | 96.8% lines, 95.5% branches, 10 of 14 cover points | `make coverage` |
-| Synthesis, HYP, 16 harts, slow corner | 1739 ps | missed by 52 ps (estimate), 4.33 M cells | `make synth-hyp` |
+| Synthesis, HYP, 16 harts, slow corner | 1739 ps | met by 42 ps (estimate), 4.17 M cells | `make synth-hyp` |
 | Synthesis, NATIVE, 16 harts, slow corner | 1739 ps | met by 57 ps (estimate), 2.70 M cells | `make synth-native` |
 | Netlist from X, 4 harts: control outputs known after reset | all known | all known | `make netlist-reset` |
 | One top-level test on the 4-hart netlist | passes | passes (page_sizes) | `make netlist-test` |
@@ -173,10 +173,12 @@ larger and the inter-cluster unit (one RAM macro) is missing from them.
   counts it as an error. It stays in the list as a known issue.
 - After overlapping resets a repeated HELLO can make a peer send its waiting
   REQs twice. The second ACK is logged as late and raises the interrupt.
-- The 16-hart HYP build misses 1739 ps by 52 ps in the synthesis tool's
-  estimate, on the L2 census path from the S4 write to the sorted leave
-  counts (`make synth-hyp`). Two rounds of pipelining took it from 1,137 ps
-  late to 52 ps. The NATIVE build meets the clock.
+- The 16-hart HYP build meets 1739 ps in the synthesis tool's estimate
+  (`make synth-hyp`), but its longer-wire timing report still lists paths
+  up to 193 ps late. The latest run from the shootdown agent's send
+  register through the L1 purge's last-page add and next-frame hash. Paths
+  up to 81 ps late end at the L1 purge counts and the L1 stage 2 hit
+  register.
 - OVERPURGED is an upper bound. Every fragment removed by an ADDR action and
   every V=1 entry removed by a GPA action is counted, because the entries
   do not hold the page that would decide coverage.
