@@ -667,9 +667,10 @@ a walk-cache entry that the walker has yet to remove. A window stops
 admitting requests on a request boundary. The hold lasts about 15 cycles for a request with one ADDR
 action, and about 270 cycles for one that needs a sweep of the L2 TLB.
 Requests that arrive while a window is open join it for up to 64 cycles. A
-hart with a miss that a stream of shootdowns has already sent back twice
-opens its next window only after that miss has been answered, which bounds
-the delay of any request by one walk.
+hart with a miss that a stream of shootdowns has already sent back twice,
+or with a request that two windows have already delayed, opens its next
+window only after that miss or request has been answered, which bounds the
+delay of any request by one walk after its second window.
 
 8.6 Latency
 -----------
