@@ -89,7 +89,7 @@ NETLIST_CPP   := $(wildcard $(PT_ROOT)/dv/tb/*.cpp) \
                  $(filter-out %/model_selftest.cpp,$(wildcard $(PT_ROOT)/dv/model/*.cpp))
 NETLIST_FLAGS := --cc --exe --build -j 2 -O1 -Wno-fatal --top-module pt_top
 NETLIST_CFLAGS_hyp    := -std=c++17 -O1 -I$(PT_ROOT)/dv/model -I$(PT_ROOT)/dv/tb \
-                         -DTB_NUM_HARTS=$(NETLIST_HARTS)
+                         -DTB_NUM_HARTS=$(NETLIST_HARTS) -DTB_NETLIST
 NETLIST_CFLAGS_native := $(NETLIST_CFLAGS_hyp) -DTB_NATIVE
 
 $(addprefix netlist-test-,$(BUILDS)): netlist-test-%: $(BUILD)/synth/%-$(NETLIST_HARTS)/pt_top.v

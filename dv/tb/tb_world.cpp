@@ -475,6 +475,12 @@ enum LinkType : unsigned { kLinkReq = 1, kLinkAck = 2, kLinkHello = 3, kLinkHell
 constexpr int kClusters = 8;
 constexpr uint64_t kNever = ~uint64_t{0};
 
+#ifdef TB_NETLIST
+constexpr bool kRtlSignals = false;
+#else
+constexpr bool kRtlSignals = true;
+#endif
+
 const char* link_name(unsigned type) {
   static const char* const kNames[] = {"req", "ack", "hello", "hello_ack"};
   return kNames[type - 1];
@@ -483,11 +489,12 @@ const char* link_name(unsigned type) {
 }  // namespace
 
 struct World::Plan {
-  // Walk handshakes of each slice
-  Signal walk_valid{"walk_valid"};
-  Signal walk_ready{"walk_ready"};
-  Signal rsp_valid{"walk_rsp_valid"};
-  Signal rsp_ready{"walk_rsp_ready"};
+  // Walk handshakes of each slice. A netlist has none, so there the points
+  // they feed are left uncounted.
+  Signal walk_valid{"walk_valid", kRtlSignals};
+  Signal walk_ready{"walk_ready", kRtlSignals};
+  Signal rsp_valid{"walk_rsp_valid", kRtlSignals};
+  Signal rsp_ready{"walk_rsp_ready", kRtlSignals};
   uint64_t walks_asked[kNumHarts] = {};
   uint64_t walks_answered[kNumHarts] = {};
   std::map<int, std::array<uint64_t, kNumHarts>> asked_at_doorbell;
@@ -616,17 +623,19 @@ void World::plan_sample() {
   if (env.reset_release_cycles() > 0) return;
 
   // Walks of each slice
-  const std::vector<uint32_t> asked_valid = plan.walk_valid.read();
-  const std::vector<uint32_t> asked_ready = plan.walk_ready.read();
-  const std::vector<uint32_t> answer_valid = plan.rsp_valid.read();
-  const std::vector<uint32_t> answer_ready = plan.rsp_ready.read();
-  for (int hart = 0; hart < kNumHarts; ++hart) {
-    if (words_field(asked_valid, hart, 1) && words_field(asked_ready, hart, 1)) ++plan.walks_asked[hart];
-    if (words_field(answer_valid, hart, 1) && words_field(answer_ready, hart, 1)) {
-      ++plan.walks_answered[hart];
-      if (plan.late_walks[hart] > 0) {
-        --plan.late_walks[hart];
-        cover("fill_after_ack");
+  if (plan.walk_valid.found()) {
+    const std::vector<uint32_t> asked_valid = plan.walk_valid.read();
+    const std::vector<uint32_t> asked_ready = plan.walk_ready.read();
+    const std::vector<uint32_t> answer_valid = plan.rsp_valid.read();
+    const std::vector<uint32_t> answer_ready = plan.rsp_ready.read();
+    for (int hart = 0; hart < kNumHarts; ++hart) {
+      if (words_field(asked_valid, hart, 1) && words_field(asked_ready, hart, 1)) ++plan.walks_asked[hart];
+      if (words_field(answer_valid, hart, 1) && words_field(answer_ready, hart, 1)) {
+        ++plan.walks_answered[hart];
+        if (plan.late_walks[hart] > 0) {
+          --plan.late_walks[hart];
+          cover("fill_after_ack");
+        }
       }
     }
   }
