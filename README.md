@@ -124,101 +124,105 @@ the make target that measured it and the test or report it comes from.
 | Single-page shootdown to 16 harts, last payload beat to completion write | 40 cycles | 22 cycles | `make test` (sd_all_harts) |
 | ASID-wide shootdown to 16 harts | 400 cycles | 276 cycles | `make test` (sd_asid_latency) |
 | Single-page GPA shootdown to 16 harts | 40 cycles | 18 cycles | `make test` (review_gpa_single_page) |
-| Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.06% | `make test` (sd_throughput) |
+| Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.11% | `make test` (sd_throughput) |
 | Worst load latency under a stream of shootdowns from 8 harts | bounded | 481 cycles | `make test` (review_starvation) |
-| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 165 to 180 cycles | `make chip` (chip_eight_clusters) |
-| Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 97 cycles | `make test` (xc_silent_peer) |
+| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 159 and 189 cycles | `make chip` (chip_eight_clusters) |
+| Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 93 cycles | `make test` (xc_silent_peer) |
+| Link tests, both builds | all pass | 77 of 77 | `make test` (xc.list) |
+| Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once | all pass | 59 of 59 | `make chip` |
 | Reference model against Spike, Sv39, Sv48 and Sv57 probes | all match | 6,805 of 6,805 | `make spike` |
-| Mutants killed | 30, at most 2 waived | 34 of 35 killed, 1 waived | `make mutants` |
-| Formal proofs of the FIFO, arbiter and error merge | all proved | 7 of 7 full proofs | `make formal` |
-| Protocol models | no error | no error in all three | `make model` |
-| Line and branch coverage, 4 harts, before the inter-cluster unit | 90% | 96.8% lines, 95.5% branches, 10 of 14 cover points | `make coverage` |
+| Mutants | 30, half on control lines, at most 2 waived | 56 rows, 32 on control lines; 54 killed, 2 waived as equivalent | `make mutants` |
+| Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13) | `make formal` |
+| Protocol models | no error | no error: shootdown messages and window, and 7 runs of the link rules | `make model` targets, each run alone |
+| Line and branch coverage, NATIVE, 4 harts, merged link unit | 90% of lines and of branches | 94.5% lines, 95.2% branches, every plan point hit, 7 RTL cover points unhit (listed below) | `make coverage` (native half) |
+| Line and branch coverage, HYP, 4 harts, before the link unit's revision | 90% of lines and of branches | 97.5% lines, 97.4% branches | `make coverage` (hyp half) |
 | Synthesis, HYP, 16 harts, slow corner | 1739 ps | met by 42 ps (estimate), 4.17 M cells | `make synth-hyp` |
-| Synthesis, NATIVE, 16 harts, slow corner | 1739 ps | met by 57 ps (estimate), 2.70 M cells | `make synth-native` |
-| Netlist from X, 4 harts: control outputs known after reset | all known | all known | `make netlist-reset` |
-| One top-level test on the 4-hart netlist | passes | passes (page_sizes) | `make netlist-test` |
+| Synthesis, NATIVE, 16 harts, slow corner | 1739 ps | met by 47 ps (estimate), 2.71 M cells, before the last L1 change | `make synth-native` |
+| Netlists from X, 4 harts, both builds: control outputs known after the cold reset and after a cluster reset alone | all known | all known | `make netlist-reset` |
+| One top-level test on the 4-hart netlists, both builds | passes | passes (page_sizes) | `make netlist-test` |
 
 The synthesis figures are the synthesis tool's own estimate of the layout.
-Nothing has been placed or routed. The protocol models explored 7,200,087
-and 300 states (shootdown messages and window) and 1,057,999 states (the
-inter-cluster link). The following table gives the size of each unit at 4
-harts, with the units kept apart, from `make synth-units`.
+Nothing has been placed or routed. The netlist runs and the unit table below
+were taken on the RTL before the last L1 timing change and the registered
+counter clear. The link model's runs are listed in `dv/murphi/README.rst`,
+the largest with 707,860 states in 233 s. The following table gives the
+size of each unit of the HYP build at 4 harts, with the units kept apart,
+from `make synth-units`.
 
 | Unit | Cells | Registers | RAM macros |
 | --- | --- | --- | --- |
-| L1 ITLB, per hart | 41,433 | 8,119 | 0 |
-| L1 DTLB, per hart | 55,574 | 10,247 | 0 |
-| Shootdown agent, per hart | 3,840 | 979 | 0 |
-| L2 slice, per hart | 136,327 | 27,881 | 28 |
-| Walker with walk caches | 75,257 | 16,081 | 0 |
-| AXI manager | 14,884 | 3,980 | 0 |
-| Shootdown initiator | 30,143 | 8,135 | 1 |
-| Shootdown distributor | 24,887 | 6,074 | 1 |
-| Registers | 5,114 | 1,182 | 0 |
-
-These counts were taken before the event counters, the L2 census and the
-inter-cluster unit were added, so the L2 slice and the registers are now
-larger and the inter-cluster unit (one RAM macro) is missing from them.
+| L1 ITLB, per hart | 42,567 | 8,361 | 0 |
+| L1 DTLB, per hart | 55,863 | 10,488 | 0 |
+| Shootdown agent, per hart | 3,841 | 979 | 0 |
+| L2 slice without its census, per hart | 137,386 | 27,905 | 28 |
+| L2 census, per hart | 8,303 | 1,477 | 0 |
+| Walker with walk caches | 75,900 | 16,082 | 0 |
+| AXI manager | 14,963 | 3,980 | 0 |
+| Shootdown initiator | 30,145 | 8,135 | 1 |
+| Shootdown distributor | 30,836 | 6,879 | 1 |
+| Inter-cluster unit | 14,570 | 3,716 | 1 |
+| Registers without the counters | 6,497 | 1,511 | 0 |
+| Event counters | 4,410 | 740 | 0 |
+| Top level (reset, error merge, glue) | 2,117 | 485 | 0 |
 
 ## Known issues
 
-- Three reset cases of the inter-cluster link are left open, as the
-  interface specification says in section 9.5. A REQ taken by a cluster
-  after its reset and before its HELLO is handled can be taken twice, and the
-  REQ of a request that already timed out can hold a context after a reset.
-  In both, the next REQ on that tracker is dropped and its request times out,
-  or never completes with SD_TIMEOUT at 0. A cluster that resets twice
-  before its HELLO is handled everywhere has not been shown safe (the
-  protocol model's two-reset run was stopped undecided after 600 s).
-  HELLO_ACK on both channels would close the first two and is not built.
-- The link unit's own testbench fails its reset test on that race at seed 1
-  and at 5 of seeds 1 to 30. `make unit` runs it and reports it as a known
-  issue, and the unit has no mutant rows until it passes.
-- xc_cx_reset_no_timer seed 6 fails in the 16-hart HYP build: after a
-  peer's repeated resets the block sends a second REQ for one request. The
-  specification allows a resend after a repeated HELLO, and the peer model
-  counts it as an error. It stays in the list as a known issue.
-- After overlapping resets a repeated HELLO can make a peer send its waiting
-  REQs twice. The second ACK is logged as late and raises the interrupt.
 - The 16-hart HYP build meets 1739 ps in the synthesis tool's estimate
-  (`make synth-hyp`), but its longer-wire timing report still lists paths
-  up to 193 ps late. The latest run from the shootdown agent's send
-  register through the L1 purge's last-page add and next-frame hash. Paths
-  up to 81 ps late end at the L1 purge counts and the L1 stage 2 hit
-  register.
+  (`make synth-hyp`), but the tool's longer-wire report still lists paths
+  up to 193 ps late. The latest runs from the shootdown agent's send
+  register through the L1 purge's last-page add and next-frame hash, and
+  paths up to 81 ps late end at the L1 purge counts and the L1 stage 2 hit
+  register. The NATIVE build was synthesized before the last L1 change,
+  which only shortens paths.
+- Seven cover points of the RTL are not hit by any test. Six are in the
+  link unit (`recv_hello_drops_taken`, `recv_read_waits`, `rx_ack_full`,
+  `rx_req_full`, `send_pick_dropped` and `track_res_cancelled`), and one in
+  the distributor (`dist_ack_dropped`, a local hart's acknowledgement after
+  its request timed out). `dv/coverage/points` gives the case each needs.
+  Two plan points are measured through a nearby case: a fill after the ack
+  (a walk asked before the doorbell that returns after the completion
+  record) and two initiators in one cycle (the APB port serializes
+  doorbells, so the second doorbell arrives before the first payload read).
+- The link model does not show that ACK flits must be sent between the
+  flits of a REQ (review row 32). At the sizes it runs, the reset cases pass
+  without that rule. The rule is kept, and tested by `xc_credit_cycle` and
+  `chip_reset_together`. The single-cluster testbench can only approximate
+  the two-cluster case.
+- `make model` has not been run as one command. Each of its targets was run
+  on its own, and the shootdown messages model runs past five minutes when
+  the machine is loaded, so the two shootdown models have no time limit.
+- A HELLO is handled only when the ACK receive buffer is empty. A fabric
+  that floods the ACK channel can hold it off without bound.
+- Synthesis reports out-of-range reads in the link unit's REQ intake. Such
+  an index comes only from a head that names the receiving cluster as its
+  source, which is dropped.
+- The agent and distributor proofs are bounded (10 to 14 cycles), because
+  the full proofs did not converge. The distributor proof reaches no
+  timeout and no slot reuse, which only simulation covers.
+- The eight-cluster testbench tracks V=0 translations only. Guest-scope
+  actions over the links are checked for completion, status and REQ
+  contents, not for the removal of V=1 entries.
+- Windows under streams of multi-action requests can hold a hart for
+  thousands of cycles, because the dispatch of a request's actions waits
+  for every target's action FIFO. The starvation guard bounds each request
+  by one walk after its second window.
 - OVERPURGED is an upper bound. Every fragment removed by an ADDR action and
   every V=1 entry removed by a GPA action is counted, because the entries
   do not hold the page that would decide coverage.
 - A parity error in the mark bits of an L2 entry read from RAM can leave two
   census class counts off by one until the next flush.
-- Error reports of one hart lost in the same cycle are counted as one lost
-  entry.
-- The L2 census costs about 22,700 flops at 16 harts, and its purge counts
-  reach the counters three cycles after the L1's.
-- Layout (`make pnr`) and the equivalence check have not been run. The
-  netlist runs use one 4-hart HYP netlist, and the check from X covers reset,
-  idle and Bare translations only.
-- Coverage was measured at 4 harts before the inter-cluster unit landed,
-  and is not run in CI. Four cover points of the remote path were unhit
-  then. Only the FIFO, the arbiter and the error merge have formal proofs.
-- The eight-cluster testbench builds the HYP variant at 2 and 4 harts per
-  cluster, and sends only ADDR actions over the links.
-- At 4 harts random_sd seed 1 (NATIVE) once left a fetch unanswered for
-  12,000 cycles while multi-action requests kept sending its miss back. The
-  starvation guard bounds this by the specification's rule, but the test's
-  own age limit was passed. At 16 harts the seed passes.
-- For a GPA action the interface specification and the datasheet differ on
-  a 4 KiB entry under a 2 MiB G-stage leaf. The purge-count tests avoid that
-  case.
+- The L2 census costs 24,016 flops at 16 harts, and its purge counts reach
+  the counters three cycles after the L1's.
+- Layout (`make pnr`) and the equivalence check have not been run.
 - A walk-cache lookup whose deepest match is rewritten between its two
   stages misses and reads memory again instead of using a shallower match.
 - The L1 purge compare does not check parity. An entry whose error lets it
   escape a purge is still caught when a lookup reads it.
-- Of the 35 mutants, 20 fall on lines that the drawing script classes as
-  control logic. Row 32 repeats the line and fault of row 4, since it was
-  drawn before the script left out lines that already hold a mutant.
+- Row 32 of the mutant table repeats the line and fault of row 4, since it
+  was drawn before the script left out lines that already hold a mutant.
+  Mutant 39 is waived as equivalent on a proof by Yosys's own equivalence
+  passes (`dv/mutants/equiv.sh`), because eqy's partitioning of the link
+  unit did not finish in 15 minutes.
 - The top-level tests of the protocol models' cases (proto_c1 to proto_c10)
   can only sweep timing from the ports, so they do not prove that each race
   window was hit. C7 and C8 check completion and status only.
-- The L2 slice's unit testbench runs the HYP build only. The NATIVE slice is
-  covered by lint, elaboration and the top-level tests.
