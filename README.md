@@ -183,6 +183,11 @@ from `make synth-units`.
   (a walk asked before the doorbell that returns after the completion
   record) and two initiators in one cycle (the APB port serializes
   doorbells, so the second doorbell arrives before the first payload read).
+- `make coverage` has not been run whole on the final tree. The NATIVE
+  figures come from its native half on the tree after the link revision,
+  and the HYP figures from its HYP half before it. Its C++ build at 4 harts
+  takes over 25 minutes per build, most of it on one large generated file,
+  so CI runs well past the half-hour aim.
 - The link model does not show that ACK flits must be sent between the
   flits of a REQ (review row 32). At the sizes it runs, the reset cases pass
   without that rule. The rule is kept, and tested by `xc_credit_cycle` and
