@@ -299,7 +299,9 @@ Offset         Name                 Access  Fields
 =============  ===================  ======  ====================================
 0x000          ID                   RO      0x50544C42
 0x004          BUILD                RO      [0] HYP build, [15:8] NUM_HARTS,
-                                            [18:16] cluster number, [31:24] 1
+                                            [18:16] cluster number, [27:24]
+                                            minor version, [31:28] major
+                                            version (1.0 reads 0x1, 0x0)
 0x008          ONLINE               RW      bit h: hart h online. Reset: every
                                             hart present is online
 0x00C          SD_TIMEOUT           RW      shootdown timeout in cycles, 0

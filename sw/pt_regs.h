@@ -56,9 +56,12 @@
 #define PT_BUILD_HARTS_MASK       (0xFFu << PT_BUILD_HARTS_SHIFT)
 #define PT_BUILD_CLUSTER_SHIFT    16u
 #define PT_BUILD_CLUSTER_MASK     (0x7u << PT_BUILD_CLUSTER_SHIFT)
-#define PT_BUILD_VERSION_SHIFT    24u
-#define PT_BUILD_VERSION_MASK     (0xFFu << PT_BUILD_VERSION_SHIFT)
-#define PT_BUILD_VERSION          1u
+#define PT_BUILD_MINOR_SHIFT      24u
+#define PT_BUILD_MINOR_MASK       (0xFu << PT_BUILD_MINOR_SHIFT)
+#define PT_BUILD_MAJOR_SHIFT      28u
+#define PT_BUILD_MAJOR_MASK       (0xFu << PT_BUILD_MAJOR_SHIFT)
+#define PT_BUILD_MAJOR            1u
+#define PT_BUILD_MINOR            0u
 
 /* -----------------------------------------------------------------------------
  * Error log

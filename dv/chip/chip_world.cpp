@@ -69,7 +69,7 @@ void ChipWorld::start(int count) {
     const tb::ApbResult id = apb_read(cluster, kRegId);
     const tb::ApbResult info = apb_read(cluster, kRegBuild);
     if (id.error || id.data != kIdValue) env.fail(format("cluster %d ID reads 0x%08x", cluster, id.data));
-    const uint32_t expected = uint32_t(kBuild == model::Build::Hyp) | uint32_t(kHarts) << 8 | uint32_t(cluster) << 16 | 1u << 24;
+    const uint32_t expected = uint32_t(kBuild == model::Build::Hyp) | uint32_t(kHarts) << 8 | uint32_t(cluster) << 16 | 0x10u << 24;
     if (info.error || info.data != expected) {
       env.fail(format("cluster %d BUILD reads 0x%08x, expected 0x%08x", cluster, info.data, expected));
     }
