@@ -698,8 +698,8 @@ void XcFabric::drive() {
   }
 
   // One flit toward the DUT, on a VC with a credit; ACK flits may come between the flits of a REQ
-  const bool req_ready = current_[kVcReq].active && rx_credits_[kVcReq] > 0;
-  const bool ack_ready = current_[kVcAck].active && rx_credits_[kVcAck] > 0;
+  const bool req_ready = current_[kVcReq].active && rx_credits_[kVcReq] > 0 && rx_hold_until[kVcReq] <= now;
+  const bool ack_ready = current_[kVcAck].active && rx_credits_[kVcAck] > 0 && rx_hold_until[kVcAck] <= now;
   if ((!req_ready && !ack_ready) || env.chance(rx_gap)) return;
   const int vc = !req_ready ? kVcAck : !ack_ready ? kVcReq : env.chance(ack_first) ? kVcAck : kVcReq;
   Current& current = current_[vc];

@@ -197,6 +197,7 @@ class XcFabric {
   double   rx_gap = 0.0;             // chance of an idle cycle toward the DUT
   double   ack_first = 0.5;          // chance that an ACK flit goes first toward the DUT
   std::array<uint64_t, 2> credit_hold_until{{0, 0}};   // no DUT transmit credit back before it
+  std::array<uint64_t, 2> rx_hold_until{{0, 0}};       // no flit toward the DUT on the VC before it
 
   // SD_TIMEOUT as written by the test, for the expected outcomes
   uint64_t timeout = 0x10000;
