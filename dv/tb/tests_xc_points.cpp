@@ -702,9 +702,11 @@ TB_TEST(xc_rx_req_buffer_full) {
 // Timeouts on the transmit side
 // =============================================================================
 
-// Requests to one peer only, with SD_TIMEOUT of 1 to 12 cycles, so that the timer fires in the
-// cycles around the pick of the REQ for sending. A REQ that did leave is answered late, frees
-// its tracker and is logged. Every request times out, and no tracker is lost.
+// Requests to one peer only, with SD_TIMEOUT of 1 to 4 cycles, so that the timer fires in the
+// cycles around the pick of the REQ for sending. The timer reaches a slot once every pass of
+// the slot scan, so the doorbells are spread over 32 cycles to meet every phase of it. A REQ
+// that did leave is answered late, frees its tracker and is logged. Every request times out,
+// and no tracker is lost.
 TB_TEST(xc_timeout_at_pick) {
   Bench bench = make_bench(env, {{1, slow_peer(100, 100)}, {2, PeerConfig()}});
   World& world = bench.world;
@@ -715,13 +717,13 @@ TB_TEST(xc_timeout_at_pick) {
   Counters counters(world, {kEvSdTimeout});
   LateAcks late(world, fabric);
 
-  const int rounds = 48;
+  const int rounds = 128;
   int sent = 0;
   std::vector<int> indices;
   std::vector<uint64_t> entries;
   for (int round = 0; round < rounds; ++round) {
-    fabric.set_timeout(1 + round % 12);
-    env.run(env.random(0, 40));
+    fabric.set_timeout(1 + (round / 32) % 4);
+    env.run(round % 32);
     const uint32_t harts = 1u << (round % kClusterHarts);
     const int index = ring_checked(world, round % kNumHarts, targets_of(world, 0, {{1, harts}}),
                                    actions_of(scene, round, 1 + round % 3));
