@@ -128,6 +128,21 @@ std::vector<uint64_t> drain_log(World& world) {
   return entries;
 }
 
+// Every entry of the log, and the entries it lost, whose count is then cleared
+std::vector<uint64_t> drain_log_lost(World& world, int& lost) {
+  std::vector<uint64_t> entries;
+  for (;;) {
+    const ApbResult status = world.env.apb().read(kRegErrStatus);
+    lost = static_cast<int>(status.data >> 8 & 0xFF);
+    if ((status.data & 0x1F) == 0) break;
+    const ApbResult low = world.env.apb().read(kRegErrLo);
+    const ApbResult high = world.env.apb().read(kRegErrHi);
+    entries.push_back(uint64_t(high.data) << 32 | low.data);
+  }
+  if (world.env.apb().write(kRegErrClear, 1).error) world.env.fail("ERR_CLEAR write refused");
+  return entries;
+}
+
 int count_kind(const std::vector<uint64_t>& entries, int kind) {
   int count = 0;
   for (uint64_t entry : entries) count += int(entry >> 60) == kind;
@@ -536,6 +551,8 @@ TB_TEST(xc_remote_read_waits) {
 
 // The fabric holds the ACKs of fourteen requests, two to each peer, and then delivers them back
 // to back, the second time while the completion writes wait for the write address channel.
+// Then it does the same with ACKs that match no tracker, which the block must log, first alone
+// and then while local requests time out and log their own entries.
 TB_TEST(xc_rx_ack_buffer_full) {
   PeerConfig quick;
   quick.ack_delay_min = 4;
@@ -636,6 +653,58 @@ TB_TEST(xc_rx_ack_buffer_full) {
   }
   if (dropped.since(0) != entries.size()) {
     env.fail(format("ACK_DROPPED counted %llu, expected %zu", (unsigned long long)dropped.since(0), entries.size()));
+  }
+
+  // Unmatched ACKs again, while local requests time out, so that the late-ACK and timeout
+  // entries meet at the log. The log holds 16 entries and counts the rest as lost.
+  Counters events(world, {kEvAckDropped, kEvSdTimeout});
+  const int flood = 6;
+  const int expiring = 6;
+  const int rounds = 4;
+  world.model->allow_local_timeout = true;
+  for (int round = 0; round < rounds; ++round) {
+    fabric.rx_hold_until[kVcAck] = ~uint64_t(0);
+    for (int cluster = 1; cluster < kClusters; ++cluster) {
+      for (int ack = 0; ack < flood; ++ack) {
+        XcMessage stray;
+        stray.type = kXcAck;
+        stray.src = cluster;
+        stray.dst = fabric.cluster;
+        stray.tracker = ack & 1;
+        stray.seq = static_cast<uint16_t>(0x5000 + 0x100 * round + 16 * cluster + ack);
+        fabric.inject_raw(cluster, kVcAck, stray.flits(), {3});
+      }
+    }
+    fabric.set_timeout(5);
+    std::vector<int> expired;
+    for (int request = 0; request < expiring; ++request) {
+      expired.push_back(ring_checked(world, request % kNumHarts, world.own_targets(local), {World::asid_action(1)}));
+    }
+    env.run(10 * round);
+    fabric.rx_hold_until[kVcAck] = 0;
+    for (int index : expired) {
+      world.wait_complete(index, 3000);
+      expect_cluster_status(world, world.shootdowns[index], int(world.cluster), local, model::ST_TIMEOUT);
+    }
+    fabric.set_timeout(kResetTimeout);
+    fabric.wait_quiet(5000);
+    env.run(400);
+
+    int lost = 0;
+    entries = drain_log_lost(world, lost);
+    const int late_entries = count_kind(entries, kLogBadAck);
+    const int timeout_entries = count_kind(entries, kLogTimeout);
+    if (late_entries + timeout_entries != int(entries.size()) ||
+        int(entries.size()) + lost != flood * (kClusters - 1) + expiring) {
+      env.fail(format("round %d: error log held %zu entries (%d late ACKs, %d timeouts) and lost %d, expected %d in all",
+                      round, entries.size(), late_entries, timeout_entries, lost, flood * (kClusters - 1) + expiring));
+    }
+  }
+  world.model->allow_local_timeout = false;
+  if (events.since(0) != uint64_t(rounds * flood * (kClusters - 1)) || events.since(1) != uint64_t(rounds * expiring)) {
+    env.fail(format("ACK_DROPPED counted %llu and SD_TIMEOUT %llu, expected %d and %d",
+                    (unsigned long long)events.since(0), (unsigned long long)events.since(1),
+                    rounds * flood * (kClusters - 1), rounds * expiring));
   }
 
   report_figure("xc_rx_ack_credits_held", double(credits.most(kVcAck)), "flits");
