@@ -495,12 +495,12 @@ TB_TEST(xc_hello_drops_taken) { hello_meets_taken_context(env, true); }
 TB_TEST(xc_hello_drops_lone_context) { hello_meets_taken_context(env, false); }
 
 // =============================================================================
-// Remote actions read while the distributor is busy
+// Remote requests behind a busy distributor
 // =============================================================================
 
 // Peers send eight-action REQs while the distributor reads the actions of local eight-action
 // requests and waits on full agent FIFOs. Every request is applied once and answered done.
-TB_TEST(xc_remote_read_waits) {
+TB_TEST(xc_remote_behind_dispatch) {
   PeerConfig steady;
   steady.ack_delay_min = 4;
   steady.ack_delay_max = 12;
@@ -698,6 +698,13 @@ TB_TEST(xc_rx_ack_buffer_full) {
         int(entries.size()) + lost != flood * (kClusters - 1) + expiring) {
       env.fail(format("round %d: error log held %zu entries (%d late ACKs, %d timeouts) and lost %d, expected %d in all",
                       round, entries.size(), late_entries, timeout_entries, lost, flood * (kClusters - 1) + expiring));
+    }
+    for (uint64_t entry : entries) {
+      if (int(entry >> 60) == kLogBadAck) {
+        expect_bad_ack_entry(world, entry, int(entry >> 17 & 7), (entry >> 20 & 3) == 2 ? 2 : 1);
+      } else if ((entry >> 24 & 0xFF) != (1u << world.cluster)) {
+        env.fail(format("timeout entry 0x%016llx does not name the own cluster alone", (unsigned long long)entry));
+      }
     }
   }
   world.model->allow_local_timeout = false;
