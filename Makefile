@@ -7,6 +7,7 @@ BUILD     := $(PT_ROOT)/build
 export PT_ROOT
 
 include $(PT_ROOT)/tools/tools.mk
+include $(PT_ROOT)/tools/pnr.mk
 
 BUILDS    := hyp native
 FLIST_hyp    := $(PT_ROOT)/rtl/pt_hyp.f
@@ -20,7 +21,7 @@ UNIT_XFAIL :=
 SEED      ?= 1
 
 .PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top chip spike \
-        mutants model coverage formal random-long clean
+        mutants model coverage formal random-long clean pnr
 
 all: lint elab test
 
@@ -100,6 +101,18 @@ $(addprefix netlist-test-,$(BUILDS)): netlist-test-%: $(BUILD)/synth/%-$(NETLIST
 	$(NETLIST_DIR)/tb-$*/Vpt_top +test=$(NETLIST_TEST) +seed=1 > $(NETLIST_DIR)/test-$*.log 2>&1 \
 	  || { tail -20 $(NETLIST_DIR)/test-$*.log; exit 1; }
 	@tail -1 $(NETLIST_DIR)/test-$*.log
+
+# =============================================================================
+# Layout of the 4-hart HYP cluster, outside CI
+# =============================================================================
+PNR_DIR     := $(BUILD)/pnr
+PNR_DESIGN  ?= hyp4
+PNR_NETLIST ?= $(BUILD)/synth/hyp-$(NETLIST_HARTS)/pt_top.v
+
+pnr: $(PNR_NETLIST)
+	mkdir -p $(PNR_DIR)
+	$(call pnr_flow,$(PNR_NETLIST),$(PNR_DIR),$(PNR_DESIGN),$(PNR_DIR)/$(PNR_DESIGN).log)
+	python3 $(PT_ROOT)/syn/pnr_check.py $(PNR_DIR) $(PNR_DESIGN)
 
 # =============================================================================
 # Tests

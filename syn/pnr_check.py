@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+# =============================================================================
+# pnr_check.py : pass or fail of a layout run
+# =============================================================================
+
+import re
+import sys
+from pathlib import Path
+
+STAGES = [
+    "1_synth",
+    "2_1_floorplan",
+    "2_2_floorplan_macro",
+    "2_3_floorplan_tapcell",
+    "2_4_floorplan_pdn",
+    "3_1_place_gp_skip_io",
+    "3_2_place_iop",
+    "3_3_place_gp",
+    "3_4_place_resized",
+    "3_5_place_dp",
+    "4_1_cts",
+    "5_1_grt",
+    "5_2_route",
+    "5_3_fillcell",
+    "6_report",
+]
+CORNERS = ["WC", "BC"]
+
+NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?)"
+SLACK_LINE = re.compile(
+    rf"slack (\w+)\s+setup_worst\s+{NUMBER}\s+setup_total\s+{NUMBER}"
+    rf"\s+hold_worst\s+{NUMBER}\s+hold_total\s+{NUMBER}$")
+NETS_LINE = re.compile(r"nets signal ([0-9]+) unrouted ([0-9]+)$")
+CELLS_LINE = re.compile(rf"cells ([0-9]+) macros ([0-9]+) area {NUMBER}$")
+DIE_LINE = re.compile(rf"die {NUMBER} x {NUMBER} core_area {NUMBER} utilization {NUMBER}$")
+TIME_LINE = re.compile(r"Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\..*"
+                       r"Peak memory: ([0-9]+)KB\.")
+DRC_ENTRY = re.compile(r"violation type: .+")
+DRC_DETAIL = re.compile(r"\s+(srcs:|congestion information:|bbox = |comment:).*")
+
+failures = []
+
+
+def fail(message):
+    failures.append(message)
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+        return []
+    return path.read_text().splitlines()
+
+
+# -----------------------------------------------------------------------------
+# Stage times and memory
+# -----------------------------------------------------------------------------
+def stage_times(log_dir):
+    rows = []
+    for stage in STAGES:
+        found = None
+        for line in read(log_dir / f"{stage}.log"):
+            match = TIME_LINE.search(line)
+            if match:
+                hours, minutes, seconds, memory = match.groups()
+                found = (int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds),
+                         int(memory) / 1024 / 1024)
+        if found is None:
+            fail(f"no time line in stage {stage}")
+            continue
+        rows.append((stage, *found))
+    return rows
+
+
+# -----------------------------------------------------------------------------
+# Summary written by the final report hook
+# -----------------------------------------------------------------------------
+def summary(report):
+    figures = {}
+    for line in read(report):
+        line = line.strip()
+        if not line:
+            continue
+        if match := SLACK_LINE.match(line):
+            corner = match.group(1)
+            values = [float(value) for value in match.groups()[1:]]
+            figures[corner] = dict(zip(["setup_worst", "setup_total", "hold_worst", "hold_total"],
+                                       values))
+        elif match := NETS_LINE.match(line):
+            figures["nets"] = int(match.group(1))
+            figures["unrouted"] = int(match.group(2))
+        elif match := CELLS_LINE.match(line):
+            figures["cells"] = int(match.group(1))
+            figures["macros"] = int(match.group(2))
+            figures["area"] = float(match.group(3))
+        elif match := DIE_LINE.match(line):
+            figures["die"] = (float(match.group(1)), float(match.group(2)))
+            figures["core_area"] = float(match.group(3))
+            figures["utilization"] = float(match.group(4))
+        else:
+            fail(f"unparsed line in {report.name}: {line}")
+    for key in CORNERS + ["nets", "cells", "die"]:
+        if key not in figures:
+            fail(f"missing section {key} in {report.name}")
+    return figures
+
+
+# -----------------------------------------------------------------------------
+# Violations left by the router
+# -----------------------------------------------------------------------------
+def drc_count(report):
+    count = 0
+    lines = read(report)
+    for line in lines:
+        if not line.strip():
+            continue
+        if DRC_ENTRY.match(line):
+            count += 1
+        elif not DRC_DETAIL.match(line):
+            fail(f"unparsed line in {report.name}: {line.strip()}")
+    return count
+
+
+# -----------------------------------------------------------------------------
+# Verdict
+# -----------------------------------------------------------------------------
+def main():
+    if len(sys.argv) != 3:
+        sys.exit("usage: pnr_check.py WORK_DIR DESIGN")
+    work = Path(sys.argv[1])
+    design = sys.argv[2]
+    log_dir = work / "logs" / "asap7" / design / "base"
+    report_dir = work / "reports" / "asap7" / design / "base"
+
+    times = stage_times(log_dir)
+    figures = summary(report_dir / "6_summary.rpt")
+    violations = drc_count(report_dir / "5_route_drc.rpt")
+
+    print(f"{'stage':<24}{'seconds':>10}{'peak GB':>10}")
+    for stage, seconds, memory in times:
+        print(f"{stage:<24}{seconds:>10.0f}{memory:>10.2f}")
+    print(f"{'total':<24}{sum(row[1] for row in times):>10.0f}"
+          f"{max((row[2] for row in times), default=0):>10.2f}")
+    print()
+
+    print(f"{'corner':<8}{'setup WNS':>12}{'setup TNS':>14}{'hold WNS':>12}{'hold TNS':>14}  (ps)")
+    for corner in CORNERS:
+        if corner not in figures:
+            continue
+        slack = figures[corner]
+        print(f"{corner:<8}{slack['setup_worst']:>12.2f}{slack['setup_total']:>14.2f}"
+              f"{slack['hold_worst']:>12.2f}{slack['hold_total']:>14.2f}")
+        for name, value in slack.items():
+            if value < 0:
+                fail(f"{corner} {name} is {value:.2f} ps")
+    print()
+
+    if "nets" in figures:
+        print(f"signal nets {figures['nets']}, unrouted {figures['unrouted']}")
+        if figures["unrouted"] > 0:
+            fail(f"{figures['unrouted']} nets unrouted")
+    print(f"router DRC violations {violations}")
+    if violations > 0:
+        fail(f"{violations} DRC violations")
+    if "cells" in figures:
+        print(f"cells {figures['cells']} ({figures['macros']} macros), area {figures['area']:.0f} um2")
+    if "die" in figures:
+        width, height = figures["die"]
+        print(f"die {width:.1f} x {height:.1f} um, utilization {figures['utilization']:.1f} %")
+    print()
+
+    for message in failures:
+        print(f"FAIL {message}")
+    print("pnr: " + ("fail" if failures else "pass"))
+    sys.exit(1 if failures else 0)
+
+
+if __name__ == "__main__":
+    main()
