@@ -8,22 +8,38 @@ set input_min     20
 set output_max    [expr {0.20 * $clock_period}]
 set output_min    20
 
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
 
-# Port budgets: a fifth of the period outside the block on each side
+# The port delays are given against a virtual clock of the same period. The
+# neighbours of the cluster sit on the same balanced tree as its registers, so
+# the layout gives this clock the insertion delay of the cluster's own tree.
+# Before the tree both clocks are ideal and time the ports alike.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 50 [all_clocks]
+
+# -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+# A fifth of the period outside the block on each side
 set data_inputs  [lsearch -inline -all -not -exact [all_inputs] [get_ports clk_i]]
 set data_inputs  [lsearch -inline -all -not -exact $data_inputs [get_ports rst_ni]]
 set data_inputs  [lsearch -inline -all -not -exact $data_inputs [get_ports cold_rst_ni]]
-set_input_delay  -max $input_max  -clock clk $data_inputs
-set_input_delay  -min $input_min  -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay  -max $input_max  -clock clk_ports $data_inputs
+set_input_delay  -min $input_min  -clock clk_ports $data_inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
 
-# Both resets are asynchronous and released through the synchronizer
-set_input_delay  -max $input_max  -clock clk [get_ports {rst_ni cold_rst_ni}]
-set_input_delay  -min $input_min  -clock clk [get_ports {rst_ni cold_rst_ni}]
+# -----------------------------------------------------------------------------
+# Exceptions
+# -----------------------------------------------------------------------------
+# Both resets are asynchronous and enter through the reset synchronizer, so no
+# register samples the ports directly. The synchronizer's outputs are timed.
+set_input_delay  -max $input_max  -clock clk_ports [get_ports {rst_ni cold_rst_ni}]
+set_input_delay  -min $input_min  -clock clk_ports [get_ports {rst_ni cold_rst_ni}]
 set_false_path -from [get_ports {rst_ni cold_rst_ni}]
 
-# The cluster number is a static strap
+# The cluster number is a strap that is static while the cluster runs
 set_false_path -from [get_ports cluster_id_i*]
