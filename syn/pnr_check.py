@@ -35,8 +35,8 @@ CELLS_LINE = re.compile(rf"cells ([0-9]+) macros ([0-9]+) area {NUMBER}$")
 DIE_LINE = re.compile(rf"die {NUMBER} x {NUMBER} core_area {NUMBER} utilization {NUMBER}$")
 TIME_LINE = re.compile(r"Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\..*"
                        r"Peak memory: ([0-9]+)KB\.")
-DRC_ENTRY = re.compile(r"violation type: .+")
-DRC_DETAIL = re.compile(r"\s+(srcs:|congestion information:|bbox = |comment:).*")
+DRC_ENTRY = re.compile(r"\s*violation type: .+")
+DRC_DETAIL = re.compile(r"\s*(srcs:|congestion information:|bbox = |comment:).*")
 
 failures = []
 
@@ -48,7 +48,7 @@ def fail(message):
 def read(path):
     if not path.is_file():
         fail(f"missing report {path}")
-        return []
+        return None
     return path.read_text().splitlines()
 
 
@@ -58,8 +58,11 @@ def read(path):
 def stage_times(log_dir):
     rows = []
     for stage in STAGES:
+        lines = read(log_dir / f"{stage}.log")
+        if lines is None:
+            continue
         found = None
-        for line in read(log_dir / f"{stage}.log"):
+        for line in lines:
             match = TIME_LINE.search(line)
             if match:
                 hours, minutes, seconds, memory = match.groups()
@@ -77,7 +80,10 @@ def stage_times(log_dir):
 # -----------------------------------------------------------------------------
 def summary(report):
     figures = {}
-    for line in read(report):
+    lines = read(report)
+    if lines is None:
+        return figures
+    for line in lines:
         line = line.strip()
         if not line:
             continue
@@ -111,6 +117,8 @@ def summary(report):
 def drc_count(report):
     count = 0
     lines = read(report)
+    if lines is None:
+        return None
     for line in lines:
         if not line.strip():
             continue
@@ -159,8 +167,9 @@ def main():
         print(f"signal nets {figures['nets']}, unrouted {figures['unrouted']}")
         if figures["unrouted"] > 0:
             fail(f"{figures['unrouted']} nets unrouted")
-    print(f"router DRC violations {violations}")
-    if violations > 0:
+    if violations is not None:
+        print(f"router DRC violations {violations}")
+    if violations:
         fail(f"{violations} DRC violations")
     if "cells" in figures:
         print(f"cells {figures['cells']} ({figures['macros']} macros), area {figures['area']:.0f} um2")
