@@ -43,6 +43,7 @@ const
   SHOW_CANCEL     : false;   -- timeout cancelling a resend not yet sent
   SHOW_TRACKERS   : false;   -- both trackers toward one peer held
   SHOW_BETWEEN    : false;   -- ACK flit sent inside a REQ message
+  SHOW_AHEAD      : false;   -- HELLO taken while the peer's HELLO_ACK waits
 
   -- A cluster's generations in one run never wrap at this modulus
   GENS            : PER_CLUSTER + 1;
@@ -325,6 +326,20 @@ begin
   return n;
 end;
 
+-- The two channels of a link are taken in any order, so a HELLO can be
+-- handled while an ACK channel flit that arrived before it still waits.
+function hello_ack_waits(s : cluster_t; c : cluster_t) : boolean;
+begin
+  for i : 0 .. ACK_ROOM - 1 do
+    if i < ack_chan[s][c].count then
+      if ack_chan[s][c].flit[i].kind = F_HELLO_ACK then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
 function clusters_reset() : 0 .. CLUSTERS;
 var n : 0 .. CLUSTERS;
 begin
@@ -345,6 +360,8 @@ procedure take_hello(c : cluster_t; s : cluster_t; g : gen_t);
 begin
   cover "HELLO from a peer still to answer"
     !SHOW_REHELLO | !cl[c].peer[s].ready;
+  cover "HELLO ahead of the peer's HELLO_ACK"
+    !SHOW_AHEAD | hello_ack_waits(s, c);
 
   -- Undispatched contexts are dropped, dispatched ones lose their ACK
   for t : tracker_t do
