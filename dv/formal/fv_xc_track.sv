@@ -32,6 +32,7 @@ module fv_xc_track
   input logic                cancel_slot_i,
   input logic                hello_offer_i,
   input logic                hello_peer_i,
+  input logic                rx_hold_i,
   input logic                res_ready_i,
   input logic                err_ready_i
 );
@@ -136,9 +137,9 @@ module fv_xc_track
     end
   end
   assign hello_cluster = hello_peer_i ? 3'd2 : 3'd1;
-  // The link unit never handles a HELLO in the cycle of a timeout
-  assign hello_valid   = hello_offer_i && !busy && !rx_valid && !res_valid && !alloc_valid
-                         && !cancel_valid;
+  // A HELLO is handled only while it holds the ACK channel, and a timeout
+  // may come in its cycle
+  assign hello_valid   = hello_offer_i && rx_hold_i && !busy && !res_valid && !alloc_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,6 +183,7 @@ module fv_xc_track
     .gen_valid_i       (gen_valid_q),
     .rx_valid_i        (rx_valid),
     .rx_ready_o        (rx_ready),
+    .rx_hold_i         (rx_hold_i),
     .rx_flit_i         (rx_flit_q),
     .rx_head_i         (rx_head_q),
     .rx_tail_i         (rx_tail_q),
@@ -276,13 +278,13 @@ module fv_xc_track
         may_free[p][t]  = unit_held[p][t]
                           && ((ack_here && up_q[p] && (stale_q[p][t] || own_ack))
                               || (cancel_here[p][t] && again_q[p][t])
-                              || (hello_here && stale_q[p][t]));
+                              || (hello_here && (stale_q[p][t] || cancel_here[p][t])));
         // A timeout frees a REQ waiting to be sent again, and a HELLO frees a
-        // timed-out tracker
+        // timed-out tracker, also one timing out in its cycle
         must_free[p][t] = unit_held[p][t]
                           && ((ack_here && up_q[p] && !stale_q[p][t] && own_ack)
                               || (cancel_here[p][t] && again_q[p][t])
-                              || (hello_here && stale_q[p][t]));
+                              || (hello_here && (stale_q[p][t] || cancel_here[p][t])));
       end
       may_up[p] = rx_taken && one_flit && rx_hello_ack.msg == XC_MSG_HELLO_ACK
                   && rx_hello_ack.src == 3'(p + 1) && rx_hello_ack.gen == gen_i && gen_valid_q;

@@ -243,6 +243,7 @@ module tb_formal;
   logic                track_cancel_slot;
   logic                track_hello_offer;
   logic                track_hello_peer;
+  logic                track_rx_hold;
   logic                track_res_ready;
   logic                track_err_ready;
 
@@ -255,6 +256,7 @@ module tb_formal;
     .alloc_peer_i (track_alloc_peer), .alloc_slot_i (track_alloc_slot),
     .cancel_valid_i (track_cancel_valid), .cancel_slot_i (track_cancel_slot),
     .hello_offer_i (track_hello_offer), .hello_peer_i (track_hello_peer),
+    .rx_hold_i (track_rx_hold),
     .res_ready_i (track_res_ready), .err_ready_i (track_err_ready)
   );
 
@@ -400,6 +402,7 @@ module tb_formal;
       track_cancel_slot   <= 1'b0;
       track_hello_offer   <= 1'b0;
       track_hello_peer    <= 1'b0;
+      track_rx_hold       <= 1'b0;
       track_res_ready     <= 1'b0;
       track_err_ready     <= 1'b0;
       recv_msg_offer      <= 1'b0;
@@ -555,6 +558,7 @@ module tb_formal;
       track_cancel_slot  <= 1'($urandom);
       track_hello_offer  <= $urandom_range(63) == 0;
       track_hello_peer   <= 1'($urandom);
+      track_rx_hold      <= $urandom_range(3) == 0;
       track_res_ready    <= $urandom_range(3) != 0;
       track_err_ready    <= $urandom_range(3) != 0;
 

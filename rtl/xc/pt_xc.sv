@@ -85,11 +85,14 @@ module pt_xc
   output logic    late_ack_o
 );
 
+  localparam int unsigned RX_COUNT_W = $clog2(XC_RX_DEPTH + 1);
+
   logic [1:0]                rx_valid;
   logic [1:0]                rx_ready;
   logic [1:0][XC_FLIT_W-1:0] rx_flit;
   logic [1:0]                rx_head;
   logic [1:0]                rx_tail;
+  logic [RX_COUNT_W-1:0]     rx_ack_count;
 
   logic                 ack_valid;
   logic                 ack_ready;
@@ -112,7 +115,12 @@ module pt_xc
   logic [SEQ_W-1:0]        alloc_seq;
 
   logic                    hello_wait;
+  logic                    hello_seen_q;
+  logic [RX_COUNT_W-1:0]   hello_ahead_q;
+  logic                    hello_first;
+  logic                    ack_pop;
   logic                    hello_go;
+  logic                    take_hold;
   logic [2:0]              hello_cluster;
   logic                    hello_again;
   logic                    track_busy;
@@ -167,7 +175,8 @@ module pt_xc
     .pop_ready_i    (rx_ready),
     .pop_flit_o     (rx_flit),
     .pop_head_o     (rx_head),
-    .pop_tail_o     (rx_tail)
+    .pop_tail_o     (rx_tail),
+    .ack_count_o    (rx_ack_count)
   );
 
   pt_xc_tx u_tx (
@@ -210,7 +219,7 @@ module pt_xc
     .alloc_tracker_i   (alloc_tracker),
     .alloc_seq_valid_o (alloc_seq_valid),
     .alloc_seq_o       (alloc_seq),
-    .answer_wait_i     (track_busy),
+    .answer_wait_i     (take_hold),
     .pend_i            (req_pend_i),
     .take_valid_o      (req_take_valid_o),
     .take_ready_i      (req_take_ready_i),
@@ -242,6 +251,7 @@ module pt_xc
     .gen_i             (gen_q),
     .rx_valid_i        (rx_valid[XC_VC_ACK]),
     .rx_ready_o        (rx_ready[XC_VC_ACK]),
+    .rx_hold_i         (hello_first),
     .rx_flit_i         (rx_flit[XC_VC_ACK]),
     .rx_head_i         (rx_head[XC_VC_ACK]),
     .rx_tail_i         (rx_tail[XC_VC_ACK]),
@@ -275,17 +285,34 @@ module pt_xc
   // ===========================================================================
   // HELLO
   // ===========================================================================
-  // A HELLO at the head of the REQ channel is handled once the ACK channel
-  // is empty, no matched ACK waits for the distributor, no REQ is being
-  // taken and no request times out, because each of them touches the
-  // trackers and REQ bits that HELLO sets. The ACK channel goes first so
-  // that a HELLO_ACK that has arrived is taken before a HELLO of the same
-  // cluster, which would otherwise be answered by one more HELLO. A HELLO
-  // from a cluster whose HELLO_ACK is still awaited is answered by HELLO
-  // too, because this cluster's own HELLO may have been lost in that
-  // cluster's reset.
-  assign hello_go        = hello_wait && !rx_valid[XC_VC_ACK] && !track_busy &&
-                           !(req_take_valid_o && req_take_ready_i) && !req_cancel_valid_i;
+  // A HELLO counts the ACK channel flits buffered in its first cycle at the
+  // head of the REQ channel and lets only those pass. It then holds the ACK
+  // channel and the REQ takes, and waits only for the last matched ACK to
+  // reach the distributor, which would otherwise send again a REQ that the
+  // ACK has resolved. A HELLO_ACK left behind the HELLO of its own cluster
+  // costs one more HELLO, as when the fabric delivers it late. A HELLO from
+  // a cluster whose HELLO_ACK is still awaited is answered by HELLO too,
+  // because this cluster's own HELLO may have been lost in that reset. A
+  // timeout in the HELLO's cycle is taken by the trackers as coming first.
+  assign ack_pop = rx_valid[XC_VC_ACK] && rx_ready[XC_VC_ACK];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hello_seen_q  <= 1'b0;
+      hello_ahead_q <= '0;
+    end else begin
+      hello_seen_q <= hello_wait && !hello_go;
+      if (hello_wait && !hello_seen_q) begin
+        hello_ahead_q <= rx_ack_count - RX_COUNT_W'(ack_pop);
+      end else if (ack_pop && hello_ahead_q != '0) begin
+        hello_ahead_q <= hello_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  assign hello_first     = hello_seen_q && hello_ahead_q == '0;
+  assign hello_go        = hello_first && !track_busy;
+  assign take_hold       = track_busy || hello_first;
   assign hello_again     = hello_go && !up[hello_cluster];
   assign hello_valid_o   = hello_go;
   assign hello_cluster_o = hello_cluster;
@@ -327,8 +354,15 @@ module pt_xc
   // ===========================================================================
   `PT_ASSERT_KNOWN(xc_link_known, {xc_tx_valid_o, xc_rx_credit_o, req_take_valid_o, res_valid_o,
                                    rmt_valid_o, hello_valid_o})
-  `PT_ASSERT(xc_hello_alone, hello_valid_o |-> !res_valid_o && !alloc_valid && !req_cancel_valid_i)
+  `PT_ASSERT(xc_hello_alone, hello_valid_o |-> !res_valid_o && !alloc_valid && !ack_pop)
+  `PT_ASSERT(xc_hello_seen, hello_seen_q |-> hello_wait)
+  `PT_ASSERT(xc_hello_holds, hello_first |-> !ack_pop && !req_take_valid_o)
+  `PT_ASSERT(xc_hello_ahead, hello_seen_q |-> hello_ahead_q <= rx_ack_count)
+  `PT_ASSERT(xc_hello_next, hello_first && track_busy && res_ready_i |=> hello_go)
   `PT_ASSERT(xc_hello_peer, hello_valid_o |-> hello_cluster_o != cluster_id_i)
+  `PT_COVER(xc_hello_past_ack, hello_go && rx_valid[XC_VC_ACK])
+  `PT_COVER(xc_hello_ahead_ack, hello_seen_q && hello_ahead_q != '0 && ack_pop)
+  `PT_COVER(xc_hello_timeout, hello_go && req_cancel_valid_i)
   `PT_ASSERT(xc_gen_kept, awake_q && life_q |=> $stable(gen_q))
 
 endmodule

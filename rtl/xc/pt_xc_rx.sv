@@ -27,7 +27,10 @@ module pt_xc_rx
   input  logic [1:0]                pop_ready_i,
   output logic [1:0][XC_FLIT_W-1:0] pop_flit_o,
   output logic [1:0]                pop_head_o,
-  output logic [1:0]                pop_tail_o
+  output logic [1:0]                pop_tail_o,
+
+  // Flits held in the ACK channel buffer
+  output logic [$clog2(XC_RX_DEPTH + 1)-1:0] ack_count_o
 );
 
   typedef struct packed {
@@ -85,6 +88,7 @@ module pt_xc_rx
   end
 
   assign xc_rx_credit_o = credit_q;
+  assign ack_count_o    = count[XC_VC_ACK];
 
   // ===========================================================================
   // Assertions

@@ -22,6 +22,7 @@ module pt_xc_track
   // ACK channel from the receive buffer
   input  logic                 rx_valid_i,
   output logic                 rx_ready_o,
+  input  logic                 rx_hold_i,
   input  logic [XC_FLIT_W-1:0] rx_flit_i,
   input  logic                 rx_head_i,
   input  logic                 rx_tail_i,
@@ -107,6 +108,7 @@ module pt_xc_track
   logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] free_by_ack;
   logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] free_by_cancel;
   logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] free_by_hello;
+  logic [MAX_CLUSTERS-1:0][XC_TRACKERS-1:0] cancel_hit;
 
   // Matched ACK waiting for pt_sd_dist
   logic                      res_valid_q;
@@ -129,11 +131,13 @@ module pt_xc_track
   // ===========================================================================
   // An ACK is taken when the answer register is free, and only with the log
   // empty, so a later timeout of the held answer still finds a log place.
+  // A HELLO that has waited for the flits ahead of it holds the channel.
   assign head      = pt_xc_head_t'(rx_flit_i);
   assign ack       = pt_xc_ack_t'(rx_flit_i);
   assign hello_ack = pt_xc_hello_t'(rx_flit_i);
 
-  assign pop        = rx_valid_i && (!res_valid_q || res_ready_i) && err_count == '0;
+  assign pop        = rx_valid_i && !rx_hold_i && (!res_valid_q || res_ready_i) &&
+                      err_count == '0;
   assign rx_ready_o = pop;
 
   assign well_formed  = rx_head_i && rx_tail_i && head.dst == cluster_id_i &&
@@ -220,8 +224,7 @@ module pt_xc_track
       // other than the one the destination already holds.
       for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
         for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
-          if (cancel_valid_i && held_q[cluster][tracker] &&
-              slot_q[cluster][tracker] == cancel_slot_i) begin
+          if (cancel_hit[cluster][tracker]) begin
             stale_q[cluster][tracker]  <= !resend_q[cluster][tracker];
             resend_q[cluster][tracker] <= 1'b0;
           end
@@ -241,7 +244,8 @@ module pt_xc_track
       // After HELLO a tracker keeps its request, whose REQ is sent again
       if (hello_valid_i) begin
         for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
-          if (held_q[hello_cluster_i][tracker] && !stale_q[hello_cluster_i][tracker]) begin
+          if (held_q[hello_cluster_i][tracker] && !stale_q[hello_cluster_i][tracker] &&
+              !cancel_hit[hello_cluster_i][tracker]) begin
             resend_q[hello_cluster_i][tracker] <= 1'b1;
           end
         end
@@ -249,16 +253,21 @@ module pt_xc_track
     end
   end
 
+  // A timeout in the cycle of a HELLO goes first, so the HELLO frees the
+  // tracker as one of a timed-out request.
   always_comb begin
     for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
       for (int unsigned tracker = 0; tracker < XC_TRACKERS; tracker++) begin
+        cancel_hit[cluster][tracker]     = cancel_valid_i && held_q[cluster][tracker] &&
+                                           slot_q[cluster][tracker] == cancel_slot_i;
         free_by_ack[cluster][tracker]    = freed && ack.src == 3'(cluster) &&
                                            ack.tracker == 1'(tracker);
-        free_by_cancel[cluster][tracker] = cancel_valid_i && held_q[cluster][tracker] &&
-                                           resend_q[cluster][tracker] &&
-                                           slot_q[cluster][tracker] == cancel_slot_i;
+        free_by_cancel[cluster][tracker] = cancel_hit[cluster][tracker] &&
+                                           resend_q[cluster][tracker];
         free_by_hello[cluster][tracker]  = hello_valid_i && hello_cluster_i == 3'(cluster) &&
-                                           held_q[cluster][tracker] && stale_q[cluster][tracker];
+                                           held_q[cluster][tracker] &&
+                                           (stale_q[cluster][tracker] ||
+                                            cancel_hit[cluster][tracker]);
       end
     end
   end
@@ -374,6 +383,7 @@ module pt_xc_track
                                 !(cancel_valid_i && cancel_slot_i == alloc_slot_i))
   `PT_ASSERT(track_alloc_spaced, alloc_valid_i |=> !alloc_valid_i)
   `PT_ASSERT(track_hello_alone, hello_valid_i |-> !res_valid_q && !pop)
+  `PT_ASSERT(track_hold, rx_hold_i |-> !pop)
   `PT_ASSERT(track_named_next, named_valid_q |-> alloc_seq_valid_i)
   `PT_ASSERT(track_own_idle, held_q[cluster_id_i] == '0 && !up_q[cluster_id_i])
 
@@ -401,5 +411,6 @@ module pt_xc_track
   `PT_COVER(track_res_cancelled, res_cancelled)
   `PT_COVER(track_both_held, held_q[0] == '1 || held_q[1] == '1)
   `PT_COVER(track_resend, alloc_valid_i && reuse != '0)
+  `PT_COVER(track_hello_cancel, hello_valid_i && cancel_hit[hello_cluster_i] != '0)
 
 endmodule
