@@ -13,6 +13,7 @@ module tb_xc;
   localparam int unsigned LINK_DEPTH = 4;
   localparam logic [2:0]  SILENT     = 3'd6;
   localparam int unsigned SETTLE     = 3_000;
+  localparam int unsigned HELLO_BOUND = 64;
   // verilog_format: on
 
   // Cluster numbers of the two units; not neighbours, so the context number
@@ -204,6 +205,9 @@ module tb_xc;
   int unsigned timeout_cycles;    // request timer, 0 for none
   int unsigned dup_percent;       // ACK messages the fabric sends twice
   bit          stall_ready;       // random ready on the distributor ports
+  int unsigned hello_wait_now;
+  int unsigned hello_wait_longest;
+  int unsigned hello_wait_flooded;
   bit          hold_rx[UNITS];    // nothing is delivered to the unit
   bit          hide_pend[UNITS];  // the unit's pending bits are hidden, so it takes no REQ
   bit          trace;             // distributor events on the console
@@ -1140,6 +1144,29 @@ module tb_xc;
     endcase
   endfunction
 
+  // ACK of a cluster that is not up, toward unit u
+  function automatic void flood_ack(input int unsigned u);
+    pt_xc_ack_t ack;
+    ack         = '0;
+    ack.msg     = XC_MSG_ACK;
+    ack.src     = SILENT;
+    ack.dst     = cluster_of(u);
+    ack.tracker = 1'($urandom);
+    ack.seq     = 16'hf10d;
+    junk_flit(u, XC_VC_ACK, ack, 1'b1, 1'b1);
+  endfunction
+
+  // Longest wait of a HELLO at the head of unit 0's REQ channel
+  always @(posedge clk) begin
+    if (!rst_n[0] || !g_unit[0].u_xc.hello_wait) begin
+      hello_wait_now = 0;
+    end else begin
+      hello_wait_now++;
+      if (hello_wait_now > hello_wait_longest) hello_wait_longest = hello_wait_now;
+      if (g_unit[0].u_xc.rx_valid[XC_VC_ACK]) hello_wait_flooded++;
+    end
+  end
+
   task automatic traffic(input int unsigned count, input int unsigned gap);
     int unsigned rung;
     rung = 0;
@@ -1270,6 +1297,47 @@ module tb_xc;
     check(resolved[0] + resolved[1] - done_before == issued[0] + issued[1] - issued_before,
           "junk: every request answered");
     finish_test("junk", fails_before);
+  endtask
+
+  // A HELLO behind an ACK channel that never empties. The flood is ACKs from
+  // a cluster that is not up, each dropped and logged, so the receive buffer
+  // stays full. The HELLO's wait at the head of the REQ channel is read
+  // inside unit 0.
+  task automatic test_flood(input int unsigned rounds);
+    int unsigned fails_before = checks_failed;
+    for (int r = 0; r < rounds; r++) begin
+      automatic bit          flooding = 1'b1;
+      automatic int unsigned start;
+      automatic int unsigned hellos_before = hellos[0];
+      hello_wait_longest = 0;
+      hello_wait_flooded = 0;
+      fork
+        traffic(10, 3);
+        while (flooding) begin
+          if (junk_q[1].size() == 0 && fabric[1][XC_VC_ACK].size() < LINK_DEPTH) flood_ack(0);
+          @(posedge clk);
+        end
+        begin
+          repeat ($urandom_range(20, 80)) @(posedge clk);
+          reset_unit(1, $urandom_range(1, 20));
+          start = cycle;
+          while (!ready_for[1] && cycle - start < SETTLE) @(posedge clk);
+          check(ready_for[1], "flood: HELLO not answered under a flooded ACK channel");
+          repeat (20) @(posedge clk);
+          flooding = 1'b0;
+        end
+      join
+      wait_ready("flood");
+      drain("flood");
+      check(hellos[0] > hellos_before, "flood: unit 0 handled no HELLO");
+      check(hello_wait_flooded != 0, "flood: the HELLO never waited behind ACK channel flits");
+      $display("flood: HELLO waited up to %0d cycles, %0d of them behind ACK flits",
+               hello_wait_longest, hello_wait_flooded);
+      check(hello_wait_longest <= HELLO_BOUND, $sformatf(
+            "flood: HELLO waited %0d cycles at the head of the REQ channel, limit %0d",
+            hello_wait_longest, HELLO_BOUND));
+    end
+    finish_test("flood", fails_before);
   endtask
 
   // One unit resets under traffic; the other re-sends and completes
@@ -1615,6 +1683,7 @@ module tb_xc;
     test_reset_copies(4);
     test_reset_stale(3);
     test_cut_short(40);
+    test_flood(4);
 
     $display("requests %0d/%0d, answered %0d/%0d, timed out %0d/%0d, dispatched %0d/%0d",
              issued[0], issued[1], resolved[0], resolved[1], timed_out[0], timed_out[1],
