@@ -1106,12 +1106,18 @@ it carries the current generation, and from then on the unit sends REQs to
 that cluster and takes its ACKs.
 
 A HELLO reaches the head register of the REQ channel behind every REQ that
-its sender sent before it. It is handled there in the first cycle with the
-ACK buffer empty, no answer waiting for the distributor, no REQ being taken
-and no timeout pulse, so the trackers and REQ bits see one change at a time.
-The ACK channel goes first because a HELLO_ACK of ``c`` that has already
-arrived must be taken before a HELLO of ``c``, which would otherwise be
-answered by another HELLO. Handling a HELLO from cluster ``c`` does the
+its sender sent before it. In its first cycle there, ``pt_xc`` loads the
+number of flits in the ACK receive buffer, less one taken in that cycle,
+into a count that each ACK channel flit taken then lowers. These flits
+arrived before the HELLO and are taken ahead of it. Once the count is zero,
+the HELLO holds the ACK channel and the REQ take, and it is handled in the
+first cycle with no answer waiting for the distributor, so the trackers and
+REQ bits see one change at a time. An awaited HELLO_ACK of ``c`` that
+arrives behind a HELLO of ``c`` makes this cluster send another HELLO, as
+when the fabric delivers it late. A timeout pulse may come in the HELLO's
+cycle. The trackers take it as coming first, so a tracker of the timed-out
+request is freed and not marked for sending again, and the distributor
+clears the request's REQ bits. Handling a HELLO from cluster ``c`` does the
 following in one cycle.
 
 - ``pt_xc_recv`` frees the contexts of ``c`` that are still arriving or
@@ -1137,6 +1143,10 @@ recv_req_waits        pt_xc_recv   A REQ on a context in use is not taken
 track_free_cause      pt_xc_track  A tracker is freed only by its ACK (or any
                                    ACK when stale), by a timeout of a REQ
                                    waiting to be sent again, or by HELLO
+xc_hello_holds        pt_xc        A HELLO past its count takes no ACK flit
+                                   and offers no REQ take
+xc_hello_next         pt_xc        A HELLO past its count is handled in the
+                                   cycle after its last answer is taken
 track_up_current      pt_xc_track  A cluster is marked up only by its
                                    HELLO_ACK of the current generation
 tx_frame_req          pt_xc_tx     REQ channel flits on the link are framed
@@ -1157,4 +1167,4 @@ cluster and tracker bit, 16-bit compare, into the answer register), and the
 action re-encoding after the payload RAM and its decoder, which ends in the
 action queue. The REQ intake (context number from the head register,
 context state select, into the context state and the buffer's ready) and
-the HELLO hand-off (answer register, take) are shorter.
+the HELLO hand-off (count register, answer register, take) are shorter.

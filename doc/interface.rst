@@ -894,14 +894,14 @@ that the receive buffer held when the HELLO reached the head, at most 4, and
 for the distributor to take the result of the last of them. From then on it
 goes first, and later ACK channel flits and the next REQ that the cluster
 would send wait until it has been handled. However busy the ACK channel is,
-a HELLO is handled no later than 64 cycles after it reaches
-the head of the REQ channel, plus one cycle for each timeout of a request of
-the receiving cluster in that time. Because the fabric delivers the two
-virtual channels in any order, the HELLO_ACK of the sender can be taken after
-the sender's HELLO, which is then answered by one more HELLO (item 4). A
-request that times out in the cycle in which a HELLO of its destination is
-handled is treated as timed out before the HELLO, so its REQ is not sent
-again and its tracker is freed.
+a HELLO is handled no later than 64 cycles after it reaches the head of the
+REQ channel, plus one cycle for each timeout of a request of the receiving
+cluster in that time. Because the fabric delivers the two virtual channels
+in any order, the HELLO_ACK of the sender can be taken after the sender's
+HELLO, which is then answered by one more HELLO (item 4). A request that
+times out in the cycle in which a HELLO of its destination is handled is
+treated as timed out before the HELLO, so its REQ is not sent again and its
+tracker is freed.
 
 No target is marked skipped for a reset alone. A request completes from its
 ACK as usual. Because of the copies sent again, a cluster can receive the
