@@ -869,9 +869,12 @@ A receiver handles a HELLO in its place in the REQ channel, after every REQ
 that the sender sent before its reset and before every REQ that it sends
 afterwards. Handling a HELLO from cluster ``c`` does the following.
 
-1. The contexts of ``c`` that are not yet dispatched are dropped. A context
-   already dispatched finishes on the local harts and the walker, and its
-   ACK is suppressed.
+1. The contexts of ``c`` that have not been offered for dispatch are
+   dropped. The cluster offers one remote-origin context at a time and does
+   not withdraw an offer, so a context already offered is dispatched even
+   when the dispatch waits behind busy harts. It finishes on the local harts
+   and the walker, as does a context already dispatched, and the ACK of
+   each is suppressed.
 2. HELLO_ACK, carrying the HELLO's generation, is sent on the ACK channel
    once every context of ``c`` is free. It follows every ACK sent to ``c``
    before, so ``c`` has passed every ACK of its earlier life when it takes
