@@ -467,9 +467,133 @@ void hello_under_flood(Env& env, bool block_reset) {
   if (dropped) dropped->check();
 }
 
+// =============================================================================
+// Timeouts of the block while the HELLO waits under the flood
+// =============================================================================
+
+// Requests to the resetting peer and to a silent cluster time out while the HELLO waits, at an
+// offset from its arrival that the seed sweeps. Each timeout in the wait may add a cycle to the
+// bound, and one in the cycle of the handling counts as before it.
+void hello_under_flood_with_timeouts(Env& env) {
+  constexpr int kSilent = 5;
+  constexpr uint32_t kTimeout = 600;
+  PeerConfig holding;
+  holding.kind = PeerKind::Slow;
+  holding.ack_delay_min = 1500;
+  holding.ack_delay_max = 1800;
+  PeerConfig silent;
+  silent.kind = PeerKind::Silent;
+  XcFabric& fabric = XcFabric::create(env);
+  fabric.configure(kHelloPeer, holding);
+  fabric.configure(kSilent, silent);
+  World& world = World::create(env);
+  fabric.bind(world);
+  fabric.wait_handshake();
+  fabric.set_timeout(kTimeout);
+  AckFlood& flood = AckFlood::attach(world, fabric);
+
+  Pages pages(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  XcPeer& peer = fabric.peer(kHelloPeer);
+  for (int cluster : kFlooders) {
+    ring_checked(world, 0, remote_targets(world, 0, cluster, some_harts(env)), {pages.action(cluster)});
+  }
+  world.wait_all_complete(10000);
+  DroppedAcks dropped(world, fabric, flood);
+
+  // Two REQs held by the peer and two requests that wait for the silent cluster's HELLO_ACK
+  std::vector<int> timing;
+  for (int request = 0; request < 2; ++request) {
+    timing.push_back(ring_checked(world, request % kNumHarts, remote_targets(world, local, kHelloPeer, 0x0F0Fu),
+                                  {pages.action(request)}));
+    timing.push_back(ring_checked(world, (request + 2) % kNumHarts, remote_targets(world, 0, kSilent, 0x0001u),
+                                  {pages.action(request + 2)}));
+  }
+  env.run_until([&] { return peer.busy_contexts() == kTrackers; }, 2000, "two REQs held by the peer");
+
+  // The timer starts at dispatch, 8 cycles before the REQ head. The peer resets up to 120 cycles
+  // before the first timeout can take effect.
+  flood.start();
+  const uint64_t first_req = fabric.track(timing.front(), kHelloPeer)->req_sent;
+  const uint64_t lead = (env.options.seed * 37) % 121;
+  const uint64_t reset_at = first_req - 8 + kTimeout - lead;
+  if (env.cycle() + 40 > reset_at) env.fail("setup took too long for the chosen offset");
+  env.run(reset_at - env.cycle());
+  const uint64_t reset_cycle = env.cycle();
+  fabric.reset_peer(kHelloPeer);
+
+  env.run_until([&] { return flood.first(flood.into_block, kXcHello, kHelloPeer, reset_cycle) != nullptr; }, 4000,
+                "the peer's HELLO at the block");
+  const uint64_t hello_in = flood.first(flood.into_block, kXcHello, kHelloPeer, reset_cycle)->cycle;
+  flood.watch_from = hello_in + 1;
+  const uint64_t most = kHelloBound + timing.size() + kAnswerAllowance;
+  env.run_until([&] { return flood.first(flood.from_block, kXcHelloAck, kHelloPeer, hello_in) != nullptr ||
+                             env.cycle() > hello_in + most; },
+                most + 200, "the bound");
+  const AckFlood::Seen* answer = flood.first(flood.from_block, kXcHelloAck, kHelloPeer, hello_in);
+  const uint64_t handled = answer ? answer->cycle : env.cycle();
+  flood.watch_to = handled;
+
+  // Timeouts whose status vector was written in the wait, or shortly after it
+  int timeouts = 0;
+  for (int index : timing) {
+    const Shootdown& shootdown = world.shootdowns[index];
+    timeouts += shootdown.status_written && shootdown.status_aw_cycle >= hello_in &&
+                shootdown.status_aw_cycle <= handled + 40;
+  }
+  const uint64_t limit = kHelloBound + timeouts + kAnswerAllowance;
+  report_figure("xc_hello_flood_timeout_lead", double(lead), "cycles");
+  report_figure("xc_hello_flood_timeout_wait", double(handled - hello_in), "cycles");
+  report_figure("xc_hello_flood_timeouts_in_wait", double(timeouts), "requests");
+  if (flood.empty_cycles != 0) {
+    env.fail(format("the block's ACK buffer was seen empty in %llu of the %llu cycles the HELLO waited, so the "
+                    "flood did not hold the channel", (unsigned long long)flood.empty_cycles,
+                    (unsigned long long)(flood.empty_cycles + flood.busy_cycles)));
+  }
+  if (!answer || handled - hello_in > limit) {
+    env.fail(format("cluster %d's HELLO was not answered within %llu cycles of reaching the block under the ACK "
+                    "flood (bound %llu, %d timeouts, %llu to leave)", kHelloPeer, (unsigned long long)limit,
+                    (unsigned long long)kHelloBound, timeouts, (unsigned long long)kAnswerAllowance));
+  }
+  if (answer->generation != peer.generation) {
+    env.fail(format("HELLO_ACK carries generation %d, expected %d", answer->generation, peer.generation));
+  }
+
+  // Every timed request times out, and both trackers to the peer serve new requests
+  env.run(300);
+  flood.stop();
+  world.wait_all_complete(20000);
+  for (int index : timing) {
+    const Shootdown& shootdown = world.shootdowns[index];
+    for (int cluster : {kHelloPeer, kSilent}) {
+      const uint32_t harts = cluster_harts(shootdown, cluster);
+      for (int hart = 0; hart < kClusterHarts; ++hart) {
+        if (!(harts >> hart & 1)) continue;
+        if (model::status_of(shootdown.status_bytes.data(), kClusterHarts * cluster + hart) != model::ST_TIMEOUT) {
+          env.fail(format("request %u: hart %d of cluster %d did not time out", unsigned(shootdown.seq), hart,
+                          cluster));
+        }
+      }
+    }
+  }
+  fabric.wait_quiet(20000);
+  PeerConfig prompt;
+  fabric.configure(kHelloPeer, prompt);
+  std::vector<int> after;
+  for (int request = 0; request < 2; ++request) {
+    after.push_back(ring_checked(world, request % kNumHarts, remote_targets(world, local, kHelloPeer, 0x00F0u),
+                                 {pages.action(request + 4)}));
+  }
+  world.wait_all_complete(5000);
+  for (int index : after) expect_done(world, index, kHelloPeer, 0x00F0u);
+  dropped.check();
+}
+
 }  // namespace
 
 TB_TEST(xc_hello_flood) { hello_under_flood(env, false); }
 
 TB_TEST(xc_hello_flood_again) { hello_under_flood(env, true); }
 
+
+TB_TEST(xc_hello_flood_timeout) { hello_under_flood_with_timeouts(env); }
