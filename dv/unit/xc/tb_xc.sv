@@ -208,6 +208,9 @@ module tb_xc;
   int unsigned hello_wait_now;
   int unsigned hello_wait_longest;
   int unsigned hello_wait_flooded;
+  bit          cancel_at_hello;   // time a request out in the cycle of unit 0's HELLO
+  int unsigned hello_cancels;
+  int unsigned hello_cancels_held;
   bit          hold_rx[UNITS];    // nothing is delivered to the unit
   bit          hide_pend[UNITS];  // the unit's pending bits are hidden, so it takes no REQ
   bit          trace;             // distributor events on the console
@@ -1156,6 +1159,34 @@ module tb_xc;
     junk_flit(u, XC_VC_ACK, ack, 1'b1, 1'b1);
   endfunction
 
+  // The timer cannot see a HELLO coming, so the cancel is raised in the
+  // middle of the HELLO's cycle. Nothing in the unit feeds a cancel back
+  // into hello_valid_o.
+  always @(negedge clk) begin
+    if (cancel_at_hello && rst_n[0] && hello_valid[0] && !cancel_valid[0]) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!cancel_valid[0] && slot_table[0][s].live && !slot_table[0][s].silent &&
+            !slot_table[0][s].resolved && !slot_table[0][s].timed &&
+            !(res_valid[0] && res_slot[0] == SLOT_W'(s)) &&
+            !(take_valid[0] && take_slot[0] == SLOT_W'(s))) begin
+          cancel_valid[0]           = 1'b1;
+          cancel_slot[0]            = SLOT_W'(s);
+          slot_table[0][s].timed    = 1'b1;
+          slot_table[0][s].pend     = 1'b0;
+          timed_out[0]++;
+          hello_cancels++;
+          for (int t = 0; t < XC_TRACKERS; t++) begin
+            if (g_unit[0].u_xc.u_track.held_q[peer_of(0)][t] &&
+                !g_unit[0].u_xc.u_track.stale_q[peer_of(0)][t] &&
+                g_unit[0].u_xc.u_track.slot_q[peer_of(0)][t] == SLOT_W'(s)) begin
+              hello_cancels_held++;
+            end
+          end
+        end
+      end
+    end
+  end
+
   // Longest wait of a HELLO at the head of unit 0's REQ channel
   always @(posedge clk) begin
     if (!rst_n[0] || !g_unit[0].u_xc.hello_wait) begin
@@ -1338,6 +1369,38 @@ module tb_xc;
             hello_wait_longest, HELLO_BOUND));
     end
     finish_test("flood", fails_before);
+  endtask
+
+  // A request of unit 0 times out in the cycle in which unit 0 handles the
+  // HELLO of unit 1. The request is not sent again, and its tracker is free
+  // for the traffic that follows.
+  task automatic test_hello_timeout(input int unsigned rounds);
+    int unsigned fails_before = checks_failed;
+    int unsigned met_before = hello_cancels;
+    int unsigned held_before = hello_cancels_held;
+    for (int r = 0; r < rounds; r++) begin
+      cancel_at_hello = 1'b1;
+      fork
+        traffic(20, 2);
+        begin
+          repeat ($urandom_range(20, 120)) @(posedge clk);
+          reset_unit(1, $urandom_range(1, 20));
+        end
+      join
+      wait_ready("hello_timeout");
+      cancel_at_hello = 1'b0;
+      drain("hello_timeout");
+      // Every request has ended and none timed out on its own, so no tracker
+      // may be left waiting for a late ACK
+      check(g_unit[0].u_xc.u_track.held_q[peer_of(0)] == '0,
+            "hello_timeout: a tracker of a request timed out in the HELLO's cycle is still held");
+    end
+    traffic(20, 3);
+    drain("hello_timeout");
+    $display("hello_timeout: %0d timeouts in a HELLO's cycle, %0d of them on a held tracker",
+             hello_cancels - met_before, hello_cancels_held - held_before);
+    check(hello_cancels_held > held_before, "hello_timeout: no timeout met a HELLO on a held tracker");
+    finish_test("hello_timeout", fails_before);
   endtask
 
   // One unit resets under traffic; the other re-sends and completes
@@ -1600,6 +1663,7 @@ module tb_xc;
     ack_word       = '0;
     for (int u = 0; u < UNITS; u++) credit_next[u] = '0;
     stall_ready    = 1'b0;
+    cancel_at_hello = 1'b0;
     fabric_delay   = 3;
     req_delay      = 0;
     ack_delay      = 8;
@@ -1684,6 +1748,7 @@ module tb_xc;
     test_reset_stale(3);
     test_cut_short(40);
     test_flood(4);
+    test_hello_timeout(8);
 
     $display("requests %0d/%0d, answered %0d/%0d, timed out %0d/%0d, dispatched %0d/%0d",
              issued[0], issued[1], resolved[0], resolved[1], timed_out[0], timed_out[1],
