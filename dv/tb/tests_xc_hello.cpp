@@ -421,7 +421,7 @@ void hello_under_flood(Env& env, bool block_reset) {
                     (unsigned long long)kHelloBound, (unsigned long long)kAnswerAllowance));
   }
 
-  // Both answers leave under the flood, the HELLO_ACK with the peer's generation
+  // The HELLO_ACK, with the peer's generation, and after a reset of the block its HELLO again
   env.run_until([&] { return flood.first(flood.from_block, kXcHelloAck, kHelloPeer, hello_in) != nullptr &&
                              (!block_reset || again() != nullptr); },
                 2000, block_reset ? "the HELLO_ACK and the HELLO sent again" : "the HELLO_ACK");
