@@ -59,6 +59,7 @@ module pt_pwc
 
   logic                fill_vs_q;
   logic         [31:0] vs_mask;
+  logic         [31:0] vs_mask_q;
 
   // G-stage and nested fields, unread in the NATIVE build
   // verilator lint_off UNUSEDSIGNAL
@@ -66,7 +67,9 @@ module pt_pwc
   logic                fill_g_q;
   logic                fill_nest_q;
   logic         [31:0] g_mask;
+  logic         [31:0] g_mask_q;
   logic         [15:0] nest_mask;
+  logic         [15:0] nest_mask_q;
   logic                g_kill;
   logic                g_all;
   logic                nest_kill;
@@ -95,11 +98,27 @@ module pt_pwc
     end
   end
 
+  // The masks feed the victim arbiters every cycle, so they are reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vs_mask_q   <= '0;
+      g_mask_q    <= '0;
+      nest_mask_q <= '0;
+    end else if (fill_vs_i || fill_g_i || fill_nest_i) begin
+      vs_mask_q   <= vs_mask;
+      g_mask_q    <= g_mask;
+      nest_mask_q <= nest_mask;
+    end
+  end
+
   // ===========================================================================
   // Partition of the filling VMID
   // ===========================================================================
 
-  // A V=0 walk has no VMID and always takes the default masks
+  // The masks are looked up in S2 and registered with the fill, which keeps
+  // the partition registers and the VMID compare off the victim select. A
+  // fill that is in S2 when a partition changes keeps the old masks. A V=0
+  // walk has no VMID and always takes the default masks.
   always_comb begin
     logic found;
     found     = 1'b0;
@@ -107,7 +126,7 @@ module pt_pwc
     g_mask    = part_i.g_default;
     nest_mask = part_i.nest_default;
     for (int unsigned p = 0; p < PARTITIONS; p++) begin
-      if (!found && fill_q.virt && part_i.part[p].valid && part_i.part[p].vmid == fill_q.vmid) begin
+      if (!found && fill_i.virt && part_i.part[p].valid && part_i.part[p].vmid == fill_i.vmid) begin
         found     = 1'b1;
         vs_mask   = part_i.part[p].vs_mask;
         g_mask    = part_i.part[p].g_mask;
@@ -192,7 +211,7 @@ module pt_pwc
       .hit_data_o       (vs_ppn_o),
       .level_hit_o      (vs_level_hit_o),
       .fill_valid_i     (fill_vs_q && !purge_valid_i),
-      .fill_mask_i      (PWC_VS'(vs_mask)),
+      .fill_mask_i      (PWC_VS'(vs_mask_q)),
       .fill_virt_i      (fill_q.virt),
       .fill_mode_i      ({2'b00, fill_q.s_mode}),
       .fill_vmid_i      (fill_q.vmid),
@@ -240,7 +259,7 @@ module pt_pwc
         .hit_data_o       (g_ppn_o),
         .level_hit_o      (g_level_hit_o),
         .fill_valid_i     (fill_g_q && !purge_valid_i),
-        .fill_mask_i      (PWC_G'(g_mask)),
+        .fill_mask_i      (PWC_G'(g_mask_q)),
         .fill_virt_i      (1'b1),
         .fill_mode_i      ({2'b00, fill_q.g_mode}),
         .fill_vmid_i      (fill_q.vmid),
@@ -279,7 +298,7 @@ module pt_pwc
         .hit_data_o       (nest_data),
         .level_hit_o      (nest_level_hit_o),
         .fill_valid_i     (fill_nest_q && !purge_valid_i),
-        .fill_mask_i      (PWC_NEST'(nest_mask)),
+        .fill_mask_i      (PWC_NEST'(nest_mask_q)),
         .fill_virt_i      (1'b1),
         .fill_mode_i      ({fill_q.g_mode, fill_q.s_mode}),
         .fill_vmid_i      (fill_q.vmid),

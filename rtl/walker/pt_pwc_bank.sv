@@ -68,28 +68,30 @@ module pt_pwc_bank
     logic [DATA_W-1:0]   data;
   } entry_t;
 
-  logic   [ENTRIES-1:0] valid_q;
-  entry_t [ENTRIES-1:0] entry_q;
-  logic   [ENTRIES-1:0] match;
-  logic   [ENTRIES-1:0] match_q;
-  logic   [ENTRIES-1:0] written_q;
-  logic   [ENTRIES-1:0] live;
-  logic   [ LEVELS-1:0] match_level;
-  logic   [  LVL_W-1:0] deepest_level;
-  logic   [ENTRIES-1:0] deepest;
-  logic   [ENTRIES-1:0] deepest_q;
-  logic   [ENTRIES-1:0] deepest_live;
-  logic   [ENTRIES-1:0] chosen;
-  logic   [ENTRIES-1:0] kill;
-  logic   [ENTRIES-1:0] victim;
-  logic   [ENTRIES-1:0] free_in_mask;
-  logic   [ENTRIES-1:0] rr_grant;
+  logic   [ENTRIES-1:0]              valid_q;
+  entry_t [ENTRIES-1:0]              entry_q;
+  logic   [ENTRIES-1:0]              match;
+  logic   [ LEVELS-1:0][ENTRIES-1:0] level_match;
+  logic   [ LEVELS-1:0][ENTRIES-1:0] level_match_q;
+  logic   [ENTRIES-1:0]              written_q;
+  logic   [ENTRIES-1:0]              alive;
+  logic   [ LEVELS-1:0]              match_level;
+  logic   [  LVL_W-1:0]              deepest_level;
+  logic   [  LVL_W-1:0]              deepest_level_q;
+  logic   [ENTRIES-1:0]              deepest;
+  logic   [ENTRIES-1:0]              deepest_q;
+  logic   [ENTRIES-1:0]              deepest_live;
+  logic   [ENTRIES-1:0]              chosen;
+  logic   [ENTRIES-1:0]              kill;
+  logic   [ENTRIES-1:0]              victim;
+  logic   [ENTRIES-1:0]              free_in_mask;
+  logic   [ENTRIES-1:0]              rr_grant;
   // The victim is taken from the one-hot grant
   // verilator lint_off UNUSEDSIGNAL
-  logic   [   IX_W-1:0] rr_index;
+  logic   [   IX_W-1:0]              rr_index;
   // verilator lint_on UNUSEDSIGNAL
-  logic   [   IX_W-1:0] victim_index;
-  logic                 fill_write;
+  logic   [   IX_W-1:0]              victim_index;
+  logic                              fill_write;
 
   function automatic logic [PREFIX_W-1:0] prefix_mask(input logic [LVL_W-1:0] level);
     logic [PREFIX_W-1:0] mask;
@@ -114,14 +116,14 @@ module pt_pwc_bank
   end
 
   // ---------------------------------------------------------------------------
-  // Deepest match
+  // Matches by level, and the deepest
   // ---------------------------------------------------------------------------
   always_comb begin
-    match_level = '0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (match[i]) begin
-        match_level[entry_q[i].level] = 1'b1;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        level_match[level][i] = match[i] && entry_q[i].level == LVL_W'(level);
       end
+      match_level[level] = level_match[level] != '0;
     end
   end
 
@@ -134,19 +136,17 @@ module pt_pwc_bank
     end
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      deepest[i] = match[i] && entry_q[i].level == deepest_level;
-    end
-  end
+  assign deepest = level_match[deepest_level];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      match_q   <= '0;
-      deepest_q <= '0;
+      level_match_q   <= '0;
+      deepest_level_q <= '0;
+      deepest_q       <= '0;
     end else if (lookup_i) begin
-      match_q   <= match;
-      deepest_q <= deepest;
+      level_match_q   <= level_match;
+      deepest_level_q <= deepest_level;
+      deepest_q       <= deepest;
     end
   end
 
@@ -156,30 +156,27 @@ module pt_pwc_bank
 
   // An entry rewritten or cleared since the compare no longer counts. When
   // the deepest ones are all gone, the lookup misses rather than fall back to
-  // a shallower level, which keeps the level select out of S2. Duplicates
-  // are possible after a fill race, so the lowest index wins.
-  assign live         = match_q & valid_q & ~written_q;
-  assign deepest_live = deepest_q & valid_q & ~written_q;
+  // a shallower level, which keeps the level select out of S2. The level and
+  // the hit levels come from S1 registers, so no entry's level is read here.
+  // Duplicates are possible after a fill race, so the lowest index wins.
+  assign alive        = valid_q & ~written_q;
+  assign deepest_live = deepest_q & alive;
   assign chosen       = deepest_live & (~deepest_live + 1'b1);
 
   always_comb begin
-    level_hit_o = '0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (live[i]) begin
-        level_hit_o[entry_q[i].level] = 1'b1;
-      end
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      level_hit_o[level] = (level_match_q[level] & alive) != '0;
     end
   end
 
   always_comb begin
-    hit_o       = chosen != '0;
-    hit_level_o = '0;
+    hit_o       = deepest_live != '0;
+    hit_level_o = hit_o ? deepest_level_q : '0;
     hit_glb_o   = 1'b0;
     hit_data_o  = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      hit_level_o |= chosen[i] ? entry_q[i].level : '0;
-      hit_glb_o   |= chosen[i] && entry_q[i].glb;
-      hit_data_o  |= chosen[i] ? entry_q[i].data : '0;
+      hit_glb_o  |= chosen[i] && entry_q[i].glb;
+      hit_data_o |= chosen[i] ? entry_q[i].data : '0;
     end
   end
 
@@ -260,7 +257,7 @@ module pt_pwc_bank
   `PT_ASSERT(pwc_fill_level_nonleaf, fill_valid_i |-> fill_level_i != '0)
   `PT_ASSERT_ONEHOT0(pwc_victim_onehot, victim)
   `PT_ASSERT(pwc_victim_in_mask, fill_write |-> (victim & ~fill_mask_i) == '0)
-  `PT_ASSERT_KNOWN(pwc_match_known, match_q)
-  `PT_ASSERT(pwc_deepest_matched, (deepest_q & ~match_q) == '0)
+  `PT_ASSERT_KNOWN(pwc_match_known, level_match_q)
+  `PT_ASSERT(pwc_deepest_matched, deepest_q == level_match_q[deepest_level_q])
 
 endmodule
