@@ -129,6 +129,8 @@ module pt_sd_agent
   ptr_t                  sent_span;
   ptr_t                  win_end;
   logic                  full;
+  logic                  full_q;
+  logic                  held_q;
   logic                  offline_mode;
   logic [AGENT_FIFO-1:0] live;
   logic [AGENT_FIFO-1:0] before_send;
@@ -136,7 +138,7 @@ module pt_sd_agent
 
   assign count        = wr_q - rd_q;
   assign sent_span    = send_q - rd_q;
-  assign full         = count == PTR_W'(AGENT_FIFO);
+  assign full         = full_q;
   assign offline_mode = mode_q == MODE_GOING || mode_q == MODE_OFF;
 
   // While admitting, the window reaches the write pointer
@@ -167,7 +169,7 @@ module pt_sd_agent
 
   assign tail = index(wr_q - 1'b1);
   assign merge = offline_mode && !disp_i.first && count != '0 && !(count == PTR_W'(1) && pop);
-  assign disp_ready_o = !full || (offline_mode && !disp_i.first && count != '0);
+  assign disp_ready_o = !full || (offline_mode && !disp_i.first && held_q);
   assign take = disp_valid_i && disp_target_i && disp_ready_o;
 
   // ===========================================================================
@@ -182,6 +184,8 @@ module pt_sd_agent
   logic [       2:0] sent_now;
   logic              send_next;
   logic [PTAG_W-1:0] send_index;
+  logic [PTAG_W-1:0] offer_index;
+  pt_action_t        offer_q;
 
   assign send_index = index(send_q);
 
@@ -190,10 +194,24 @@ module pt_sd_agent
 
   assign purge_valid_o = send_open ? ~sent_q : 3'b000;
   assign purge_o.tag    = send_index;
-  assign purge_o.action = action_q[send_index];
+  assign purge_o.action = offer_q;
 
   assign sent_now  = sent_q | (purge_valid_o & purge_ready_i);
   assign send_next = (send_open && sent_now == 3'b111) || send_skip;
+
+  // The offered action is read from the FIFO a cycle ahead and registered,
+  // so that the arrays' range adds start at a flop rather than behind the
+  // FIFO select. An action written into the entry that comes next is taken
+  // from the dispatch bus.
+  assign offer_index = index(send_next ? send_q + 1'b1 : send_q);
+
+  always_ff @(posedge clk_i) begin
+    if (take && !merge && index(wr_q) == offer_index) begin
+      offer_q <= disp_i.action;
+    end else begin
+      offer_q <= action_q[offer_index];
+    end
+  end
 
   // ===========================================================================
   // Retire and ack
@@ -390,6 +408,26 @@ module pt_sd_agent
   // FIFO pointers, send state and acks
   // ===========================================================================
 
+  // The full and occupied flags are registered from the next pointers, which
+  // keeps the pointer subtract off the dispatch ready.
+  ptr_t wr_next;
+  ptr_t rd_next;
+  ptr_t count_next;
+
+  assign wr_next    = take && !merge ? wr_q + 1'b1 : wr_q;
+  assign rd_next    = pop ? rd_q + 1'b1 : rd_q;
+  assign count_next = wr_next - rd_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+      held_q <= 1'b0;
+    end else begin
+      full_q <= count_next == PTR_W'(AGENT_FIFO);
+      held_q <= count_next != '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_q        <= '0;
@@ -507,7 +545,9 @@ module pt_sd_agent
   `PT_ASSERT_KNOWN(known_hold, hold_o)
   `PT_ASSERT_KNOWN(known_offline, offline_o)
 
-  // FIFO bounds
+  // FIFO bounds and flags
+  `PT_ASSERT(fifo_full_flag, full_q == (count == PTR_W'(AGENT_FIFO)))
+  `PT_ASSERT(fifo_held_flag, held_q == (count != '0))
   `PT_ASSERT(fifo_count_bound, count <= PTR_W'(AGENT_FIFO))
   `PT_ASSERT(fifo_send_bound, sent_span <= count)
   `PT_ASSERT(fifo_no_overflow, !(take && !merge && full))
@@ -536,6 +576,9 @@ module pt_sd_agent
     `PT_ASSERT(purge_done_expected, (purge_done_i[array] & ~expected) == '0)
     `PT_ASSERT_STABLE(purge_stable, purge_valid_o[array], purge_ready_i[array], purge_o)
   end
+
+  // The registered offer is the entry at the send pointer
+  `PT_ASSERT(offer_is_entry, send_open |-> offer_q == action_q[send_index])
 
   // Window never offers a dropped entry
   `PT_ASSERT(send_not_dropped, send_open |-> !entry_q[send_index].discard)
