@@ -141,6 +141,7 @@ module pt_l1tlb
   logic                        s1_fault;
   logic                        s1_va_ok;
   logic          [ENTRIES-1:0] s1_hit;
+  logic                        s1_pending_hit;
 
   // Replays go ahead of new requests. The port is also closed while the unit
   // is held in reset, so that no request is taken and then lost.
@@ -160,7 +161,8 @@ module pt_l1tlb
   logic                        s2_va_ok_q;
   logic                        s2_fault_q;
   logic          [ENTRIES-1:0] s2_hit_q;
-  logic          [ENTRIES-1:0] entry_valid_next;
+  logic                        s2_pending_hit_q;
+  logic          [ENTRIES-1:0] entry_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,13 +178,14 @@ module pt_l1tlb
 
   always_ff @(posedge clk_i) begin
     if (s1_valid) begin
-      s2_req_q    <= s1_req;
-      s2_replay_q <= replay_valid;
-      s2_ctx_q    <= s1_ctx;
-      s2_ident_q <= s1_ident && !s1_fault;
-      s2_va_ok_q <= s1_va_ok;
-      s2_fault_q <= s1_fault;
-      s2_hit_q   <= s1_ident || s1_fault ? '0 : s1_hit & entry_valid_next;
+      s2_req_q         <= s1_req;
+      s2_replay_q      <= replay_valid;
+      s2_ctx_q         <= s1_ctx;
+      s2_ident_q       <= s1_ident && !s1_fault;
+      s2_va_ok_q       <= s1_va_ok;
+      s2_fault_q       <= s1_fault;
+      s2_hit_q         <= s1_ident || s1_fault ? '0 : s1_hit & entry_kept;
+      s2_pending_hit_q <= s1_pending_hit && !s1_ident && !s1_fault;
     end
   end
 
@@ -190,6 +193,7 @@ module pt_l1tlb
   // Stage 2: select, check, answer or leave for the wait buffer
   // ===========================================================================
   logic          [ENTRIES-1:0] entry_valid;
+  logic          [ENTRIES-1:0] entry_written;
   pt_tlb_entry_t [ENTRIES-1:0] entries;
   logic          [ENTRIES-1:0] s2_hit;
   logic          [    PAD-1:0] hit_any;
@@ -210,8 +214,9 @@ module pt_l1tlb
 
   // Entries cleared while the request was in stage 1 were already dropped from
   // the hit vector as it was registered, so no valid bit is on the way to the
-  // stage 2 outcome.
-  assign s2_hit = s2_hit_q;
+  // stage 2 outcome. A hit on the fill then written takes the entry that the
+  // fill went to, which the array registers already masked the same way.
+  assign s2_hit = s2_hit_q | (s2_pending_hit_q ? entry_written : '0);
 
   // Two or more hits, as a balanced tree
   always_comb begin
@@ -515,6 +520,7 @@ module pt_l1tlb
       .lookup_asid_i    (s1_ctx.asid),
       .lookup_vmid_i    (s1_ctx.vmid),
       .lookup_hit_o     (s1_hit),
+      .lookup_pending_o (s1_pending_hit),
       .read_select_i    (s2_hit),
       .read_entry_o     (hit_entry),
       .read_parity_err_o(parity_err),
@@ -526,7 +532,8 @@ module pt_l1tlb
       .touch_valid_i    (s2_valid_q && good_hit),
       .touch_index_i    (hit_index),
       .valid_o          (entry_valid),
-      .valid_next_o     (entry_valid_next),
+      .kept_o           (entry_kept),
+      .written_o        (entry_written),
       .entries_o        (entries)
   );
 

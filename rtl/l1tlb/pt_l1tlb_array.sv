@@ -21,6 +21,7 @@ module pt_l1tlb_array
     input  logic [ ASID_W-1:0] lookup_asid_i,
     input  logic [ VMID_W-1:0] lookup_vmid_i,
     output logic [ENTRIES-1:0] lookup_hit_o,
+    output logic               lookup_pending_o,
 
     // Read of the selected entry, stage 2
     input  logic          [ENTRIES-1:0] read_select_i,
@@ -42,7 +43,8 @@ module pt_l1tlb_array
 
     // State seen by stage 2 and the purge compare
     output logic          [ENTRIES-1:0] valid_o,
-    output logic          [ENTRIES-1:0] valid_next_o,
+    output logic          [ENTRIES-1:0] kept_o,
+    output logic          [ENTRIES-1:0] written_o,
     output pt_tlb_entry_t [ENTRIES-1:0] entries_o
 );
 
@@ -57,10 +59,12 @@ module pt_l1tlb_array
   logic                        pending_q;
   pt_tlb_entry_t               pending_entry_q;
   logic                        write;
+  logic          [ENTRIES-1:0] written_q;
 
-  assign valid_o      = valid_q;
-  assign valid_next_o = valid_d;
-  assign entries_o    = entry_q;
+  assign valid_o   = valid_q;
+  assign kept_o    = flush_i ? '0 : ~clear_i;
+  assign written_o = written_q;
+  assign entries_o = entry_q;
 
   // ---------------------------------------------------------------------------
   // Lookup compare
@@ -82,6 +86,8 @@ module pt_l1tlb_array
 
   logic [ENTRIES-1:0] held_match;
   logic [ENTRIES-1:0] replaced;
+  logic [ENTRIES-1:0] victim_select;
+  logic [INDEX_W-1:0] plru_victim;
   logic               pending_match;
   logic [ENTRIES-1:0] overlap;
   logic [ENTRIES-1:0] overlap_first;
@@ -95,13 +101,28 @@ module pt_l1tlb_array
     );
   end
 
-  // The fill written at the end of this cycle is seen already, in the place it
-  // takes, so that a replay right behind the fill hits it.
+  // The fill written at the end of this cycle is seen already, so that a
+  // replay right behind the fill hits it. Only the hit is flagged here, and
+  // stage 2 takes the entry it went to from written_o, which keeps the fill
+  // target select off the stage 1 compare. An entry that matches the lookup
+  // and the fill overlaps the fill, so it is replaced or cleared and no held
+  // hit remains beside a pending one.
   assign pending_match = write && tag_match(
       pending_entry_q, lookup_vpn_i, lookup_virt_i, lookup_vs_bare_i, lookup_asid_i, lookup_vmid_i
   );
-  assign replaced = write ? write_select | write_clear : '0;
-  assign lookup_hit_o = held_match & ~replaced | (pending_match ? write_select : '0);
+
+  // Entries the fill replaces or clears: every overlapping one, else the
+  // victim when no entry is free
+  always_comb begin
+    victim_select = '0;
+    if (overlap == '0 && valid_q == '1) begin
+      victim_select[plru_victim] = 1'b1;
+    end
+  end
+
+  assign replaced         = write ? overlap | victim_select : '0;
+  assign lookup_hit_o     = held_match & ~replaced;
+  assign lookup_pending_o = pending_match;
 
   // ---------------------------------------------------------------------------
   // Stage 2 read and parity
@@ -120,7 +141,6 @@ module pt_l1tlb_array
   // ---------------------------------------------------------------------------
   // Fill target: the entry already holding the page, else the victim
   // ---------------------------------------------------------------------------
-  logic [INDEX_W-1:0] plru_victim;
   logic [INDEX_W-1:0] write_index;
   logic               write_parity;
 
@@ -236,9 +256,11 @@ module pt_l1tlb_array
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      valid_q   <= '0;
+      written_q <= '0;
     end else begin
-      valid_q <= valid_d;
+      valid_q   <= valid_d;
+      written_q <= write && !flush_i ? write_select & ~clear_i : '0;
     end
   end
 
@@ -258,7 +280,10 @@ module pt_l1tlb_array
   `PT_ASSERT_ONEHOT0(array_write_onehot, write_select)
   `PT_ASSERT(array_write_target, write |-> write_select != '0)
   `PT_ASSERT(array_write_index, write |-> write_select[write_index])
-  `PT_ASSERT(array_hit_valid, (lookup_hit_o & ~valid_q & ~(write ? write_select : '0)) == '0)
+  `PT_ASSERT(array_hit_valid, (lookup_hit_o & ~valid_q) == '0)
+  `PT_ASSERT(array_replaced_same, write |-> replaced == ((write_select | write_clear) & valid_q))
+  `PT_ASSERT_ONEHOT0(array_written_onehot, written_q)
+  `PT_ASSERT(array_written_valid, (written_q & ~valid_q) == '0)
   `PT_ASSERT(array_touch_valid, touch_valid_i |-> valid_q[touch_index_i])
   `PT_ASSERT_KNOWN(array_valid_known, valid_q)
 

@@ -35,7 +35,8 @@ module pt_l1tlb_purge
   // Stage A: accept and form the last page of the range
   // ---------------------------------------------------------------------------
   logic                       accept;
-  logic      [FULL_VPN_W-1:0] last_page;
+  logic      [           9:0] low_sum;
+  logic      [     VPN_W-1:0] last_page;
   logic                       crosses;
   logic                       a_valid_q;
   pt_purge_t                  a_purge_q;
@@ -48,20 +49,21 @@ module pt_l1tlb_purge
   assign accept        = purge_valid_i && purge_ready_o;
 
   // Pages is 1 to 512 in a decoded ADDR or GPA action, so the range touches at
-  // most two 2 MiB frames: the first page's and the last page's.
-  assign last_page     = purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1;
-  assign crosses       = {2'b00, purge_i.action.vpn[8:0]} + 11'(purge_i.action.pages) > 11'd512;
-
-  // The next frame's hash comes from an increment of the first frame rather
-  // than from the full sum, which keeps the wide add off the hash. It is kept
-  // whether or not the range crosses, so the range add is off it as well.
+  // most two 2 MiB frames: the first page's and the last page's. The low nine
+  // bits of the last page are summed apart and their carry is the crossing,
+  // so its upper bits are the first frame's or the next one's and no wide add
+  // is needed. The next frame's increment also feeds its hash, which is kept
+  // whether or not the range crosses.
   logic [FULL_VPN_W-1:0] next_frame;
   logic [   GHASH_W-1:0] first_hash;
   logic [   GHASH_W-1:0] next_hash;
 
-  assign next_frame    = {purge_i.action.vpn[FULL_VPN_W-1:9] + 1'b1, 9'd0};
-  assign first_hash    = pt_ghash(purge_i.action.vpn);
-  assign next_hash     = pt_ghash(next_frame);
+  assign next_frame = {purge_i.action.vpn[FULL_VPN_W-1:9] + 1'b1, 9'd0};
+  assign low_sum    = {1'b0, purge_i.action.vpn[8:0]} + {1'b0, 9'(purge_i.action.pages - 1'b1)};
+  assign crosses    = low_sum[9];
+  assign last_page  = {crosses ? next_frame[VPN_W-1:9] : purge_i.action.vpn[VPN_W-1:9], low_sum[8:0]};
+  assign first_hash = pt_ghash(purge_i.action.vpn);
+  assign next_hash  = pt_ghash(next_frame);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,7 +76,7 @@ module pt_l1tlb_purge
   always_ff @(posedge clk_i) begin
     if (accept) begin
       a_purge_q      <= purge_i;
-      a_last_q       <= last_page[VPN_W-1:0];
+      a_last_q       <= last_page;
       a_crosses_q    <= crosses;
       a_first_hash_q <= first_hash;
       a_next_hash_q  <= next_hash;
@@ -163,10 +165,14 @@ module pt_l1tlb_purge
   // ---------------------------------------------------------------------------
   // Removal counts
   // ---------------------------------------------------------------------------
-  // A fragment removed by ADDR and any entry removed by GPA count as overpurges
-  logic [ENTRIES-1:0] frag;
-  logic [ENTRIES-1:0] over;
-  pt_purge_count_t    count_q;
+  // A fragment removed by ADDR and any entry removed by GPA count as overpurges.
+  // The clear vectors are registered before they are counted, which keeps the
+  // population count off the compare.
+  logic            [ENTRIES-1:0] frag;
+  logic            [ENTRIES-1:0] over;
+  logic            [ENTRIES-1:0] cleared_q;
+  logic            [ENTRIES-1:0] over_q;
+  pt_purge_count_t               count_q;
 
   always_comb begin
     for (int unsigned index = 0; index < ENTRIES; index++) begin
@@ -181,10 +187,14 @@ module pt_l1tlb_purge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
+      cleared_q <= '0;
+      over_q    <= '0;
+      count_q   <= '0;
     end else begin
-      count_q.purged     <= PURGE_CNT_W'($countones(clear_o));
-      count_q.overpurged <= PURGE_CNT_W'($countones(over));
+      cleared_q          <= clear_o;
+      over_q             <= over;
+      count_q.purged     <= PURGE_CNT_W'($countones(cleared_q));
+      count_q.overpurged <= PURGE_CNT_W'($countones(over_q));
     end
   end
 
@@ -205,8 +215,11 @@ module pt_l1tlb_purge
   end
 
   `PT_ASSERT_STABLE(purge_handshake_stable, purge_valid_i, purge_ready_o, purge_i)
+  `PT_ASSERT(purge_last_page, accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA})
+                             |-> last_page == VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
   `PT_ASSERT(purge_last_hash, accept && purge_i.action.kind == SD_GPA
-                             |-> (crosses ? next_hash : first_hash) == pt_ghash(last_page))
+                             |-> (crosses ? next_hash : first_hash)
+                                 == pt_ghash(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
   `PT_ASSERT(
       purge_range_pages,
       accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))
