@@ -141,7 +141,6 @@ module pt_l1tlb
   logic                        s1_fault;
   logic                        s1_va_ok;
   logic          [ENTRIES-1:0] s1_hit;
-  logic                        s1_pending_hit;
 
   // Replays go ahead of new requests. The port is also closed while the unit
   // is held in reset, so that no request is taken and then lost.
@@ -161,7 +160,6 @@ module pt_l1tlb
   logic                        s2_va_ok_q;
   logic                        s2_fault_q;
   logic          [ENTRIES-1:0] s2_hit_q;
-  logic                        s2_pending_hit_q;
   logic          [ENTRIES-1:0] entry_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -178,14 +176,13 @@ module pt_l1tlb
 
   always_ff @(posedge clk_i) begin
     if (s1_valid) begin
-      s2_req_q         <= s1_req;
-      s2_replay_q      <= replay_valid;
-      s2_ctx_q         <= s1_ctx;
-      s2_ident_q       <= s1_ident && !s1_fault;
-      s2_va_ok_q       <= s1_va_ok;
-      s2_fault_q       <= s1_fault;
-      s2_hit_q         <= s1_ident || s1_fault ? '0 : s1_hit & entry_kept;
-      s2_pending_hit_q <= s1_pending_hit && !s1_ident && !s1_fault;
+      s2_req_q    <= s1_req;
+      s2_replay_q <= replay_valid;
+      s2_ctx_q    <= s1_ctx;
+      s2_ident_q  <= s1_ident && !s1_fault;
+      s2_va_ok_q  <= s1_va_ok;
+      s2_fault_q  <= s1_fault;
+      s2_hit_q    <= s1_ident || s1_fault ? '0 : s1_hit & entry_kept;
     end
   end
 
@@ -193,7 +190,7 @@ module pt_l1tlb
   // Stage 2: select, check, answer or leave for the wait buffer
   // ===========================================================================
   logic          [ENTRIES-1:0] entry_valid;
-  logic          [ENTRIES-1:0] entry_written;
+  logic          [ENTRIES-1:0] entry_fill_hit;
   pt_tlb_entry_t [ENTRIES-1:0] entries;
   logic          [ENTRIES-1:0] s2_hit;
   logic          [    PAD-1:0] hit_any;
@@ -214,9 +211,9 @@ module pt_l1tlb
 
   // Entries cleared while the request was in stage 1 were already dropped from
   // the hit vector as it was registered, so no valid bit is on the way to the
-  // stage 2 outcome. A hit on the fill then written takes the entry that the
-  // fill went to, which the array registers already masked the same way.
-  assign s2_hit = s2_hit_q | (s2_pending_hit_q ? entry_written : '0);
+  // stage 2 outcome. A hit on the fill then written comes from the array,
+  // registered at the entry that the fill went to and masked the same way.
+  assign s2_hit = s2_hit_q | entry_fill_hit;
 
   // Two or more hits, as a balanced tree
   always_comb begin
@@ -514,13 +511,13 @@ module pt_l1tlb
   ) u_array (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .lookup_valid_i   (s1_valid && !s1_ident && !s1_fault),
       .lookup_vpn_i     (s1_req.vaddr[VPN_W+11:12]),
       .lookup_virt_i    (s1_ctx.virt),
       .lookup_vs_bare_i (s1_vs_bare),
       .lookup_asid_i    (s1_ctx.asid),
       .lookup_vmid_i    (s1_ctx.vmid),
       .lookup_hit_o     (s1_hit),
-      .lookup_pending_o (s1_pending_hit),
       .read_select_i    (s2_hit),
       .read_entry_o     (hit_entry),
       .read_parity_err_o(parity_err),
@@ -533,7 +530,7 @@ module pt_l1tlb
       .touch_index_i    (hit_index),
       .valid_o          (entry_valid),
       .kept_o           (entry_kept),
-      .written_o        (entry_written),
+      .fill_hit_o       (entry_fill_hit),
       .entries_o        (entries)
   );
 

@@ -15,13 +15,13 @@ module pt_l1tlb_array
     input logic rst_ni,
 
     // Lookup, stage 1
+    input  logic               lookup_valid_i,
     input  logic [  VPN_W-1:0] lookup_vpn_i,
     input  logic               lookup_virt_i,
     input  logic               lookup_vs_bare_i,
     input  logic [ ASID_W-1:0] lookup_asid_i,
     input  logic [ VMID_W-1:0] lookup_vmid_i,
     output logic [ENTRIES-1:0] lookup_hit_o,
-    output logic               lookup_pending_o,
 
     // Read of the selected entry, stage 2
     input  logic          [ENTRIES-1:0] read_select_i,
@@ -44,7 +44,7 @@ module pt_l1tlb_array
     // State seen by stage 2 and the purge compare
     output logic          [ENTRIES-1:0] valid_o,
     output logic          [ENTRIES-1:0] kept_o,
-    output logic          [ENTRIES-1:0] written_o,
+    output logic          [ENTRIES-1:0] fill_hit_o,
     output pt_tlb_entry_t [ENTRIES-1:0] entries_o
 );
 
@@ -59,12 +59,12 @@ module pt_l1tlb_array
   logic                        pending_q;
   pt_tlb_entry_t               pending_entry_q;
   logic                        write;
-  logic          [ENTRIES-1:0] written_q;
+  logic          [ENTRIES-1:0] fill_hit_q;
 
-  assign valid_o   = valid_q;
-  assign kept_o    = flush_i ? '0 : ~clear_i;
-  assign written_o = written_q;
-  assign entries_o = entry_q;
+  assign valid_o    = valid_q;
+  assign kept_o     = flush_i ? '0 : ~clear_i;
+  assign fill_hit_o = fill_hit_q;
+  assign entries_o  = entry_q;
 
   // ---------------------------------------------------------------------------
   // Lookup compare
@@ -102,11 +102,11 @@ module pt_l1tlb_array
   end
 
   // The fill written at the end of this cycle is seen already, so that a
-  // replay right behind the fill hits it. Only the hit is flagged here, and
-  // stage 2 takes the entry it went to from written_o, which keeps the fill
-  // target select off the stage 1 compare. An entry that matches the lookup
-  // and the fill overlaps the fill, so it is replaced or cleared and no held
-  // hit remains beside a pending one.
+  // replay right behind the fill hits it. That hit is registered here, at the
+  // entry the fill goes to, and stage 2 adds it to its hit vector, which
+  // keeps the fill target select off the stage 1 hit register. An entry that
+  // matches the lookup and the fill overlaps the fill, so it is replaced or
+  // cleared and no held hit remains beside the fill's.
   assign pending_match = write && tag_match(
       pending_entry_q, lookup_vpn_i, lookup_virt_i, lookup_vs_bare_i, lookup_asid_i, lookup_vmid_i
   );
@@ -120,9 +120,8 @@ module pt_l1tlb_array
     end
   end
 
-  assign replaced         = write ? overlap | victim_select : '0;
-  assign lookup_hit_o     = held_match & ~replaced;
-  assign lookup_pending_o = pending_match;
+  assign replaced     = write ? overlap | victim_select : '0;
+  assign lookup_hit_o = held_match & ~replaced;
 
   // ---------------------------------------------------------------------------
   // Stage 2 read and parity
@@ -256,11 +255,11 @@ module pt_l1tlb_array
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      written_q <= '0;
+      valid_q    <= '0;
+      fill_hit_q <= '0;
     end else begin
-      valid_q   <= valid_d;
-      written_q <= write && !flush_i ? write_select & ~clear_i : '0;
+      valid_q    <= valid_d;
+      fill_hit_q <= lookup_valid_i && pending_match && !flush_i ? write_select & ~clear_i : '0;
     end
   end
 
@@ -282,8 +281,8 @@ module pt_l1tlb_array
   `PT_ASSERT(array_write_index, write |-> write_select[write_index])
   `PT_ASSERT(array_hit_valid, (lookup_hit_o & ~valid_q) == '0)
   `PT_ASSERT(array_replaced_same, write |-> replaced == ((write_select | write_clear) & valid_q))
-  `PT_ASSERT_ONEHOT0(array_written_onehot, written_q)
-  `PT_ASSERT(array_written_valid, (written_q & ~valid_q) == '0)
+  `PT_ASSERT_ONEHOT0(array_fill_hit_onehot, fill_hit_q)
+  `PT_ASSERT(array_fill_hit_valid, (fill_hit_q & ~valid_q) == '0)
   `PT_ASSERT(array_touch_valid, touch_valid_i |-> valid_q[touch_index_i])
   `PT_ASSERT_KNOWN(array_valid_known, valid_q)
 
