@@ -54,7 +54,8 @@ read_sdc $sdc
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize -removed $out/removed.txt
+# The stages guide the equivalence checker and leave the netlist as it is
+synthesize -removed $out/removed.txt -stages $out/stages
 write_netlist $out/$top.v
 report_cell_usage > $out/cells.txt
 report_estimate -path_count 20 > $out/estimate.txt
