@@ -7,6 +7,7 @@ BUILD     := $(PT_ROOT)/build
 export PT_ROOT
 
 include $(PT_ROOT)/tools/tools.mk
+include $(PT_ROOT)/tools/eqcheck.mk
 
 BUILDS    := hyp native
 FLIST_hyp    := $(PT_ROOT)/rtl/pt_hyp.f
@@ -19,7 +20,7 @@ UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 UNIT_XFAIL :=
 SEED      ?= 1
 
-.PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top chip spike \
+.PHONY: all lint elab synth synth-units netlist-reset netlist-test eqcheck test unit refmodel top chip spike \
         mutants model coverage formal random-long clean
 
 all: lint elab test
@@ -100,6 +101,21 @@ $(addprefix netlist-test-,$(BUILDS)): netlist-test-%: $(BUILD)/synth/%-$(NETLIST
 	$(NETLIST_DIR)/tb-$*/Vpt_top +test=$(NETLIST_TEST) +seed=1 > $(NETLIST_DIR)/test-$*.log 2>&1 \
 	  || { tail -20 $(NETLIST_DIR)/test-$*.log; exit 1; }
 	@tail -1 $(NETLIST_DIR)/test-$*.log
+
+# =============================================================================
+# Equivalence of a netlist of the 4-hart HYP cluster with the RTL, outside CI
+# =============================================================================
+EQ_HARTS   := $(NETLIST_HARTS)
+EQ_NETLIST ?= $(BUILD)/synth/hyp-$(EQ_HARTS)/pt_top.v
+EQ_STAGES  ?= $(BUILD)/synth/hyp-$(EQ_HARTS)/stages
+EQ_NAME    ?= synth-hyp-$(EQ_HARTS)
+EQ_REF     := $(BUILD)/eqcheck/ref-hyp-$(EQ_HARTS)
+
+eqcheck: $(EQ_NETLIST) $(EQ_REF)/ref.v
+	$(call eq_prove,pt_top,$(EQ_REF),$(EQ_NETLIST),$(EQ_STAGES),$(BUILD)/eqcheck/$(EQ_NAME))
+
+$(EQ_REF)/ref.v: $(RTL_SOURCES)
+	$(call eq_reference,pt_top,$(EQ_HARTS),$(FLIST_hyp),$(EQ_REF))
 
 # =============================================================================
 # Tests
