@@ -26,23 +26,46 @@ gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) -D PT_ASAP7_MACROS=1 -G NU
 endef
 
 # -----------------------------------------------------------------------------
-# Proof of a netlist against the reference. The checker refuses inputs that
-# lie in its own folder or behind a link, so they are copied one folder below
-# the run folder, and the run starts from its real path. Only exit status 0
-# is a pass. Arguments: top, reference folder, netlist, stages, run folder
+# The checker refuses inputs that lie in its own folder or behind a link, so
+# they are copied one folder below the run folder, and the run starts from
+# its real path. Only exit status 0 is a pass. Argument: run folder
+# -----------------------------------------------------------------------------
+define eq_run
+cd $(1)/in && md5sum *.v > ../inputs.md5
+cd "$$(realpath $(1))" && start=$$(date +%s) && \
+  { eqcheck --config job.yaml > run.log 2>&1; status=$$?; } ; \
+  verdict="$$(grep -h -o 'Verdict: [A-Z-]* (exit [0-9])' run.log | tail -1)"; \
+  echo "$(notdir $(1)): $${verdict:-no verdict} after $$(( $$(date +%s) - start )) s, exit $$status"; \
+  exit $$status
+endef
+
+EQ_JOB = python3 $(PT_ROOT)/tools/eqcheck_job.py --clock clk_i $(addprefix --lib ,$(EQ_LIBS)) \
+           --threads $(EQ_THREADS) --budget $(EQ_BUDGET_S) --memory $(EQ_MEMORY_GB)
+
+# -----------------------------------------------------------------------------
+# Netlist against the reference, guided by the synthesis stages.
+# Arguments: top, reference folder, netlist, stages, run folder
 # -----------------------------------------------------------------------------
 define eq_prove
 rm -rf $(5)
 mkdir -p $(5)/in
-cp $(2)/ref.v $(2)/ref.v.boxes $(3) $(5)/in/
+cp $(2)/ref.v $(2)/ref.v.boxes $(5)/in/
+cp $(3) $(5)/in/netlist.v
 cp -r $(4) $(5)/in/stages
-cd $(5)/in && md5sum ref.v $(notdir $(3)) > ../inputs.md5
-python3 $(PT_ROOT)/tools/eqcheck_job.py --top $(1) --netlist $(notdir $(3)) --findings $(2)/ref.findings \
-  --stages in/stages --clock clk_i $(addprefix --lib ,$(EQ_LIBS)) \
-  --threads $(EQ_THREADS) --budget $(EQ_BUDGET_S) --memory $(EQ_MEMORY_GB) > $(5)/job.yaml
-cd "$$(realpath $(5))" && start=$$(date +%s) && \
-  { eqcheck --config job.yaml > run.log 2>&1; status=$$?; } ; \
-  verdict="$$(grep -h -o 'Verdict: .*' run.log | tail -1 | cut -c1-160)"; \
-  echo "$(notdir $(5)): $${verdict:-no verdict} after $$(( $$(date +%s) - start )) s, exit $$status"; \
-  exit $$status
+$(EQ_JOB) --top $(1) --golden in/ref.v --golden in/ref.v.boxes --candidate in/netlist.v \
+  --candidate in/ref.v.boxes --findings $(2)/ref.findings --stages in/stages > $(5)/job.yaml
+$(call eq_run,$(5))
+endef
+
+# -----------------------------------------------------------------------------
+# Routed netlist against the synthesized one, register by register.
+# Arguments: top, synthesized netlist, routed netlist, run folder
+# -----------------------------------------------------------------------------
+define eq_compare
+rm -rf $(4)
+mkdir -p $(4)/in
+cp $(2) $(4)/in/synthesized.v
+cp $(3) $(4)/in/routed.v
+$(EQ_JOB) --top $(1) --golden in/synthesized.v --candidate in/routed.v --paired > $(4)/job.yaml
+$(call eq_run,$(4))
 endef

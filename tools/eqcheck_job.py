@@ -29,36 +29,41 @@ def open_findings(path):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top", required=True)
-    parser.add_argument("--netlist", required=True)
-    parser.add_argument("--findings", required=True)
+    parser.add_argument("--golden", action="append", required=True)
+    parser.add_argument("--candidate", action="append", required=True)
+    parser.add_argument("--findings")
     parser.add_argument("--stages")
+    parser.add_argument("--paired", action="store_true")
     parser.add_argument("--clock", action="append", required=True)
     parser.add_argument("--lib", action="append", required=True)
-    parser.add_argument("--ignore", action="append", default=[])
     parser.add_argument("--threads", type=int, required=True)
     parser.add_argument("--budget", type=int, required=True)
     parser.add_argument("--memory", type=int, required=True)
     args = parser.parse_args()
 
-    # The RTL's open values let any netlist value pass there
-    golden_x = "dont_care" if open_findings(args.findings) else "free"
-
     lines = [
         "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        f"  - ['in/{args.netlist}', 'in/ref.v.boxes']",
+        f"  - {quoted(args.golden)}",
+        f"  - {quoted(args.candidate)}",
         f"verilog_design1_top: '{args.top}'",
         f"verilog_design2_top: '{args.top}'",
         f"liberty_files: {quoted(args.lib)}",
-        "mode: replace",
-        f"golden_x: {golden_x}",
-        "coarse_cells: true",
         f"clock: {quoted(args.clock)}",
     ]
+
+    # Netlist against netlist: the layout keeps every register and its name
+    if args.paired:
+        lines.append("registers: paired")
+    else:
+        lines += ["mode: replace", "coarse_cells: true"]
+
+    # The RTL's open values let any netlist value pass there
+    if args.findings:
+        golden_x = "dont_care" if open_findings(args.findings) else "free"
+        lines.append(f"golden_x: {golden_x}")
+
     if args.stages:
         lines.append(f"hints: {quoted([args.stages])}")
-    if args.ignore:
-        lines.append(f"ignored_cells: {quoted(args.ignore)}")
     lines += [
         "report_json: 'report.json'",
         "log_file: 'eqcheck.log'",
