@@ -20,7 +20,7 @@ UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 UNIT_XFAIL :=
 SEED      ?= 1
 
-.PHONY: all lint elab synth synth-units netlist-reset netlist-test eqcheck test unit refmodel top chip spike \
+.PHONY: all lint elab synth synth-units netlist-reset netlist-test eqcheck eqcheck-layout test unit refmodel top chip spike \
         mutants model coverage formal random-long clean
 
 all: lint elab test
@@ -106,16 +106,24 @@ $(addprefix netlist-test-,$(BUILDS)): netlist-test-%: $(BUILD)/synth/%-$(NETLIST
 # Equivalence of a netlist of the 4-hart HYP cluster with the RTL, outside CI
 # =============================================================================
 EQ_HARTS   := $(NETLIST_HARTS)
-EQ_NETLIST ?= $(BUILD)/synth/hyp-$(EQ_HARTS)/pt_top.v
-EQ_STAGES  ?= $(BUILD)/synth/hyp-$(EQ_HARTS)/stages
+EQ_SYNTH   := $(BUILD)/synth/hyp-$(EQ_HARTS)
+EQ_NETLIST ?= $(EQ_SYNTH)/pt_top.v
 EQ_NAME    ?= synth-hyp-$(EQ_HARTS)
 EQ_REF     := $(BUILD)/eqcheck/ref-hyp-$(EQ_HARTS)
 
+# The synthesized netlist, or a routed one given as EQ_NETLIST with EQ_NAME
 eqcheck: $(EQ_NETLIST) $(EQ_REF)/ref.v
-	$(call eq_prove,pt_top,$(EQ_REF),$(EQ_NETLIST),$(EQ_STAGES),$(BUILD)/eqcheck/$(EQ_NAME))
+	$(call eq_prove,pt_top,$(EQ_REF),$(EQ_NETLIST),$(EQ_SYNTH)/stages,$(BUILD)/eqcheck/$(EQ_NAME))
 
 $(EQ_REF)/ref.v: $(RTL_SOURCES)
 	$(call eq_reference,pt_top,$(EQ_HARTS),$(FLIST_hyp),$(EQ_REF))
+
+# The routed netlist EQ_ROUTED against the synthesized netlist it was laid
+# out from, which the router's results folder holds as 1_2_yosys.v
+eqcheck-layout: $(EQ_SYNTH)/pt_top.v
+	test -n "$(EQ_ROUTED)" || { echo "EQ_ROUTED names no routed netlist"; exit 1; }
+	cmp $(dir $(EQ_ROUTED))1_2_yosys.v $(EQ_SYNTH)/pt_top.v
+	$(call eq_compare,pt_top,$(EQ_SYNTH)/pt_top.v,$(EQ_ROUTED),$(BUILD)/eqcheck/layout-hyp-$(EQ_HARTS))
 
 # =============================================================================
 # Tests
