@@ -1,9 +1,9 @@
 # =============================================================================
 # synth.tcl : gatesyn synthesis at the ASAP7 slow corner
 # =============================================================================
-# gatesyn tools/synth.tcl TOP SDC HARTS FILELIST OUTDIR THREADS [KEPT_MODULES..]
+# gatesyn tools/synth.tcl TOP SDC PARAMETERS FILELIST OUTDIR THREADS [KEPT_MODULES..]
 
-lassign $argv top sdc harts flist out threads
+lassign $argv top sdc settings flist out threads
 set kept [lrange $argv 6 end]
 
 set libs      $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -45,10 +45,20 @@ foreach line [split [read $list] "\n"] {
 }
 close $list
 
+# A bare number sets the hart count, and a unit alone takes NAME=VALUE,.. or -
+set parameters {}
+foreach setting [split $settings ,] {
+  if {[string is integer -strict $setting]} {
+    lappend parameters -parameter NUM_HARTS=$setting
+  } elseif {$setting ne "-"} {
+    lappend parameters -parameter $setting
+  }
+}
+
 if {[llength $kept] > 0} {
   set_keep_hierarchy {*}$kept
 }
-read_rtl -top $top {*}$includes -define PT_ASAP7_MACROS=1 -parameter NUM_HARTS=$harts {*}$sources
+read_rtl -top $top {*}$includes -define PT_ASAP7_MACROS=1 {*}$parameters {*}$sources
 read_sdc $sdc
 
 # -----------------------------------------------------------------------------
