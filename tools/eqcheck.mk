@@ -15,13 +15,18 @@ EQ_LIBS    := $(addprefix $(ASAP7_NLDM)/asap7sc7p5t_, \
               $(addprefix $(ASAP7_NLDM)/, \
                 fakeram_256x128.lib fakeram7_256x32.lib fakeram7_64x28.lib)
 
+# Parameters as synth.tcl takes them: a hart count, NAME=VALUE,.. or -
+comma      := ,
+eq_params   = $(foreach setting,$(subst $(comma), ,$(1)),$(if $(findstring =,$(setting)),-G $(setting), \
+                $(if $(filter -,$(setting)),,-G NUM_HARTS=$(setting))))
+
 # -----------------------------------------------------------------------------
 # Reference: the RTL in word-level cells, the RAM macros as boxes.
-# Arguments: top, harts, file list, folder
+# Arguments: top, parameters, file list, folder
 # -----------------------------------------------------------------------------
 define eq_reference
 mkdir -p $(4)
-gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) -D PT_ASAP7_MACROS=1 -G NUM_HARTS=$(2) -f $(3) \
+gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) -D PT_ASAP7_MACROS=1 $(call eq_params,$(2)) -f $(3) \
   -o $(4)/ref.v --findings $(4)/ref.findings > $(4)/ref.log 2>&1 || { tail -20 $(4)/ref.log; exit 1; }
 endef
 
