@@ -20,7 +20,7 @@ UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 UNIT_XFAIL :=
 SEED      ?= 1
 
-.PHONY: all lint elab synth synth-units netlist-reset netlist-test eqcheck eqcheck-layout test unit refmodel top chip spike \
+.PHONY: all lint elab synth synth-units netlist-reset netlist-test eqcheck eqcheck-layout eqcheck-units test unit refmodel top chip spike \
         mutants model coverage formal random-long clean
 
 all: lint elab test
@@ -124,6 +124,27 @@ eqcheck-layout: $(EQ_SYNTH)/pt_top.v
 	test -n "$(EQ_ROUTED)" || { echo "EQ_ROUTED names no routed netlist"; exit 1; }
 	cmp $(dir $(EQ_ROUTED))1_2_yosys.v $(EQ_SYNTH)/pt_top.v
 	$(call eq_compare,pt_top,$(EQ_SYNTH)/pt_top.v,$(EQ_ROUTED),$(BUILD)/eqcheck/layout-hyp-$(EQ_HARTS))
+
+# Units one at a time, each synthesized alone with the parameters it takes in
+# the 4-hart cluster (LOST_W as pt_top derives it). The logic of pt_top
+# around them is not covered this way.
+EQ_UNITS := itlb:pt_l1tlb:ENTRIES=32 dtlb:pt_l1tlb:ENTRIES=48 l2tlb:pt_l2tlb:- agent:pt_sd_agent:- \
+            walker:pt_walker:$(EQ_HARTS) axi:pt_axi:- sd_init:pt_sd_init:$(EQ_HARTS) \
+            sd_dist:pt_sd_dist:$(EQ_HARTS) xc:pt_xc:- regs:pt_regs:$(EQ_HARTS),LOST_W=5
+EQ_UNIT_DIR := $(BUILD)/eqcheck/units
+eq_unit      = $(word $(2),$(subst :, ,$(filter $(1):%,$(EQ_UNITS))))
+
+eqcheck-units:
+	@status=0; for unit in $(foreach u,$(EQ_UNITS),$(firstword $(subst :, ,$(u)))); do \
+	  $(MAKE) -s eqcheck-unit-$$unit || status=1; \
+	done; exit $$status
+
+eqcheck-unit-%: SYNTH_THREADS := $(EQ_THREADS)
+eqcheck-unit-%:
+	$(call synth,$(call eq_unit,$*,2),$(PT_ROOT)/syn/pt_top.sdc,$(call eq_unit,$*,3),$(FLIST_hyp),$(EQ_UNIT_DIR)/$*/synth)
+	$(call eq_reference,$(call eq_unit,$*,2),$(call eq_unit,$*,3),$(FLIST_hyp),$(EQ_UNIT_DIR)/$*/ref)
+	$(call eq_prove,$(call eq_unit,$*,2),$(EQ_UNIT_DIR)/$*/ref,$(EQ_UNIT_DIR)/$*/synth/$(call eq_unit,$*,2).v, \
+	  $(EQ_UNIT_DIR)/$*/synth/stages,$(BUILD)/eqcheck/unit-$*)
 
 # =============================================================================
 # Tests
