@@ -869,9 +869,12 @@ A receiver handles a HELLO in its place in the REQ channel, after every REQ
 that the sender sent before its reset and before every REQ that it sends
 afterwards. Handling a HELLO from cluster ``c`` does the following.
 
-1. The contexts of ``c`` that are not yet dispatched are dropped. A context
-   already dispatched finishes on the local harts and the walker, and its
-   ACK is suppressed.
+1. The contexts of ``c`` that have not been offered for dispatch are
+   dropped. The cluster offers one remote-origin context at a time and does
+   not withdraw an offer, so a context already offered is dispatched even
+   when the dispatch waits behind busy harts. It finishes on the local harts
+   and the walker, as does a context already dispatched, and the ACK of
+   each is suppressed.
 2. HELLO_ACK, carrying the HELLO's generation, is sent on the ACK channel
    once every context of ``c`` is free. It follows every ACK sent to ``c``
    before, so ``c`` has passed every ACK of its earlier life when it takes
@@ -888,6 +891,20 @@ afterwards. Handling a HELLO from cluster ``c`` does the following.
    leaves before any REQ to ``c`` that has not started, even when the
    HELLO_ACK of ``c`` arrives first, because a REQ ahead of it would be
    dropped with the contexts of item 1 and never sent again.
+
+A HELLO at the head of the REQ channel waits only for the ACK channel flits
+that the receive buffer held when the HELLO reached the head, at most 4, and
+for the distributor to take the result of the last of them. From then on it
+goes first, and later ACK channel flits and the next REQ that the cluster
+would send wait until it has been handled. However busy the ACK channel is,
+a HELLO is handled no later than 64 cycles after it reaches the head of the
+REQ channel, plus one cycle for each timeout of a request of the receiving
+cluster in that time. Because the fabric delivers the two virtual channels
+in any order, the HELLO_ACK of the sender can be taken after the sender's
+HELLO, which is then answered by one more HELLO (item 4). A request that
+times out in the cycle in which a HELLO of its destination is handled is
+treated as timed out before the HELLO, so its REQ is not sent again and its
+tracker is freed.
 
 No target is marked skipped for a reset alone. A request completes from its
 ACK as usual. Because of the copies sent again, a cluster can receive the

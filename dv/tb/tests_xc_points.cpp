@@ -411,10 +411,11 @@ namespace {
 
 // Two local requests of eight long ADDR actions fill the agents' FIFOs, so that the second is
 // dispatched one action at a time as the harts make room, for about 2,000 cycles. A REQ of peer
-// 1 arrives once that dispatch has begun, with the peer's HELLO right behind it, and with
-// another_ahead a REQ of peer 2 arrives first and waits for dispatch too. Peer 1's context is
-// not dispatched when its HELLO arrives, as SD_REQUEST shows, so the HELLO must drop it: its
-// actions are never dispatched, and SD_REQUEST and SD_ACTION count only the others.
+// 1 arrives once that dispatch has begun, with the peer's HELLO right behind it. Its context is
+// not dispatched when the HELLO arrives, as SD_REQUEST shows. Alone, it is the one context
+// offered for dispatch, so it is dispatched later and its ACK suppressed. With another_ahead a
+// REQ of peer 2 arrives first and holds the offer, so the HELLO drops peer 1's context, and
+// SD_REQUEST and SD_ACTION never count it.
 void hello_meets_taken_context(Env& env, bool another_ahead) {
   Bench bench = make_bench(env, {{1, PeerConfig()}, {2, PeerConfig()}});
   World& world = bench.world;
@@ -428,7 +429,6 @@ void hello_meets_taken_context(Env& env, bool another_ahead) {
   Counters counters(world, {kEvSdRequest, cnt_select(kEvSdAction, 0)});
   LateAcks late(world, fabric);
 
-  int dropped = 0;
   for (int round = 0; round < 3; ++round) {
     fabric.wait_quiet(20000);
     counters.start();
@@ -462,18 +462,15 @@ void hello_meets_taken_context(Env& env, bool another_ahead) {
 
     const uint64_t requests = counters.since(0);
     const uint64_t actions = counters.since(1);
-    const uint64_t kept = another_ahead ? 3 : 2;
-    const uint64_t kept_actions = 16 + uint64_t(ahead_count);
-    if (requests == kept && actions == kept_actions) {
-      ++dropped;
-    } else {
-      env.fail_later(format("round %d, peer reset at cycle %llu: peer 1's context, not dispatched when its HELLO "
-                            "arrived, was not dropped: SD_REQUEST %llu and SD_ACTION %llu, expected %llu and %llu",
-                            round, (unsigned long long)peer.reset_cycle, (unsigned long long)requests,
-                            (unsigned long long)actions, (unsigned long long)kept, (unsigned long long)kept_actions));
+    const uint64_t kept = 3;
+    const uint64_t kept_actions = 16 + uint64_t(another_ahead ? ahead_count : count);
+    if (requests != kept || actions != kept_actions) {
+      env.fail_later(format("round %d, peer reset at cycle %llu: SD_REQUEST %llu and SD_ACTION %llu, expected %llu and "
+                            "%llu, as peer 1's context is %s", round, (unsigned long long)peer.reset_cycle,
+                            (unsigned long long)requests, (unsigned long long)actions, (unsigned long long)kept,
+                            (unsigned long long)kept_actions, another_ahead ? "dropped" : "offered and dispatched"));
     }
   }
-  report_figure("xc_hello_contexts_dropped", double(dropped), "rounds");
 
   // Both directions work after the resets
   scene.remap(0);
