@@ -514,20 +514,22 @@ struct World::Plan {
   uint64_t hello_received[kClusters] = {};
   std::map<uint16_t, uint64_t> timed_out;
 
-  // Remote-origin contexts, from the REQs taken off the receive link and the ACKs sent
-  struct Context {
-    bool     taken = false;
-    uint64_t taken_cycle = 0;
-    uint64_t freed_cycle = kNever;
+  // Remote-origin contexts: the complete REQs taken off the receive link that await their ACK,
+  // oldest first, per cluster and tracker
+  struct Held {
+    uint16_t seq = 0;
+    bool     waited = false;
+    bool     before_hello = false;
   };
-  Context contexts[kClusters][2];
-  struct RxFlit {
-    bool     req = false;
-    int      source = 0;
-    int      tracker = 0;
-    uint64_t arrival = 0;
+  std::deque<Held> contexts[kClusters][2];
+
+  // REQ-channel message being received
+  struct Incoming {
+    bool     open = false;
+    uint64_t head = 0;
+    unsigned flits = 0;
   };
-  std::deque<RxFlit> rx_req_channel;
+  Incoming incoming;
 
   // Oldest request of each port and the windows that have sent it back
   struct Waiting {
@@ -546,11 +548,12 @@ struct World::Plan {
     asked_at_doorbell.clear();
     for (int peer = 0; peer < kClusters; ++peer) {
       trackers[peer][0] = trackers[peer][1] = Tracker{};
-      contexts[peer][0] = contexts[peer][1] = Context{};
+      contexts[peer][0].clear();
+      contexts[peer][1].clear();
       hellos_sent[peer] = hello_received[peer] = 0;
     }
     timed_out.clear();
-    rx_req_channel.clear();
+    incoming = Incoming{};
   }
 };
 
@@ -687,27 +690,22 @@ void World::plan_sample() {
       held.seq = seq;
       held.sent = now;
     }
-    if (type == kLinkAck || type == kLinkHelloAck) {
-      for (int which = 0; which < 2; ++which) {
-        Plan::Context& context = plan.contexts[peer][which];
-        if ((type == kLinkHelloAck || which == tracker) && context.taken && context.freed_cycle == kNever) {
-          context.freed_cycle = now;
-        }
+    // An ACK answers the oldest REQ of its context. A HELLO_ACK follows the release of every context
+    // that the peer's HELLO dropped or left without an ACK.
+    if (type == kLinkAck) {
+      std::deque<Plan::Held>& held = plan.contexts[peer][tracker];
+      const auto answered =
+          std::find_if(held.begin(), held.end(), [seq](const Plan::Held& req) { return req.seq == seq; });
+      if (answered != held.end()) {
+        if (answered->waited) cover("link_req_waits_context");
+        held.erase(answered);
       }
     }
-  }
-
-  // REQ channel flits taken by the block, in arrival order
-  if ((dut.xc_rx_credit_o & 1) && !plan.rx_req_channel.empty()) {
-    const Plan::RxFlit taken = plan.rx_req_channel.front();
-    plan.rx_req_channel.pop_front();
-    if (taken.req) {
-      Plan::Context& context = plan.contexts[taken.source][taken.tracker];
-      if (context.taken && context.taken_cycle < taken.arrival && context.freed_cycle != kNever &&
-          context.freed_cycle >= taken.arrival) {
-        cover("link_req_waits_context");
+    if (type == kLinkHelloAck) {
+      for (std::deque<Plan::Held>& held : plan.contexts[peer]) {
+        held.erase(std::remove_if(held.begin(), held.end(), [](const Plan::Held& req) { return req.before_hello; }),
+                   held.end());
       }
-      context = Plan::Context{true, now, kNever};
     }
   }
 
@@ -719,7 +717,6 @@ void World::plan_sample() {
     const int vc = dut.xc_rx_vc_i & 1;
     const bool head = dut.xc_rx_head_i;
     const bool request_channel = type == kLinkReq || type == kLinkHello;
-    if (vc == 0) plan.rx_req_channel.push_back(Plan::RxFlit{head && type == kLinkReq, peer, int(flit >> 10 & 1), now});
     if (env.options.verbose && head) env.note(format("link: took head 0x%016llx on VC %d", (unsigned long long)flit, vc));
     if (head && type >= kLinkReq && type <= kLinkHelloAck && request_channel == (vc == 0) &&
         (flit >> 7 & 7) == cluster) {
@@ -728,7 +725,36 @@ void World::plan_sample() {
       Plan::Tracker& held = plan.trackers[peer][flit >> 10 & 1];
       if (type == kLinkAck && held.held && held.seq == uint16_t(flit >> 11 & 0xFFFF)) held.acked = now;
     }
+    if (vc == 0) plan_request_flit(flit, head, dut.xc_rx_tail_i);
   }
+}
+
+// A complete, well-formed REQ for the own cluster takes its context. One that arrives while an
+// earlier REQ of its context still awaits the ACK must wait for it, and counts once its own ACK is sent.
+void World::plan_request_flit(uint64_t flit, bool head, bool tail) {
+  Plan& plan = *plan_;
+  Plan::Incoming& incoming = plan.incoming;
+  if (head) incoming = Plan::Incoming{true, flit, 0};
+  if (!incoming.open) return;
+  ++incoming.flits;
+  if (!tail) return;
+  incoming.open = false;
+
+  const uint64_t first = incoming.head;
+  const unsigned type = first & 0xF;
+  const int source = first >> 4 & 7;
+  const unsigned destination = first >> 7 & 7;
+  if (destination != cluster || unsigned(source) == cluster) return;
+  if (type == kLinkHello && incoming.flits == 1) {
+    for (std::deque<Plan::Held>& held : plan.contexts[source]) {
+      for (Plan::Held& req : held) req.before_hello = true;
+    }
+    return;
+  }
+  const unsigned actions = first >> 27 & 0xF;
+  if (type != kLinkReq || actions < 1 || actions > 8 || incoming.flits != 1 + 2 * actions) return;
+  std::deque<Plan::Held>& held = plan.contexts[source][first >> 10 & 1];
+  held.push_back(Plan::Held{uint16_t(first >> 11 & 0xFFFF), !held.empty(), false});
 }
 
 // =============================================================================

@@ -209,6 +209,7 @@ class World {
   struct Plan;
   std::shared_ptr<Plan> plan_;
   void plan_sample();
+  void plan_request_flit(uint64_t flit, bool head, bool tail);
   void plan_doorbell(int index);
   void plan_completion(int index, const std::vector<uint8_t>& record);
 
