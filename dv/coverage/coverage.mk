@@ -39,7 +39,7 @@ mkdir -p $(COV_BUILD)/tb_$(1)
 MAKEFLAGS= verilator --Mdir $(COV_BUILD)/tb_$(1) $(COV_TB_FLAGS) $(COV_FLAGS) -f $(PT_ROOT)/rtl/pt_$(1).f \
   $(TB_SOURCES) -CFLAGS "$(COV_CFLAGS) $(2)" \
   > $(COV_BUILD)/tb_$(1)/build.log 2>&1 || { tail -40 $(COV_BUILD)/tb_$(1)/build.log; exit 1; }
-grep -h 'Verilator: Walltime' $(COV_BUILD)/tb_$(1)/build.log | sed 's/^- Verilator: /coverage model $(1): /'
+@grep -h 'Verilator: Walltime' $(COV_BUILD)/tb_$(1)/build.log | sed 's/^- Verilator: /coverage model $(1): /'
 endef
 
 $(COV_BUILD)/tb_hyp/Vpt_top: $(TB_SOURCES) $(TB_HEADERS) $(TB_ACCESS) $(TB_RTL)
