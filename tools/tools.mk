@@ -59,10 +59,11 @@ endef
 
 # -----------------------------------------------------------------------------
 # Netlist in the four-state simulator from unknown state, with the kit's cell
-# models and no timing. Arguments: files, top, log
+# models and no timing. Arguments: files, top, log, macros (optional)
 # -----------------------------------------------------------------------------
 ASAP7_CELL_MODELS := $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 
 define sim_netlist
-poppy sim -nospecify $(ASAP7_CELL_MODELS) $(1) --top $(2) > $(3) 2>&1 || { tail -40 $(3); exit 1; }
+poppy sim -nospecify $(addprefix -D,$(4)) $(ASAP7_CELL_MODELS) $(1) --top $(2) > $(3) 2>&1 \
+  || { tail -40 $(3); exit 1; }
 endef
