@@ -19,7 +19,7 @@ UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 UNIT_XFAIL :=
 SEED      ?= 1
 
-.PHONY: all lint elab synth synth-units netlist-reset netlist-test test unit refmodel top chip spike \
+.PHONY: all lint elab synth synth-units netlist-reset netlist-test netlist-routed test unit refmodel top chip spike \
         mutants model coverage formal random-long clean
 
 all: lint elab test
@@ -67,20 +67,45 @@ synth-units:
 # =============================================================================
 # Netlist runs from unknown state, outside CI
 # =============================================================================
-NETLIST_HARTS := 4
-NETLIST_DIR   := $(BUILD)/netlist
-RTL_SOURCES   := $(shell find $(PT_ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+NETLIST_HARTS  := 4
+NETLIST_DIR    := $(BUILD)/netlist
+NETLIST_KINDS  := hyp native routed
+RTL_SOURCES    := $(shell find $(PT_ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+# Synthesized netlists, and the routed HYP netlist that the layout writes
+NETLIST_hyp    ?= $(BUILD)/synth/hyp-$(NETLIST_HARTS)/pt_top.v
+NETLIST_native ?= $(BUILD)/synth/native-$(NETLIST_HARTS)/pt_top.v
+ROUTED_NETLIST ?=
+NETLIST_routed := $(ROUTED_NETLIST)
+
+# Cells of the routed netlist beyond the kit's RVT models
+PHYSICAL_CELLS := $(PT_ROOT)/dv/netlist/tb_physical_cells.v
+VT_CELLS       := $(NETLIST_DIR)/routed/vt_cells.v
+
+NETLIST_MODELS_routed  := $(PHYSICAL_CELLS) $(VT_CELLS)
+NETLIST_DEFINES_native := PT_NATIVE
 
 netlist-reset: $(addprefix netlist-reset-,$(BUILDS))
 netlist-test: $(addprefix netlist-test-,$(BUILDS))
+netlist-routed: netlist-reset-routed netlist-test-routed
 
 $(BUILD)/synth/%-$(NETLIST_HARTS)/pt_top.v: $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top.sdc
 	$(MAKE) synth-$* SYNTH_HARTS=$(NETLIST_HARTS)
 
-$(addprefix netlist-reset-,$(BUILDS)): netlist-reset-%: $(BUILD)/synth/%-$(NETLIST_HARTS)/pt_top.v
+netlist-reset-hyp netlist-test-hyp: $(NETLIST_hyp)
+netlist-reset-native netlist-test-native: $(NETLIST_native)
+netlist-reset-routed netlist-test-routed: $(VT_CELLS)
+
+$(VT_CELLS): $(NETLIST_routed) $(PHYSICAL_CELLS) $(PT_ROOT)/dv/netlist/vt_cells.py
+	@test -n "$(ROUTED_NETLIST)" || { echo "ROUTED_NETLIST must name the layout's final netlist"; exit 1; }
+	mkdir -p $(@D)
+	python3 $(PT_ROOT)/dv/netlist/vt_cells.py $(ROUTED_NETLIST) $(ASAP7_CELL_MODELS) $(PHYSICAL_CELLS) -o $@
+
+$(addprefix netlist-reset-,$(NETLIST_KINDS)): netlist-reset-%:
 	mkdir -p $(NETLIST_DIR)
-	$(call sim_netlist,$(PT_ROOT)/rtl/pkg/pt_cfg_pkg.sv $(PT_ROOT)/dv/netlist/tb_fakeram.sv $< \
-	  $(PT_ROOT)/dv/netlist/tb_netlist_reset.sv,tb_netlist_reset,$(NETLIST_DIR)/reset-$*.log)
+	$(call sim_netlist,$(PT_ROOT)/rtl/pkg/pt_cfg_pkg.sv $(PT_ROOT)/dv/netlist/tb_fakeram.sv \
+	  $(NETLIST_MODELS_$*) $(NETLIST_$*) $(PT_ROOT)/dv/netlist/tb_netlist_reset.sv,tb_netlist_reset, \
+	  $(NETLIST_DIR)/reset-$*.log,$(NETLIST_DEFINES_$*))
 	@tail -1 $(NETLIST_DIR)/reset-$*.log
 
 # One top-level test on the netlist, in the C++ harness
@@ -91,12 +116,13 @@ NETLIST_FLAGS := --cc --exe --build -j 2 -O1 -Wno-fatal --top-module pt_top
 NETLIST_CFLAGS_hyp    := -std=c++17 -O1 -I$(PT_ROOT)/dv/model -I$(PT_ROOT)/dv/tb \
                          -DTB_NUM_HARTS=$(NETLIST_HARTS) -DTB_NETLIST
 NETLIST_CFLAGS_native := $(NETLIST_CFLAGS_hyp) -DTB_NATIVE
+NETLIST_CFLAGS_routed := $(NETLIST_CFLAGS_hyp)
 
-$(addprefix netlist-test-,$(BUILDS)): netlist-test-%: $(BUILD)/synth/%-$(NETLIST_HARTS)/pt_top.v
+$(addprefix netlist-test-,$(NETLIST_KINDS)): netlist-test-%:
 	mkdir -p $(NETLIST_DIR)/tb-$*
 	$(call sim_cpp_build,$(NETLIST_DIR)/tb-$*,$(NETLIST_FLAGS) -CFLAGS "$(NETLIST_CFLAGS_$*)" \
-	  $(ASAP7_CELL_MODELS) $(PT_ROOT)/dv/netlist/tb_fakeram.sv $< $(NETLIST_CPP)) \
-	  > $(NETLIST_DIR)/tb-$*/build.log 2>&1 || { tail -40 $(NETLIST_DIR)/tb-$*/build.log; exit 1; }
+	  $(ASAP7_CELL_MODELS) $(NETLIST_MODELS_$*) $(PT_ROOT)/dv/netlist/tb_fakeram.sv $(NETLIST_$*) \
+	  $(NETLIST_CPP)) > $(NETLIST_DIR)/tb-$*/build.log 2>&1 || { tail -40 $(NETLIST_DIR)/tb-$*/build.log; exit 1; }
 	$(NETLIST_DIR)/tb-$*/Vpt_top +test=$(NETLIST_TEST) +seed=1 > $(NETLIST_DIR)/test-$*.log 2>&1 \
 	  || { tail -20 $(NETLIST_DIR)/test-$*.log; exit 1; }
 	@tail -1 $(NETLIST_DIR)/test-$*.log
