@@ -421,7 +421,7 @@ module tb_netlist_reset;
   // ===========================================================================
   // One Bare translation on one port
   // ===========================================================================
-  task automatic translate_bare(input int unsigned hart, input bit data_port);
+  task automatic translate_bare(input int unsigned hart, input bit data_port, input bit at_once);
     logic [XLEN-1:0] vaddr;
     int unsigned     waited;
     bit              taken;
@@ -461,6 +461,10 @@ module tb_netlist_reset;
       fail($sformatf("%s request not taken in %0d cycles", name, ANSWER_LIMIT));
       return;
     end
+    if (at_once && waited != 1) begin
+      fail($sformatf("%s request in the first cycle out of reset taken %0d cycles late", name,
+                     waited - 1));
+    end
     outstanding[data_port][hart] = 1'b1;
 
     for (waited = 0; waited < ANSWER_LIMIT && !answered[data_port][hart]; waited++) begin
@@ -486,8 +490,8 @@ module tb_netlist_reset;
     phase_name = $sformatf("%s, translations", phase_name);
     repeat (2) begin
       for (int unsigned hart = 0; hart < NUM_HARTS; hart++) begin
-        translate_bare(hart, 1'b0);
-        translate_bare(hart, 1'b1);
+        translate_bare(hart, 1'b0, 1'b0);
+        translate_bare(hart, 1'b1, 1'b0);
       end
     end
   endtask
@@ -730,11 +734,14 @@ module tb_netlist_reset;
     phase_name   = $sformatf("after the %s", name);
   endtask
 
-  // One life of the block: link start, registers, translations and a peer
+  // One life of the block: a request in the first cycle out of reset, link
+  // start, registers, translations and a peer
   task automatic run_life(input logic [3:0] generation, input logic [2:0] peer,
                           input logic [3:0] peer_generation, input bit change);
     string name;
     name = phase_name;
+    @(negedge clk_i);
+    translate_bare(0, 1'b1, 1'b1);
     check_hellos(generation);
     phase_name = name;
     check_reset_registers();
@@ -791,7 +798,7 @@ module tb_netlist_reset;
     end
     $display("PASS netlist reset: control outputs known from X through the cold reset and %s",
              $sformatf("a cluster reset alone, %0d Bare translations, registers and HELLOs",
-                       16 * NUM_HARTS));
+                       2 * (4 * NUM_HARTS + 1)));
     $finish;
   end
 
