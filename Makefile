@@ -19,7 +19,7 @@ UNIT_TESTS := $(notdir $(wildcard $(PT_ROOT)/dv/unit/*))
 UNIT_XFAIL :=
 SEED      ?= 1
 
-.PHONY: all lint elab synth synth-units netlist-reset netlist-test netlist-routed test unit refmodel top chip spike \
+.PHONY: all lint elab synth synth-units netlist-reset netlist-test netlist-routed routed-cells test unit refmodel top chip spike \
         mutants model coverage formal random-long clean
 
 all: lint elab test
@@ -94,12 +94,14 @@ $(BUILD)/synth/%-$(NETLIST_HARTS)/pt_top.v: $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top
 
 netlist-reset-hyp netlist-test-hyp: $(NETLIST_hyp)
 netlist-reset-native netlist-test-native: $(NETLIST_native)
-netlist-reset-routed netlist-test-routed: $(VT_CELLS)
+netlist-reset-routed netlist-test-routed: routed-cells
 
-$(VT_CELLS): $(NETLIST_routed) $(PHYSICAL_CELLS) $(PT_ROOT)/dv/netlist/vt_cells.py
+# Written again on every run, since ROUTED_NETLIST may name another file
+routed-cells:
 	@test -n "$(ROUTED_NETLIST)" || { echo "ROUTED_NETLIST must name the layout's final netlist"; exit 1; }
-	mkdir -p $(@D)
-	python3 $(PT_ROOT)/dv/netlist/vt_cells.py $(ROUTED_NETLIST) $(ASAP7_CELL_MODELS) $(PHYSICAL_CELLS) -o $@
+	mkdir -p $(dir $(VT_CELLS))
+	python3 $(PT_ROOT)/dv/netlist/vt_cells.py $(ROUTED_NETLIST) $(ASAP7_CELL_MODELS) $(PHYSICAL_CELLS) \
+	  -o $(VT_CELLS)
 
 $(addprefix netlist-reset-,$(NETLIST_KINDS)): netlist-reset-%:
 	mkdir -p $(NETLIST_DIR)
