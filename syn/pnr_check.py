@@ -22,7 +22,9 @@ STAGES = [
     "5_1_grt",
     "5_2_route",
     "5_3_fillcell",
+    "6_1_fill",
     "6_report",
+    "6_1_merge",
 ]
 CORNERS = ["WC", "BC"]
 
