@@ -318,8 +318,10 @@ The following table lists the hazards that the L1 resolves.
 =================================  ===========================================
 Case                               Resolution
 =================================  ===========================================
-Lookup while a fill is written     S1 compares the pending fill at the entry
-                                   it takes and masks the entries it replaces
+Lookup while a fill is written     The array registers a hit on the pending
+                                   fill at the entry the fill takes, masks
+                                   the entries it replaces, and S2 adds that
+                                   hit to its hit vector
 Entry cleared between S1 and S2    S1 registers its hits masked with the
                                    next state of the valid flops
 Fill for a page already held       The fill takes the first entry overlapping
@@ -355,6 +357,10 @@ from the L2 answer register through the fill check to the same register.
 The fill's overlap compare starts from the pending-fill register, which
 keeps it off the L2 port, and the PLRU touch index is encoded from the
 overlap, the first invalid entry and the victim apart and selected last.
+The last page is formed from a 9-bit sum and the next-frame step, with no
+full-width add, and the removal counts are taken a cycle after the clear
+from registered clear vectors, so they reach a counter 6 cycles after the
+clear for a hart filter and 7 for the cluster.
 
 5. L2 TLB slice
 ===============
@@ -515,7 +521,10 @@ back to a shallower level. A fill is made in S2 only for a level that did
 not hit. It is registered and written in the next cycle into
 the first free entry of the partition's mask, else round-robin inside the
 mask. The mask is that of the first valid partition holding the walk's VMID,
-else the default, and a V=0 walk always takes the default. An entry written
+else the default, and a V=0 walk always takes the default. It is looked up in
+the fill's S2 cycle and registered with the fill, so a fill in S2 when a
+partition register changes keeps the old mask. S2 takes the hit levels from
+S1's registers rather than decoding each entry's level. An entry written
 since the compare does not count as a hit. A fill race can leave two equal
 entries, and the lowest index then wins.
 
@@ -643,7 +652,11 @@ update logic. The timeout compare is pipelined by the scan.
 Each agent holds an 8-entry action FIFO in flops, and the FIFO index is the
 tag of an action toward the arrays. The entry at the send pointer is offered
 to the ITLB, DTLB and L2 together, and the pointer moves on once all three
-have taken it. An entry retires when its three done bits are set, and the
+have taken it. The offered action is read from the FIFO a cycle ahead into
+a register, with a bypass from the dispatch bus for an action written into
+the entry that comes next, and the full and occupied flags are registered
+from the next pointers. An entry retires when its three done bits are set,
+and the
 last action of a request also waits until the walker has passed the request's
 ``dseq``. The ack pulses in the cycle after the last action retires, so each
 request is acked as soon as it is applied, whatever else the window holds. A
