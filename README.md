@@ -7,6 +7,9 @@ port, and a shootdown fabric lets any hart purge the TLBs of any set of harts
 without interrupting them. Up to eight clusters join their shootdown fabrics
 through the inter-cluster links.
 
+This is release 1.0. The BUILD register reads major version 1 and minor
+version 0 (interface specification, section 7).
+
 ```
                hart 0 .. hart N-1
         ITLB port   DTLB port   context
@@ -64,7 +67,8 @@ through the inter-cluster links.
   peer, one ACK per cluster, and timeouts that hold up only the silent
   cluster. A cluster can be reset alone while the others run. HELLO and
   HELLO_ACK carry a 4-bit link generation that only the cold reset clears,
-  so no answer meant for an earlier life of a cluster is taken.
+  so no answer meant for an earlier life of a cluster is taken, and a HELLO
+  is handled within 64 cycles however busy the ACK channel is.
 - Parity on every L1 entry and L2 RAM word, a 16-entry error log, and eight
   48-bit event counters with an event select and a hart filter, overpurges
   included.
@@ -94,8 +98,15 @@ make model          # protocol models (needs the rumur package), outside CI
 make random-long    # longer seeded random runs, outside CI
 make synth          # synthesis at the ASAP7 slow corner, outside CI
 make synth-units    # per-unit cell counts at 4 harts, outside CI
+make pnr            # layout of the 4-hart HYP cluster, outside CI
+make eqcheck        # the 4-hart HYP netlist against the RTL, outside CI
+make eqcheck-layout # the routed netlist against the synthesized one,
+                    # outside CI (EQ_ROUTED names it)
+make eqcheck-units  # each unit synthesized alone against its RTL, outside CI
 make netlist-reset  # 4-hart netlists leaving both resets from X, outside CI
 make netlist-test   # one top-level test on the 4-hart netlists, outside CI
+make netlist-routed # both on the routed netlist (ROUTED_NETLIST names it),
+                    # outside CI
 ```
 
 `make test` is the test command that continuous integration runs, after
@@ -108,12 +119,14 @@ distribution. The tools that run each step and their versions are listed
 in `tools/README.rst`. The testbenches are described in `dv/tb/README.rst`
 and `dv/chip/README.rst`, the protocol models in `dv/murphi/README.rst`,
 the proofs in `dv/formal/README.rst` and the coverage measurement in
-`dv/coverage/README.rst`.
+`dv/coverage/README.rst`. The layout's settings, constraints and report
+check are in `syn/`.
 
 ## Measured results
 
-Figures at 16 harts and 40-cycle memory latency unless stated. Each row names
-the make target that measured it and the test or report it comes from.
+Figures at 16 harts and 40-cycle memory latency unless stated, from the last
+continuous integration run on a clean clone of the release tree and from the
+runs outside CI named in the last column.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -126,28 +139,34 @@ the make target that measured it and the test or report it comes from.
 | Single-page GPA shootdown to 16 harts | 40 cycles | 18 cycles | `make test` (review_gpa_single_page) |
 | Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.11% | `make test` (sd_throughput) |
 | Worst load latency under a stream of shootdowns from 8 harts | bounded | 481 cycles | `make test` (review_starvation) |
-| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 159 and 189 cycles | `make chip` (chip_eight_clusters) |
-| Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 93 cycles | `make test` (xc_silent_peer) |
-| Link tests, both builds | all pass | 77 of 77 | `make test` (xc.list) |
+| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 150 and 192 cycles | `make chip` (chip_eight_clusters) |
+| Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 90 cycles | `make test` (xc_silent_peer) |
+| HELLO behind a flooded ACK channel, from its arrival at the block to its answer | 64 cycles to handle it | 8 to 11 cycles | `make test` (xc_hello_flood, xc_hello_flood_again, xc_hello_flood_timeout) |
+| Top-level runs, both builds | all pass | 275 of 275, 106 of them link tests | `make test` (top) |
 | Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once | all pass | 59 of 59 | `make chip` |
 | Reference model against Spike, Sv39, Sv48 and Sv57 probes | all match | 6,805 of 6,805 | `make spike` |
 | Mutants | 30, half on control lines, at most 2 waived | 56 rows, 32 on control lines; 54 killed, 2 waived as equivalent | `make mutants` |
 | Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13) | `make formal` |
-| Protocol models | no error | no error: shootdown messages and window, and 7 runs of the link rules | `make model` targets, each run alone |
-| Line and branch coverage, NATIVE, 4 harts, merged link unit | 90% of lines and of branches | 94.5% lines, 95.2% branches, every plan point hit, 7 RTL cover points unhit (listed below) | `make coverage` (native half) |
-| Line and branch coverage, HYP, 4 harts, before the link unit's revision | 90% of lines and of branches | 97.5% lines, 97.4% branches | `make coverage` (hyp half) |
-| Synthesis, HYP, 16 harts, slow corner | 1739 ps | met by 42 ps (estimate), 4.17 M cells | `make synth-hyp` |
-| Synthesis, NATIVE, 16 harts, slow corner | 1739 ps | met by 47 ps (estimate), 2.71 M cells, before the last L1 change | `make synth-native` |
-| Netlists from X, 4 harts, both builds: control outputs known after the cold reset and after a cluster reset alone | all known | all known | `make netlist-reset` |
-| One top-level test on the 4-hart netlists, both builds | passes | passes (page_sizes) | `make netlist-test` |
+| Protocol models, as one command | no error, each link run decided in 5 minutes | no error in 9 runs: shootdown messages (7,200,087 states, 371 s), window, and 7 link runs (largest 707,860 states in 52 s, longest 118 s) | `make model` |
+| Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 97.9% lines, 97.6% branches, every plan point hit, 6 RTL cover points unhit (listed below) | `make coverage` (hyp half) |
+| Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 94.7% lines, 95.3% branches, every plan point hit, the same 6 RTL cover points unhit | `make coverage` (native half) |
+| Synthesis, HYP, 4 harts, slow corner, the layout's netlist | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
+| Synthesis, HYP, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 42 ps (estimate), 4.17 M cells | `make synth-hyp` |
+| Synthesis, NATIVE, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 47 ps (estimate), 2.71 M cells | `make synth-native` |
+| Layout, HYP, 4 harts, whole cluster, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,551,376), 0 DRC; setup +74.9 ps (WC), +485.1 ps (BC); hold -3.3 ps (WC, total -5.8 ps), -31.0 ps (BC, total -355.9 ps, 140 endpoints) | `make pnr` |
+| Layout size and run time, HYP, 4 harts | none set | 1,536,410 cells with 115 RAM macros, 253,275 um2, 45.4% of a 751.3 x 751.3 um die; 66 minutes of flow steps on 6 threads, 15.4 GB peak | `make pnr` |
+| Routed netlist against the synthesized netlist it was laid out from | proved | proved register by register, 194 s | `make eqcheck-layout` |
+| Synthesized 4-hart HYP netlist against the RTL, flat | proved | undecided: 16 GB and 4 threads ran out of its 2,400 s budget (an 8 GB run ran out of memory after 20 minutes) | `make eqcheck` |
+| Each of 10 units synthesized alone against its RTL (not the laid-out netlist) | proved | 10 of 10 proved | `make eqcheck-units` |
+| Netlists from X, 4 harts, synthesized HYP and NATIVE and routed HYP: handshake, interrupt, APB and link outputs known through the cold reset and a cluster reset alone, registers restored, HELLOs of generation 1 then 2 | all known | all known on all three | `make netlist-reset`, `make netlist-reset-routed` |
+| One top-level test on the 4-hart netlists, synthesized HYP and NATIVE and routed HYP | passes | passes (page_sizes) on all three | `make netlist-test`, `make netlist-test-routed` |
 
-The synthesis figures are the synthesis tool's own estimate of the layout.
-Nothing has been placed or routed. The netlist runs and the unit table below
-were taken on the RTL before the last L1 timing change and the registered
-counter clear. The link model's runs are listed in `dv/murphi/README.rst`,
-the largest with 707,860 states in 233 s. The following table gives the
-size of each unit of the HYP build at 4 harts, with the units kept apart,
-from `make synth-units`.
+The synthesis figures are the synthesis tool's own estimate of the layout,
+and the layout figures are those of the flow's final reports, checked by
+`syn/pnr_check.py`. The cluster is laid out whole, because the flow finishes
+it in about 70 minutes with synthesis. The following table gives the size of
+each unit of the HYP build at 4 harts, with the units kept apart, from
+`make synth-units` on the RTL before the final timing changes.
 
 | Unit | Cells | Registers | RAM macros |
 | --- | --- | --- | --- |
@@ -167,43 +186,72 @@ from `make synth-units`.
 
 ## Known issues
 
-- The 16-hart HYP build meets 1739 ps in the synthesis tool's estimate
-  (`make synth-hyp`), but the tool's longer-wire report still lists paths
-  up to 193 ps late. The latest runs from the shootdown agent's send
-  register through the L1 purge's last-page add and next-frame hash, and
-  paths up to 81 ps late end at the L1 purge counts and the L1 stage 2 hit
-  register. The NATIVE build was synthesized before the last L1 change,
-  which only shortens paths.
-- Seven cover points of the RTL are not hit by any test. Six are in the
-  link unit (`recv_hello_drops_taken`, `recv_read_waits`, `rx_ack_full`,
-  `rx_req_full`, `send_pick_dropped` and `track_res_cancelled`), and one in
-  the distributor (`dist_ack_dropped`, a local hart's acknowledgement after
-  its request timed out). `dv/coverage/points` gives the case each needs.
-  Two plan points are measured through a nearby case: a fill after the ack
-  (a walk asked before the doorbell that returns after the completion
-  record) and two initiators in one cycle (the APB port serializes
-  doorbells, so the second doorbell arrives before the first payload read).
-- `make coverage` has not been run whole on the final tree. The NATIVE
-  figures come from its native half on the tree after the link revision,
-  and the HYP figures from its HYP half before it. Its C++ build at 4 harts
-  takes over 25 minutes per build, most of it on one large generated file,
-  so CI runs well past the half-hour aim.
+The layout misses hold and the flat equivalence proof is undecided, as the
+first two items say. Neither is a missing feature, a data corruption or a
+hang, so the version is set to 1.0 with them listed here.
+
+- `make pnr` misses hold by 31.0 ps at the BC corner (140 endpoints, most
+  of them 16 ps or less: the L2's write data into its RAM macros and its
+  fill stage registers, and the APB read data port) and by 3.3 ps at WC
+  (one input port), because the stock flow repairs hold after the clock
+  tree and global route but not after detailed routing. Setup is met at
+  both corners. This is the second attempt: the first showed the ports
+  timed against the ideal clock, which led to the virtual port clock of
+  `syn/pt_top.sdc`. The reported run was resumed at the clock tree step when
+  that clock's alignment hook was added, so a fresh `make pnr` with the
+  hook has not run end to end. The 50 ps clock uncertainty also applies to
+  hold, which cost about 190,000 hold buffers (6% of the area), and the RAM
+  macros have one Liberty file, used at both corners.
+- The flat proof of the synthesized 4-hart netlist against the RTL
+  (`make eqcheck`) is undecided, so the routed netlist is not proved against its RTL. With 8 GB and 2 threads it ran out of memory after 20 minutes, and with 16 GB and 4 threads it ran out of its 40-minute budget, which was all the time left. `make eqcheck` fails, and CI does not run it. The routed netlist is proved
+  against the synthesized netlist it was laid out from (`make
+  eqcheck-layout`), and each unit synthesized alone against its RTL
+  (`make eqcheck-units`), which does not cover the laid-out netlist or
+  pt_top's own logic. The proofs let the netlist take any value where the
+  RTL holds an unknown (constant x values and reads past an array's end in
+  the L1, the L2 slice, the distributor, the registers and the link unit).
+- The 16-hart synthesis figures (`make synth-hyp`, `make synth-native`)
+  were taken on the RTL before the final walk-cache, agent, L1 and link
+  changes and with the former SDC, because the 16-hart runs did not fit in
+  memory beside the layout. On the final RTL at 4 harts the estimate meets
+  the clock by 39 ps, and the longer-wire report's worst path is 87 ps late
+  (the distributor's completion mask), 69 ps in the link unit's REQ pick
+  and 61 ps from the command register to the initiator. The layout met
+  setup on all of them.
+- Six cover points of the RTL are not hit by any test of the lists, all in
+  the link unit: `recv_hello_drops_taken`, `recv_read_waits`,
+  `track_res_cancelled`, and `xc_hello_timeout`, `recv_hello_behind_wait`
+  and `track_hello_cancel` of the bounded HELLO wait, whose cases the link
+  unit testbench forces without coverage. `dv/coverage/points` gives the
+  case each needs. Two plan points are measured through a nearby case: a
+  fill after the ack (a walk asked before the doorbell that returns after
+  the completion record) and two initiators in one cycle (the APB port
+  serializes doorbells, so the second doorbell arrives before the first
+  payload read).
+- Continuous integration took 53 minutes on a loaded machine, over the
+  half-hour aim. The 16-hart top-level regression (about 40 minutes here)
+  bounds it.
+- The bound of 64 cycles on handling a HELLO, plus one cycle for each
+  timeout in that time, is derived by reasoning, not proved. The tests
+  measure 8 to 11 cycles under a flooded ACK channel.
 - The link model does not show that ACK flits must be sent between the
   flits of a REQ (review row 32). At the sizes it runs, the reset cases pass
   without that rule. The rule is kept, and tested by `xc_credit_cycle` and
   `chip_reset_together`. The single-cluster testbench can only approximate
-  the two-cluster case.
-- `make model` has not been run as one command. Each of its targets was run
-  on its own, and the shootdown messages model runs past five minutes when
-  the machine is loaded, so the two shootdown models have no time limit.
-- A HELLO is handled only when the ACK receive buffer is empty. A fabric
-  that floods the ACK channel can hold it off without bound.
+  the two-cluster case. The model's channels hold one or two flits, so it
+  cannot show the hang that the bounded HELLO wait removes, which is tested
+  in simulation only.
 - Synthesis reports out-of-range reads in the link unit's REQ intake. Such
   an index comes only from a head that names the receiving cluster as its
   source, which is dropped.
 - The agent and distributor proofs are bounded (10 to 14 cycles), because
   the full proofs did not converge. The distributor proof reaches no
-  timeout and no slot reuse, which only simulation covers.
+  timeout and no slot reuse, which only simulation covers. No proof covers
+  the L1 array and purge or the walk caches.
+- The netlist runs have no timing. `make netlist-test` runs in two-state
+  and one test at one seed, so unknown values are checked only by
+  `make netlist-reset`, which makes no AXI transfer and gives the cluster
+  reset with nothing in flight. A netlist-test build needs up to 10 GB.
 - The eight-cluster testbench tracks V=0 translations only. Guest-scope
   actions over the links are checked for completion, status and REQ
   contents, not for the removal of V=1 entries.
@@ -218,7 +266,6 @@ from `make synth-units`.
   census class counts off by one until the next flush.
 - The L2 census costs 24,016 flops at 16 harts, and its purge counts reach
   the counters three cycles after the L1's.
-- Layout (`make pnr`) and the equivalence check have not been run.
 - A walk-cache lookup whose deepest match is rewritten between its two
   stages misses and reads memory again instead of using a shallower match.
 - The L1 purge compare does not check parity. An entry whose error lets it
