@@ -202,10 +202,13 @@ hang, so the version is set to 1.0 with them listed here.
   hook has not run end to end. The 50 ps clock uncertainty also applies to
   hold, which cost about 190,000 hold buffers (6% of the area), and the RAM
   macros have one Liberty file, used at both corners.
-- The flat proof of the synthesized 4-hart netlist against the RTL
-  (`make eqcheck`) is undecided, so the routed netlist is not proved against its RTL. With 8 GB and 2 threads it ran out of memory after 20 minutes, and with 16 GB and 4 threads it ran out of its 40-minute budget, which was all the time left. `make eqcheck` fails, and CI does not run it. The routed netlist is proved
-  against the synthesized netlist it was laid out from (`make
-  eqcheck-layout`), and each unit synthesized alone against its RTL
+- The flat proof of the synthesized 4-hart netlist against the RTL (`make
+  eqcheck`) is undecided, so the routed netlist is not proved against its
+  RTL. With 8 GB and 2 threads it ran out of memory after 20 minutes, and
+  with 16 GB and 4 threads it ran out of its 40-minute budget, which was all
+  the time left. `make eqcheck` fails, and CI does not run it. The routed
+  netlist is proved against the synthesized netlist it was laid out from
+  (`make eqcheck-layout`), and each unit synthesized alone against its RTL
   (`make eqcheck-units`), which does not cover the laid-out netlist or
   pt_top's own logic. The proofs let the netlist take any value where the
   RTL holds an unknown (constant x values and reads past an array's end in
