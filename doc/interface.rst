@@ -142,6 +142,26 @@ mstatus.SUM, mstatus.MXR and menvcfg.ADUE. For V=1 it uses ``vsatp`` with
 vsstatus.SUM, the OR of vsstatus.MXR and mstatus.MXR, and henvcfg.ADUE for
 the VS-stage, and ``hgatp`` with mstatus.MXR and menvcfg.ADUE for the G-stage.
 
+A request keeps its sampled context until it is answered, also when its
+miss is asked again after a shootdown window (section 8.5). No L1 TLB, L2
+TLB or walk-cache entry is written for a request whose sampled context is no
+longer the hart's live context at the time of the write. The fields compared
+are MODE, ASID and PPN of ``satp`` for V=0, and MODE, ASID and PPN of
+``vsatp`` with MODE, VMID and PPN of ``hgatp`` for V=1, each as decoded
+above. Such a request is still answered with its own translation or fault.
+A walk that is running when its hart's context changes goes on, but writes
+no walk-cache entry from then on, and a walk asked for a context that is no
+longer live writes none. The checks see a change of the context inputs at
+most 3 cycles after it. When the context changes and then changes back, a
+request of the first context may fill again or not, because its page tables
+are live once more.
+
+Software that reuses an ASID or VMID for other page tables therefore writes
+the new register value first and then requests the shootdown of that ASID
+or VMID. Once the shootdown has completed, a request accepted under the old
+value can neither return an entry of the old tables from a TLB nor leave one
+behind.
+
 4.3 Translation
 ---------------
 
@@ -215,6 +235,13 @@ the fault or the A/D update is made against the current page tables.
 A V=1 translation cached while vsatp is Bare is not used once vsatp holds
 Sv39 or Sv48, and the reverse holds too, so a guest can change vsatp.MODE
 between Bare and a paged mode without a fence.
+
+The TLB tag holds VA[49:12] in the HYP build and VA[56:12] in the NATIVE
+build. With V=1 and vsatp Bare the address is a guest physical address of up
+to 50 bits under Sv48x4, so two guest pages that differ only in bit 48 or 49
+have entries of their own. Address bits above the tag are never compared.
+A lookup whose address is out of range for its modes (section 4.3) never
+hits and is walked, and the walk reports the fault.
 
 5. Walks
 ========
@@ -527,7 +554,10 @@ each targeted hart and in the walk caches. A TLB entry is covered when its
 page, at the size of the leaf PTE that created it, overlaps the action's
 range and the entry matches the action's context. A 4 KiB action therefore
 removes a 2 MiB or 1 GiB entry that contains it, and a range that straddles
-two superpages removes both. The following table gives the context rules.
+two superpages removes both. The page numbers compared are those of the TLB
+tag (section 4.4): bits 49:12 of the action's address in the HYP build and
+bits 56:12 in the NATIVE build, for ADDR and GPA actions alike. Higher
+address bits are ignored. The following table gives the context rules.
 
 =====  ========================================================================
 Kind   Covered entries
@@ -964,5 +994,12 @@ ONLINE changed during a request           The hart is done or skipped
                                           (section 8.7)
 Partition changed during walks            Affects later walk-cache fills only
 Context changed with misses in flight     Misses keep their sampled context
+                                          and are answered with it. They
+                                          fill nothing once the context is no
+                                          longer live (section 4.2)
+Context changed, then a shootdown of the  Misses of the old context are
+reused ASID or VMID, misses of the old    answered with its translation or
+context in flight                         fault. After completion no entry of
+                                          the old tables is hit or written
 Error log full                            The entry is dropped and counted
 ========================================  ======================================

@@ -540,6 +540,22 @@ package pt_pkg;
     return ctx;
   endfunction
 
+  // A request may still fill: its sampled mode, ASID or VMID and root of each
+  // register that its translation uses equal the hart's live ones. The access
+  // flags (SUM, MXR, ADUE) are checked on every hit, so they take no part.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pt_ctx_live(input pt_wctx_t ctx, input pt_hart_ctx_t csr);
+    pt_wctx_t live;
+    logic     same;
+    live = pt_make_wctx(csr, ctx.virt);
+    same = ctx.s_mode == live.s_mode && ctx.asid == live.asid && ctx.s_root == live.s_root;
+    if (ctx.virt) begin
+      same &= ctx.g_mode == live.g_mode && ctx.vmid == live.vmid && ctx.g_root == live.g_root;
+    end
+    return same;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Dispatch sequence order, wrap safe: a is at or before b
   function automatic logic pt_dseq_le(input logic [DSEQ_W-1:0] a, input logic [DSEQ_W-1:0] b);
     logic [DSEQ_W-1:0] diff;
