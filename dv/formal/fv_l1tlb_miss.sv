@@ -29,7 +29,12 @@ module fv_l1tlb_miss
   input logic       fill_offer_i,
   input logic [1:0] fill_pick_i,
   input logic       fill_retry_i,
-  input logic       miss_ready_i
+  input logic       miss_ready_i,
+
+  // Live registers of the hart, drawn like the stage 2 contexts
+  input logic       live_asid_i,
+  input logic       live_vmid_i,
+  input logic       live_vs_bare_i
 );
   // A live entry is asked for within this many cycles with ready high and
   // no hold, one turn of each entry through the miss request register
@@ -66,6 +71,26 @@ module fv_l1tlb_miss
   assign key     = '{page: key_page_i, virt: key_virt_i, vs_bare: vs_bare, asid: key_asid_i,
                      vmid: vmid, must_walk: key_must_walk_i, access: key_access_i};
 
+  // Context of a key, as the stage 2 request carries it
+  function automatic pt_wctx_t key_ctx(input key_t k);
+    pt_wctx_t ctx;
+    ctx        = '0;
+    ctx.virt   = k.virt;
+    ctx.s_mode = k.vs_bare ? MODE_BARE : MODE_SV39;
+    ctx.asid   = ASID_W'(k.asid);
+    ctx.vmid   = VMID_W'(k.vmid);
+    return ctx;
+  endfunction
+
+  pt_hart_ctx_t live_csr;
+
+  always_comb begin
+    live_csr       = '0;
+    live_csr.satp  = {SATP_SV39, ASID_W'(live_asid_i), 44'd0};
+    live_csr.vsatp = {live_vs_bare_i ? 4'd0 : SATP_SV39, ASID_W'(live_asid_i), 44'd0};
+    live_csr.hgatp = {4'd0, 2'd0, 14'(live_vmid_i), 44'd0};
+  end
+
   always_comb begin
     alloc_req            = '0;
     alloc_req.id         = free_id;
@@ -85,6 +110,7 @@ module fv_l1tlb_miss
   // Unit
   // ---------------------------------------------------------------------------
   logic                 fill_stale;
+  logic                 fill_lost;
   pt_miss_req_t         fill_req;
   logic [TAG_W-1:0]     fill_tag;
   logic [11:0]          fill_offset;
@@ -97,6 +123,7 @@ module fv_l1tlb_miss
   pt_l1tlb_miss u_miss (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .live_csr_i      (live_csr),
     .key_vpn_i       (FULL_VPN_W'(key_page_i)),
     .key_virt_i      (key_virt_i),
     .key_vs_bare_i   (vs_bare),
@@ -116,6 +143,7 @@ module fv_l1tlb_miss
     .fill_id_i       (fill_pick_i),
     .fill_retry_i    (fill_retry_i),
     .fill_stale_o    (fill_stale),
+    .fill_lost_o     (fill_lost),
     .fill_req_o      (fill_req),
     .fill_tag_o      (fill_tag),
     .fill_offset_o   (fill_offset),
@@ -135,6 +163,7 @@ module fv_l1tlb_miss
   logic [L1_MISSES-1:0]             live_q;
   logic [L1_MISSES-1:0]             stale_q;
   logic [L1_MISSES-1:0]             may_stale_q;
+  logic [L1_MISSES-1:0]             lost_q;
   key_t [L1_MISSES-1:0]             key_q;
   logic [L1_MISSES-1:0][TAG_W-1:0]  tag_q;
   logic [L1_MISSES-1:0]             offset_q;
@@ -163,6 +192,7 @@ module fv_l1tlb_miss
       sent_q   <= '0;
       stale_q  <= '0;
       may_stale_q <= '0;
+      lost_q   <= '0;
       key_q    <= '0;
       tag_q    <= '0;
       offset_q <= '0;
@@ -182,6 +212,10 @@ module fv_l1tlb_miss
         if (epoch_bump_i && live_q[m]) begin
           may_stale_q[m] <= 1'b1;
         end
+        // An entry whose context is not the live one is marked for good
+        if (live_q[m] && !pt_ctx_live(key_ctx(key_q[m]), live_csr)) begin
+          lost_q[m] <= 1'b1;
+        end
       end
 
       if (sent_now) begin
@@ -199,6 +233,7 @@ module fv_l1tlb_miss
       end
       if (alloc_valid) begin
         live_q[free_id]   <= 1'b1;
+        lost_q[free_id]   <= 1'b0;
         key_q[free_id]    <= key;
         tag_q[free_id]    <= alloc_tag_i;
         offset_q[free_id] <= alloc_offset_i;
@@ -219,12 +254,16 @@ module fv_l1tlb_miss
   logic miss_once;
   logic miss_matches;
   logic miss_sent_in_time;
+  logic fill_lost_matches;
 
+  // One live entry per page among the entries whose context is still live;
+  // a request never joins a marked entry
   always_comb begin
     one_entry_per_page = 1'b1;
     for (int i = 0; i < L1_MISSES; i++) begin
       for (int j = i + 1; j < L1_MISSES; j++) begin
-        if (live_q[i] && live_q[j] && same_entry(key_q[i], key_q[j])) begin
+        if (live_q[i] && live_q[j] && !lost_q[i] && !lost_q[j]
+            && same_entry(key_q[i], key_q[j])) begin
           one_entry_per_page = 1'b0;
         end
       end
@@ -235,7 +274,7 @@ module fv_l1tlb_miss
       logic any_match;
       any_match = 1'b0;
       for (int m = 0; m < L1_MISSES; m++) begin
-        if (live_q[m] && same_entry(key_q[m], key)) begin
+        if (live_q[m] && !lost_q[m] && same_entry(key_q[m], key)) begin
           any_match = 1'b1;
           if (!join_valid || join_id != MISS_ID_W'(m)) begin
             join_finds_entry = 1'b0;
@@ -257,6 +296,8 @@ module fv_l1tlb_miss
     fill_stale_matches = !fill_valid
                          || ((!(stale_q[fill_pick_i] || epoch_bump_i) || fill_stale)
                              && (!fill_stale || may_stale_q[fill_pick_i] || epoch_bump_i));
+
+    fill_lost_matches = !fill_valid || fill_lost == lost_q[fill_pick_i];
 
     miss_once    = !miss_valid || (live_q[miss.id] && !sent_q[miss.id]);
     miss_matches = !miss_valid || same_entry(req_key(miss), key_q[miss.id]);
@@ -289,6 +330,7 @@ module fv_l1tlb_miss
       assert (miss_once);
       assert (miss_matches);
       assert (miss_sent_in_time);
+      assert (fill_lost_matches);
     end
   end
 `else
@@ -301,6 +343,7 @@ module fv_l1tlb_miss
   `PT_ASSERT(miss_asked_once, miss_once)
   `PT_ASSERT(miss_request_matches, miss_matches)
   `PT_ASSERT(miss_asked_in_time, miss_sent_in_time)
+  `PT_ASSERT(miss_fill_lost_matches, fill_lost_matches)
 
   // Sequence form of the send bound, for stimulus that keeps ready high and
   // hold low

@@ -14,6 +14,9 @@ module fv_l2tlb_mshr
   input logic       epoch_bump_i,
   input logic [2:0] s1_id_i,
 
+  // Live ASID of the hart; the MSHRs' contexts differ in their ASID only
+  input logic       live_asid_i,
+
   // Miss offered by S4, legal only for a miss entry with nothing outstanding
   input logic       miss_offer_i,
   input logic       miss_port_d_i,
@@ -84,6 +87,8 @@ module fv_l2tlb_mshr
   logic [L1_MISSES-1:0]   fill_iwait;
   logic [L1_MISSES-1:0]   fill_dwait;
   logic                   fill_stale;
+  logic                   fill_lost;
+  pt_hart_ctx_t           live_csr;
   pt_access_e [L1_MISSES-1:0] iwait_access;
   logic [L1_MISSES-1:0]   iwait_priv_u;
   logic [L1_MISSES-1:0]   iwait_hlvx;
@@ -101,11 +106,17 @@ module fv_l2tlb_mshr
 
   assign retire_grant = retire_take_i && retire_valid;
 
+  always_comb begin
+    live_csr      = '0;
+    live_csr.satp = {4'd0, ASID_W'(live_asid_i), 44'd0};
+  end
+
   pt_l2tlb_mshr u_mshr (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .hold_i         (hold_i),
     .epoch_bump_i   (epoch_bump_i),
+    .live_csr_i     (live_csr),
     .s1_id_i        (s1_id_i),
     .s1_vpn_o       (s1_vpn),
     .s1_ctx_o       (s1_ctx),
@@ -118,6 +129,7 @@ module fv_l2tlb_mshr
     .fill_iwait_o   (fill_iwait),
     .fill_dwait_o   (fill_dwait),
     .fill_stale_o   (fill_stale),
+    .fill_lost_o    (fill_lost),
     .iwait_access_o (iwait_access),
     .iwait_priv_u_o (iwait_priv_u),
     .iwait_hlvx_o   (iwait_hlvx),

@@ -86,6 +86,7 @@ module tb_formal;
   logic       mshr_walk_ready;
   logic       mshr_drop_offer;
   logic [2:0] mshr_drop_pick;
+  logic       mshr_live_asid;
 
   fv_l2tlb_mshr u_mshr (
     .clk_i (clk), .rst_ni (rst_n), .hold_i (mshr_hold), .epoch_bump_i (mshr_bump),
@@ -94,7 +95,8 @@ module tb_formal;
     .miss_must_walk_i (mshr_miss_must_walk), .miss_access_i (mshr_miss_access),
     .fill_offer_i (mshr_fill_offer), .fill_pick_i (mshr_fill_pick),
     .retire_take_i (mshr_retire_take), .walk_ready_i (mshr_walk_ready),
-    .drop_offer_i (mshr_drop_offer), .drop_pick_i (mshr_drop_pick)
+    .drop_offer_i (mshr_drop_offer), .drop_pick_i (mshr_drop_pick),
+    .live_asid_i (mshr_live_asid)
   );
 
   // ---------------------------------------------------------------------------
@@ -116,6 +118,9 @@ module tb_formal;
   logic [1:0] l1m_fill_pick;
   logic       l1m_fill_retry;
   logic       l1m_miss_ready;
+  logic       l1m_live_asid;
+  logic       l1m_live_vmid;
+  logic       l1m_live_vs_bare;
 
   fv_l1tlb_miss u_l1miss (
     .clk_i (clk), .rst_ni (rst_n), .hold_i (l1m_hold), .epoch_bump_i (l1m_bump),
@@ -123,7 +128,9 @@ module tb_formal;
     .key_asid_i (l1m_asid), .key_vmid_i (l1m_vmid), .key_must_walk_i (l1m_must_walk),
     .key_access_i (l1m_access), .alloc_offer_i (l1m_alloc_offer), .alloc_tag_i (l1m_alloc_tag),
     .alloc_offset_i (l1m_alloc_offset), .fill_offer_i (l1m_fill_offer),
-    .fill_pick_i (l1m_fill_pick), .fill_retry_i (l1m_fill_retry), .miss_ready_i (l1m_miss_ready)
+    .fill_pick_i (l1m_fill_pick), .fill_retry_i (l1m_fill_retry), .miss_ready_i (l1m_miss_ready),
+    .live_asid_i (l1m_live_asid), .live_vmid_i (l1m_live_vmid),
+    .live_vs_bare_i (l1m_live_vs_bare)
   );
 
   // ---------------------------------------------------------------------------
@@ -317,6 +324,7 @@ module tb_formal;
       mshr_walk_ready     <= 1'b0;
       mshr_drop_offer     <= 1'b0;
       mshr_drop_pick      <= '0;
+      mshr_live_asid      <= 1'b0;
       l1m_hold            <= 1'b0;
       l1m_bump            <= 1'b0;
       l1m_page            <= '0;
@@ -333,6 +341,9 @@ module tb_formal;
       l1m_fill_pick       <= '0;
       l1m_fill_retry      <= 1'b0;
       l1m_miss_ready      <= 1'b0;
+      l1m_live_asid       <= 1'b0;
+      l1m_live_vmid       <= 1'b0;
+      l1m_live_vs_bare    <= 1'b0;
       agent_online        <= 1'b1;
       agent_offer         <= 1'b0;
       agent_target        <= 1'b0;
@@ -456,6 +467,10 @@ module tb_formal;
       mshr_walk_ready     <= $urandom_range(2) != 0;
       mshr_drop_offer     <= $urandom_range(3) == 0;
       mshr_drop_pick      <= 3'($urandom);
+      // Context changes now and then
+      if ($urandom_range(99) == 0) begin
+        mshr_live_asid <= 1'($urandom);
+      end
 
       // L1 miss entries, ready high and no hold for half of each period
       l1m_hold         <= cycle % 1000 < 500 ? 1'b0 : $urandom_range(3) == 0;
@@ -474,6 +489,11 @@ module tb_formal;
       l1m_fill_pick    <= 2'($urandom);
       l1m_fill_retry   <= $urandom_range(5) == 0;
       l1m_miss_ready   <= cycle % 1000 < 500 ? 1'b1 : 1'($urandom);
+      if ($urandom_range(99) == 0) begin
+        l1m_live_asid    <= 1'($urandom);
+        l1m_live_vmid    <= 1'($urandom);
+        l1m_live_vs_bare <= 1'($urandom);
+      end
 
       // Agent online for long stretches, offline now and then
       if (cycle % 3000 == 2000) begin

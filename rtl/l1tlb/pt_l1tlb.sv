@@ -21,6 +21,7 @@ module pt_l1tlb
     output logic          req_ready_o,
     input  pt_xlate_req_t req_i,
     input  pt_hart_ctx_t  csr_i,
+    input  pt_hart_ctx_t  live_csr_i,
     output logic          rsp_valid_o,
     output pt_xlate_rsp_t rsp_o,
 
@@ -268,6 +269,7 @@ module pt_l1tlb
   // Answer from a fill, straight to the request that made the miss
   // ---------------------------------------------------------------------------
   logic                          fill_stale;
+  logic                          fill_lost;
   pt_miss_req_t                  owner_req;
   logic          [    TAG_W-1:0] owner_tag;
   logic          [         11:0] owner_offset;
@@ -504,7 +506,9 @@ module pt_l1tlb
 
   // A fill is not written in a cycle in which a purge compares, so that no
   // entry is written behind the compare. Only a stale fill can meet a purge.
-  assign write_valid = fill_valid_i && fill_i.result == RES_LEAF && !fill_stale && !flush_i;
+  // Nor is the answer of a miss whose context has changed since it was taken.
+  assign write_valid = fill_valid_i && fill_i.result == RES_LEAF && !fill_stale && !fill_lost
+                    && !flush_i;
 
   pt_l1tlb_array #(
       .ENTRIES(ENTRIES)
@@ -553,6 +557,7 @@ module pt_l1tlb
   pt_l1tlb_miss u_miss (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .live_csr_i     (live_csr_i),
       .key_vpn_i      (s2_req_q.vaddr[XLEN-1:12]),
       .key_virt_i     (s2_ctx_q.virt),
       .key_vs_bare_i  (s2_ctx_q.virt && s2_ctx_q.s_mode == MODE_BARE),
@@ -572,6 +577,7 @@ module pt_l1tlb
       .fill_id_i      (fill_id),
       .fill_retry_i   (fill_i.result == RES_RETRY),
       .fill_stale_o   (fill_stale),
+      .fill_lost_o    (fill_lost),
       .fill_req_o     (owner_req),
       .fill_tag_o     (owner_tag),
       .fill_offset_o  (owner_offset),
@@ -628,6 +634,7 @@ module pt_l1tlb
   `PT_ASSERT(l1_answer_once, rsp_valid_d |-> inflight_q[rsp_d.tag])
   `PT_ASSERT_ONEHOT0(l1_one_hit, good_hit ? s2_hit : '0)
   `PT_ASSERT(l1_hit_valid, s2_valid_q |-> (s2_hit & ~entry_valid) == '0)
+  `PT_ASSERT(l1_lost_not_written, fill_valid_i && fill_lost |-> !write_valid)
   `PT_ASSERT(l1_fill_id_range, fill_valid_i |-> int'(fill_i.id) < L1_MISSES)
   `PT_ASSERT(l1_put_not_answered, put_valid |-> !(rsp_valid_d && rsp_d.tag == s2_req_q.tag))
   `PT_ASSERT_KNOWN(l1_rsp_valid_known, rsp_valid_o)

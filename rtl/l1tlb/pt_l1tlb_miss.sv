@@ -11,6 +11,9 @@ module pt_l1tlb_miss
     input logic clk_i,
     input logic rst_ni,
 
+    // Live context of the hart, registered at the top
+    input pt_hart_ctx_t live_csr_i,
+
     // Merge compare against the stage 2 request
     input  logic       [FULL_VPN_W-1:0] key_vpn_i,
     input  logic                        key_virt_i,
@@ -35,6 +38,7 @@ module pt_l1tlb_miss
     input  logic         [MISS_ID_W-1:0] fill_id_i,
     input  logic                         fill_retry_i,
     output logic                         fill_stale_o,
+    output logic                         fill_lost_o,
     output pt_miss_req_t                 fill_req_o,
     output logic         [    TAG_W-1:0] fill_tag_o,
     output logic         [         11:0] fill_offset_o,
@@ -65,6 +69,9 @@ module pt_l1tlb_miss
   logic         [L1_MISSES-1:0][        1:0] state_d;
   logic         [L1_MISSES-1:0]              stale_q;
   logic         [L1_MISSES-1:0]              stale_d;
+  logic         [L1_MISSES-1:0]              lost_q;
+  logic         [L1_MISSES-1:0]              lost_d;
+  logic         [L1_MISSES-1:0]              ctx_gone;
   logic         [L1_MISSES-1:0][COUNT_W-1:0] count_q;
   logic         [L1_MISSES-1:0][COUNT_W-1:0] count_d;
   pt_miss_req_t [L1_MISSES-1:0]              req_q;
@@ -80,6 +87,21 @@ module pt_l1tlb_miss
     for (int unsigned id = 0; id < L1_MISSES; id++) begin
       busy[id] = state_q[id] != MISS_FREE;
       send[id] = state_q[id] == MISS_SEND;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context marks
+  // ---------------------------------------------------------------------------
+  // An entry whose sampled context is no longer the hart's live one is marked
+  // until it is allocated again. Its answer still goes out but is not
+  // written, and no request joins it, because the merge compare leaves the
+  // roots and modes out and a request of the new context would take the old
+  // tables' fault. The compare is registered, so the mark follows the live
+  // view by a cycle.
+  always_comb begin
+    for (int unsigned id = 0; id < L1_MISSES; id++) begin
+      ctx_gone[id] = busy[id] && !pt_ctx_live(req_q[id].ctx, live_csr_i);
     end
   end
 
@@ -109,7 +131,7 @@ module pt_l1tlb_miss
   always_comb begin
     for (int unsigned id = 0; id < L1_MISSES; id++) begin
       logic page_match;
-      page_match = busy[id]
+      page_match = busy[id] && !lost_q[id]
                 && req_q[id].vpn == key_vpn_i
                 && req_q[id].ctx.virt == key_virt_i
                 && entry_vs_bare[id] == key_vs_bare_i
@@ -150,6 +172,7 @@ module pt_l1tlb_miss
   // Answer lookup
   // ---------------------------------------------------------------------------
   assign fill_stale_o  = stale_q[fill_id_i] || epoch_bump_i;
+  assign fill_lost_o   = lost_q[fill_id_i];
   assign fill_req_o    = req_q[fill_id_i];
   assign fill_tag_o    = tag_q[fill_id_i];
   assign fill_offset_o = offset_q[fill_id_i];
@@ -178,6 +201,7 @@ module pt_l1tlb_miss
     state_d = state_q;
     stale_d = stale_q;
     count_d = count_q;
+    lost_d  = lost_q | ctx_gone;
 
     for (int unsigned id = 0; id < L1_MISSES; id++) begin
       if (load && send_grant[id]) begin
@@ -225,6 +249,7 @@ module pt_l1tlb_miss
       state_d[free_id_o] = MISS_SEND;
       stale_d[free_id_o] = 1'b0;
       count_d[free_id_o] = '0;
+      lost_d[free_id_o]  = 1'b0;
     end
   end
 
@@ -233,10 +258,12 @@ module pt_l1tlb_miss
       state_q <= '0;
       stale_q <= '0;
       count_q <= '0;
+      lost_q  <= '0;
     end else begin
       state_q <= state_d;
       stale_q <= stale_d;
       count_q <= count_d;
+      lost_q  <= lost_d;
     end
   end
 
@@ -288,7 +315,7 @@ module pt_l1tlb_miss
     duplicate = 1'b0;
     for (int unsigned first = 0; first < L1_MISSES; first++) begin
       for (int unsigned second = first + 1; second < L1_MISSES; second++) begin
-        duplicate |= busy[first] && busy[second]
+        duplicate |= busy[first] && busy[second] && !lost_q[first] && !lost_q[second]
                   && req_q[first].vpn == req_q[second].vpn
                   && req_q[first].ctx.virt == req_q[second].ctx.virt
                   && entry_vs_bare[first] == entry_vs_bare[second]
@@ -302,10 +329,15 @@ module pt_l1tlb_miss
 `endif
 
   `PT_ASSERT(miss_no_duplicate, !duplicate)
+  `PT_ASSERT(miss_no_join_lost, join_valid_o |-> !lost_q[join_id_o])
   `PT_ASSERT(miss_alloc_free, alloc_valid_i |-> free_valid_o && !join_valid_o)
   `PT_ASSERT(miss_fill_waiting, fill_valid_i |-> state_q[fill_id_i] == MISS_WAIT)
   `PT_ASSERT(miss_fill_sent, fill_valid_i && miss_valid_o |-> miss_o.id != fill_id_i)
   `PT_ASSERT_STABLE(miss_handshake_stable, miss_valid_o, miss_ready_i, miss_o)
   `PT_ASSERT_KNOWN(miss_valid_known, miss_valid_o)
+
+  for (genvar id = 0; id < L1_MISSES; id++) begin : g_lost
+    `PT_ASSERT(miss_lost_marked, ctx_gone[id] |=> lost_q[id])
+  end
 
 endmodule

@@ -15,6 +15,9 @@ module pt_l2tlb
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
+    // Live context of the hart, registered at the top
+    input pt_hart_ctx_t live_csr_i,
+
     // ITLB misses
     input  logic         imiss_valid_i,
     output logic         imiss_ready_o,
@@ -144,6 +147,7 @@ module pt_l2tlb
   logic                             s4_answer_hit;
   logic                             s4_to_mshr;
   logic                             s4_stale;
+  logic                             s4_lost;
   logic                             s4_write;
   logic           [   ALL_WAYS-1:0] s4_clear;
   logic                             s4_join;
@@ -515,7 +519,8 @@ module pt_l2tlb
   // true hit.
   assign s4_answer_hit = s4_lookup && s4_hit_one && !s4_op.miss.must_walk && s4_perr_q == '0;
   assign s4_to_mshr    = s4_lookup && !s4_answer_hit;
-  assign s4_write      = s4_fill && s4_op.writes && !s4_stale;
+  // A fill whose MSHR's context has changed since it was taken still answers
+  assign s4_write      = s4_fill && s4_op.writes && !s4_stale && !s4_lost;
 
   always_comb begin
     s4_clear = s4_clear_q;
@@ -529,6 +534,7 @@ module pt_l2tlb
       .rst_ni        (rst_ni),
       .hold_i        (hold_i),
       .epoch_bump_i  (epoch_bump_i),
+      .live_csr_i    (live_csr_i),
       .s1_id_i       (walk_rsp_i.id),
       .s1_vpn_o      (fill_vpn),
       .s1_ctx_o      (fill_ctx),
@@ -541,6 +547,7 @@ module pt_l2tlb
       .fill_iwait_o  (fill_iwait),
       .fill_dwait_o  (fill_dwait),
       .fill_stale_o  (s4_stale),
+      .fill_lost_o   (s4_lost),
       .iwait_access_o(iwait_access),
       .iwait_priv_u_o(iwait_priv_u),
       .iwait_hlvx_o  (iwait_hlvx),
@@ -803,6 +810,7 @@ module pt_l2tlb
   `PT_ASSERT(l2_no_lookup_in_hold, hold_i |-> !grant_i && !grant_d)
   `PT_ASSERT(l2_purge_results_stale, purge_op_valid |-> drop_ready)
   `PT_ASSERT(l2_write_leaf, s4_write |-> s4_result_q == RES_LEAF)
+  `PT_ASSERT(l2_lost_not_written, s4_fill && s4_lost |-> !s4_write)
   `PT_ASSERT(l2_bubble_before_write, s4_write |-> s2_op.kind == OP_NONE)
   `PT_ASSERT(l2_must_walk_not_answered, s4_answer_hit |-> !s4_op.miss.must_walk)
   `PT_ASSERT_STABLE(l2_imiss_stable, imiss_valid_i, imiss_ready_o, imiss_i)

@@ -17,6 +17,9 @@ module pt_l2tlb_mshr
     input logic hold_i,
     input logic epoch_bump_i,
 
+    // Live context of the hart, registered at the top
+    input pt_hart_ctx_t live_csr_i,
+
     // Page and context of a fill entering S1
     input  logic     [ MSHR_ID_W-1:0] s1_id_i,
     output logic     [FULL_VPN_W-1:0] s1_vpn_o,
@@ -34,6 +37,7 @@ module pt_l2tlb_mshr
     output logic       [L1_MISSES-1:0] fill_iwait_o,
     output logic       [L1_MISSES-1:0] fill_dwait_o,
     output logic                       fill_stale_o,
+    output logic                       fill_lost_o,
     output pt_access_e [L1_MISSES-1:0] iwait_access_o,
     output logic       [L1_MISSES-1:0] iwait_priv_u_o,
     output logic       [L1_MISSES-1:0] iwait_hlvx_o,
@@ -77,6 +81,8 @@ module pt_l2tlb_mshr
   logic       [   L2_MSHRS-1:0] issued_q;
   logic       [   L2_MSHRS-1:0] stale_q;
   logic       [   L2_MSHRS-1:0] retiring_q;
+  logic       [   L2_MSHRS-1:0] lost_q;
+  logic       [   L2_MSHRS-1:0] ctx_gone;
   logic       [STALE_CNT_W-1:0] stale_count_q     [L2_MSHRS];
   logic       [  L1_MISSES-1:0] iwait_q           [L2_MSHRS];
   logic       [  L1_MISSES-1:0] dwait_q           [L2_MSHRS];
@@ -204,6 +210,26 @@ module pt_l2tlb_mshr
   end
 
   // ---------------------------------------------------------------------------
+  // Context marks
+  // ---------------------------------------------------------------------------
+  // An MSHR whose sampled context is no longer the hart's live one is marked
+  // until it is allocated again, and its fill answers without a write. The
+  // compare is registered, so the mark follows the live view by a cycle.
+  always_comb begin
+    for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+      ctx_gone[i] = valid_q[i] && !pt_ctx_live(mshr_q[i].ctx, live_csr_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      lost_q <= (lost_q | ctx_gone) & ~(do_alloc ? L2_MSHRS'(1) << alloc_id : '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // MSHR state
   // ---------------------------------------------------------------------------
   // The epoch marks every valid MSHR. One whose walk was not asked for yet is
@@ -301,6 +327,7 @@ module pt_l2tlb_mshr
   assign fill_iwait_o   = iwait_q[fill_id_i];
   assign fill_dwait_o   = dwait_q[fill_id_i];
   assign fill_stale_o   = stale_q[fill_id_i] || epoch_bump_i;
+  assign fill_lost_o    = lost_q[fill_id_i];
   assign iwait_access_o = iwait_access_q;
   assign iwait_priv_u_o = iwait_priv_u_q;
   assign iwait_hlvx_o   = iwait_hlvx_q;
@@ -338,6 +365,10 @@ module pt_l2tlb_mshr
   `PT_ASSERT(mshr_miss_or_fill, !(miss_valid_i && fill_valid_i))
   `PT_ASSERT_STABLE(mshr_walk_stable, walk_valid_o, walk_ready_i, walk_o)
   `PT_ASSERT_KNOWN(mshr_walk_valid_known, walk_valid_o)
+
+  for (genvar i = 0; i < L2_MSHRS; i++) begin : g_lost
+    `PT_ASSERT(mshr_lost_marked, ctx_gone[i] |=> lost_q[i])
+  end
 
   for (genvar i = 0; i < L2_MSHRS; i++) begin : g_unique
     for (genvar j = i + 1; j < L2_MSHRS; j++) begin : g_pair

@@ -155,6 +155,7 @@ module pt_top
   logic         [NUM_HARTS-1:0] walk_valid;
   logic         [NUM_HARTS-1:0] walk_ready;
   pt_walk_req_t [NUM_HARTS-1:0] walk_req;
+  pt_hart_ctx_t [NUM_HARTS-1:0] live_csr;
   logic         [NUM_HARTS-1:0] walk_rsp_valid;
   logic         [NUM_HARTS-1:0] walk_rsp_ready;
   pt_fill_t                     walk_rsp;
@@ -335,6 +336,24 @@ module pt_top
     assign csr.adue   = hart_adue_i[hart];
     assign csr.hadue  = hart_hadue_i[hart];
 
+    // Registered view of the address translation registers, against which
+    // the TLBs and the walker check a request's context before they fill. A
+    // request is still accepted with the raw inputs.
+    pt_hart_ctx_t        live_csr_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        live_csr_q <= '0;
+      end else begin
+        live_csr_q       <= '0;
+        live_csr_q.satp  <= hart_satp_i[hart];
+        live_csr_q.vsatp <= HYP ? hart_vsatp_i[hart] : '0;
+        live_csr_q.hgatp <= HYP ? hart_hgatp_i[hart] : '0;
+      end
+    end
+
+    assign live_csr[hart] = live_csr_q;
+
     assign ireq.tag    = itlb_req_tag_i[hart];
     assign ireq.vaddr  = itlb_req_vaddr_i[hart];
     assign ireq.access = ACC_FETCH;
@@ -377,6 +396,7 @@ module pt_top
       .req_ready_o   (itlb_ready),
       .req_i         (ireq),
       .csr_i         (csr),
+      .live_csr_i    (live_csr_q),
       .rsp_valid_o   (itlb_rsp_valid_o[hart]),
       .rsp_o         (irsp),
       .miss_valid_o  (imiss_valid),
@@ -411,6 +431,7 @@ module pt_top
       .req_ready_o   (dtlb_ready),
       .req_i         (dreq),
       .csr_i         (csr),
+      .live_csr_i    (live_csr_q),
       .rsp_valid_o   (dtlb_rsp_valid_o[hart]),
       .rsp_o         (drsp),
       .miss_valid_o  (dmiss_valid),
@@ -439,6 +460,7 @@ module pt_top
     pt_l2tlb u_l2tlb (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
+      .live_csr_i       (live_csr_q),
       .imiss_valid_i    (imiss_valid),
       .imiss_ready_o    (imiss_ready),
       .imiss_i          (imiss),
@@ -592,6 +614,7 @@ module pt_top
     .purge_targets_i   (disp_targets),
     .purge_done_dseq_o (walker_done_dseq),
     .part_i            (part_cfg),
+    .hart_csr_i        (live_csr),
     .restart_event_o   (walk_restart_event)
   );
 

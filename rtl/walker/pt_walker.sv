@@ -44,6 +44,9 @@ module pt_walker
     // Walk-cache partitions
     input pt_part_cfg_t part_i,
 
+    // Live context of every hart, registered at the top
+    input pt_hart_ctx_t [NUM_HARTS-1:0] hart_csr_i,
+
     // Restarted walks, for the event counters
     output logic restart_event_o
 );
@@ -145,6 +148,59 @@ module pt_walker
       end
     end
   end
+
+  // ===========================================================================
+  // Context changes
+  // ===========================================================================
+  // Any change of a hart's address translation registers withdraws the fill
+  // right of that hart's walks, because a walk keeps the context it was asked
+  // with. A walk taken for a context that is already gone loses the right in
+  // the cycle after its acceptance, before it can reach S2. The fields are
+  // compared raw, so a change that leaves the decoded context alone also
+  // withdraws the right, which costs walk-cache fills only.
+  localparam int unsigned CSR_KEY_W = 3 * XLEN;
+
+  // The access flags take no part
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [CSR_KEY_W-1:0] csr_key(input pt_hart_ctx_t csr);
+    return {csr.satp, HYP ? csr.vsatp : '0, HYP ? csr.hgatp : '0};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  logic [NUM_HARTS-1:0][CSR_KEY_W-1:0] csr_prev_q;
+  logic [NUM_HARTS-1:0]                csr_changed;
+  logic                                check_valid_q;
+  logic [SLOT_ID_W-1:0]                check_slot_q;
+  logic [   HART_W-1:0]                check_hart_q;
+  logic                                check_lost;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      csr_changed[h] = csr_key(hart_csr_i[h]) != csr_prev_q[h];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_prev_q    <= '0;
+      check_valid_q <= 1'b0;
+      check_slot_q  <= '0;
+      check_hart_q  <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+        csr_prev_q[h] <= csr_key(hart_csr_i[h]);
+      end
+      check_valid_q <= accept;
+      if (accept) begin
+        check_slot_q <= free_slot;
+        check_hart_q <= accept_hart;
+      end
+    end
+  end
+
+  assign check_lost = check_valid_q && !pt_ctx_live(
+      slot_q[check_slot_q].req.ctx, hart_csr_i[check_hart_q]
+  );
 
   // ===========================================================================
   // Step pipeline: S1 check and compare, S2 decide and write back
@@ -572,6 +628,16 @@ module pt_walker
         ended_q      <= ended_q | (busy_q & targeted);
       end
 
+      // Context change: the hart's walks may no longer fill
+      for (int unsigned s = 0; s < NSLOT; s++) begin
+        if (csr_changed[hart_q[s]]) begin
+          fill_right_q[s] <= 1'b0;
+        end
+      end
+      if (check_lost) begin
+        fill_right_q[check_slot_q] <= 1'b0;
+      end
+
       // Result taken
       if (rsp_fire) begin
         busy_q[rsp_sel]  <= 1'b0;
@@ -606,6 +672,23 @@ module pt_walker
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifdef PT_ASSERTIONS_ON
+  // A fill is made by a walk whose context was live in the cycle before
+  logic         pwc_fill;
+  pt_hart_ctx_t fill_prev_csr;
+  logic         fill_context_live;
+
+  always_comb begin
+    fill_prev_csr       = '0;
+    fill_prev_csr.satp  = csr_prev_q[hart_q[s2_slot_q]][2*XLEN+:XLEN];
+    fill_prev_csr.vsatp = csr_prev_q[hart_q[s2_slot_q]][XLEN+:XLEN];
+    fill_prev_csr.hgatp = csr_prev_q[hart_q[s2_slot_q]][0+:XLEN];
+  end
+
+  assign pwc_fill          = u_pwc.fill_vs_i || u_pwc.fill_g_i || u_pwc.fill_nest_i;
+  assign fill_context_live = pt_ctx_live(s2_state.req.ctx, fill_prev_csr);
+`endif
+
   `PT_ASSERT_ONEHOT0(walk_ready_onehot, walk_ready_o)
   `PT_ASSERT_ONEHOT0(walk_rsp_onehot, walk_rsp_valid_o)
   `PT_ASSERT(walk_accept_into_free, accept |-> !busy_q[free_slot])
@@ -620,6 +703,9 @@ module pt_walker
   `PT_ASSERT(
       pwc_fill_right,
       (u_pwc.fill_vs_i || u_pwc.fill_g_i || u_pwc.fill_nest_i) |-> fill_right_q[s2_slot_q] && !ended_q[s2_slot_q])
+  `PT_ASSERT(pwc_fill_checked, pwc_fill |-> !(check_valid_q && check_slot_q == s2_slot_q))
+  `PT_ASSERT(pwc_fill_live_context, pwc_fill |-> fill_context_live)
+  `PT_ASSERT(walk_check_busy, check_valid_q |-> busy_q[check_slot_q])
   `PT_ASSERT(ended_no_issue, mem_valid_o && !mem_lock_q |-> !ended_q[mem_sel])
   `PT_ASSERT(mem_pick_matches_sel, mem_valid_o |-> mem_pick == NSLOT'(1) << mem_sel)
   `PT_COVER(walk_restarted, s2_live && step_restart)

@@ -27,6 +27,7 @@ module tb_l1tlb
   logic                           req_ready;
   pt_xlate_req_t                  req = '0;
   pt_hart_ctx_t                   csr = '0;
+  pt_hart_ctx_t                   live_csr = '0;
   logic                           rsp_valid;
   pt_xlate_rsp_t                  rsp;
   logic                           miss_valid;
@@ -49,6 +50,17 @@ module tb_l1tlb
 
   always #5 clk = ~clk;
 
+  // The hart's registers as the top registers them, unless a test sets them
+  bit                             live_forced = 1'b0;
+  pt_hart_ctx_t                   live_force = '0;
+
+  always @(posedge clk) begin
+    live_csr       <= '0;
+    live_csr.satp  <= live_forced ? live_force.satp : csr.satp;
+    live_csr.vsatp <= live_forced ? live_force.vsatp : csr.vsatp;
+    live_csr.hgatp <= live_forced ? live_force.hgatp : csr.hgatp;
+  end
+
   pt_l1tlb #(
       .ENTRIES(ENTRIES)
   ) dut (
@@ -58,6 +70,7 @@ module tb_l1tlb
       .req_ready_o  (req_ready),
       .req_i        (req),
       .csr_i        (csr),
+      .live_csr_i   (live_csr),
       .rsp_valid_o  (rsp_valid),
       .rsp_o        (rsp),
       .miss_valid_o (miss_valid),
@@ -382,6 +395,18 @@ module tb_l1tlb
   // Tag for the next request, or -1 for any free one
   int chosen_tag = -1;
 
+  // Requests of a context that reuses the ASID and VMID with other roots
+  bit moved_root = 1'b0;
+
+  function automatic pt_hart_ctx_t moved_csr(input pt_hart_ctx_t c);
+    pt_hart_ctx_t m;
+    m               = c;
+    m.satp[43:0]    = c.satp[43:0] ^ 44'h1000;
+    m.vsatp[43:0]   = c.vsatp[43:0] ^ 44'h1000;
+    m.hgatp[43:0]   = c.hgatp[43:0] ^ 44'h1000;
+    return m;
+  endfunction
+
   // Issue one request and keep the model's view of it
   task automatic issue(input tb_req_t r, output bit taken);
     int          tag;
@@ -409,6 +434,9 @@ module tb_l1tlb
     req.virt         = contexts[r.ctx].virt;
     req.hlvx         = r.hlvx;
     csr              = make_csr(r);
+    if (moved_root) begin
+      csr = moved_csr(csr);
+    end
     req_valid        = 1'b1;
     taken            = 1'b1;
     pending_req[tag] = r;
@@ -1499,6 +1527,136 @@ module tb_l1tlb
     test_end();
   endtask
 
+  // ===========================================================================
+  // Misses of an earlier context
+  // ===========================================================================
+  function automatic int unsigned page_copies(input int map_index);
+    int unsigned copies;
+    copies = 0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (dut.u_array.valid_q[e]
+          && dut.u_array.entry_q[e].vpn[VPN_W-1:0] == VPN_W'(maps[map_index].vpn)
+          && dut.u_array.entry_q[e].virt == maps[map_index].virt) begin
+        copies++;
+      end
+    end
+    return copies;
+  endfunction
+
+  // Hold the L2 answers until the miss of the request just sent is taken
+  task automatic wait_miss_taken();
+    int unsigned n;
+    n = 0;
+    while (!l2_busy() && n < 100) begin
+      step();
+      n++;
+    end
+    if (!l2_busy()) begin
+      fail("miss not taken by the L2 side");
+    end
+  endtask
+
+  // The live registers move to other roots under the same ASID and VMID
+  task automatic move_live_context();
+    live_force  = moved_csr(csr);
+    live_forced = 1'b1;
+  endtask
+
+  task automatic test_context_change(input int unsigned ctx);
+    int          index;
+    int unsigned tag;
+    int unsigned misses;
+    test_begin($sformatf("no fill for a miss whose context changed, context %0d", ctx));
+    l2_retry_pct = 0;
+    l2_delay_max = 0;
+    flush_all();
+
+    // Change with the miss outstanding, answered three cycles after the change
+    if (easy_map(ctx, 0, 11) < 0) begin
+      fail("too few pages in the context");
+    end
+    index = easy_map(ctx, 0, 8);
+    l2_hold_answers = 1'b1;
+    send(user_load(ctx, index), tag);
+    wait_miss_taken();
+    move_live_context();
+    step();
+    step();
+    l2_hold_answers = 1'b0;
+    step();
+    if (!fill_valid) begin
+      fail("answer not sent three cycles after the change");
+    end
+    wait_idle(200);
+    if (page_copies(index) != 0) begin
+      fail("answer of a changed context written");
+    end
+    live_forced = 1'b0;
+
+    // A request of the new context does not join the old miss. Its own miss
+    // is written, the old one is not.
+    index = easy_map(ctx, 0, 9);
+    l2_hold_answers = 1'b1;
+    misses = miss_count;
+    send(user_load(ctx, index), tag);
+    wait_miss_taken();
+    move_live_context();
+    step();
+    step();
+    moved_root = 1'b1;
+    send(user_load(ctx, index), tag);
+    moved_root = 1'b0;
+    for (int unsigned n = 0; n < 6; n++) begin
+      step();
+    end
+    if (miss_count - misses != 2) begin
+      fail($sformatf("%0d miss requests for the page under two roots", miss_count - misses));
+    end
+    l2_hold_answers = 1'b0;
+    wait_idle(300);
+    if (page_copies(index) != 1) begin
+      fail($sformatf("%0d copies of the page, expected the new context's only",
+                     page_copies(index)));
+    end
+    live_forced = 1'b0;
+
+    // A waiter of the old context replays after the answer, walks on its own
+    // and is not written either
+    index = easy_map(ctx, 0, 10);
+    l2_hold_answers = 1'b1;
+    send(user_load(ctx, index), tag);
+    send(user_load(ctx, index), tag);
+    wait_miss_taken();
+    move_live_context();
+    for (int unsigned n = 0; n < 4; n++) begin
+      step();
+    end
+    l2_hold_answers = 1'b0;
+    wait_idle(300);
+    if (page_copies(index) != 0) begin
+      fail("waiter of a changed context written");
+    end
+    live_forced = 1'b0;
+
+    // Change and change back: answered, written or not
+    index = easy_map(ctx, 0, 11);
+    l2_hold_answers = 1'b1;
+    send(user_load(ctx, index), tag);
+    wait_miss_taken();
+    move_live_context();
+    step();
+    live_forced = 1'b0;
+    for (int unsigned n = 0; n < 4; n++) begin
+      step();
+    end
+    l2_hold_answers = 1'b0;
+    wait_idle(300);
+
+    l2_delay_max = 20;
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
   task automatic test_reset_mid_traffic();
     tb_req_t r;
     bit      taken;
@@ -1559,6 +1717,10 @@ module tb_l1tlb
       test_vs_bare();
     end
     test_purge_kinds();
+    test_context_change(0);
+    if (HYP) begin
+      test_context_change(2);
+    end
     test_random(60);
     test_reset_mid_traffic();
 

@@ -85,10 +85,12 @@ module tb_l2tlb;
   logic         [AGENT_FIFO-1:0] purge_done;
   logic                          err_valid;
   pt_err_t                       err;
+  pt_hart_ctx_t                  live_csr;
 
   pt_l2tlb dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .live_csr_i      (live_csr),
       .imiss_valid_i   (imiss_valid),
       .imiss_ready_o   (imiss_ready),
       .imiss_i         (imiss),
@@ -463,6 +465,42 @@ module tb_l2tlb;
   end
 
   // ===========================================================================
+  // Hart registers
+  // ===========================================================================
+  // They follow the context of the last miss driven, as a hart's registers
+  // would for a hart that switches context with every request, unless a test
+  // sets them. The top registers them once.
+  bit           live_forced;
+  pt_hart_ctx_t live_force;
+  pt_hart_ctx_t live_next;
+  bit           change_on_answer;
+
+  function automatic logic [3:0] satp_field(input pt_mode_e mode);
+    unique case (mode)
+      MODE_SV39: return SATP_SV39;
+      MODE_SV48: return SATP_SV48;
+      MODE_SV57: return SATP_SV57;
+      default:   return 4'd0;
+    endcase
+  endfunction
+
+  function automatic pt_hart_ctx_t csr_of(input pt_wctx_t c, input pt_hart_ctx_t base);
+    pt_hart_ctx_t csr;
+    csr = base;
+    if (c.virt) begin
+      csr.vsatp = {satp_field(c.s_mode), c.asid, c.s_root};
+      csr.hgatp = {satp_field(c.g_mode), 2'b00, 14'(c.vmid), c.g_root};
+    end else begin
+      csr.satp = {satp_field(c.s_mode), c.asid, c.s_root};
+    end
+    return csr;
+  endfunction
+
+  always @(posedge clk) begin
+    live_csr <= live_forced ? live_force : live_next;
+  end
+
+  // ===========================================================================
   // Driving at the falling edge
   // ===========================================================================
   always @(negedge clk) begin
@@ -471,6 +509,7 @@ module tb_l2tlb;
         drive_req[port]   = send_q[port].pop_front();
         drive_valid[port] = 1'b1;
         taken[port]       = 1'b0;
+        live_next         = csr_of(drive_req[port].ctx, live_next);
       end
     end
     imiss_valid = drive_valid[0];
@@ -501,6 +540,10 @@ module tb_l2tlb;
         walk_rsp_valid = 1'b1;
         rsp_driving    = 1'b1;
         rsp_taken      = 1'b0;
+        if (change_on_answer) begin
+          live_forced      = 1'b1;
+          change_on_answer = 1'b0;
+        end
       end
     end
     walk_ready = $urandom_range(99) < walker_ready_pct;
@@ -1761,6 +1804,7 @@ module tb_l2tlb;
     drive_req[1]   = req;
     drive_valid[1] = 1'b1;
     taken[1]       = 1'b0;
+    live_next      = csr_of(req.ctx, live_next);
     dmiss_valid    = 1'b1;
     dmiss          = to_miss(req);
     rst_n          = 1'b1;
@@ -1776,6 +1820,98 @@ module tb_l2tlb;
     random_traffic(300, 40);
     settle();
     walker_ready_pct = 100;
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Misses of an earlier context
+  // ===========================================================================
+  // The hart's registers move to other roots under the same ASID and VMID
+  function automatic pt_wctx_t moved(input pt_wctx_t ctx, input bit g_stage);
+    pt_wctx_t m;
+    m = ctx;
+    if (g_stage) begin
+      m.g_root = ctx.g_root ^ PPN_W'(32'h100);
+    end else begin
+      m.s_root = ctx.s_root ^ PPN_W'(32'h100);
+    end
+    return m;
+  endfunction
+
+  // One walk held, the registers changed when its answer is offered, so that
+  // S4 of the fill comes three cycles after the change
+  task automatic fill_across_change(input vpn_t vpn, input pt_wctx_t ctx, input pt_wctx_t now,
+                                    input bit change_back);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx));
+    wait_walks(1);
+    live_force       = csr_of(now, live_csr);
+    change_on_answer = 1'b1;
+    release_index    = 0;
+    while (change_on_answer) begin
+      tick();
+    end
+    if (change_back) begin
+      tick();
+      live_forced = 1'b0;
+    end
+    wait_answer(1, 0);
+    walker_auto = 1'b1;
+    if (answer[1][0].result != RES_LEAF) begin
+      fail("miss of a changed context not answered with its leaf");
+    end
+  endtask
+
+  task automatic test_context_change();
+    vpn_t        vpn;
+    int unsigned walks_before;
+    begin_test("context_change");
+
+    // V=0: the satp root moves, the fill answers and is not written
+    vpn = page(REG_4K, 'h9_1001);
+    fill_across_change(vpn, ctx_a, moved(ctx_a, 1'b0), 1'b0);
+    expect_lookup(vpn, ctx_a, 1'b0, "fill of a changed context was written");
+    live_forced = 1'b0;
+    fill_page(vpn, ctx_a);
+    expect_lookup(vpn, ctx_a, 1'b1, "fill of the live context was not written");
+
+    // Superpage array too
+    vpn = page(REG_2M, 'h9_1200);
+    fill_across_change(vpn, ctx_a, moved(ctx_a, 1'b0), 1'b0);
+    expect_lookup(vpn, ctx_a, 1'b0, "2 MiB fill of a changed context was written");
+    live_forced = 1'b0;
+
+    // A dirty upgrade of a page already held is not written either
+    vpn = page(REG_4K, 'h9_1002);
+    fill_page(vpn, ctx_a);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_STORE, 1'b1, ctx_a));
+    wait_walks(1);
+    live_force  = csr_of(moved(ctx_a, 1'b0), live_csr);
+    live_forced = 1'b1;
+    release_index = 0;
+    wait_answer(1, 0);
+    walker_auto = 1'b1;
+    live_forced = 1'b0;
+    walks_before = walks;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    wait_answer(1, 0);
+    if (walks != walks_before || answer[1][0].entry.perm.d) begin
+      fail("upgrade of a changed context overwrote the entry");
+    end
+
+    // Change and change back: answered, written or not
+    vpn = page(REG_4K, 'h9_1003);
+    fill_across_change(vpn, ctx_a, moved(ctx_a, 1'b0), 1'b1);
+
+    // V=1: hgatp moves under the same VMID
+    if (HYP) begin
+      vpn = page(REG_4K, 'h9_1004);
+      fill_across_change(vpn, ctx_v, moved(ctx_v, 1'b1), 1'b0);
+      expect_lookup(vpn, ctx_v, 1'b0, "V=1 fill of a changed context was written");
+      live_forced = 1'b0;
+    end
+    settle();
     end_test();
   endtask
 
@@ -1813,6 +1949,10 @@ module tb_l2tlb;
     flush            = 1'b0;
     purge_valid      = 1'b0;
     purge            = '0;
+    live_forced      = 1'b0;
+    change_on_answer = 1'b0;
+    live_force       = '0;
+    live_next        = '0;
     ctx_a            = make_ctx(1'b0, 1, 0);
     ctx_b            = make_ctx(1'b0, 2, 0);
     ctx_c            = make_ctx(1'b0, 3, 0);
@@ -1853,6 +1993,7 @@ module tb_l2tlb;
     test_addr_parity_order();
     test_faults();
     test_hold();
+    test_context_change();
     if (!$value$plusargs("random_cycles=%d", random_cycles)) begin
       random_cycles = 6000;
     end

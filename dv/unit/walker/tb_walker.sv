@@ -37,6 +37,38 @@ module tb_walker
   logic             [NUM_HARTS-1:0] purge_targets;
   logic             [   DSEQ_W-1:0] done_dseq;
   pt_part_cfg_t                     part_cfg;
+  pt_hart_ctx_t     [NUM_HARTS-1:0] hart_csr;
+
+  // Each hart's registers follow the walk it shows, unless a test sets them
+  logic             [NUM_HARTS-1:0] csr_forced;
+  pt_hart_ctx_t     [NUM_HARTS-1:0] csr_force;
+
+  function automatic logic [3:0] satp_field(input pt_mode_e mode);
+    unique case (mode)
+      MODE_SV39: return SATP_SV39;
+      MODE_SV48: return SATP_SV48;
+      MODE_SV57: return SATP_SV57;
+      default:   return 4'd0;
+    endcase
+  endfunction
+
+  function automatic pt_hart_ctx_t csr_of(input pt_wctx_t c);
+    pt_hart_ctx_t csr;
+    csr = '0;
+    if (c.virt) begin
+      csr.vsatp = {satp_field(c.s_mode), c.asid, c.s_root};
+      csr.hgatp = {satp_field(c.g_mode), 2'b00, 14'(c.vmid), c.g_root};
+    end else begin
+      csr.satp = {satp_field(c.s_mode), c.asid, c.s_root};
+    end
+    return csr;
+  endfunction
+
+  always_comb begin
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      hart_csr[h] = csr_forced[h] ? csr_force[h] : csr_of(walk_req[h].ctx);
+    end
+  end
 
   pt_walker #(
       .NUM_HARTS(NUM_HARTS)
@@ -59,7 +91,8 @@ module tb_walker
       .purge_i          (purge),
       .purge_targets_i  (purge_targets),
       .purge_done_dseq_o(done_dseq),
-      .part_i           (part_cfg)
+      .part_i           (part_cfg),
+      .hart_csr_i       (hart_csr)
   );
 
   initial begin
@@ -93,6 +126,13 @@ module tb_walker
   logic             [AXI_DATA_W-1:0] rdata;
   logic                             awvalid;
   logic                             wvalid;
+  pt_hart_ctx_t     [NUM_HARTS-1:0] bus_hart_csr;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      bus_hart_csr[h] = csr_of(bus_walk_req[h].ctx);
+    end
+  end
 
   pt_walker #(
       .NUM_HARTS(NUM_HARTS)
@@ -115,7 +155,8 @@ module tb_walker
       .purge_i          ('0),
       .purge_targets_i  ('0),
       .purge_done_dseq_o(bus_done_dseq),
-      .part_i           (part_cfg)
+      .part_i           (part_cfg),
+      .hart_csr_i       (bus_hart_csr)
   );
 
   // Only PTE reads are used: the payload and write ports stay idle

@@ -1173,6 +1173,123 @@ task automatic test_purge_addr();
 endtask
 
 // ===========================================================================
+// Walks of an earlier context
+// ===========================================================================
+// Walks the hart's registers no longer describe answer as before and leave
+// no walk-cache entry
+task automatic test_context_change();
+  int unsigned mark;
+  pt_wctx_t    c;
+  pt_wctx_t    moved;
+  pt_wctx_t    other;
+  pt_wctx_t    v;
+  pt_wctx_t    v_moved;
+  logic [63:0] va;
+  begin_test("context change withdraws the walk-cache fill right", mark);
+  do_reset();
+  lat_min = 80;
+  lat_max = 80;
+
+  // Change in mid-walk: the root moves under the same ASID. Hart 1 keeps its
+  // context and fills.
+  c           = single_ctx(MODE_SV48, 16'hc1);
+  other       = single_ctx(MODE_SV48, 16'hc2);
+  moved       = c;
+  moved.s_root = alloc_host(1, 1);
+  va          = 64'h12_4000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  map_s(other.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  queue[0].push_back(make_req(c, va, ACC_LOAD, 1'b0, 0));
+  queue[1].push_back(make_req(other, va, ACC_LOAD, 1'b0, 0));
+  repeat (20) @(posedge clk);
+  if (!busy[0]) fail("walk of hart 0 not taken");
+  csr_force[0]  = csr_of(moved);
+  csr_forced[0] = 1'b1;
+  wait_idle();
+  expect_leaf("walk across the change", last_rsp[0], PG_4K);
+  if (vs_entries(0, -1, 16'hc1) != 0) fail("walk of a changed context filled the VS cache");
+  if (vs_entries(0, -1, 16'hc2) == 0) fail("walk of an unchanged hart filled nothing");
+
+  // Asked after the change, while the hart's registers hold another root
+  va = 64'h13_4000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  queue[0].push_back(make_req(c, va, ACC_LOAD, 1'b0, 1));
+  wait_idle();
+  expect_leaf("walk asked after the change", last_rsp[0], PG_4K);
+  if (vs_entries(0, -1, 16'hc1) != 0) fail("walk asked after the change filled the VS cache");
+
+  // Once the context is live again the same walk fills
+  csr_forced[0] = 1'b0;
+  va = 64'h14_4000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  queue[0].push_back(make_req(c, va, ACC_LOAD, 1'b0, 2));
+  wait_idle();
+  if (vs_entries(0, -1, 16'hc1) == 0) fail("walk of the live context filled nothing");
+
+  // Change while the request waits for a slot: every slot is busy with other
+  // harts, and the request is taken only after the change
+  c  = single_ctx(MODE_SV48, 16'hc3);
+  moved = c;
+  moved.asid = 16'hc4;
+  for (int h = 1; h <= WALK_SLOTS; h++) begin
+    va = 64'h4000_0000 * (h + 40);
+    map_s(other.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[h].push_back(make_req(other, va, ACC_LOAD, 1'b0, 3));
+  end
+  repeat (6) @(posedge clk);
+  va = 64'h15_4000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  queue[0].push_back(make_req(c, va, ACC_LOAD, 1'b0, 4));
+  repeat (4) @(posedge clk);
+  if (!walk_valid[0] || busy[0]) fail("request of hart 0 did not wait for a slot");
+  csr_force[0]  = csr_of(moved);
+  csr_forced[0] = 1'b1;
+  wait_idle();
+  expect_leaf("walk taken after the change", last_rsp[0], PG_4K);
+  if (vs_entries(0, -1, 16'hc3) != 0) fail("walk taken after the change filled the VS cache");
+  csr_forced[0] = 1'b0;
+
+  // Change and change back in mid-walk: the answer stands, fills may or may not
+  c  = single_ctx(MODE_SV39, 16'hc5);
+  moved = c;
+  moved.s_mode = MODE_SV48;
+  va = 64'h16_4000_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  queue[0].push_back(make_req(c, va, ACC_LOAD, 1'b0, 5));
+  repeat (20) @(posedge clk);
+  csr_force[0]  = csr_of(moved);
+  csr_forced[0] = 1'b1;
+  @(posedge clk);
+  csr_forced[0] = 1'b0;
+  wait_idle();
+  expect_leaf("walk across a change and back", last_rsp[0], PG_4K);
+
+  // Two-stage walk whose hgatp moves to another root under the same VMID:
+  // no VS, G or nested entry
+  if (HYP) begin
+    v = two_stage_ctx(MODE_SV48, MODE_SV48, 16'hc6, 14'h1c);
+    v_moved = v;
+    v_moved.g_root = alloc_host(4, 4);
+    va = 64'h17_4000_0000;
+    void'(map_guest(v, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+    queue[2].push_back(make_req(v, va, ACC_LOAD, 1'b1, 6));
+    repeat (20) @(posedge clk);
+    csr_force[2]  = csr_of(v_moved);
+    csr_forced[2] = 1'b1;
+    wait_idle();
+    expect_leaf("two-stage walk across the change", last_rsp[2], PG_4K);
+    if (vs_entries(1, 14'h1c, -1) + g_entries(14'h1c) + nest_entries(14'h1c) != 0) begin
+      fail("two-stage walk of a changed context filled the walk caches");
+    end
+    csr_forced[2] = 1'b0;
+  end
+
+  lat_min = 5;
+  lat_max = 60;
+  end_test("context change withdraws the walk-cache fill right", mark);
+endtask
+
+// ===========================================================================
 // Sequence
 // ===========================================================================
 initial begin
@@ -1198,6 +1315,8 @@ initial begin
   end
   bus_walk_valid = '0;
   bus_walk_req   = '0;
+  csr_forced     = '0;
+  csr_force      = '0;
   mem_reset();
   do_reset();
 
@@ -1214,6 +1333,7 @@ initial begin
   test_purge_caches();
   test_purge_walks();
   test_purge_random();
+  test_context_change();
   if (HYP) begin
     test_two_stage_faults();
     test_budget();
