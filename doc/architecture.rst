@@ -301,9 +301,10 @@ pending fill, 4 miss entries, one miss request register, 8 wait-buffer slots
 
 A request that S2 cannot answer leaves the pipeline into the wait-buffer slot
 of its tag, so S2 never stalls. It joins a miss entry with the same page and
-context (including whether a V=1 vsatp is Bare), else takes a free one, else
-waits for any miss entry to answer. The L2 answer goes straight to the owner
-of the miss entry through a second permission check, and the owner takes the
+context (including whether a V=1 vsatp is Bare) that is not marked as of an
+earlier context (section 12.1), else takes a free one, else waits for any miss
+entry to answer. The L2 answer goes straight to the owner of the miss entry
+through a second permission check, and the owner takes the
 response register in the cycle after the fill arrives. Every other waiter
 becomes ready, or takes the fault, and replays through S1 oldest first, ahead
 of new requests. The oldest ready slot is copied into the replay register,
@@ -330,6 +331,7 @@ Fill answer while S2 is busy       The S2 request goes to the wait buffer
                                    as ready and replays
 Join into an entry answered now    The request replays and finds the fill
 Fill while a purge compares        Not written. Only a stale fill can meet it
+Miss fill of an earlier context    Answered, not written (section 12.1)
 Two hits, or a parity error        Entries cleared and logged, lookup misses
 All four miss entries busy         The request waits for any miss answer
 =================================  ===========================================
@@ -428,6 +430,7 @@ Read of the set a fill writes      An operation whose set matches a writing
 Fill for a page already in a set   Written to that way, else the first
                                    invalid way, else the PLRU victim
 Stale fill                         No write, every waiter gets ``RES_RETRY``
+MSHR fill of an earlier context    Answered, not written (section 12.1)
 Walker result during a purge       Taken and dropped (it is stale), and the
                                    MSHR retires through S1 as a retry
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
@@ -537,7 +540,9 @@ in flight, and ends every walk of a targeted hart. A walk accepted in the same
 cycle gets no fill right and is ended if its hart is targeted. An ended walk
 issues no new memory request and answers ``RES_RETRY`` once nothing of it is
 in the pipeline, at the AXI port or on the result port. A fill in the cycle
-of a purge is dropped. After the last action of a request,
+of a purge is dropped. A change of a hart's address translation registers
+withdraws the fill right of that hart's walks in the same way (section
+12.1). After the last action of a request,
 ``purge_done_dseq_o`` takes its ``dseq`` in the next cycle, unless a memory
 request of an ended walk is still held at the AXI port, which cannot be
 withdrawn. The port is not ready until then.
@@ -866,6 +871,83 @@ walk itself is not slowed by other harts' windows (section 2.2). A walk that
 read its PTEs before the request either ends with ``RES_RETRY`` (section 6.3)
 or, for a hart that was not targeted, cannot fill the walk caches.
 
+12.1 Requests of an earlier context
+-----------------------------------
+
+A miss asked again after a window still walks with the context sampled when
+its request was accepted. Software that reuses an ASID or VMID for other page
+tables writes the register first and then shoots the ASID or VMID down, so a
+miss of the old value may walk the old tables after the completion. Its
+answer goes out, but nothing of it is written into the L1, the L2 or the walk
+caches once the hart's registers no longer hold its context.
+
+``pt_top`` registers each hart's ``satp``, ``vsatp`` and ``hgatp`` once
+(``live_csr_q``, ``satp`` alone in the NATIVE build) and passes the view to
+the hart's ITLB, DTLB and L2 slice and, for every hart, to the walker. The
+access flags of the view are zero. The L1 still takes a request's context
+from the raw inputs, so the register is not on the acceptance path. The
+following table lists the new ports.
+
+================  ==============================  ===========================
+Port              Unit                            Type
+================  ==============================  ===========================
+``live_csr_i``    ``pt_l1tlb``, ``pt_l2tlb``      ``pt_hart_ctx_t``
+``hart_csr_i``    ``pt_walker``                   ``pt_hart_ctx_t``, one per
+                                                  hart
+================  ==============================  ===========================
+
+The L1 and the L2 compare the context of each miss entry and MSHR with the
+view through ``pt_ctx_live``: MODE, ASID and root PPN of ``satp`` for V=0,
+and those of ``vsatp`` with MODE, VMID and root PPN of ``hgatp`` for V=1, as
+decoded for a lookup. SUM, MXR and ADUE take no part, because every hit
+checks them. The walker keeps the previous cycle's raw registers of each
+hart instead, so that it does not compare the context of every slot. The
+following table lists the mark that each array keeps and what it stops.
+
+==========  ==============================  ==================================
+Array       Mark                            Effect
+==========  ==============================  ==================================
+L1 TLB      ``lost_q``, one per miss        The entry write is suppressed,
+            entry, set from a registered    while the owner and the waiters
+            compare and cleared when the    are answered as before. No
+            entry is allocated again        request joins a marked entry
+L2 slice    ``lost_q``, one per MSHR, set   The S4 write is suppressed, both
+            and cleared the same way        a new entry and the overwrite of
+                                            a way holding the page. Every
+                                            waiter is answered
+Walker      ``fill_right_q``, one per       Cleared for every slot of a hart
+            slot, the right that a purge    whose registers differ from the
+            also withdraws                  previous cycle's, and for a walk
+                                            whose context is not live in the
+                                            cycle after its acceptance
+==========  ==============================  ==================================
+
+The L1 merge compare leaves out the roots and modes to stay short. A request
+of the new context could join a miss of the old one under the reused ASID
+and take the old tables' fault, so no request joins a marked entry. A
+request of the old context that waits in the wait buffer replays after the
+answer, misses again and takes an entry of its own, which is marked in turn.
+
+A change of the inputs in cycle c reaches the view in c+1. The L1 and L2
+marks and the walker's fill right follow in c+2. From then on no L1 fill
+is written, no L2 fill in S4 is written, and no walk-cache fill is made in
+S2. A walk-cache fill made in c+1 is written in c+2. A walk is accepted with
+the fill right and compared in the next cycle, before it can first reach S2,
+so a walk taken for a context that is no longer live never fills, whether
+the change came while it waited at the slice or earlier. A mark is cleared
+only by a new allocation, so a change back does not restore the right of a
+request of the first context. The walker compares the registers raw, so a
+change of ``satp`` also withdraws the right of the hart's V=1 walks, and a
+change that leaves the decoded context as it was withdraws it too. Both
+cost walk-cache fills only.
+
+Every compare ends in a flop. The L1 and L2 write enables see only the mark
+of the answered entry, selected from 4 or 8 flops, so neither L1 S1 nor any
+L2 stage carries a context compare. The walker's change compare covers the
+three registers of each hart and ends in the slots' fill rights. Its
+acceptance check selects the slot's context and the hart's view into one
+context compare. Both take one cycle and stay off the step pipeline.
+
 13. Budgets
 ===========
 
@@ -968,6 +1050,7 @@ L2 entry              122 bits                 115 bits
 L2 guest marks        Flops beside each entry  Not built
 Walk caches           VS 32, G 32, nested 16   VS 32
 Walker G-stage state  Built                    Tied to zero
+Registered context    satp, vsatp, hgatp       satp
 Actions               Five kinds, two scopes   GPA, VMID and scope VS
                                                decode as malformed
 ====================  =======================  ===============================
