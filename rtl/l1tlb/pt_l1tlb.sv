@@ -63,23 +63,6 @@ module pt_l1tlb
   // Helpers
   // ===========================================================================
 
-  // Upper VA bits must extend the translated width, or the walker faults
-  function automatic logic va_in_range(input logic [XLEN-1:38] upper, input pt_mode_e s_mode,
-                                       input logic virt, input pt_mode_e g_mode);
-    if (s_mode != MODE_BARE) begin
-      unique case (s_mode)
-        MODE_SV39: return &upper[XLEN-1:38] || ~|upper[XLEN-1:38];
-        MODE_SV48: return &upper[XLEN-1:47] || ~|upper[XLEN-1:47];
-        default:   return &upper[XLEN-1:56] || ~|upper[XLEN-1:56];
-      endcase
-    end else if (virt && g_mode == MODE_SV39) begin
-      return ~|upper[XLEN-1:41];
-    end else if (virt && g_mode == MODE_SV48) begin
-      return ~|upper[XLEN-1:50];
-    end
-    return 1'b1;
-  endfunction
-
   function automatic pt_exc_e fault_cause(input pt_fault_e kind, input pt_access_e access);
     unique case (kind)
       FLT_GUEST: begin
@@ -172,7 +155,7 @@ module pt_l1tlb
 
   // A replayed fault answer needs no lookup
   assign s1_fault = replay_valid && replay_fault;
-  assign s1_va_ok = va_in_range(s1_req.vaddr[XLEN-1:38], s1_ctx.s_mode, s1_ctx.virt, s1_ctx.g_mode);
+  assign s1_va_ok = pt_vpn_in_range(s1_req.vaddr[XLEN-1:12], s1_ctx);
 
   always_ff @(posedge clk_i) begin
     if (s1_valid) begin

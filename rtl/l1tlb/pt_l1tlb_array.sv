@@ -48,9 +48,7 @@ module pt_l1tlb_array
     output pt_tlb_entry_t [ENTRIES-1:0] entries_o
 );
 
-  localparam int unsigned CHUNKS = VPN_W / 9;
-
-  `PT_STATIC_ASSERT(vpn_whole_chunks, VPN_W % 9 == 0)
+  localparam int unsigned CHUNKS = VPN_CHUNKS;
 
   pt_tlb_entry_t [ENTRIES-1:0] entry_q;
   logic          [ENTRIES-1:0] parity_q;
@@ -77,7 +75,8 @@ module pt_l1tlb_array
     logic vpn_match;
     vpn_match = 1'b1;
     for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
-      vpn_match &= entry.vpn[9*chunk+:9] == vpn[9*chunk+:9] || int'(entry.size) > int'(chunk);
+      vpn_match &= pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(vpn, chunk) ||
+          int'(entry.size) > int'(chunk);
     end
     return vpn_match && entry.virt == virt && entry.vs_bare == vs_bare
         && (entry.glb || entry.asid == asid) && (!entry.virt || entry.vmid == vmid);
@@ -170,9 +169,8 @@ module pt_l1tlb_array
     logic vpn_match;
     vpn_match = 1'b1;
     for (int unsigned chunk = 0; chunk < CHUNKS; chunk++) begin
-      vpn_match &= held.vpn[9*chunk+:9] == incoming.vpn[9*chunk+:9]
-                || int'(held.size) > int'(chunk)
-                || int'(incoming.size) > int'(chunk);
+      vpn_match &= pt_vpn_chunk(held.vpn, chunk) == pt_vpn_chunk(incoming.vpn, chunk) ||
+          int'(held.size) > int'(chunk) || int'(incoming.size) > int'(chunk);
     end
     return vpn_match && held.virt == incoming.virt && held.vs_bare == incoming.vs_bare
         && (held.glb || incoming.glb || held.asid == incoming.asid)

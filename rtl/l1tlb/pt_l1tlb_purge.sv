@@ -29,7 +29,7 @@ module pt_l1tlb_purge
     output pt_purge_count_t count_o
 );
 
-  localparam int unsigned CHUNKS = VPN_W / 9;
+  localparam int unsigned CHUNKS = VPN_CHUNKS;
 
   // ---------------------------------------------------------------------------
   // Stage A: accept and form the last page of the range
@@ -115,10 +115,10 @@ module pt_l1tlb_purge
 
       // Chunk j compares VA bits 12 + 9j and up, a frame of size index j
       for (int unsigned chunk = 1; chunk < CHUNKS; chunk++) begin
-        first_eq[chunk] = entry.vpn[9*chunk+:9] == first_vpn[9*chunk+:9]
-                       || int'(entry.size) > int'(chunk);
-        last_eq[chunk]  = entry.vpn[9*chunk+:9] == a_last_q[9*chunk+:9]
-                       || int'(entry.size) > int'(chunk);
+        first_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(first_vpn, chunk) ||
+            int'(entry.size) > int'(chunk);
+        last_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(a_last_q, chunk) ||
+            int'(entry.size) > int'(chunk);
       end
       first_frame = &first_eq[CHUNKS-1:1];
       last_frame  = &last_eq[CHUNKS-1:1];

@@ -37,7 +37,7 @@ module pt_l2tlb_compare
   // verilator lint_off UNUSEDSIGNAL
   logic         [   VPN_W-1:0] vpn;
   // verilator lint_on UNUSEDSIGNAL
-  logic                        upper_ok;
+  logic                        range_ok;
   logic                        key_virt;
   logic                        key_vs_bare;
   logic         [  VMID_W-1:0] key_vmid;
@@ -56,9 +56,9 @@ module pt_l2tlb_compare
 
   assign vpn = op_i.miss.vpn[VPN_W-1:0];
 
-  // VA bits above the tag must extend its top bit, or the lookup must walk
-  assign upper_ok = op_i.miss.vpn[FULL_VPN_W-1:VPN_W-1] == '0
-                    || op_i.miss.vpn[FULL_VPN_W-1:VPN_W-1] == '1;
+  // An address out of range for its modes never hits, which leaves it to the
+  // walker to report the fault. Address bits above the tag are not compared.
+  assign range_ok = pt_vpn_in_range(op_i.miss.vpn, op_i.miss.ctx);
 
   // A fill compares its own entry's context, so it finds what a lookup would
   assign key_virt = op_i.kind == OP_FILL ? fill_entry_i.virt : op_i.miss.ctx.virt;
@@ -107,7 +107,7 @@ module pt_l2tlb_compare
                              && (!key_virt || entry_i[way].vmid == key_vmid)
                              && (entry_i[way].glb || key_glb || entry_i[way].asid == key_asid);
 
-    assign hit_o[way]  = op_i.kind == OP_LOOKUP && upper_ok && good[way] && page[way]
+    assign hit_o[way]  = op_i.kind == OP_LOOKUP && range_ok && good[way] && page[way]
                          && context_ok[way];
     assign same_o[way] = op_i.kind == OP_FILL && target_way[way] && good[way] && page[way]
                          && context_ok[way];

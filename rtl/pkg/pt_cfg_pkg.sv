@@ -23,8 +23,9 @@ package pt_cfg_pkg;
   localparam int unsigned ASID_W       = 16;
   localparam int unsigned VMID_W       = HYP ? 14 : 1;
 
-  // VPN bits held in a TLB tag: VA[47:12] for Sv48 and Sv48x4, VA[56:12] for Sv57
-  localparam int unsigned VPN_W        = HYP ? 36 : 45;
+  // VPN bits held in a TLB tag: VA[49:12] covers a guest physical address of
+  // Sv48x4 when vsatp is Bare, VA[56:12] covers Sv57
+  localparam int unsigned VPN_W        = HYP ? 38 : 45;
 
   // Full VPN as carried by a miss: VA[63:12]
   localparam int unsigned FULL_VPN_W   = XLEN - 12;

@@ -556,6 +556,37 @@ package pt_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The address bits above the translated width must extend its top bit, or
+  // be clear for a guest physical address under vsatp Bare, or the walker
+  // faults. A TLB lookup that fails this check never hits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic pt_vpn_in_range(input logic [FULL_VPN_W-1:0] vpn, input pt_wctx_t ctx);
+    if (ctx.s_mode != MODE_BARE) begin
+      unique case (ctx.s_mode)
+        MODE_SV39: return &vpn[FULL_VPN_W-1:26] || ~|vpn[FULL_VPN_W-1:26];
+        MODE_SV48: return &vpn[FULL_VPN_W-1:35] || ~|vpn[FULL_VPN_W-1:35];
+        default:   return &vpn[FULL_VPN_W-1:44] || ~|vpn[FULL_VPN_W-1:44];
+      endcase
+    end else if (ctx.virt && ctx.g_mode == MODE_SV39) begin
+      return ~|vpn[FULL_VPN_W-1:29];
+    end else if (ctx.virt && ctx.g_mode == MODE_SV48) begin
+      return ~|vpn[FULL_VPN_W-1:38];
+    end
+    return 1'b1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // L1 tags compare in 9-bit chunks, one per page level. The HYP tag ends in
+  // a 2-bit chunk, which reads as if padded with zeros.
+  localparam int unsigned VPN_CHUNKS = (VPN_W + 8) / 9;
+
+  function automatic logic [8:0] pt_vpn_chunk(input logic [VPN_W-1:0] vpn,
+                                              input int unsigned chunk);
+    logic [9*VPN_CHUNKS-1:0] padded;
+    padded = (9 * VPN_CHUNKS)'(vpn);
+    return padded[9*chunk+:9];
+  endfunction
+
   // Dispatch sequence order, wrap safe: a is at or before b
   function automatic logic pt_dseq_le(input logic [DSEQ_W-1:0] a, input logic [DSEQ_W-1:0] b);
     logic [DSEQ_W-1:0] diff;
