@@ -154,6 +154,7 @@ module tb_l1tlb
   bit           l2_hold_answers = 1'b0;
   int           force_dep_fault = -1;
   int unsigned  miss_count = 0;
+  pt_miss_req_t last_miss;
   int           last_bump_cycle = -1;
 
   // ===========================================================================
@@ -322,6 +323,7 @@ module tb_l1tlb
       pt_miss_req_t taken;
       taken     = inbox_miss.pop_front();
       free_slot = -1;
+      last_miss = taken;
       miss_count++;
       for (int unsigned slot = 0; slot < L2_QUEUE; slot++) begin
         if (l2_queue[slot].valid && l2_queue[slot].miss.id == taken.id) begin
@@ -1375,6 +1377,101 @@ module tb_l1tlb
     test_end();
   endtask
 
+  // One supervisor load; a hit answers in two cycles with no miss, and a miss
+  // of an address out of range for the modes must walk
+  task automatic load_page(input int unsigned ctx, input longint unsigned vpn, input bit hit,
+                           input bit out_of_range, input string what);
+    int unsigned tag;
+    int unsigned misses;
+    tb_req_t     r;
+    misses = miss_count;
+    rsp_log_cycle.delete();
+    r        = req_at(ctx, vpn, ACC_LOAD);
+    r.priv_u = 1'b0;
+    send(r, tag);
+    wait_idle(200);
+    if (hit && (miss_count != misses || rsp_log_cycle.size() != 1
+                || rsp_log_cycle[0] != pending_cycle[tag] + 2)) begin
+      fail($sformatf("%s: no hit", what));
+    end
+    if (!hit && miss_count == misses) begin
+      fail($sformatf("%s: hit another page's entry", what));
+    end
+    if (!hit && out_of_range && !last_miss.must_walk) begin
+      fail($sformatf("%s: miss out of range without must_walk", what));
+    end
+  endtask
+
+  // Guest physical pages of a guest with vsatp Bare that differ only in a
+  // bit above VA[47], and addresses above the G-stage width
+  task automatic test_guest_tag_width();
+    longint unsigned base;
+    longint unsigned bit40;
+    longint unsigned bit41;
+    longint unsigned bit48;
+    longint unsigned bit49;
+    int unsigned     first_new;
+    pt_action_t      list      [$];
+    test_begin("guest physical pages that differ only in bit 48, 49 or 40");
+    l2_retry_pct = 0;
+    base         = 64'h5_0000;
+    bit40        = base | 64'd1 << 28;
+    bit41        = base | 64'd1 << 29;
+    bit48        = base | 64'd1 << 36;
+    bit49        = base | 64'd1 << 37;
+    first_new    = map_count;
+    add_map(6, base, 0, 1'b0);
+    add_map(6, bit40, 0, 1'b0);
+    add_map(6, bit41, 0, 1'b0);
+    add_map(6, bit48, 0, 1'b0);
+    add_map(6, bit49, 0, 1'b0);
+    for (int unsigned index = first_new; index < map_count; index++) begin
+      maps[index].gperm          = '1;
+      maps[index].frag           = 1'b0;
+      maps[index].access_fault   = 1'b0;
+      maps[index].implicit_fault = 1'b0;
+    end
+
+    // Sv48x4: each page takes its own entry and keeps it beside the others
+    flush_all();
+    load_page(6, base, 1'b0, 1'b0, "first page");
+    load_page(6, bit48, 1'b0, 1'b0, "page at bit 48");
+    load_page(6, bit49, 1'b0, 1'b0, "page at bit 49");
+    load_page(6, bit41, 1'b0, 1'b0, "page at bit 41");
+    load_page(6, base, 1'b1, 1'b0, "first page beside the others");
+    load_page(6, bit48, 1'b1, 1'b0, "page at bit 48 beside the others");
+    load_page(6, bit49, 1'b1, 1'b0, "page at bit 49 beside the others");
+
+    // An action at the page of bit 48 removes that page alone
+    list.delete();
+    list.push_back(action_of(SD_ADDR, 1'b1, 1'b0, 1'b0, 6, bit48, 1));
+    apply_actions(list, 1'b0);
+    load_page(6, base, 1'b1, 1'b0, "first page after an action at bit 48");
+    load_page(6, bit49, 1'b1, 1'b0, "page at bit 49 after an action at bit 48");
+    load_page(6, bit48, 1'b0, 1'b0, "page at bit 48 after its action");
+
+    // Sv39x4 ends at bit 40: the entries of bits 41 and 49 are never hit, and
+    // each access walks and faults
+    contexts[6].g_mode = MODE_SV39;
+    for (int unsigned n = 0; n < 2; n++) begin
+      load_page(6, bit41, 1'b0, 1'b1, "page at bit 41 under Sv39x4");
+      load_page(6, bit49, 1'b0, 1'b1, "page at bit 49 under Sv39x4");
+    end
+    flush_all();
+    load_page(6, base, 1'b0, 1'b0, "first page under Sv39x4");
+    load_page(6, bit40, 1'b0, 1'b0, "page at bit 40 under Sv39x4");
+    load_page(6, base, 1'b1, 1'b0, "first page beside the page at bit 40");
+    load_page(6, bit40, 1'b1, 1'b0, "page at bit 40 beside the first page");
+    contexts[6].g_mode = MODE_SV48;
+
+    for (int unsigned index = first_new; index < map_count; index++) begin
+      maps[index].valid = 1'b0;
+    end
+    flush_all();
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
   task automatic test_purge_kinds();
     test_begin("purge of every kind and flush");
     for (int unsigned round = 0; round < 40; round++) begin
@@ -1557,6 +1654,7 @@ module tb_l1tlb
     test_fill_meets_purge();
     if (HYP) begin
       test_vs_bare();
+      test_guest_tag_width();
     end
     test_purge_kinds();
     test_random(60);

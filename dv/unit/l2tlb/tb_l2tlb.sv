@@ -1296,6 +1296,57 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // Guest physical pages under vsatp Bare that differ only above VA[47]
+  // ===========================================================================
+  task automatic test_guest_tag_width();
+    pt_wctx_t ctx_narrow;
+    vpn_t     base;
+    vpn_t     bit40;
+    vpn_t     bit41;
+    vpn_t     bit48;
+    vpn_t     bit49;
+    int       latency;
+    begin_test("guest_tag_width");
+    pulse_flush();
+    ctx_narrow        = ctx_vb;
+    ctx_narrow.g_mode = MODE_SV39;
+    base              = page(REG_4K, 'h5_0000);
+    bit40             = base | vpn_t'(1) << 28;
+    bit41             = base | vpn_t'(1) << 29;
+    bit48             = base | vpn_t'(1) << 36;
+    bit49             = base | vpn_t'(1) << 37;
+
+    // Sv48x4: each page walks once, takes its own entry and keeps it
+    expect_lookup(base, ctx_vb, 1'b0, "first page");
+    expect_lookup(bit48, ctx_vb, 1'b0, "page at bit 48");
+    expect_lookup(bit49, ctx_vb, 1'b0, "page at bit 49");
+    expect_lookup(bit41, ctx_vb, 1'b0, "page at bit 41");
+    expect_lookup(base, ctx_vb, 1'b1, "first page beside the others");
+    expect_lookup(bit48, ctx_vb, 1'b1, "page at bit 48 beside the others");
+    expect_lookup(bit49, ctx_vb, 1'b1, "page at bit 49 beside the others");
+
+    // An action at the page of bit 48 removes that page alone
+    do_purge(make_action(SD_ADDR, bit48, 1, 1'b1, 1'b0, 0, 32'(ctx_vb.vmid), 1'b0), 3, latency);
+    expect_lookup(base, ctx_vb, 1'b1, "first page after an action at bit 48");
+    expect_lookup(bit49, ctx_vb, 1'b1, "page at bit 49 after an action at bit 48");
+    expect_lookup(bit48, ctx_vb, 1'b0, "page at bit 48 after its action");
+
+    // Sv39x4 ends at bit 40: the held entries of bits 41 and 49 never hit,
+    // also right after the walk has written them again
+    for (int unsigned n = 0; n < 2; n++) begin
+      expect_lookup(bit41, ctx_narrow, 1'b0, "page at bit 41 under Sv39x4");
+      expect_lookup(bit49, ctx_narrow, 1'b0, "page at bit 49 under Sv39x4");
+    end
+    pulse_flush();
+    expect_lookup(base, ctx_narrow, 1'b0, "first page under Sv39x4");
+    expect_lookup(bit40, ctx_narrow, 1'b0, "page at bit 40 under Sv39x4");
+    expect_lookup(base, ctx_narrow, 1'b1, "first page beside the page at bit 40");
+    expect_lookup(bit40, ctx_narrow, 1'b1, "page at bit 40 beside the first page");
+    pulse_flush();
+    end_test();
+  endtask
+
+  // ===========================================================================
   // ADDR actions back to back
   // ===========================================================================
   task automatic test_addr_burst();
@@ -1847,6 +1898,7 @@ module tb_l2tlb;
     if (HYP) begin
       test_gpa();
       test_vs_bare();
+      test_guest_tag_width();
     end
     test_flush();
     test_parity();
