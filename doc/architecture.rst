@@ -45,8 +45,8 @@ across the width. Otherwise it is a behavioral model.
 Array               Instances   Words x     Macros per instance
                                 bits
 ==================  ==========  ==========  ====================================
-L2 4 KiB way        8 per hart  256 x 122   One 256 x 128
-L2 superpage way    4 per hart  64 x 122    Five 64 x 28
+L2 4 KiB way        8 per hart  256 x 124   One 256 x 128
+L2 superpage way    4 per hart  64 x 124    Five 64 x 28
 Payload RAM         1           256 x 128   One 256 x 128
 Status RAM          1           256 x 32    One 256 x 32
 Remote action RAM   1           256 x 98    One 256 x 128
@@ -291,6 +291,14 @@ G-stage page with D clear on a store, a store to a VS page with D clear
 and a VA out of range are must-walk misses, so the walker makes the fault or
 the A/D update against the current page tables.
 
+The tag holds VA[49:12] in the HYP build and VA[56:12] in the NATIVE build.
+With V=1 and vsatp Bare the VA is a guest physical address of up to 50 bits
+under Sv48x4, so the HYP tag reaches bit 49 and its fifth chunk is the two
+bits VA[49:48], compared by every HYP entry. Address bits above the tag are
+not compared. A VA out of range for its modes (interface specification,
+section 4.3) never hits in the L1 or in the L2, which make the same check
+with ``pt_vpn_in_range``.
+
 4.2 Storage, misses and replay
 ------------------------------
 
@@ -377,8 +385,8 @@ Stage    Work
 S1       Arbitrate in the order purge step, walker fill, stale-MSHR retry,
          then the DTLB and ITLB alternately. Form the set of each array.
 S2       Read all 12 way RAMs, each at its own array's set.
-S3       Compare tag, V, ``vs_bare``, VMID, ASID and G in all 12 ways and
-         check parity.
+S3       Compare tag, V, ``vs_bare``, VMID, ASID and G in all 12 ways,
+         check parity and check the VA range of the request's modes.
          Select the hit, pick the fill's way and build the answer and the
          RAM word. Compare probes and sweeps against their actions.
 S4       Answer a hit, or allocate or join an MSHR. Write a fill, update
@@ -395,7 +403,8 @@ the VA, with ``frag`` set.
 ---------------------
 
 Each of the 12 ways is its own RAM (section 1). A RAM entry holds the tag
-bits above the set index, ASID, VMID, G, V, ``vs_bare``, PPN, ``perm``,
+bits above the set index (VA[49:20] in the HYP build, VA[56:20] in the
+NATIVE build), ASID, VMID, G, V, ``vs_bare``, PPN, ``perm``,
 ``gperm``, ``frag``, ``gbig``, ``ghash`` and two parity bits (one over the
 tag and context, one over the data). Beside every entry, flops hold its
 valid, V, ``frag`` and G bits and, in the HYP build, ``gbig`` and ``ghash``,
@@ -451,7 +460,7 @@ Every action's done bit pulses one cycle after its last step leaves S4, or two
 cycles after acceptance for a one-cycle clear.
 
 The path to watch is S3, from the RAM outputs through the 12-way compare and
-parity of 122-bit entries to the hit select, the victim pick and the S4
+parity of 124-bit entries to the hit select, the victim pick and the S4
 registers. The RAM word of a fill is built from the walker's leaf alone,
 which keeps the RAM read out of that path. In S1 the same-set check against a
 fill in S2 drives the RAM address. A purge step that must wait leaves S1
@@ -960,11 +969,11 @@ following table lists the differences.
 Item                  HYP                      NATIVE
 ====================  =======================  ===============================
 Modes                 Sv39, Sv48, x4 G-stage   Sv39, Sv48, Sv57
-VPN bits in a tag     36                       45
+VPN bits in a tag     38, VA[49:12]            45, VA[56:12]
 Deepest table walk    4 levels                 5 levels
 VMID bits             14                       1, unused
 Guest hash bits       4                        1, unused
-L2 entry              122 bits                 115 bits
+L2 entry              124 bits                 115 bits
 L2 guest marks        Flops beside each entry  Not built
 Walk caches           VS 32, G 32, nested 16   VS 32
 Walker G-stage state  Built                    Tied to zero
