@@ -53,17 +53,18 @@ module pt_l1tlb_purge
   // bits of the last page are summed apart and their carry is the crossing,
   // so its upper bits are the first frame's or the next one's and no wide add
   // is needed. The next frame's increment also feeds its hash, which is kept
-  // whether or not the range crosses.
-  logic [FULL_VPN_W-1:0] next_frame;
-  logic [   GHASH_W-1:0] first_hash;
-  logic [   GHASH_W-1:0] next_hash;
+  // whether or not the range crosses. The hashes take the tag bits of the
+  // address alone, as the page compares do.
+  logic [  VPN_W-1:0] next_frame;
+  logic [GHASH_W-1:0] first_hash;
+  logic [GHASH_W-1:0] next_hash;
 
-  assign next_frame = {purge_i.action.vpn[FULL_VPN_W-1:9] + 1'b1, 9'd0};
+  assign next_frame = {purge_i.action.vpn[VPN_W-1:9] + 1'b1, 9'd0};
   assign low_sum    = {1'b0, purge_i.action.vpn[8:0]} + {1'b0, 9'(purge_i.action.pages - 1'b1)};
   assign crosses    = low_sum[9];
   assign last_page  = {crosses ? next_frame[VPN_W-1:9] : purge_i.action.vpn[VPN_W-1:9], low_sum[8:0]};
-  assign first_hash = pt_ghash(purge_i.action.vpn);
-  assign next_hash  = pt_ghash(next_frame);
+  assign first_hash = pt_ghash(FULL_VPN_W'(purge_i.action.vpn[VPN_W-1:0]));
+  assign next_hash  = pt_ghash(FULL_VPN_W'(next_frame));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,7 +220,7 @@ module pt_l1tlb_purge
                              |-> last_page == VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
   `PT_ASSERT(purge_last_hash, accept && purge_i.action.kind == SD_GPA
                              |-> (crosses ? next_hash : first_hash)
-                                 == pt_ghash(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
+                                 == pt_ghash(FULL_VPN_W'(VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))))
   `PT_ASSERT(
       purge_range_pages,
       accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))

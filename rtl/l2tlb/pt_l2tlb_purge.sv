@@ -92,17 +92,17 @@ module pt_l2tlb_purge
   // ---------------------------------------------------------------------------
   // Flop clear stage
   // ---------------------------------------------------------------------------
-  logic                                clear_valid_q;
-  logic       [            PTAG_W-1:0] clear_tag_q;
-  logic                                clear_done_q;
+  logic                           clear_valid_q;
+  logic       [       PTAG_W-1:0] clear_tag_q;
+  logic                           clear_done_q;
   // Only the fields of the clear kinds are read
   // verilator lint_off UNUSEDSIGNAL
-  pt_action_t                          clear_action_q;
+  pt_action_t                     clear_action_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                frag_only;
-  logic       [FULL_VPN_W-MID_LSB-1:0] gpa_first_frame;
-  logic       [FULL_VPN_W-MID_LSB-1:0] gpa_last_frame;
-  logic       [             MID_LSB:0] gpa_low_sum;
+  logic                           frag_only;
+  logic       [VPN_W-MID_LSB-1:0] gpa_first_frame;
+  logic       [VPN_W-MID_LSB-1:0] gpa_last_frame;
+  logic       [        MID_LSB:0] gpa_low_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -128,13 +128,14 @@ module pt_l2tlb_purge
   assign frag_scope_vs_o = clear_action_q.scope_vs;
   assign frag_keep_global_o = clear_action_q.use_asid;
 
-  // The last frame is the first one or the next, as a GPA range is at most 2 MiB
+  // The last frame is the first one or the next, as a GPA range is at most 2 MiB.
+  // Only the tag bits of the address take part.
   assign gpa_low_sum     = (MID_LSB + 1)'(clear_action_q.vpn[MID_LSB-1:0])
                            + (MID_LSB + 1)'(clear_action_q.pages - 1'b1);
-  assign gpa_first_frame = clear_action_q.vpn[FULL_VPN_W-1:MID_LSB];
+  assign gpa_first_frame = clear_action_q.vpn[VPN_W-1:MID_LSB];
   assign gpa_last_frame = gpa_first_frame + gpa_low_sum[MID_LSB];
-  assign gpa_hash_first_o = pt_ghash({gpa_first_frame, MID_LSB'(0)});
-  assign gpa_hash_last_o = pt_ghash({gpa_last_frame, MID_LSB'(0)});
+  assign gpa_hash_first_o = pt_ghash(FULL_VPN_W'({gpa_first_frame, MID_LSB'(0)}));
+  assign gpa_hash_last_o = pt_ghash(FULL_VPN_W'({gpa_last_frame, MID_LSB'(0)}));
 
   // ---------------------------------------------------------------------------
   // Address probes
