@@ -1428,6 +1428,7 @@ module tb_l1tlb
     for (int unsigned index = first_new; index < map_count; index++) begin
       maps[index].gperm          = '1;
       maps[index].frag           = 1'b0;
+      maps[index].gbig           = 1'b0;
       maps[index].access_fault   = 1'b0;
       maps[index].implicit_fault = 1'b0;
     end
@@ -1442,13 +1443,20 @@ module tb_l1tlb
     load_page(6, bit48, 1'b1, 1'b0, "page at bit 48 beside the others");
     load_page(6, bit49, 1'b1, 1'b0, "page at bit 49 beside the others");
 
-    // An action at the page of bit 48 removes that page alone
+    // ADDR and GPA actions at the page of bit 48, with bit 52 set above the
+    // tag, remove that page alone
     list.delete();
-    list.push_back(action_of(SD_ADDR, 1'b1, 1'b0, 1'b0, 6, bit48, 1));
+    list.push_back(action_of(SD_ADDR, 1'b1, 1'b0, 1'b0, 6, bit48 | 64'd1 << 40, 1));
     apply_actions(list, 1'b0);
-    load_page(6, base, 1'b1, 1'b0, "first page after an action at bit 48");
-    load_page(6, bit49, 1'b1, 1'b0, "page at bit 49 after an action at bit 48");
-    load_page(6, bit48, 1'b0, 1'b0, "page at bit 48 after its action");
+    load_page(6, base, 1'b1, 1'b0, "first page after an ADDR action at bit 48");
+    load_page(6, bit49, 1'b1, 1'b0, "page at bit 49 after an ADDR action at bit 48");
+    load_page(6, bit48, 1'b0, 1'b0, "page at bit 48 after its ADDR action");
+    list.delete();
+    list.push_back(action_of(SD_GPA, 1'b1, 1'b0, 1'b0, 6, bit48 | 64'd1 << 40, 1));
+    apply_actions(list, 1'b0);
+    load_page(6, base, 1'b1, 1'b0, "first page after a GPA action at bit 48");
+    load_page(6, bit49, 1'b1, 1'b0, "page at bit 49 after a GPA action at bit 48");
+    load_page(6, bit48, 1'b0, 1'b0, "page at bit 48 after its GPA action");
 
     // Sv39x4 ends at bit 40: the entries of bits 41 and 49 are never hit, and
     // each access walks and faults

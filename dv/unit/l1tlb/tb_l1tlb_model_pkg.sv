@@ -539,7 +539,7 @@ package tb_l1tlb_model_pkg;
     f.entry.gperm   = m.gperm;
     f.entry.frag    = m.frag;
     f.entry.gbig    = m.gbig;
-    f.entry.ghash   = m.virt ? pt_ghash(FULL_VPN_W'(guest_addr(r, m) >> 12)) : '0;
+    f.entry.ghash   = m.virt ? pt_ghash(FULL_VPN_W'(VPN_W'(guest_addr(r, m) >> 12))) : '0;
     return f;
   endfunction
 
@@ -680,8 +680,8 @@ package tb_l1tlb_model_pkg;
     range_last  = range_first + longint'(a.pages) - 1;
     overlap     = entry_first <= range_last && range_first <= entry_last;
     scope       = a.scope_vs ? (e.virt && e.vmid == a.vmid) : !e.virt;
-    hash_first  = pt_ghash(a.vpn);
-    hash_last   = pt_ghash(a.vpn + FULL_VPN_W'(a.pages) - 1);
+    hash_first  = pt_ghash(FULL_VPN_W'(VPN_W'(a.vpn)));
+    hash_last   = pt_ghash(FULL_VPN_W'(VPN_W'(a.vpn + FULL_VPN_W'(a.pages) - 1)));
     unique case (a.kind)
       SD_ADDR: return scope && (e.frag || overlap) && (!a.use_asid || (!e.glb && e.asid == a.asid));
       SD_ASID: return scope && !e.glb && e.asid == a.asid;

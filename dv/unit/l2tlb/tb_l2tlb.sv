@@ -1325,8 +1325,10 @@ module tb_l2tlb;
     expect_lookup(bit48, ctx_vb, 1'b1, "page at bit 48 beside the others");
     expect_lookup(bit49, ctx_vb, 1'b1, "page at bit 49 beside the others");
 
-    // An action at the page of bit 48 removes that page alone
-    do_purge(make_action(SD_ADDR, bit48, 1, 1'b1, 1'b0, 0, 32'(ctx_vb.vmid), 1'b0), 3, latency);
+    // An action at the page of bit 48, with bit 52 set above the tag, removes
+    // that page alone
+    do_purge(make_action(SD_ADDR, bit48 | vpn_t'(1) << 40, 1, 1'b1, 1'b0, 0, 32'(ctx_vb.vmid), 1'b0),
+             3, latency);
     expect_lookup(base, ctx_vb, 1'b1, "first page after an action at bit 48");
     expect_lookup(bit49, ctx_vb, 1'b1, "page at bit 49 after an action at bit 48");
     expect_lookup(bit48, ctx_vb, 1'b0, "page at bit 48 after its action");
@@ -1342,6 +1344,13 @@ module tb_l2tlb;
     expect_lookup(bit40, ctx_narrow, 1'b0, "page at bit 40 under Sv39x4");
     expect_lookup(base, ctx_narrow, 1'b1, "first page beside the page at bit 40");
     expect_lookup(bit40, ctx_narrow, 1'b1, "page at bit 40 beside the first page");
+
+    // Both pages have one guest frame hash, which a GPA action with bit 52 set
+    // above the tag matches
+    do_purge(make_action(SD_GPA, guest_page(base) | vpn_t'(1) << 40, 1, 1'b1, 1'b0, 0,
+                         32'(ctx_vb.vmid), 1'b0), 4, latency);
+    expect_lookup(base, ctx_narrow, 1'b0, "first page after a GPA action");
+    expect_lookup(bit40, ctx_narrow, 1'b0, "page at bit 40 after a GPA action");
     pulse_flush();
     end_test();
   endtask
