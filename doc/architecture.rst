@@ -231,8 +231,9 @@ under a 2 MiB G-stage leaf whatever its range, as the interface specification
 requires of every entry whose G-stage page is larger than the entry. A 1 GiB
 entry is removed by every GPA action too, because its hash names only one
 2 MiB frame of it. Only 4 KiB and 2 MiB entries of their own G-stage size are
-matched by hash. The following table gives the rules for the L1 and for the
-L2 probes and sweeps.
+matched by hash. The address bits of an action above the tag take no part in
+the page compares or in the hashes. The following table gives the rules for
+the L1 and for the L2 probes and sweeps.
 
 =======  ====================================================================
 Kind     Covered entries
