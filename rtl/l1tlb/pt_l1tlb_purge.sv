@@ -29,7 +29,7 @@ module pt_l1tlb_purge
     output pt_purge_count_t count_o
 );
 
-  localparam int unsigned CHUNKS = VPN_W / 9;
+  localparam int unsigned CHUNKS = VPN_CHUNKS;
 
   // ---------------------------------------------------------------------------
   // Stage A: accept and form the last page of the range
@@ -53,17 +53,18 @@ module pt_l1tlb_purge
   // bits of the last page are summed apart and their carry is the crossing,
   // so its upper bits are the first frame's or the next one's and no wide add
   // is needed. The next frame's increment also feeds its hash, which is kept
-  // whether or not the range crosses.
-  logic [FULL_VPN_W-1:0] next_frame;
-  logic [   GHASH_W-1:0] first_hash;
-  logic [   GHASH_W-1:0] next_hash;
+  // whether or not the range crosses. The hashes take the tag bits of the
+  // address alone, as the page compares do.
+  logic [  VPN_W-1:0] next_frame;
+  logic [GHASH_W-1:0] first_hash;
+  logic [GHASH_W-1:0] next_hash;
 
-  assign next_frame = {purge_i.action.vpn[FULL_VPN_W-1:9] + 1'b1, 9'd0};
+  assign next_frame = {purge_i.action.vpn[VPN_W-1:9] + 1'b1, 9'd0};
   assign low_sum    = {1'b0, purge_i.action.vpn[8:0]} + {1'b0, 9'(purge_i.action.pages - 1'b1)};
   assign crosses    = low_sum[9];
   assign last_page  = {crosses ? next_frame[VPN_W-1:9] : purge_i.action.vpn[VPN_W-1:9], low_sum[8:0]};
-  assign first_hash = pt_ghash(purge_i.action.vpn);
-  assign next_hash  = pt_ghash(next_frame);
+  assign first_hash = pt_ghash(FULL_VPN_W'(purge_i.action.vpn[VPN_W-1:0]));
+  assign next_hash  = pt_ghash(FULL_VPN_W'(next_frame));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,10 +116,10 @@ module pt_l1tlb_purge
 
       // Chunk j compares VA bits 12 + 9j and up, a frame of size index j
       for (int unsigned chunk = 1; chunk < CHUNKS; chunk++) begin
-        first_eq[chunk] = entry.vpn[9*chunk+:9] == first_vpn[9*chunk+:9]
-                       || int'(entry.size) > int'(chunk);
-        last_eq[chunk]  = entry.vpn[9*chunk+:9] == a_last_q[9*chunk+:9]
-                       || int'(entry.size) > int'(chunk);
+        first_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(first_vpn, chunk) ||
+            int'(entry.size) > int'(chunk);
+        last_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(a_last_q, chunk) ||
+            int'(entry.size) > int'(chunk);
       end
       first_frame = &first_eq[CHUNKS-1:1];
       last_frame  = &last_eq[CHUNKS-1:1];
@@ -219,7 +220,7 @@ module pt_l1tlb_purge
                              |-> last_page == VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
   `PT_ASSERT(purge_last_hash, accept && purge_i.action.kind == SD_GPA
                              |-> (crosses ? next_hash : first_hash)
-                                 == pt_ghash(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
+                                 == pt_ghash(FULL_VPN_W'(VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))))
   `PT_ASSERT(
       purge_range_pages,
       accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))
