@@ -1,0 +1,402 @@
+// =============================================================================
+// tests_context.cpp : guest tag width and earlier-context fills
+// =============================================================================
+
+#include <memory>
+#include <vector>
+
+#include "tb_access.h"
+#include "tb_test.h"
+#include "tb_world.h"
+
+using namespace tb;
+using model::Action;
+using model::Mode;
+using model::SdKind;
+
+namespace {
+
+constexpr uint16_t kAsid        = 5;
+constexpr uint16_t kVmid        = 3;
+constexpr uint64_t kOldFrames   = 0x9000'0000;
+constexpr uint64_t kNewFrames   = 0xA000'0000;
+constexpr uint64_t kOldGuest    = 0x4000'0000;
+constexpr uint64_t kNewGuest    = 0x5000'0000;
+constexpr uint64_t kRegion      = 0x12'3440'0000;
+constexpr int      kSlowLatency = 200;
+
+void need_hyp(Env& env) {
+  if (env.native()) env.fail("two-stage tests need the HYP build");
+}
+
+// Walk requests of one hart that the walker took, from the slice handshake
+std::shared_ptr<uint64_t> count_walks(Env& env, int hart) {
+  auto count = std::make_shared<uint64_t>(0);
+  auto valid = std::make_shared<Signal>("walk_valid");
+  auto ready = std::make_shared<Signal>("walk_ready");
+  env.monitors.push_back([&env, hart, count, valid, ready] {
+    env.dut().eval();
+    if (valid->bit(hart) && ready->bit(hart)) ++*count;
+  });
+  return count;
+}
+
+// Event counters of one hart, read as deltas from a baseline
+struct Counters {
+  World& world;
+  std::vector<uint32_t> events;
+  std::vector<uint64_t> base;
+
+  Counters(World& target, int hart, std::vector<uint32_t> selected) : world(target), events(std::move(selected)) {
+    for (size_t index = 0; index < events.size(); ++index) {
+      world.select_counter(static_cast<int>(index), cnt_select(events[index], hart));
+    }
+    mark();
+  }
+
+  void mark() {
+    world.env.run(kCounterLatency + 2);
+    base.clear();
+    for (size_t index = 0; index < events.size(); ++index) base.push_back(world.read_counter(static_cast<int>(index)));
+  }
+
+  // Every counter moved by exactly its expected count since the last mark
+  void expect(const char* step, const std::vector<uint64_t>& deltas) {
+    world.env.run(kCounterLatency + 2);
+    for (size_t index = 0; index < events.size(); ++index) {
+      const uint64_t seen = world.read_counter(static_cast<int>(index)) - base[index];
+      if (seen != deltas[index]) {
+        world.env.fail(format("%s: event %u counted %llu, expected %llu", step, events[index],
+                              (unsigned long long)seen, (unsigned long long)deltas[index]));
+      }
+    }
+    mark();
+  }
+};
+
+XlateReq request(uint64_t va, int access, bool virt) {
+  XlateReq req;
+  req.va = va + 0x48;
+  req.access = access;
+  req.virt = virt;
+  return req;
+}
+
+}  // namespace
+
+// =============================================================================
+// Guest physical pages that differ only in the top bits of the G-stage mode
+// =============================================================================
+
+namespace {
+
+void tag_width(Env& env, Mode g_mode) {
+  World& world = World::create(env);
+  need_hyp(env);
+  const int hart = 2 % kNumHarts;
+  const unsigned top = g_mode == Mode::Sv48x4 ? 49 : 40;
+
+  // Pages at 0, at bit top-1 and at bit top; addresses past the mode fault
+  const std::vector<uint64_t> pages = {0, uint64_t{1} << (top - 1), uint64_t{1} << top};
+  std::vector<uint64_t> outside = {uint64_t{1} << (top + 1)};
+  if (top + 1 != 50) outside.push_back(uint64_t{1} << 50);
+  const int g_space = world.builder.new_space(g_mode);
+  for (size_t page = 0; page < pages.size(); ++page) {
+    world.builder.map(g_space, pages[page], kOldFrames + 0x1000 * page, 0, model::PTE_LEAF_RWX | model::PTE_U);
+  }
+  world.builder.take_journal();
+  env.csr[hart].vsatp = 0;
+  env.csr[hart].hgatp = world.builder.hgatp(g_space, kVmid);
+  world.track_purges();
+
+  Counters counters(world, hart, {kEvDtlbMiss, kEvItlbMiss, kEvL2Miss, kEvWalk});
+  const uint64_t in_range = pages.size();
+  const uint64_t faults = outside.size();
+  auto access_all = [&](int port, const std::vector<uint64_t>& addresses) {
+    for (uint64_t gpa : addresses) world.translate(hart, port, request(gpa, port == kItlb ? kFetch : kLoad, true));
+  };
+
+  // Cold misses, then L1 hits; faults are walked every time
+  access_all(kDtlb, pages);
+  access_all(kDtlb, outside);
+  counters.expect("cold loads", {in_range + faults, 0, in_range + faults, in_range + faults});
+  access_all(kDtlb, pages);
+  access_all(kDtlb, outside);
+  counters.expect("loads again", {faults, 0, faults, faults});
+
+  // ITLB misses that hit the L2
+  access_all(kItlb, pages);
+  access_all(kItlb, outside);
+  counters.expect("fetches", {0, in_range + faults, faults, faults});
+
+  // ADDR in scope VS at the middle page removes that page alone
+  Action action = World::addr_action(pages[1], 1);
+  action.scope_vs = true;
+  action.vmid = kVmid;
+  const RingResult ring = world.ring(hart, World::local_targets(1u << hart), {action});
+  if (!ring.accepted) env.fail("doorbell refused");
+  world.wait_complete(ring.index);
+  counters.mark();
+  access_all(kDtlb, {pages[0], pages[2]});
+  access_all(kItlb, {pages[0], pages[2]});
+  counters.expect("kept pages", {0, 0, 0, 0});
+  access_all(kDtlb, {pages[1]});
+  access_all(kItlb, {pages[1]});
+  counters.expect("purged page", {1, 1, 1, 1});
+
+  // L1 flush by clearing the valid flops: every page comes from the L2
+  for (int port : {kItlb, kDtlb}) {
+    const Signal valid(l1_path(hart, port, "valid_q"));
+    valid.write(std::vector<uint32_t>((valid.width() + 31) / 32, 0));
+  }
+  counters.mark();
+  access_all(kDtlb, pages);
+  access_all(kItlb, pages);
+  counters.expect("after the L1 flush", {in_range, in_range, 0, 0});
+  env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
+}
+
+}  // namespace
+
+TB_TEST(review_tag_sv48x4) { tag_width(env, Mode::Sv48x4); }
+TB_TEST(review_tag_sv39x4) { tag_width(env, Mode::Sv39x4); }
+
+// =============================================================================
+// Requests of an earlier context under a reused ASID or VMID
+// =============================================================================
+
+namespace {
+
+enum Reuse { kReuseSatp, kReuseVsatp, kReuseHgatp };
+
+// X is the page of the old request; A4 is unmapped in the old tables
+enum Page { kX, kY, kZ, kW, kA1, kA2, kA3, kA4, kPages };
+
+uint64_t page_va(int page) {
+  static const uint64_t kOffsets[kPages] = {0x5000, 0x6000, 0x20'5000, 0x4000'0000, 0x8000, 0x9000, 0xA000, 0xB000};
+  return kRegion + kOffsets[page];
+}
+
+struct Contexts {
+  bool     virt = false;
+  HartCsr  old_csr;
+  HartCsr  new_csr;
+  Action   action;
+  uint64_t old_lo = 0;                       // host pages of the old tables
+  uint64_t old_hi = 0;
+};
+
+void map_pages(model::PtBuilder& builder, int space, uint64_t base, bool old_tables) {
+  for (int page = 0; page < kPages; ++page) {
+    if (old_tables && page == kA4) continue;
+    builder.map(space, page_va(page), base + 0x1000 * page, 0, model::PTE_LEAF_RWX);
+  }
+}
+
+void map_guest_frames(model::PtBuilder& builder, int g_space, uint64_t guest, uint64_t frames) {
+  for (int page = 0; page < kPages; ++page) {
+    builder.map(g_space, guest + 0x1000 * page, frames + 0x1000 * page, 0, model::PTE_LEAF_RWX | model::PTE_U);
+  }
+}
+
+Contexts build_contexts(World& world, Reuse reuse) {
+  model::PtBuilder& builder = world.builder;
+  Contexts out;
+  out.virt = reuse != kReuseSatp;
+  out.old_lo = builder.alloc_pages(1);
+  switch (reuse) {
+    case kReuseSatp: {
+      const int old_space = builder.new_space(Mode::Sv48);
+      map_pages(builder, old_space, kOldFrames, true);
+      out.old_hi = builder.alloc_pages(1);
+      const int new_space = builder.new_space(Mode::Sv48);
+      map_pages(builder, new_space, kNewFrames, false);
+      out.old_csr.satp = builder.satp(old_space, kAsid);
+      out.new_csr.satp = builder.satp(new_space, kAsid);
+      out.action = World::asid_action(kAsid);
+      break;
+    }
+    case kReuseVsatp: {
+      const int g_space = builder.new_space(Mode::Sv48x4);
+      map_guest_frames(builder, g_space, kOldGuest, kOldFrames);
+      map_guest_frames(builder, g_space, kNewGuest, kNewFrames);
+      const int old_space = builder.new_space(Mode::Sv48, g_space, 0x1'0000'0000);
+      map_pages(builder, old_space, kOldGuest, true);
+      out.old_hi = builder.alloc_pages(1);
+      const int new_space = builder.new_space(Mode::Sv48, g_space, 0x2'0000'0000);
+      map_pages(builder, new_space, kNewGuest, false);
+      out.old_csr.vsatp = builder.satp(old_space, kAsid);
+      out.new_csr.vsatp = builder.satp(new_space, kAsid);
+      out.old_csr.hgatp = out.new_csr.hgatp = builder.hgatp(g_space, kVmid);
+      out.action = World::asid_action(kAsid, true, kVmid);
+      break;
+    }
+    case kReuseHgatp: {
+      // The guest keeps its vsatp, and its tables move with the G-stage
+      const int old_g = builder.new_space(Mode::Sv48x4);
+      map_guest_frames(builder, old_g, kOldGuest, kOldFrames);
+      const int old_space = builder.new_space(Mode::Sv48, old_g, 0x1'0000'0000);
+      map_pages(builder, old_space, kOldGuest, true);
+      out.old_hi = builder.alloc_pages(1);
+      const int new_g = builder.new_space(Mode::Sv48x4);
+      map_guest_frames(builder, new_g, kNewGuest, kNewFrames);
+      const int new_space = builder.new_space(Mode::Sv48, new_g, 0x1'0000'0000);
+      map_pages(builder, new_space, kNewGuest, false);
+      out.old_csr.vsatp = builder.satp(old_space, kAsid);
+      out.new_csr.vsatp = builder.satp(new_space, kAsid);
+      if (out.old_csr.vsatp != out.new_csr.vsatp) world.env.fail("the two guests have different vsatp values");
+      out.old_csr.hgatp = builder.hgatp(old_g, kVmid);
+      out.new_csr.hgatp = builder.hgatp(new_g, kVmid);
+      out.action.kind = static_cast<uint8_t>(SdKind::Vmid);
+      out.action.vmid = kVmid;
+      break;
+    }
+  }
+  builder.take_journal();
+  return out;
+}
+
+void set_context(Env& env, int hart, const HartCsr& csr) {
+  env.csr[hart].satp = csr.satp;
+  env.csr[hart].vsatp = csr.vsatp;
+  env.csr[hart].hgatp = csr.hgatp;
+}
+
+// The old request is held in the DTLB wait buffer behind four misses, or is
+// an ITLB miss whose walk is reading the old tables
+void start_old_requests(World& world, int hart, const Contexts& contexts, bool waiting,
+                        const std::shared_ptr<uint64_t>& walks) {
+  Env& env = world.env;
+  const uint64_t walks_before = *walks;
+  if (waiting) {
+    CorePort& core = env.core(hart, kDtlb);
+    const uint64_t accepted = core.accepted;
+    for (int page : {kA1, kA2, kA3, kA4, kX}) core.push(request(page_va(page), kLoad, contexts.virt));
+    env.run_until([&] { return core.accepted == accepted + 5 && *walks == walks_before + 4; }, 1000,
+                  "four walks with a fifth miss accepted");
+    env.run(20);
+    if (*walks != walks_before + 4) env.fail("the fifth miss walked while four misses were outstanding");
+    if (core.inflight() != 5) env.fail(format("%d DTLB requests in flight, expected 5", core.inflight()));
+    return;
+  }
+  bool reading = false;
+  env.axi().on_read_issue = [&](const ReadEvent& event) {
+    reading = reading || (event.addr >= contexts.old_lo && event.addr < contexts.old_hi);
+  };
+  env.core(hart, kItlb).push(request(page_va(kX), kFetch, contexts.virt));
+  env.run_until([&] { return reading && *walks == walks_before + 1; }, 1000, "a PTE read of the old walk");
+  env.axi().on_read_issue = nullptr;
+}
+
+// No valid L1 entry of the hart translates to a frame of the old tables. Recorded
+// without stopping, so that the new context's answers are checked too.
+void expect_no_old_l1(World& world, int hart) {
+  const EntryLayout layout(world.build);
+  for (int port : {kItlb, kDtlb}) {
+    const Signal valid(l1_path(hart, port, "valid_q"));
+    for (int index = 0; index < valid.width(); ++index) {
+      if (!valid.bit(index)) continue;
+      const uint64_t ppn = Signal(l1_path(hart, port, format("entry_q[%d]", index))).field(layout.l1_ppn(), 44);
+      if (ppn >= (kOldFrames >> 12) && ppn < (kOldFrames >> 12) + kPages) {
+        world.env.fail_later(format("%s entry %d of hart %d holds frame 0x%llx of the old tables after completion",
+                              port == kItlb ? "ITLB" : "DTLB", index, hart, (unsigned long long)(ppn << 12)));
+      }
+    }
+  }
+}
+
+// Every page under the new context: DTLB loads walk once each, fetches hit the L2
+void check_new_context(World& world, int hart, const Contexts& contexts) {
+  Counters counters(world, hart, {kEvWalk, kEvL2Miss});
+  for (int page = 0; page < kPages; ++page) {
+    world.translate(hart, kDtlb, request(page_va(page), kLoad, contexts.virt));
+  }
+  for (int page = 0; page < kPages; ++page) {
+    world.translate(hart, kItlb, request(page_va(page), kFetch, contexts.virt));
+  }
+  counters.expect("new context", {kPages, kPages});
+}
+
+void reuse(Env& env, Reuse kind, bool waiting) {
+  World& world = World::create(env);
+  if (kind != kReuseSatp) need_hyp(env);
+  const int hart = 1 % kNumHarts;
+  const Contexts contexts = build_contexts(world, kind);
+  set_context(env, hart, contexts.old_csr);
+  env.axi().slow.push_back({contexts.old_lo, contexts.old_hi, kSlowLatency});
+  const std::shared_ptr<uint64_t> walks = count_walks(env, hart);
+
+  // Old requests outstanding, then the new tables under the same tag and its shootdown
+  start_old_requests(world, hart, contexts, waiting, walks);
+  set_context(env, hart, contexts.new_csr);
+  env.run(4);
+  const RingResult ring = world.ring(hart, World::local_targets(1u << hart), {contexts.action});
+  if (!ring.accepted) env.fail("doorbell refused");
+  world.wait_complete(ring.index);
+  const int pending = env.core(hart, kItlb).inflight() + env.core(hart, kDtlb).inflight();
+  env.note(format("%d old requests outstanding at completion", pending));
+  if (pending == 0) env.fail("every old request was answered before completion, so the case was not reached");
+
+  // Old requests answer from the old tables; nothing of them stays behind
+  world.drain();
+  env.axi().slow.clear();
+  expect_no_old_l1(world, hart);
+  check_new_context(world, hart, contexts);
+  env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
+}
+
+}  // namespace
+
+TB_TEST(review_reuse_asid_waiting) { reuse(env, kReuseSatp, true); }
+TB_TEST(review_reuse_asid_walking) { reuse(env, kReuseSatp, false); }
+TB_TEST(review_reuse_vs_asid_waiting) { reuse(env, kReuseVsatp, true); }
+TB_TEST(review_reuse_vs_asid_walking) { reuse(env, kReuseVsatp, false); }
+TB_TEST(review_reuse_vmid_waiting) { reuse(env, kReuseHgatp, true); }
+TB_TEST(review_reuse_vmid_walking) { reuse(env, kReuseHgatp, false); }
+
+// =============================================================================
+// A context that changes and changes back with a miss outstanding
+// =============================================================================
+
+TB_TEST(review_context_back) {
+  World& world = World::create(env);
+  const int hart = 3 % kNumHarts;
+  const Contexts contexts = build_contexts(world, kReuseSatp);
+  set_context(env, hart, contexts.old_csr);
+  const std::shared_ptr<uint64_t> walks = count_walks(env, hart);
+
+  for (int round = 0; round < 2; ++round) {
+    env.axi().slow.assign(1, SlowRange{contexts.old_lo, contexts.old_hi, kSlowLatency});
+    const int page = round == 0 ? kX : kZ;
+    bool reading = false;
+    env.axi().on_read_issue = [&](const ReadEvent& event) {
+      reading = reading || (event.addr >= contexts.old_lo && event.addr < contexts.old_hi);
+    };
+    const uint64_t walks_before = *walks;
+    env.core(hart, kDtlb).push(request(page_va(page), kLoad, false));
+    env.run_until([&] { return reading && *walks > walks_before; }, 1000, "a PTE read of the old walk");
+    env.axi().on_read_issue = nullptr;
+
+    // Round 0 changes back within a few cycles, round 1 after a shootdown of the ASID
+    set_context(env, hart, contexts.new_csr);
+    if (round == 0) {
+      env.run(20);
+    } else {
+      env.run(4);
+      const RingResult ring = world.ring(hart, World::local_targets(1u << hart), {contexts.action});
+      if (!ring.accepted) env.fail("doorbell refused");
+      world.wait_complete(ring.index);
+    }
+    if (env.core(hart, kDtlb).inflight() == 0) env.fail(format("round %d: the miss answered before the change back", round));
+    set_context(env, hart, contexts.old_csr);
+    world.drain();
+  }
+
+  // Every page under the first context again
+  env.axi().slow.clear();
+  for (int page = 0; page < kPages; ++page) {
+    world.translate(hart, kDtlb, request(page_va(page), kLoad, false));
+    world.translate(hart, kItlb, request(page_va(page), kFetch, false));
+  }
+  env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
+}
