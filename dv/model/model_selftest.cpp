@@ -956,6 +956,96 @@ void shadow_gpa() {
               "entries under a 4 KiB G-stage page stay");
 }
 
+// =============================================================================
+// Reused ASID and VMID
+// =============================================================================
+
+void context_reuse() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  const uint64_t va = 0x4000'5000;
+  const uint64_t g_flags = PTE_LEAF_RWX | PTE_U;
+
+  // ASID 5 on root R1, then on R2
+  const int first = builder.new_space(Mode::Sv48);
+  const int second = builder.new_space(Mode::Sv48);
+  builder.map(first, va, 0x9000'0000, 0, PTE_LEAF_RWX);
+  builder.map(second, va, 0xA000'0000, 0, PTE_LEAF_RWX);
+
+  // ASID 5 of VMID 3 on two VS roots over one G-stage, then the guest moved to another G-stage
+  const int g_old = builder.new_space(Mode::Sv39x4);
+  const int vs_old = builder.new_space(Mode::Sv39, g_old, 0x1'0000'0000);
+  const int vs_new = builder.new_space(Mode::Sv39, g_old, 0x2'0000'0000);
+  builder.map(vs_old, va, 0x6000'0000, 0, PTE_LEAF_RWX);
+  builder.map(vs_new, va, 0x6000'1000, 0, PTE_LEAF_RWX);
+  builder.map(g_old, 0x6000'0000, 0xB000'0000, 0, g_flags);
+  builder.map(g_old, 0x6000'1000, 0xB000'1000, 0, g_flags);
+  const int g_new = builder.new_space(Mode::Sv39x4);
+  const int vs_moved = builder.copy_guest_space(vs_new, g_new);
+  builder.map(g_new, 0x6000'1000, 0xC000'1000, 0, g_flags);
+  builder.take_journal();
+
+  HartCtx old_ctx;
+  old_ctx.satp = builder.satp(first, 5);
+  old_ctx.vsatp = builder.satp(vs_old, 5);
+  old_ctx.hgatp = builder.hgatp(g_old, 3);
+  HartCtx new_ctx = old_ctx;
+  new_ctx.satp = builder.satp(second, 5);
+  auto accepted = [&](unsigned hart, const HartCtx& ctx, bool virt, uint64_t pa) {
+    return model.check_response(hart, ctx, request(va, Access::Load, false, virt), pa_rsp(pa)).ok;
+  };
+
+  // satp: the old tables' answer is taken until an ASID action has reached the hart
+  expect_true(!accepted(0, new_ctx, false, 0x9000'0000), "reuse: old root refused unless told");
+  model.note_context_reuse(Register::Satp, old_ctx.satp, new_ctx.satp);
+  expect_true(accepted(0, new_ctx, false, 0x9000'0000), "reuse: old root before the shootdown");
+  expect_true(accepted(0, new_ctx, false, 0xA000'0000), "reuse: new root");
+  expect_true(accepted(0, old_ctx, false, 0x9000'0000), "reuse: an old request keeps its own tables");
+  expect_true(!accepted(0, old_ctx, false, 0xA000'0000), "reuse: an old request never gets the new root");
+  shoot(model, 1, make_action(SdKind::Addr, false, 0, va, 1));
+  expect_true(accepted(0, new_ctx, false, 0x9000'0000), "reuse: an ADDR action keeps the walk caches");
+  Action asid = make_action(SdKind::Asid, false, 0, 0, 0);
+  asid.asid = 5;
+  shoot(model, 1, asid);
+  expect_true(!accepted(0, new_ctx, false, 0x9000'0000), "reuse: old root after the ASID action");
+  expect_true(accepted(1, new_ctx, false, 0x9000'0000), "reuse: an untargeted hart may keep the old root");
+  expect_true(accepted(0, old_ctx, false, 0x9000'0000), "reuse: an old request after completion");
+
+  // vsatp under VMID 3: an ASID action of scope S does not cover it
+  new_ctx.vsatp = builder.satp(vs_new, 5);
+  expect_true(accepted(0, new_ctx, true, 0xB000'1000), "reuse: new VS root");
+  expect_true(!accepted(0, new_ctx, true, 0xB000'0000), "reuse: old VS root refused unless told");
+  model.note_context_reuse(Register::Vsatp, old_ctx.vsatp, new_ctx.vsatp, 3);
+  expect_true(accepted(0, new_ctx, true, 0xB000'0000), "reuse: old VS root before the shootdown");
+  shoot(model, 1, asid);
+  expect_true(accepted(0, new_ctx, true, 0xB000'0000), "reuse: an ASID action of scope S keeps VS entries");
+  Action vs_asid = make_action(SdKind::Asid, true, 3, 0, 0);
+  vs_asid.asid = 5;
+  shoot(model, 1, vs_asid);
+  expect_true(!accepted(0, new_ctx, true, 0xB000'0000), "reuse: old VS root after the ASID action");
+
+  // hgatp under VMID 3: the moved guest keeps its vsatp, and only a VMID action covers it
+  HartCtx moved_ctx = new_ctx;
+  moved_ctx.hgatp = builder.hgatp(g_new, 3);
+  expect_true(builder.satp(vs_moved, 5) == new_ctx.vsatp, "reuse: a copied guest keeps its vsatp");
+  expect_true(accepted(0, moved_ctx, true, 0xC000'1000), "reuse: moved guest");
+  expect_true(!accepted(0, moved_ctx, true, 0xB000'1000), "reuse: old G-stage refused unless told");
+  model.note_context_reuse(Register::Hgatp, new_ctx.hgatp, moved_ctx.hgatp);
+  expect_true(accepted(0, moved_ctx, true, 0xB000'1000), "reuse: old G-stage before the shootdown");
+  expect_true(!accepted(0, moved_ctx, true, 0xB000'0000), "reuse: a VS root covered before the move stays covered");
+  shoot(model, 1, vs_asid);
+  expect_true(accepted(0, moved_ctx, true, 0xB000'1000), "reuse: an ASID action keeps G-stage entries");
+  shoot(model, 1, make_action(SdKind::Vmid, true, 3, 0, 0));
+  expect_true(!accepted(0, moved_ctx, true, 0xB000'1000), "reuse: old G-stage after the VMID action");
+
+  // A reset empties every TLB and walk cache
+  model.note_context_reuse(Register::Satp, new_ctx.satp, old_ctx.satp);
+  expect_true(accepted(0, old_ctx, false, 0xA000'0000), "reuse: back to the first root before a shootdown");
+  model.note_reset();
+  expect_true(!accepted(0, old_ctx, false, 0xA000'0000), "reuse: nothing after a reset");
+}
+
 }  // namespace
 
 int main() {
@@ -968,6 +1058,7 @@ int main() {
   random_two_stage();
   remap_random();
   shadow_gpa();
+  context_reuse();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -109,6 +109,30 @@ int PtBuilder::new_space(Mode mode, int g_space, uint64_t guest_table_base) {
   return id;
 }
 
+int PtBuilder::copy_guest_space(int space, int g_space) {
+  const Space from = spaces_.at(space);
+  if (from.g_space < 0 || !mode_is_guest(spaces_.at(g_space).mode)) {
+    throw std::invalid_argument("a guest space is copied onto a G-stage space");
+  }
+  const int id = static_cast<int>(spaces_.size());
+  spaces_.emplace_back();
+  spaces_[id].mode = from.mode;
+  spaces_[id].root = from.root;
+  spaces_[id].g_space = g_space;
+  spaces_[id].guest_next = from.guest_next;
+
+  // The copies are fresh pages, so their writes are not journaled
+  for (const auto& [guest_page, host_page] : from.guest_pages) {
+    const uint64_t host = alloc_pages(1);
+    for (uint64_t offset = 0; offset < SparseMem::kPageBytes; offset += 8) {
+      mem_.write64(host + offset, mem_.read64((host_page << 12) + offset));
+    }
+    map(g_space, guest_page << 12, host, 0, PTE_V | PTE_R | PTE_W | PTE_U | PTE_A | PTE_D);
+    spaces_[id].guest_pages[guest_page] = host >> 12;
+  }
+  return id;
+}
+
 Mode PtBuilder::mode(int space) const { return spaces_.at(space).mode; }
 
 uint64_t PtBuilder::root(int space) const { return spaces_.at(space).root; }

@@ -105,6 +105,10 @@ class PtBuilder {
   Mode mode(int space) const;
   uint64_t root(int space) const;     // physical, or guest physical for VS
 
+  // A VS space whose table pages are copied to new host pages, mapped at the same
+  // guest physical addresses in another G-stage space. Every PTE keeps its value.
+  int copy_guest_space(int space, int g_space);
+
   uint64_t satp(int space, uint16_t asid) const;
   uint64_t hgatp(int space, uint16_t vmid) const;
 

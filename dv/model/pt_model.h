@@ -217,12 +217,15 @@ uint32_t ack_status_word(uint32_t harts, uint32_t online_mask);
 // Model
 // =============================================================================
 
+// Translation registers whose ASID or VMID software may reuse
+enum class Register : uint8_t { Satp, Vsatp, Hgatp };
+
 // Reference model of one cluster over the memory behind the AXI port. Page
 // table writes are told to the model after they are made, and shootdown
 // requests when their doorbell is accepted and when their completion record
 // is seen. The journal of the initial table build should be dropped, or its
-// empty tables count as older answers. An ASID or VMID must keep one root
-// table, because cached entries are not tagged with the root.
+// empty tables count as older answers. Cached entries are not tagged with the
+// root, so an ASID or VMID keeps one root table unless its reuse is told.
 class PtModel {
  public:
   PtModel(SparseMem& mem, Build build, unsigned num_harts, unsigned cluster_id);
@@ -255,6 +258,13 @@ class PtModel {
   }
   void note_online(uint32_t online_mask);
   void note_reset();
+
+  // Every hart whose register held old_value now holds new_value, which has
+  // the same ASID or VMID and other tables (for vsatp, of the guest with
+  // vmid). Until a request issued after this call has removed the TLB and
+  // walk-cache entries of that tag for a hart, the hart's requests of
+  // new_value may also return translations of old_value.
+  void note_context_reuse(Register reg, uint64_t old_value, uint64_t new_value, uint16_t vmid = 0);
 
   // ---------------------------------------------------------------------------
   // Shootdown
@@ -322,12 +332,23 @@ class PtModel {
     std::map<unsigned, RemoteOutcome> remote;
   };
 
+  struct Reuse {
+    Register reg = Register::Satp;
+    uint64_t old_value = 0;
+    uint64_t new_value = 0;
+    uint16_t vmid = 0;
+    uint64_t stamp = 0;
+  };
+
   void close_request(Request& request);
 
   WalkResult walk_with(const HartCtx& ctx, const XlateReq& req, const Overlay* overlay) const;
   bool stale_covered(unsigned hart, const WalkResult& stale, const WalkStep& step, size_t diff,
                      uint64_t accept_stamp) const;
   bool hart_flushed_after(unsigned hart, uint64_t stamp, uint64_t accept_stamp) const;
+  bool tlb_cleared_by(const Request& request, unsigned hart, const WalkResult& stale) const;
+  bool reuse_applies(const Reuse& reuse, const HartCtx& ctx, const XlateReq& req, HartCtx& older) const;
+  bool reuse_covered(unsigned hart, const Reuse& reuse, const WalkResult& stale, uint64_t accept_stamp) const;
   bool local_target(const Request& request, unsigned hart) const;
   bool any_local_target(const Request& request) const;
 
@@ -341,6 +362,7 @@ class PtModel {
 
   std::vector<Diff> diffs_;
   std::vector<Request> requests_;
+  std::vector<Reuse> reuses_;
 
   // Diffs before the horizon are covered everywhere by an ALL request
   size_t horizon_ = 0;

@@ -289,6 +289,7 @@ void PtModel::note_online(uint32_t online_mask) {
 void PtModel::note_reset() {
   diffs_.clear();
   requests_.clear();
+  reuses_.clear();
   horizon_ = 0;
   next_seq_ = 1;
   ++stamp_;
@@ -297,6 +298,19 @@ void PtModel::note_reset() {
     online_change_stamp_[hart] = stamp_;
     offline_periods_[hart].clear();
   }
+}
+
+void PtModel::note_context_reuse(Register reg, uint64_t old_value, uint64_t new_value, uint16_t vmid) {
+  if (old_value == new_value) {
+    return;
+  }
+  Reuse reuse;
+  reuse.reg = reg;
+  reuse.old_value = old_value;
+  reuse.new_value = new_value;
+  reuse.vmid = vmid;
+  reuse.stamp = ++stamp_;
+  reuses_.push_back(reuse);
 }
 
 bool PtModel::hart_flushed_after(unsigned hart, uint64_t stamp, uint64_t accept_stamp) const {
@@ -325,38 +339,36 @@ bool PtModel::any_local_target(const Request& request) const {
 // Responses
 // =============================================================================
 
+// A request covers the hart's TLBs when the hart applied a covering action,
+// or was skipped, so its TLBs were empty
+bool PtModel::tlb_cleared_by(const Request& request, unsigned hart, const WalkResult& stale) const {
+  if (!local_target(request, hart)) {
+    return false;
+  }
+  const uint8_t status = request.status[SD_CLUSTER_HARTS * cluster_id_ + hart];
+  if (status == ST_SKIPPED) {
+    return true;
+  }
+  if (status != ST_DONE) {
+    return false;
+  }
+  for (const Action& action : request.executed) {
+    if (tlb_covered(action, stale)) {
+      return true;
+    }
+  }
+  return false;
+}
+
 bool PtModel::stale_covered(unsigned hart, const WalkResult& stale, const WalkStep& step, size_t diff,
                             uint64_t accept_stamp) const {
   const Role role = role_of(step);
-  const unsigned target = SD_CLUSTER_HARTS * cluster_id_ + hart;
-
-  // A request covers the hart's TLBs when the hart applied a covering action,
-  // or was skipped, so its TLBs were empty
-  auto tlb_clear_by = [&](const Request& request) {
-    const uint8_t status = request.status[target];
-    if (!local_target(request, hart)) {
-      return false;
-    }
-    if (status == ST_SKIPPED) {
-      return true;
-    }
-    if (status != ST_DONE) {
-      return false;
-    }
-    for (const Action& action : request.executed) {
-      if (tlb_covered(action, stale)) {
-        return true;
-      }
-    }
-    return false;
-  };
-
   if (role == Role::Leaf) {
     if (hart_flushed_after(hart, diffs_[diff].stamp, accept_stamp)) {
       return true;
     }
     for (const Request& request : requests_) {
-      if (request.completed && request.diff_count > diff && tlb_clear_by(request)) {
+      if (request.completed && request.diff_count > diff && tlb_cleared_by(request, hart, stale)) {
         return true;
       }
     }
@@ -376,11 +388,72 @@ bool PtModel::stale_covered(unsigned hart, const WalkResult& stale, const WalkSt
     if (!covered) {
       continue;
     }
-    if (tlb_clear_by(cache_clear) || hart_flushed_after(hart, cache_clear.complete_stamp, accept_stamp)) {
+    if (tlb_cleared_by(cache_clear, hart, stale) ||
+        hart_flushed_after(hart, cache_clear.complete_stamp, accept_stamp)) {
       return true;
     }
     for (const Request& later : requests_) {
-      if (later.completed && later.issue_stamp > cache_clear.complete_stamp && tlb_clear_by(later)) {
+      if (later.completed && later.issue_stamp > cache_clear.complete_stamp && tlb_cleared_by(later, hart, stale)) {
+        return true;
+      }
+    }
+  }
+  return false;
+}
+
+// =============================================================================
+// Reused ASID and VMID
+// =============================================================================
+
+// The request holds the new value of the reuse; older is its context with the old value
+bool PtModel::reuse_applies(const Reuse& reuse, const HartCtx& ctx, const XlateReq& req, HartCtx& older) const {
+  const bool virt = build_ == Build::Hyp && req.virt;
+  older = ctx;
+  switch (reuse.reg) {
+    case Register::Satp:
+      if (virt || ctx.satp != reuse.new_value) {
+        return false;
+      }
+      older.satp = reuse.old_value;
+      return true;
+    case Register::Vsatp:
+      if (!virt || ctx.vsatp != reuse.new_value || (ctx.hgatp >> 44 & 0x3FFF) != reuse.vmid) {
+        return false;
+      }
+      older.vsatp = reuse.old_value;
+      return true;
+    case Register::Hgatp:
+      if (!virt || ctx.hgatp != reuse.new_value) {
+        return false;
+      }
+      older.hgatp = reuse.old_value;
+      return true;
+  }
+  return false;
+}
+
+// A request issued after the reuse removed the tag's walk-cache entries and the
+// hart's TLB entries of the old translation, or a later request did the latter
+bool PtModel::reuse_covered(unsigned hart, const Reuse& reuse, const WalkResult& stale,
+                            uint64_t accept_stamp) const {
+  const Role role = reuse.reg == Register::Hgatp ? Role::GPointer : Role::FirstPointer;
+  for (const Request& cache_clear : requests_) {
+    if (!cache_clear.completed || cache_clear.issue_stamp <= reuse.stamp || !any_local_target(cache_clear)) {
+      continue;
+    }
+    bool covered = false;
+    for (const Action& action : cache_clear.executed) {
+      covered = covered || walk_cache_covered(action, role, stale);
+    }
+    if (!covered) {
+      continue;
+    }
+    if (tlb_cleared_by(cache_clear, hart, stale) ||
+        hart_flushed_after(hart, cache_clear.complete_stamp, accept_stamp)) {
+      return true;
+    }
+    for (const Request& later : requests_) {
+      if (later.completed && later.issue_stamp > cache_clear.complete_stamp && tlb_cleared_by(later, hart, stale)) {
         return true;
       }
     }
@@ -396,10 +469,40 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
     return result;
   }
 
-  // An older answer that matches and that no completed request has covered
+  // Contexts whose translations the request may meet: its own, then the old
+  // value of each reuse of its tag, going back one reuse at a time
+  struct Candidate {
+    HartCtx ctx;
+    std::vector<size_t> reuses;
+  };
+  std::vector<Candidate> contexts{Candidate{ctx, {}}};
+  for (size_t i = 0; i < contexts.size(); ++i) {
+    const size_t before = contexts[i].reuses.empty() ? reuses_.size() : contexts[i].reuses.back();
+    for (size_t k = before; k-- > 0;) {
+      HartCtx older;
+      if (!reuse_applies(reuses_[k], contexts[i].ctx, req, older)) {
+        continue;
+      }
+      Candidate next{older, contexts[i].reuses};
+      next.reuses.push_back(k);
+      contexts.push_back(next);
+    }
+  }
+
   unsigned candidates = 0;
-  auto stale_accepted = [&](const Overlay& overlay) {
-    const WalkResult stale = walk_with(ctx, req, &overlay);
+  unsigned reused = 0;
+  auto reuse_gone = [&](const Candidate& candidate, const WalkResult& stale) {
+    for (size_t k : candidate.reuses) {
+      if (reuse_covered(hart, reuses_[k], stale, accept_stamp)) {
+        return true;
+      }
+    }
+    return false;
+  };
+
+  // An older answer that matches and that no completed request has covered
+  auto stale_accepted = [&](const Candidate& candidate, const Overlay& overlay) {
+    const WalkResult stale = walk_with(candidate.ctx, req, &overlay);
     if (!same_answer(stale.rsp, rsp)) {
       return false;
     }
@@ -412,38 +515,55 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
           return false;
         }
         ++candidates;
-        return !stale_covered(hart, stale, read, entry->diff, accept_stamp);
+        reused += !candidate.reuses.empty();
+        return !stale_covered(hart, stale, read, entry->diff, accept_stamp) && !reuse_gone(candidate, stale);
       }
     }
     return false;
   };
 
-  // Older generations, newest first, then each older diff alone
-  Overlay generations;
-  for (size_t k = diffs_.size(); k-- > horizon_;) {
-    const auto& writes = diffs_[k].writes;
-    for (auto it = writes.rbegin(); it != writes.rend(); ++it) {
-      generations.entries[it->addr] = Overlay::Entry{it->old_value, k};
+  for (const Candidate& candidate : contexts) {
+    if (!candidate.reuses.empty()) {
+      const WalkResult old = walk(candidate.ctx, req);
+      if (same_answer(old.rsp, rsp)) {
+        ++candidates;
+        ++reused;
+        if (!reuse_gone(candidate, old)) {
+          return result;
+        }
+      }
     }
-    if (stale_accepted(generations)) {
-      return result;
+
+    // Older generations, newest first, then each older diff alone
+    Overlay generations;
+    for (size_t k = diffs_.size(); k-- > horizon_;) {
+      const auto& writes = diffs_[k].writes;
+      for (auto it = writes.rbegin(); it != writes.rend(); ++it) {
+        generations.entries[it->addr] = Overlay::Entry{it->old_value, k};
+      }
+      if (stale_accepted(candidate, generations)) {
+        return result;
+      }
     }
-  }
-  for (size_t k = diffs_.empty() ? 0 : diffs_.size() - 1; k-- > horizon_;) {
-    Overlay single;
-    const auto& writes = diffs_[k].writes;
-    for (auto it = writes.rbegin(); it != writes.rend(); ++it) {
-      single.entries[it->addr] = Overlay::Entry{it->old_value, k};
-    }
-    if (stale_accepted(single)) {
-      return result;
+    for (size_t k = diffs_.empty() ? 0 : diffs_.size() - 1; k-- > horizon_;) {
+      Overlay single;
+      const auto& writes = diffs_[k].writes;
+      for (auto it = writes.rbegin(); it != writes.rend(); ++it) {
+        single.entries[it->addr] = Overlay::Entry{it->old_value, k};
+      }
+      if (stale_accepted(candidate, single)) {
+        return result;
+      }
     }
   }
 
   result.ok = false;
   result.message = "hart " + std::to_string(hart) + " " + to_string(req) + ": expected " +
                    to_string(current.rsp) + ", seen " + to_string(rsp);
-  if (candidates) {
+  if (reused) {
+    result.message += " (a translation of the tables before a reuse of its ASID or VMID matches, but a completed "
+                      "shootdown covered it)";
+  } else if (candidates) {
     result.message += " (an older translation matches but a completed shootdown covered it)";
   }
   result.message += "; PTEs read:";

@@ -59,7 +59,8 @@ constexpr unsigned kContexts   = 2;
 constexpr unsigned kOffline    = 4;
 constexpr unsigned kPartitions = 8;
 constexpr unsigned kAxiConfig  = 16;
-constexpr unsigned kEveryEvent = 31;
+constexpr unsigned kReuse      = 32;
+constexpr unsigned kEveryEvent = 63;
 
 struct Knobs {
   uint64_t cycles = 20000;
@@ -74,6 +75,7 @@ struct Tally {
   uint64_t actions = 0;
   uint64_t offline = 0;
   uint64_t context = 0;
+  uint64_t reuses = 0;
   uint64_t partition = 0;
   uint64_t base_moves = 0;
   uint64_t resets = 0;
@@ -152,6 +154,8 @@ class RandomRun {
   void service_online();
   void reprogram_partition();
   void reset_in_flight();
+  void reuse_tag();
+  bool frozen(int guest) const;
 
   XlateReq draw(int hart, int port);
 
@@ -175,6 +179,11 @@ class RandomRun {
  private:
   uint64_t next_pa_[5] = {};
   uint32_t part_ctrl_[kPartCount] = {};
+
+  // The last reuse, whose shootdown must complete before the next one
+  int reuse_ring_ = -1;
+  int reused_guest_ = -1;
+  uint64_t next_table_base_ = 0x2'0000'0000;
 };
 
 uint64_t RandomRun::fresh_pa(int level) {
@@ -595,11 +604,16 @@ void RandomRun::shootdown() {
     const int which = static_cast<int>(env.random(0, hyp ? 9 : 5));
     if (which < 6) {
       actions.push_back(change_plain(spaces[plain[env.random(0, plain.size() - 1)]]));
+      continue;
+    }
+    const int guest_index = static_cast<int>(env.random(0, guests.size() - 1));
+    Guest& guest = guests[guest_index];
+    if (frozen(guest_index)) {
+      actions.push_back(change_plain(spaces[plain[env.random(0, plain.size() - 1)]]));
     } else if (which < 8) {
-      Guest& guest = guests[env.random(0, guests.size() - 1)];
       actions.push_back(change_vs(spaces[guest.vs[env.random(0, guest.vs.size() - 1)]]));
     } else {
-      actions.push_back(change_g(guests[env.random(0, guests.size() - 1)]));
+      actions.push_back(change_g(guest));
     }
   }
   if (sweep) {
@@ -737,6 +751,130 @@ void RandomRun::reprogram_partition() {
 }
 
 // =============================================================================
+// ASID and VMID reuse
+// =============================================================================
+
+// A guest whose tables a VMID reuse has copied stays unchanged until its
+// shootdown completes. Stale walk-cache entries of the old copy can then mix
+// only with identical tables, so every answer is the old or the new one.
+bool RandomRun::frozen(int guest) const {
+  return guest == reused_guest_ && reuse_ring_ >= 0 && !world.shootdowns[reuse_ring_].completed;
+}
+
+// New tables under an ASID or VMID in use: every hart that used the old value
+// takes the new one, then the shootdown that software owes for the reuse. The
+// new tables' writes go to pages that no walk has read, or replace invalid
+// PTEs, so they are not told to the model as table changes.
+void RandomRun::reuse_tag() {
+  if (world.outstanding_shootdowns() >= knobs.max_outstanding) return;
+  if (reuse_ring_ >= 0 && !world.shootdowns[reuse_ring_].completed) return;
+  model::PtBuilder& builder = world.builder;
+  std::vector<int> users;
+  Action action;
+  const char* what = "satp";
+  uint64_t old_value = 0;
+  uint64_t new_value = 0;
+  reused_guest_ = -1;
+
+  switch (env.random(0, hyp ? 2 : 0)) {
+    case 0: {
+      const int which = static_cast<int>(env.random(0, plain.size() - 1));
+      Space& space = spaces[plain[which]];
+      const uint64_t old_satp = builder.satp(space.id, space.asid);
+      Space fresh;
+      fresh.id = builder.new_space(space.mode);
+      fresh.mode = space.mode;
+      fresh.asid = space.asid;
+      fill_first_stage(fresh, false);
+
+      // Global pages are the same in every V=0 space
+      for (const Leaf& leaf : space.leaves) {
+        if (leaf.global) builder.set_pte(fresh.id, leaf.va, leaf.level, builder.read_pte(space.id, leaf.va, leaf.level));
+      }
+      space = fresh;
+      for (int hart = 0; hart < kNumHarts; ++hart) {
+        if (current_plain[hart] == which) users.push_back(hart);
+      }
+      builder.take_journal();
+      old_value = old_satp;
+      new_value = builder.satp(space.id, space.asid);
+      world.model->note_context_reuse(model::Register::Satp, old_value, new_value);
+      action = World::asid_action(space.asid);
+      break;
+    }
+    case 1: {
+      const int index = static_cast<int>(env.random(0, guests.size() - 1));
+      const Guest& guest = guests[index];
+      const int which = static_cast<int>(env.random(0, guest.vs.size() - 1));
+      Space& space = spaces[guest.vs[which]];
+      const uint64_t old_vsatp = builder.satp(space.id, space.asid);
+      Space fresh;
+      fresh.id = builder.new_space(space.mode, guest.g_space, next_table_base_);
+      next_table_base_ += 0x100'0000;
+      fresh.mode = space.mode;
+      fresh.asid = space.asid;
+      fresh.guest = index;
+      fill_first_stage(fresh, true);
+      space = fresh;
+      for (int hart = 0; hart < kNumHarts; ++hart) {
+        if (current_guest[hart] == index && current_vs[hart] == which) users.push_back(hart);
+      }
+      builder.take_journal();
+      old_value = old_vsatp;
+      new_value = builder.satp(space.id, space.asid);
+      world.model->note_context_reuse(model::Register::Vsatp, old_value, new_value, guest.vmid);
+      action = World::asid_action(space.asid, true, guest.vmid);
+      what = "vsatp";
+      break;
+    }
+    default: {
+      // The guest moves: copies of its tables, and its pages on new frames with the same permissions
+      const int index = static_cast<int>(env.random(0, guests.size() - 1));
+      Guest& guest = guests[index];
+      const uint64_t old_hgatp = builder.hgatp(guest.g_space, guest.vmid);
+      const int moved = builder.new_space(guest.mode);
+      for (int vs : guest.vs) spaces[vs].id = builder.copy_guest_space(spaces[vs].id, moved);
+      for (const Leaf& leaf : guest.leaves) {
+        const uint64_t old = builder.read_pte(guest.g_space, leaf.va, leaf.level);
+        const uint64_t value = (old & model::PTE_V) ? model::pte_make(fresh_pa(leaf.level), old & 0x3FF) : old;
+        builder.set_pte(moved, leaf.va, leaf.level, value);
+      }
+      guest.g_space = moved;
+      for (int hart = 0; hart < kNumHarts; ++hart) {
+        if (current_guest[hart] == index) users.push_back(hart);
+      }
+      builder.take_journal();
+      old_value = old_hgatp;
+      new_value = builder.hgatp(guest.g_space, guest.vmid);
+      world.model->note_context_reuse(model::Register::Hgatp, old_value, new_value);
+      action.kind = static_cast<uint8_t>(SdKind::Vmid);
+      action.vmid = guest.vmid;
+      reused_guest_ = index;
+      what = "hgatp";
+    }
+  }
+  for (int hart = 0; hart < kNumHarts; ++hart) point(hart);
+
+  // From a hart that used the tag, to itself or to every hart
+  const int initiator = users.empty() ? static_cast<int>(env.random(0, kNumHarts - 1))
+                                      : users[env.random(0, users.size() - 1)];
+  const uint32_t targets = env.chance(0.5) ? 1u << initiator : world.all_harts_mask();
+  if (env.chance(0.15)) action = everything();
+  const RingResult ring = world.ring(initiator, World::local_targets(targets), {action});
+  if (!ring.accepted) env.fail(format("doorbell of hart %d refused", initiator));
+  reuse_ring_ = ring.index;
+  ++tally.reuses;
+  ++tally.requests;
+  ++tally.actions;
+  tally.most_in_flight = std::max(tally.most_in_flight, world.outstanding_shootdowns());
+  if (env.options.verbose) {
+    env.note(format("request %u follows %s 0x%llx to 0x%llx on %zu harts, from hart %d to 0x%x",
+                    unsigned(world.shootdowns[ring.index].seq), what, (unsigned long long)old_value,
+                    (unsigned long long)new_value, users.size(), initiator, targets));
+  }
+}
+
+// =============================================================================
 // Reset with requests in flight
 // =============================================================================
 
@@ -838,6 +976,8 @@ void RandomRun::run() {
       if (events & kPartitions) reprogram_partition();
     } else if (draw_event < 93) {
       if (events & kAxiConfig) randomize_axi();
+    } else if (draw_event < 96) {
+      if (events & kReuse) reuse_tag();
     }
   }
   env.monitors.clear();
@@ -878,10 +1018,12 @@ void RandomRun::finish() {
   probe();
 
   env.note(format("%llu requests of %llu actions, most %d in flight, %llu payload base moves, %llu offline "
-                  "transitions, %llu context switches, %llu partition writes, %llu resets, %llu responses checked",
+                  "transitions, %llu context switches, %llu ASID or VMID reuses, %llu partition writes, %llu resets, "
+                  "%llu responses checked",
                   (unsigned long long)tally.requests, (unsigned long long)tally.actions, tally.most_in_flight,
                   (unsigned long long)tally.base_moves, (unsigned long long)tally.offline,
-                  (unsigned long long)tally.context, (unsigned long long)tally.partition,
+                  (unsigned long long)tally.context, (unsigned long long)tally.reuses,
+                  (unsigned long long)tally.partition,
                   (unsigned long long)tally.resets, (unsigned long long)world.responses_checked));
   world.sendback_bound = nullptr;
 }
