@@ -11,7 +11,9 @@ was worked on the specification later. Rows 24 to 29 come from the first
 protocol model of the inter-cluster link, which was checked while its RTL
 was written. Rows 30 to 32 come from a review of the revised reset rules of
 the link, and row 33 from the link model of those rules, which was run
-before their RTL. The following table lists every fault found, its
+before their RTL. Rows 34 to 37 come from the review of the Sv57x4 change of
+release 1.1. Rows 34 and 35 are faults of release 1.0 that the change would
+have carried over, and rows 36 and 37 are rules of the change itself. The following table lists every fault found, its
 severity, the change made, and the test or run that covers it. Tests are
 named as in the regression lists of the top-level testbench
 (``dv/tests/cases``), unit testbenches as ``unit-NAME``, and protocol model
@@ -293,3 +295,60 @@ runs as ``model-NAME``.
      - A HELLO queued again to a cluster leaves before any REQ to that cluster
        that has not started.
      - model-xc_link-both_reset, xc_mc_hello_again_first
+   * - 34
+     - V=1 with vsatp Bare under Sv48x4. Guest physical pages 0x0 and
+       0x1_0000_0000_0000 have the same VA[47:12] tag, so an access to the
+       second page hit the entry of the first and returned its host address,
+       and an ADDR action at one page removed both. Sv57x4 would lose bits
+       58:57 in the same way.
+     - Serious
+     - The HYP tag holds VA[49:12], the widest guest physical address of
+       release 1.0 (VA[58:12] in release 1.1), and actions compare the same
+       bits. A lookup out of range for its modes never hits.
+     - review_tag_sv48x4, review_tag_sv39x4. On the release 1.0 RTL
+       review_tag_sv48x4 failed at the first access to the page at bit 48,
+       which returned the host address of the page at 0, and
+       review_tag_sv39x4 passed.
+   * - 35
+     - A miss for VA X is accepted under satp with root R1 and ASID 5.
+       Software writes satp with root R2 and ASID 5 and shoots ASID 5 down on
+       its own hart. The window sends the miss back, and it asks again with
+       its own context, walks R1's tables, which are still in memory, and
+       fills the walk cache, the L2 and the L1 with ASID 5. After completion
+       X under the new context returns R1's translation. The same holds for
+       vsatp with a reused ASID and for hgatp with a reused VMID.
+     - Serious
+     - No L1, L2 or walk-cache entry is written for a request whose sampled
+       context (MODE, ASID or VMID, and root of each register it uses) is no
+       longer the hart's live context. The request is still answered with
+       its own translation or fault.
+     - review_reuse_asid_waiting, review_reuse_asid_walking,
+       review_reuse_vs_asid_waiting, review_reuse_vs_asid_walking,
+       review_reuse_vmid_waiting, review_reuse_vmid_walking,
+       review_context_back, and ASID and VMID reuse in the random family.
+       On the release 1.0 RTL every review_reuse test failed, in both
+       builds where it runs: an L1 entry of R1's tables was left after
+       completion, and the first load of X under the new context returned
+       R1's frame. review_context_back passed.
+   * - 36
+     - An action carries no mode, and one hart can hold entries of an Sv39
+       guest and of an Sv57 guest of other VMIDs, so a compare of the address
+       bits of each mode had no mode to use.
+     - Serious
+     - Every compare uses the whole tag width and ignores the address bits
+       above it. Entries hold the sign-extended address bits of their
+       request, and software passes a valid address of the mode whose
+       entries it removes.
+     - A rule of the Sv57x4 change, covered when release 1.1 lands. The
+       release 1.0 compare of VA[49:12] is run by review_tag_sv48x4.
+   * - 37
+     - The plan asked for a fence on every change of MODE, but the privileged
+       architecture lets a guest switch vsatp between Bare and Sv57 without
+       one. hgatp, in contrast, needs HFENCE.GVMA for a change to or from
+       Bare.
+     - Minor
+     - The fence rule names the paged modes for satp and vsatp and every
+       change for hgatp. V=1 entries keep their vs_bare tag.
+     - A rule of the Sv57x4 change, covered when release 1.1 lands. The
+       release 1.0 switch of vsatp between Bare and Sv39 is run by
+       guest_vsatp_mode.
