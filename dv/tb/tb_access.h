@@ -53,7 +53,7 @@ void set_words_field(std::vector<uint32_t>& words, int lsb, int width, uint64_t 
 struct EntryLayout {
   int ghash_width = 4;
   int vmid_width = 14;
-  int vpn_width = 36;
+  int vpn_width = 38;
 
   explicit EntryLayout(model::Build build);
 
