@@ -142,8 +142,8 @@ module pt_l1tlb_array
   logic [INDEX_W-1:0] write_index;
   logic               write_parity;
 
-  // A fill is registered and written in the next cycle, so that its compare
-  // starts from a flop rather than from the L2 answer port.
+  // A fill is registered and written in the next cycle, so that the overlap
+  // compare has the cycle of its arrival to itself.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
@@ -178,9 +178,31 @@ module pt_l1tlb_array
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The compare is made as the fill arrives and registered beside it, so the
+  // write starts from a flop. The entry written in that cycle is compared with
+  // the fill it takes, and an entry cleared since drops out by its valid bit,
+  // so the vector equals a compare made at the write.
+  logic [ENTRIES-1:0] overlap_d;
+  logic [ENTRIES-1:0] overlap_q;
+  logic               pair_overlap;
+
+  assign pair_overlap = overlaps(pending_entry_q, write_entry_i);
+
   for (genvar index = 0; index < ENTRIES; index++) begin : g_overlap
-    assign overlap[index] = valid_q[index] && overlaps(entry_q[index], pending_entry_q);
+    assign overlap_d[index] = write && write_select[index] ? pair_overlap : overlaps(
+        entry_q[index], write_entry_i
+    );
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overlap_q <= '0;
+    end else if (write_valid_i) begin
+      overlap_q <= overlap_d;
+    end
+  end
+
+  assign overlap = overlap_q & valid_q;
 
   assign overlap_first = overlap & ~(overlap - 1'b1);
   assign invalid_first = ~valid_q & ~(~valid_q - 1'b1);
@@ -274,6 +296,16 @@ module pt_l1tlb_array
       .victim_o     (plru_victim)
   );
 
+  function automatic logic [ENTRIES-1:0] overlap_now(input pt_tlb_entry_t [ENTRIES-1:0] held,
+                                                     input logic [ENTRIES-1:0] valid,
+                                                     input pt_tlb_entry_t incoming);
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      overlap_now[index] = valid[index] && overlaps(held[index], incoming);
+    end
+  endfunction
+
+  `PT_ASSERT(array_overlap_exact, pending_q |-> (overlap_q & valid_q) == overlap_now(
+                                  entry_q, valid_q, pending_entry_q))
   `PT_ASSERT_ONEHOT0(array_write_onehot, write_select)
   `PT_ASSERT(array_write_target, write |-> write_select != '0)
   `PT_ASSERT(array_write_index, write |-> write_select[write_index])
