@@ -1289,6 +1289,59 @@ module tb_l1tlb
   endtask
 
   // A fill whose write meets a purge compare is dropped, whatever the purge
+  // Two fills of one superpage in consecutive cycles. The second is compared
+  // with the entries while the first is written, so it must find that entry.
+  task automatic test_fill_back_to_back();
+    int              index;
+    int unsigned     tags      [2];
+    int unsigned     misses;
+    int unsigned     copies;
+    bit              both;
+    longint unsigned frame_mask;
+    test_begin("fills of one superpage in consecutive cycles");
+    l2_retry_pct    = 0;
+    l2_delay_max    = 0;
+    flush_all();
+    l2_hold_answers = 1'b1;
+    index           = easy_map(0, 1, 0);
+    misses          = miss_count;
+    for (int unsigned n = 0; n < 2; n++) begin
+      tb_req_t r;
+      r        = req_at(0, maps[index].vpn + 64'(3 * n + 1), ACC_LOAD);
+      r.priv_u = 1'b1;
+      send(r, tags[n]);
+    end
+    for (int unsigned n = 0; n < 10; n++) begin
+      step();
+    end
+    if (miss_count - misses != 2) begin
+      fail($sformatf("%0d miss requests for two pages", miss_count - misses));
+    end
+    l2_hold_answers = 1'b0;
+    step();
+    both = fill_valid;
+    step();
+    both &= fill_valid;
+    if (!both) begin
+      fail("answers not sent in consecutive cycles");
+    end
+    wait_idle(200);
+    frame_mask = ((64'd1 << VPN_W) - 1) & ~(pages_of(1) - 1);
+    copies     = 0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (dut.u_array.valid_q[e] && !dut.u_array.entry_q[e].virt
+          && ((64'(dut.u_array.entry_q[e].vpn) ^ maps[index].vpn) & frame_mask) == 0) begin
+        copies++;
+      end
+    end
+    if (copies != 1) begin
+      fail($sformatf("%0d copies of the superpage", copies));
+    end
+    l2_delay_max = 20;
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
   task automatic test_fill_meets_purge();
     int unsigned tag;
     int          index;
@@ -1817,6 +1870,7 @@ module tb_l1tlb
     test_purge_directed();
     test_fill_race(0);
     test_fill_race(1);
+    test_fill_back_to_back();
     test_fill_meets_purge();
     if (HYP) begin
       test_vs_bare();
