@@ -336,6 +336,9 @@ Entry cleared between S1 and S2    S1 registers its hits masked with the
                                    next state of the valid flops
 Fill for a page already held       The fill takes the first entry overlapping
                                    it at the larger size, clears the others
+Fill behind a fill being written   The overlap bit of the entry being
+                                   written comes from a compare of the two
+                                   fills
 Fill answer while S2 is busy       The S2 request goes to the wait buffer
                                    as ready and replays
 Join into an entry answered now    The request replays and finds the fill
@@ -365,9 +368,12 @@ was cleared while the request was in S1, so no valid flop is on that chain.
 The must-walk bit from the check only selects between two miss-entry joins,
 one for each value, which are compared in parallel. The direct answer runs
 from the L2 answer register through the fill check to the same register.
-The fill's overlap compare starts from the pending-fill register, which
-keeps it off the L2 port, and the PLRU touch index is encoded from the
-overlap, the first invalid entry and the victim apart and selected last.
+The fill's overlap compare is made in the cycle the fill arrives and is
+registered beside the pending fill, so the write in the next cycle starts
+from flops. The entry written in the arrival cycle is compared with the fill
+written there instead, and an entry cleared in between drops out through its
+valid bit. The PLRU touch index is encoded from the overlap, the first
+invalid entry and the victim apart and selected last.
 The last page is formed from a 9-bit sum and the next-frame step, with no
 full-width add, and the removal counts are taken a cycle after the clear
 from registered clear vectors, so they reach a counter 6 cycles after the
