@@ -957,6 +957,20 @@ change of ``satp`` also withdraws the right of the hart's V=1 walks, and a
 change that leaves the decoded context as it was withdraws it too. Both
 cost walk-cache fills only.
 
+The walker also keeps ``ctx_live_q`` per slot, set at acceptance and
+cleared with the fill right by a context change or by the acceptance check,
+but not by a purge. While it is clear, the slot's S2 sees no VS, G or
+nested walk-cache hit and reads every level from memory. Once the new
+context has walked, the walk caches hold entries of the new tables under
+the reused ASID or VMID, and a walk of the old context that used them would
+give the new tables' translation instead of its own. Such a fill needs a
+read from memory, so it cannot come before the slot's flag is clear in c+2.
+The flag gates the hit signals of S2 with one flop selected by the S2 slot,
+the same as the fill right. The L1 and the L2 have no such gate: a request
+of the old context that replays or misses after a request of the new
+context filled the same page under the reused tag hits that entry and is
+answered with the new translation.
+
 Every compare ends in a flop. The L1 and L2 write enables see only the mark
 of the answered entry, selected from 4 or 8 flops, so neither L1 S1 nor any
 L2 stage carries a context compare. The walker's change compare covers the

@@ -68,6 +68,7 @@ module pt_walker
   logic         [    NSLOT-1:0] done_q;
   logic         [    NSLOT-1:0] ended_q;
   logic         [    NSLOT-1:0] fill_right_q;
+  logic         [    NSLOT-1:0] ctx_live_q;
 
   // ===========================================================================
   // Acceptance: one walk per cycle, round-robin over the harts
@@ -249,12 +250,12 @@ module pt_walker
   // a waiting pass, else a walk accepted in this cycle
   // ---------------------------------------------------------------------------
   assign pass_cand = pass_q & ~ended_q & ~pipe_q;
-  assign s2_live   = s2_valid_q && !ended_q[s2_slot_q];
+  assign s2_live = s2_valid_q && !ended_q[s2_slot_q];
   assign loop_take = !mem_rsp_valid_i && s2_live && step_pass;
   assign pass_take = !mem_rsp_valid_i && !loop_take && pass_cand != '0;
   assign new_take  = accept && !mem_rsp_valid_i && !loop_take && pass_cand == '0
       && !(purge_fire && purge_targets_i[accept_hart]);
-  assign s1_load   = mem_rsp_valid_i || loop_take || pass_take || new_take;
+  assign s1_load = mem_rsp_valid_i || loop_take || pass_take || new_take;
 
   always_comb begin
     if (mem_rsp_valid_i) begin
@@ -301,10 +302,10 @@ module pt_walker
   // S1: PTE check and walk-cache compare
   // ---------------------------------------------------------------------------
   logic              s1_from_pte;
-  logic [PPN_W-1:0]  s1_pte_ppn;
+  logic [ PPN_W-1:0] s1_pte_ppn;
   // Only the guest-address bits are looked up
   // verilator lint_off UNUSEDSIGNAL
-  logic [PPN_W-1:0]  s1_pte_gppn;
+  logic [ PPN_W-1:0] s1_pte_gppn;
   // verilator lint_on UNUSEDSIGNAL
   logic [GPPN_W-1:0] key_gppn;
 
@@ -313,10 +314,11 @@ module pt_walker
   // A first-stage PTE of a guest walk looks up the G-stage cache with the
   // guest address it leads to: the leaf's page or the next table
   assign s1_from_pte = HYP && s1_state.phase == PH_VS_PTE && s1_state.req.ctx.virt;
-  assign s1_pte_ppn  = s1_data_q[PTE_PPN+:PPN_W];
-  assign s1_pte_gppn = s1_data_q[PTE_R] || s1_data_q[PTE_X]
-      ? pt_leaf_gppn(s1_pte_ppn, s1_state.req.vpn[PPN_W-1:0], s1_state.vs_level) : s1_pte_ppn;
-  assign key_gppn    = s1_from_pte ? s1_pte_gppn[GPPN_W-1:0] : s1_state.g_gpa[12+:GPPN_W];
+  assign s1_pte_ppn = s1_data_q[PTE_PPN+:PPN_W];
+  assign s1_pte_gppn = s1_data_q[PTE_R] || s1_data_q[PTE_X] ? pt_leaf_gppn(
+      s1_pte_ppn, s1_state.req.vpn[PPN_W-1:0], s1_state.vs_level
+  ) : s1_pte_ppn;
+  assign key_gppn = s1_from_pte ? s1_pte_gppn[GPPN_W-1:0] : s1_state.g_gpa[12+:GPPN_W];
 
   pt_walker_check u_check (
       .clk_i (clk_i),
@@ -399,27 +401,46 @@ module pt_walker
   // ---------------------------------------------------------------------------
   assign s2_state = slot_q[s2_slot_q];
 
+  // A walk whose context is no longer live reads no walk-cache entry either,
+  // because entries of the new tables can carry the reused ASID or VMID and
+  // the walk must still give its own translation.
+  logic              s2_cached;
+  logic              s2_vs_hit;
+  logic [LEVELS-1:0] s2_vs_level_hit;
+  logic              s2_g_hit;
+  logic [LEVELS-1:0] s2_g_level_hit;
+  logic              s2_nest_hit;
+  logic [LEVELS-1:0] s2_nest_level_hit;
+
+  assign s2_cached         = ctx_live_q[s2_slot_q];
+  assign s2_vs_hit         = vs_hit && s2_cached;
+  assign s2_vs_level_hit   = s2_cached ? vs_level_hit : '0;
+  assign s2_g_hit          = g_hit && s2_cached;
+  assign s2_g_level_hit    = s2_cached ? g_level_hit : '0;
+  assign s2_nest_hit       = nest_hit && s2_cached;
+  assign s2_nest_level_hit = s2_cached ? nest_level_hit : '0;
+
   pt_walker_step u_step (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .slot_i          (s2_state),
       .data_i          (s2_data_q),
       .chk_i           (s2_chk_q),
-      .vs_hit_i        (vs_hit),
+      .vs_hit_i        (s2_vs_hit),
       .vs_level_i      (vs_level),
       .vs_glb_i        (vs_glb),
       .vs_ppn_i        (vs_ppn),
-      .vs_level_hit_i  (vs_level_hit),
-      .g_hit_i         (g_hit),
+      .vs_level_hit_i  (s2_vs_level_hit),
+      .g_hit_i         (s2_g_hit),
       .g_level_i       (g_level),
       .g_ppn_i         (g_ppn),
-      .g_level_hit_i   (g_level_hit),
-      .nest_hit_i      (nest_hit),
+      .g_level_hit_i   (s2_g_level_hit),
+      .nest_hit_i      (s2_nest_hit),
       .nest_level_i    (nest_level),
       .nest_glb_i      (nest_glb),
       .nest_gppn_i     (nest_gppn),
       .nest_hppn_i     (nest_hppn),
-      .nest_level_hit_i(nest_level_hit),
+      .nest_level_hit_i(s2_nest_level_hit),
       .slot_o          (step_slot),
       .issue_o         (step_issue),
       .pass_o          (step_pass),
@@ -444,7 +465,7 @@ module pt_walker
   logic             [    NSLOT-1:0] mem_lock_pick_q;
   logic             [SLOT_ID_W-1:0] mem_arb_slot;
   logic             [SLOT_ID_W-1:0] mem_sel;
-  logic                           mem_fire;
+  logic                             mem_fire;
   pt_walk_mem_req_t [    NSLOT-1:0] slot_req;
 
   assign mem_cand    = mem_pend_q & ~ended_q;
@@ -573,6 +594,7 @@ module pt_walker
       done_q       <= '0;
       ended_q      <= '0;
       fill_right_q <= '0;
+      ctx_live_q   <= '0;
       slot_q       <= '0;
       result_q     <= '0;
       for (int unsigned s = 0; s < NSLOT; s++) begin
@@ -628,14 +650,16 @@ module pt_walker
         ended_q      <= ended_q | (busy_q & targeted);
       end
 
-      // Context change: the hart's walks may no longer fill
+      // Context change: the hart's walks may no longer fill or hit
       for (int unsigned s = 0; s < NSLOT; s++) begin
         if (csr_changed[hart_q[s]]) begin
           fill_right_q[s] <= 1'b0;
+          ctx_live_q[s]   <= 1'b0;
         end
       end
       if (check_lost) begin
         fill_right_q[check_slot_q] <= 1'b0;
+        ctx_live_q[check_slot_q]   <= 1'b0;
       end
 
       // Result taken
@@ -652,6 +676,7 @@ module pt_walker
         done_q[free_slot]       <= 1'b0;
         ended_q[free_slot]      <= purge_fire && purge_targets_i[accept_hart];
         fill_right_q[free_slot] <= !purge_fire;
+        ctx_live_q[free_slot]   <= 1'b1;
         hart_q[free_slot]       <= accept_hart;
         slot_q[free_slot]       <= '0;
         slot_q[free_slot].req   <= accept_req;
@@ -703,6 +728,7 @@ module pt_walker
   `PT_ASSERT(
       pwc_fill_right,
       (u_pwc.fill_vs_i || u_pwc.fill_g_i || u_pwc.fill_nest_i) |-> fill_right_q[s2_slot_q] && !ended_q[s2_slot_q])
+  `PT_ASSERT(pwc_hit_live, s2_live && (s2_vs_hit || s2_g_hit || s2_nest_hit) |-> fill_context_live)
   `PT_ASSERT(pwc_fill_checked, pwc_fill |-> !(check_valid_q && check_slot_q == s2_slot_q))
   `PT_ASSERT(pwc_fill_live_context, pwc_fill |-> fill_context_live)
   `PT_ASSERT(walk_check_busy, check_valid_q |-> busy_q[check_slot_q])

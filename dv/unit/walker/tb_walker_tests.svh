@@ -1289,6 +1289,66 @@ task automatic test_context_change();
   end_test("context change withdraws the walk-cache fill right", mark);
 endtask
 
+// A walk asked for a context that is no longer live meets walk-cache entries
+// of the new tables under the same ASID, and must read its own tables
+task automatic test_context_reuse_hits();
+  int unsigned mark;
+  pt_wctx_t    c;
+  pt_wctx_t    moved;
+  logic [63:0] va;
+  begin_test("walk of an earlier context hits no entry of the reused ASID", mark);
+  do_reset();
+
+  c            = single_ctx(MODE_SV48, 16'hc8);
+  moved        = c;
+  moved.s_root = alloc_host(1, 1);
+  va           = 64'h18_4000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  map_s(moved.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+
+  // The new tables fill the VS cache under the reused ASID
+  csr_force[0]  = csr_of(moved);
+  csr_forced[0] = 1'b1;
+  queue[0].push_back(make_req(moved, va, ACC_LOAD, 1'b0, 0));
+  wait_idle();
+  if (vs_entries(0, -1, 16'hc8) == 0) fail("walk of the live context filled nothing");
+
+  // The old context's walk of the same page and of a neighbour
+  queue[0].push_back(make_req(c, va, ACC_LOAD, 1'b0, 1));
+  wait_idle();
+  expect_leaf("walk of the earlier context", last_rsp[0], PG_4K);
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000, random_ppn(0), 0, V | R | A, '0);
+  map_s(moved.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000, random_ppn(0), 0, V | R | A,
+        '0);
+  queue[0].push_back(make_req(c, va + 64'h1000, ACC_LOAD, 1'b0, 2));
+  wait_idle();
+  expect_leaf("neighbour walk of the earlier context", last_rsp[0], PG_4K);
+
+  // Two-stage: the guest's hgatp moves to a copy of its G-stage tables
+  // whose leaves differ, under the same VMID
+  if (HYP) begin
+    pt_wctx_t v;
+    pt_wctx_t v_moved;
+    v  = two_stage_ctx(MODE_SV48, MODE_SV48, 16'hc9, 14'h1d);
+    va = 64'h19_4000_0000;
+    void'(map_guest(v, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+    v_moved = two_stage_ctx(MODE_SV48, MODE_SV48, 16'hc9, 14'h1d);
+    void'(map_guest(v_moved, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+    csr_force[2]  = csr_of(v_moved);
+    csr_forced[2] = 1'b1;
+    queue[2].push_back(make_req(v_moved, va, ACC_LOAD, 1'b1, 3));
+    wait_idle();
+    if (g_entries(14'h1d) + nest_entries(14'h1d) == 0) fail("two-stage walk filled nothing");
+    queue[2].push_back(make_req(v, va, ACC_LOAD, 1'b1, 4));
+    wait_idle();
+    expect_leaf("two-stage walk of the earlier context", last_rsp[2], PG_4K);
+    csr_forced[2] = 1'b0;
+  end
+
+  csr_forced[0] = 1'b0;
+  end_test("walk of an earlier context hits no entry of the reused ASID", mark);
+endtask
+
 // ===========================================================================
 // Sequence
 // ===========================================================================
@@ -1334,6 +1394,7 @@ initial begin
   test_purge_walks();
   test_purge_random();
   test_context_change();
+  test_context_reuse_hits();
   if (HYP) begin
     test_two_stage_faults();
     test_budget();
