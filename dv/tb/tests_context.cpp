@@ -347,12 +347,38 @@ void reuse(Env& env, Reuse kind, bool waiting) {
 
 }  // namespace
 
+// The new context walks a neighbour page while the old request waits, so the
+// walk caches hold pointers of the new tables under the reused tag before the
+// old request walks. The old request must still give the old tables' frame.
+void reuse_after_new_walk(Env& env, Reuse kind) {
+  World& world = World::create(env);
+  if (kind != kReuseSatp) need_hyp(env);
+  const int hart = 1 % kNumHarts;
+  const Contexts contexts = build_contexts(world, kind);
+  set_context(env, hart, contexts.old_csr);
+  env.axi().slow.push_back({contexts.old_lo, contexts.old_hi, kSlowLatency});
+  const std::shared_ptr<uint64_t> walks = count_walks(env, hart);
+
+  start_old_requests(world, hart, contexts, true, walks);
+  set_context(env, hart, contexts.new_csr);
+  env.run(4);
+  world.translate(hart, kItlb, request(page_va(kY), kFetch, contexts.virt));
+  if (env.core(hart, kDtlb).inflight() == 0) env.fail("the old requests answered before the new walk");
+
+  world.drain();
+  env.axi().slow.clear();
+  env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
+}
+
 TB_TEST(review_reuse_asid_waiting) { reuse(env, kReuseSatp, true); }
 TB_TEST(review_reuse_asid_walking) { reuse(env, kReuseSatp, false); }
 TB_TEST(review_reuse_vs_asid_waiting) { reuse(env, kReuseVsatp, true); }
 TB_TEST(review_reuse_vs_asid_walking) { reuse(env, kReuseVsatp, false); }
 TB_TEST(review_reuse_vmid_waiting) { reuse(env, kReuseHgatp, true); }
 TB_TEST(review_reuse_vmid_walking) { reuse(env, kReuseHgatp, false); }
+TB_TEST(review_reuse_asid_after_new_walk) { reuse_after_new_walk(env, kReuseSatp); }
+TB_TEST(review_reuse_vs_asid_after_new_walk) { reuse_after_new_walk(env, kReuseVsatp); }
+TB_TEST(review_reuse_vmid_after_new_walk) { reuse_after_new_walk(env, kReuseHgatp); }
 
 // =============================================================================
 // A context that changes and changes back with a miss outstanding
