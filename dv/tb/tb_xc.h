@@ -342,4 +342,35 @@ class XcFabric {
   std::map<int, uint64_t> deadlines_;
 };
 
+// =============================================================================
+// Test bench: the fabric and the world, and a page set shared by every hart
+// =============================================================================
+
+struct Bench {
+  XcFabric& fabric;
+  World& world;
+};
+
+// Peers are configured before the reset, so that the first HELLO exchange
+// uses their settings and a silent peer never answers it.
+Bench make_bench(Env& env, const std::vector<std::pair<int, PeerConfig>>& peers);
+
+PeerConfig slow_peer(uint64_t low, uint64_t high);
+
+// One Sv39 space of 4 KiB pages under ASID 1, on every hart
+struct Scene {
+  World& world;
+  int space = -1;
+  std::vector<uint64_t> pages;
+  int remaps = 0;
+
+  Scene(World& target, int count);
+
+  // Every page fetched and loaded once by each hart of the mask
+  void warm(uint32_t harts);
+
+  // The page moved to a new frame and the tables committed
+  void remap(int page);
+};
+
 }  // namespace tb

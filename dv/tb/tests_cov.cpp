@@ -18,24 +18,6 @@ constexpr uint64_t kTableBase = 0x9000'0000;
 constexpr uint16_t kSceneAsid = 1;
 constexpr int      kSlots     = 32;
 
-// =============================================================================
-// Bench
-// =============================================================================
-
-struct Bench {
-  XcFabric& fabric;
-  World& world;
-};
-
-Bench make_bench(Env& env, const std::vector<std::pair<int, PeerConfig>>& peers) {
-  XcFabric& fabric = XcFabric::create(env);
-  for (const auto& entry : peers) fabric.configure(entry.first, entry.second);
-  World& world = World::create(env);
-  fabric.bind(world);
-  fabric.wait_handshake();
-  return Bench{fabric, world};
-}
-
 // A peer cluster other than the block's own
 int peer_of(Env& env) { return (env.dut().cluster_id_i & 7) == 2 ? 3 : 2; }
 

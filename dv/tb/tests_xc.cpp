@@ -12,58 +12,15 @@
 
 using namespace tb;
 using model::Action;
-using model::Mode;
 
 namespace {
-
-constexpr uint64_t kOldBase = 0x9000'0000;
-constexpr uint64_t kNewBase = 0xA000'0000;
 
 constexpr int kLogTimeout = 4;
 constexpr int kLogBadAck  = 8;
 
 // =============================================================================
-// Scene: one Sv39 space of 4 KiB pages shared by every hart
+// Traffic
 // =============================================================================
-
-struct Scene {
-  World& world;
-  int space = -1;
-  std::vector<uint64_t> pages;
-  int remaps = 0;
-
-  Scene(World& target, int count) : world(target) {
-    space = world.builder.new_space(Mode::Sv39);
-    for (int page = 0; page < count; ++page) {
-      pages.push_back(0x4000'0000 + (uint64_t(page) << 12));
-      world.builder.map(space, pages.back(), kOldBase + (uint64_t(page) << 12), 0, model::PTE_LEAF_RWX);
-    }
-    world.builder.take_journal();
-    for (int hart = 0; hart < kNumHarts; ++hart) world.env.csr[hart].satp = world.builder.satp(space, 1);
-  }
-
-  void warm(uint32_t harts) {
-    for (int hart = 0; hart < kNumHarts; ++hart) {
-      if (!(harts >> hart & 1)) continue;
-      for (uint64_t page : pages) {
-        XlateReq req;
-        req.va = page + 0x80;
-        req.access = kFetch;
-        world.env.core(hart, kItlb).push(req);
-        req.access = kLoad;
-        world.env.core(hart, kDtlb).push(req);
-      }
-    }
-    world.drain();
-  }
-
-  void remap(int page) {
-    ++remaps;
-    world.builder.map(space, pages[page], kNewBase + (uint64_t(remaps) << 16) + (uint64_t(page) << 12), 0,
-                      model::PTE_LEAF_RWX);
-    world.commit_tables();
-  }
-};
 
 // Random translations on the given harts until stopped
 void start_traffic(World& world, const Scene& scene, uint32_t harts, double rate) {
@@ -180,29 +137,6 @@ void expect_cluster_status(World& world, const Shootdown& shootdown, int cluster
                             hart, cluster, unsigned(seen), unsigned(status)));
     }
   }
-}
-
-struct Bench {
-  XcFabric& fabric;
-  World& world;
-};
-
-// Peers are configured before the reset, so that a silent one never answers the first HELLO
-Bench make_bench(Env& env, const std::vector<std::pair<int, PeerConfig>>& peers) {
-  XcFabric& fabric = XcFabric::create(env);
-  for (const auto& entry : peers) fabric.configure(entry.first, entry.second);
-  World& world = World::create(env);
-  fabric.bind(world);
-  fabric.wait_handshake();
-  return Bench{fabric, world};
-}
-
-PeerConfig slow_peer(uint64_t low, uint64_t high) {
-  PeerConfig cfg;
-  cfg.kind = PeerKind::Slow;
-  cfg.ack_delay_min = low;
-  cfg.ack_delay_max = high;
-  return cfg;
 }
 
 PeerConfig silent_peer() {
