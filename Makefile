@@ -191,7 +191,12 @@ eqcheck-unit-%:
 # =============================================================================
 # Tests
 # =============================================================================
-test: unit refmodel top chip spike
+TEST_JOBS ?= $(shell nproc)
+
+# The parts run side by side, the two regressions first, so that their models
+# build while the unit testbenches run. Every part runs, even after a failure.
+test:
+	$(MAKE) -j $(TEST_JOBS) --keep-going --output-sync=target top chip unit refmodel spike
 
 unit: $(addprefix unit-,$(filter-out $(UNIT_XFAIL),$(UNIT_TESTS))) $(addprefix xfail-unit-,$(UNIT_XFAIL)) \
       unit-l2tlb-native
