@@ -1046,6 +1046,94 @@ void context_reuse() {
   expect_true(!accepted(0, old_ctx, false, 0xA000'0000), "reuse: nothing after a reset");
 }
 
+// =============================================================================
+// Requests of an earlier context
+// =============================================================================
+
+void earlier_context() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  const uint64_t va = 0x4000'5000;
+  const uint64_t unmapped = 0x4000'6000;
+  const uint64_t g_flags = PTE_LEAF_RWX | PTE_U;
+
+  // ASID 5 on R1 and R2, ASID 6 on R3; the second page is mapped in R1 alone
+  const int first = builder.new_space(Mode::Sv48);
+  const int second = builder.new_space(Mode::Sv48);
+  const int third = builder.new_space(Mode::Sv48);
+  builder.map(first, va, 0x9000'0000, 0, PTE_LEAF_RWX);
+  builder.map(first, unmapped, 0x9000'1000, 0, PTE_LEAF_RWX);
+  builder.map(second, va, 0xA000'0000, 0, PTE_LEAF_RWX);
+  builder.map(third, va, 0xD000'0000, 0, PTE_LEAF_RWX);
+
+  // VMID 3 with two VS roots, the guest moved to a second G-stage, and VMID 4 over the first
+  const int g_old = builder.new_space(Mode::Sv39x4);
+  const int vs_old = builder.new_space(Mode::Sv39, g_old, 0x1'0000'0000);
+  const int vs_new = builder.new_space(Mode::Sv39, g_old, 0x2'0000'0000);
+  builder.map(vs_old, va, 0x6000'0000, 0, PTE_LEAF_RWX);
+  builder.map(vs_new, va, 0x6000'1000, 0, PTE_LEAF_RWX);
+  builder.map(g_old, 0x6000'0000, 0xB000'0000, 0, g_flags);
+  builder.map(g_old, 0x6000'1000, 0xB000'1000, 0, g_flags);
+  const int g_new = builder.new_space(Mode::Sv39x4);
+  builder.copy_guest_space(vs_new, g_new);
+  builder.map(g_new, 0x6000'1000, 0xC000'1000, 0, g_flags);
+  builder.take_journal();
+
+  HartCtx old_ctx;
+  old_ctx.satp = builder.satp(first, 5);
+  old_ctx.vsatp = builder.satp(vs_old, 5);
+  old_ctx.hgatp = builder.hgatp(g_old, 3);
+  HartCtx live = old_ctx;
+  live.satp = builder.satp(second, 5);
+  auto accepted = [&](const HartCtx& ctx, const HartCtx& live_ctx, uint64_t address, bool virt, const XlateRsp& rsp) {
+    return model.check_response(0, ctx, request(address, Access::Load, false, virt), rsp, model.stamp(), &live_ctx)
+        .ok;
+  };
+
+  // satp: the live tables' translation under the same ASID, never their fault
+  expect_true(accepted(old_ctx, live, va, false, pa_rsp(0x9000'0000)), "earlier: own translation");
+  expect_true(accepted(old_ctx, live, va, false, pa_rsp(0xA000'0000)), "earlier: the live tables' translation");
+  const XlateRsp live_fault = model.walk(live, request(unmapped, Access::Load)).rsp;
+  expect_true(live_fault.fault, "earlier: the second page faults in the live tables");
+  expect_true(!accepted(old_ctx, live, unmapped, false, live_fault), "earlier: the live tables' fault refused");
+  expect_true(accepted(old_ctx, live, unmapped, false, pa_rsp(0x9000'1000)),
+              "earlier: own translation of a page the live tables lack");
+  expect_true(!accepted(live, live, va, false, pa_rsp(0x9000'0000)), "earlier: a live request is checked exactly");
+  HartCtx other_asid = live;
+  other_asid.satp = builder.satp(third, 6);
+  expect_true(!accepted(old_ctx, other_asid, va, false, pa_rsp(0xD000'0000)), "earlier: another ASID refused");
+  HartCtx bare = live;
+  bare.satp = 0;
+  expect_true(!accepted(old_ctx, bare, va, false, pa_rsp(va)), "earlier: a Bare live context refused");
+
+  // An older version of the live tables until a shootdown covers it
+  builder.set_pte(second, va, 0, pte_make(0xA000'2000, builder.read_pte(second, va, 0) & 0x3FF));
+  model.note_table_change(builder);
+  expect_true(accepted(old_ctx, live, va, false, pa_rsp(0xA000'2000)), "earlier: the remapped live page");
+  expect_true(accepted(old_ctx, live, va, false, pa_rsp(0xA000'0000)), "earlier: the live page before the remap");
+  shoot(model, 1, make_action(SdKind::Addr, false, 0, va, 1));
+  expect_true(!accepted(old_ctx, live, va, false, pa_rsp(0xA000'0000)),
+              "earlier: the old live page after its shootdown");
+  expect_true(accepted(old_ctx, live, va, false, pa_rsp(0xA000'2000)),
+              "earlier: the remapped live page after the shootdown");
+
+  // vsatp and hgatp under VMID 3, and no VS-stage of VMID 4
+  HartCtx live_vs = old_ctx;
+  live_vs.vsatp = builder.satp(vs_new, 5);
+  expect_true(accepted(old_ctx, live_vs, va, true, pa_rsp(0xB000'1000)), "earlier: the live VS tables' translation");
+  HartCtx moved = live_vs;
+  moved.hgatp = builder.hgatp(g_new, 3);
+  expect_true(accepted(live_vs, moved, va, true, pa_rsp(0xC000'1000)), "earlier: the moved guest's translation");
+  expect_true(!accepted(live_vs, moved, va, true, pa_rsp(0xB000'0000)), "earlier: another VS root refused");
+  HartCtx other_vmid = live_vs;
+  other_vmid.hgatp = builder.hgatp(g_old, 4);
+  HartCtx old_vmid4 = old_ctx;
+  old_vmid4.hgatp = other_vmid.hgatp;
+  expect_true(accepted(old_vmid4, other_vmid, va, true, pa_rsp(0xB000'1000)), "earlier: VMID 4 under its own tag");
+  expect_true(!accepted(old_ctx, other_vmid, va, true, pa_rsp(0xB000'1000)), "earlier: another VMID refused");
+}
+
 }  // namespace
 
 int main() {
@@ -1059,6 +1147,7 @@ int main() {
   remap_random();
   shadow_gpa();
   context_reuse();
+  earlier_context();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

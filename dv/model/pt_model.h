@@ -239,9 +239,13 @@ class PtModel {
   // older page tables that no completed shootdown has covered for this hart.
   // accept_stamp is stamp() when the request was accepted. An offline period
   // clears the hart only for requests accepted after it ended, because a hart
-  // answers the requests it had accepted before it clears its TLBs.
+  // answers the requests it had accepted before it clears its TLBs. live is the
+  // hart's context when the answer is seen. When its tables differ from the
+  // request's under the same ASID or VMID, a translation that the live tables
+  // give, or gave to a TLB entry, is accepted too, but never their fault.
   CheckResult check_response(unsigned hart, const HartCtx& ctx, const XlateReq& req,
-                             const XlateRsp& rsp, uint64_t accept_stamp = ~uint64_t{0}) const;
+                             const XlateRsp& rsp, uint64_t accept_stamp = ~uint64_t{0},
+                             const HartCtx* live = nullptr) const;
 
   // The A and D bits of a walk's updates are set in memory
   CheckResult check_updates(const std::vector<PteUpdate>& updates) const;
@@ -349,6 +353,7 @@ class PtModel {
   bool tlb_cleared_by(const Request& request, unsigned hart, const WalkResult& stale) const;
   bool reuse_applies(const Reuse& reuse, const HartCtx& ctx, const XlateReq& req, HartCtx& older) const;
   bool reuse_covered(unsigned hart, const Reuse& reuse, const WalkResult& stale, uint64_t accept_stamp) const;
+  bool live_tables(const HartCtx& ctx, const HartCtx& live, const XlateReq& req, HartCtx& shared) const;
   bool local_target(const Request& request, unsigned hart) const;
   bool any_local_target(const Request& request) const;
 

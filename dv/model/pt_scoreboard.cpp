@@ -40,6 +40,20 @@ void put_bits(uint8_t* bytes, unsigned low, unsigned width, uint64_t value) {
   }
 }
 
+// MODE of satp or vsatp, and of hgatp, gives a translating stage
+bool first_stage_translates(uint64_t satp, Build build) {
+  const uint64_t mode = satp >> 60;
+  return mode == 8 || mode == 9 || (mode == 10 && build == Build::Native);
+}
+
+bool g_stage_translates(uint64_t hgatp) {
+  const uint64_t mode = hgatp >> 60;
+  return mode == 8 || mode == 9;
+}
+
+uint16_t asid_of(uint64_t satp) { return static_cast<uint16_t>(satp >> 44); }
+uint16_t vmid_of(uint64_t hgatp) { return static_cast<uint16_t>(hgatp >> 44 & 0x3FFF); }
+
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%llx", static_cast<unsigned long long>(value));
@@ -461,21 +475,62 @@ bool PtModel::reuse_covered(unsigned hart, const Reuse& reuse, const WalkResult&
   return false;
 }
 
+// =============================================================================
+// Requests of an earlier context
+// =============================================================================
+
+// The live context has other tables under the request's ASID or VMID, so its
+// TLB entries can answer the request. shared is the request's context with the
+// live translation registers.
+bool PtModel::live_tables(const HartCtx& ctx, const HartCtx& live, const XlateReq& req, HartCtx& shared) const {
+  const bool virt = build_ == Build::Hyp && req.virt;
+  shared = ctx;
+  if (!virt) {
+    if (live.satp == ctx.satp || !first_stage_translates(ctx.satp, build_) ||
+        !first_stage_translates(live.satp, build_) || asid_of(live.satp) != asid_of(ctx.satp)) {
+      return false;
+    }
+    shared.satp = live.satp;
+    return true;
+  }
+
+  if (live.vsatp == ctx.vsatp && live.hgatp == ctx.hgatp) {
+    return false;
+  }
+  const bool vs_stage = first_stage_translates(ctx.vsatp, build_);
+  const bool g_stage = g_stage_translates(ctx.hgatp);
+  if (vs_stage != first_stage_translates(live.vsatp, build_) || g_stage != g_stage_translates(live.hgatp) ||
+      !(vs_stage || g_stage) || vmid_of(live.hgatp) != vmid_of(ctx.hgatp) ||
+      (vs_stage && asid_of(live.vsatp) != asid_of(ctx.vsatp))) {
+    return false;
+  }
+  shared.vsatp = live.vsatp;
+  shared.hgatp = live.hgatp;
+  return true;
+}
+
 CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const XlateReq& req,
-                                    const XlateRsp& rsp, uint64_t accept_stamp) const {
+                                    const XlateRsp& rsp, uint64_t accept_stamp, const HartCtx* live) const {
   CheckResult result;
   const WalkResult current = walk(ctx, req);
   if (same_answer(current.rsp, rsp)) {
     return result;
   }
 
-  // Contexts whose translations the request may meet: its own, then the old
-  // value of each reuse of its tag, going back one reuse at a time
+  // Contexts whose translations the request may meet: its own, the live one
+  // when it shares the tag but not the tables (translations only), then the
+  // old value of each reuse of their tag, going back one reuse at a time
   struct Candidate {
     HartCtx ctx;
     std::vector<size_t> reuses;
+    bool live = false;
   };
-  std::vector<Candidate> contexts{Candidate{ctx, {}}};
+  std::vector<Candidate> contexts{Candidate{ctx, {}, false}};
+  HartCtx shared;
+  const bool live_differs = live && !rsp.fault && live_tables(ctx, *live, req, shared);
+  if (live_differs) {
+    contexts.push_back(Candidate{shared, {}, true});
+  }
   for (size_t i = 0; i < contexts.size(); ++i) {
     const size_t before = contexts[i].reuses.empty() ? reuses_.size() : contexts[i].reuses.back();
     for (size_t k = before; k-- > 0;) {
@@ -483,7 +538,7 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
       if (!reuse_applies(reuses_[k], contexts[i].ctx, req, older)) {
         continue;
       }
-      Candidate next{older, contexts[i].reuses};
+      Candidate next{older, contexts[i].reuses, contexts[i].live};
       next.reuses.push_back(k);
       contexts.push_back(next);
     }
@@ -523,6 +578,9 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
   };
 
   for (const Candidate& candidate : contexts) {
+    if (candidate.live && candidate.reuses.empty() && same_answer(walk(candidate.ctx, req).rsp, rsp)) {
+      return result;
+    }
     if (!candidate.reuses.empty()) {
       const WalkResult old = walk(candidate.ctx, req);
       if (same_answer(old.rsp, rsp)) {
@@ -565,6 +623,9 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
                       "shootdown covered it)";
   } else if (candidates) {
     result.message += " (an older translation matches but a completed shootdown covered it)";
+  }
+  if (live_differs) {
+    result.message += "; the live context gives " + to_string(walk(shared, req).rsp);
   }
   result.message += "; PTEs read:";
   for (const WalkStep& step : current.steps) {

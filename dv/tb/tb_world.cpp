@@ -100,16 +100,21 @@ model::XlateReq World::to_model(const XlateReq& req, int tag) {
 
 std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
   if (!check_responses) return "";
-  model::HartCtx ctx;
-  ctx.satp = record.csr.satp;
-  ctx.vsatp = record.csr.vsatp;
-  ctx.hgatp = record.csr.hgatp;
-  ctx.sum = record.csr.sum;
-  ctx.mxr = record.csr.mxr;
-  ctx.vsum = record.csr.vsum;
-  ctx.vmxr = record.csr.vmxr;
-  ctx.adue = record.csr.adue;
-  ctx.hadue = record.csr.hadue;
+  auto to_ctx = [](const HartCsr& csr) {
+    model::HartCtx out;
+    out.satp = csr.satp;
+    out.vsatp = csr.vsatp;
+    out.hgatp = csr.hgatp;
+    out.sum = csr.sum;
+    out.mxr = csr.mxr;
+    out.vsum = csr.vsum;
+    out.vmxr = csr.vmxr;
+    out.adue = csr.adue;
+    out.hadue = csr.hadue;
+    return out;
+  };
+  const model::HartCtx ctx = to_ctx(record.csr);
+  const model::HartCtx live = to_ctx(env.csr[record.hart]);
   model::XlateRsp seen;
   seen.tag = static_cast<uint8_t>(record.tag);
   seen.fault = rsp.fault;
@@ -120,7 +125,7 @@ std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t c
   seen.implicit = rsp.implicit;
   ++responses_checked;
   const model::CheckResult result =
-      model->check_response(record.hart, ctx, to_model(record.req, record.tag), seen, record.event_stamp);
+      model->check_response(record.hart, ctx, to_model(record.req, record.tag), seen, record.event_stamp, &live);
   if (result.ok && shadow && !rsp.fault) {
     const model::WalkResult walk = model->walk(ctx, to_model(record.req, record.tag));
     const bool vs_bare = record.req.virt && (ctx.vsatp >> 60) == 0;
