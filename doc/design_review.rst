@@ -13,8 +13,9 @@ was written. Rows 30 to 32 come from a review of the revised reset rules of
 the link, and row 33 from the link model of those rules, which was run
 before their RTL. Rows 34 to 37 come from the review of the Sv57x4 change of
 release 1.1. Rows 34 and 35 are faults of release 1.0 that the change would
-have carried over, and rows 36 and 37 are rules of the change itself. The following table lists every fault found, its
-severity, the change made, and the test or run that covers it. Tests are
+have carried over, and rows 36 and 37 are rules of the change itself. The
+following table lists every fault found, its severity, the change made, and
+the test or run that covers it. Tests are
 named as in the regression lists of the top-level testbench
 (``dv/tests/cases``), unit testbenches as ``unit-NAME``, and protocol model
 runs as ``model-NAME``.
@@ -321,11 +322,16 @@ runs as ``model-NAME``.
      - No L1, L2 or walk-cache entry is written for a request whose sampled
        context (MODE, ASID or VMID, and root of each register it uses) is no
        longer the hart's live context. The request is still answered with
-       its own translation or fault.
+       its own translation or fault. Its walk also uses no walk-cache entry,
+       because entries of the new tables can hold the reused tag (found by
+       the random family once the first fix was in).
      - review_reuse_asid_waiting, review_reuse_asid_walking,
        review_reuse_vs_asid_waiting, review_reuse_vs_asid_walking,
        review_reuse_vmid_waiting, review_reuse_vmid_walking,
-       review_context_back, and ASID and VMID reuse in the random family.
+       review_context_back, review_reuse_asid_after_new_walk,
+       review_reuse_vs_asid_after_new_walk,
+       review_reuse_vmid_after_new_walk, unit-walker, and ASID and VMID
+       reuse in the random family.
        On the release 1.0 RTL every review_reuse test failed, in both
        builds where it runs: an L1 entry of R1's tables was left after
        completion, and the first load of X under the new context returned
