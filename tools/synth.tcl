@@ -2,6 +2,7 @@
 # synth.tcl : gatesyn synthesis at the ASAP7 slow corner
 # =============================================================================
 # gatesyn tools/synth.tcl TOP SDC PARAMETERS FILELIST OUTDIR THREADS [KEPT_MODULES..]
+# PT_SYNTH_FIGURES in the environment holds figures of set_layout_estimate
 
 lassign $argv top sdc settings flist out threads
 set kept [lrange $argv 6 end]
@@ -24,6 +25,11 @@ foreach macro $macros {
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity
+
+# Layout estimate, the tool's own unless the make include gives figures
+if {[info exists ::env(PT_SYNTH_FIGURES)] && $::env(PT_SYNTH_FIGURES) ne ""} {
+  set_layout_estimate -figures $::env(PT_SYNTH_FIGURES)
+}
 
 # -----------------------------------------------------------------------------
 # Sources from the project's file list

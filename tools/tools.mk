@@ -50,9 +50,19 @@ tools-check:
 # -----------------------------------------------------------------------------
 SYNTH_THREADS ?= 8
 
+# Layout estimate that the build aims at: the longer wires and deeper clock
+# tree of OpenROAD (longer), or gatesyn's own figures, fitted to laypnr
+SYNTH_WIRES          ?= longer
+SYNTH_FIGURES_longer := wires 1.5 wire_lag 0.7 latency_buffers 2.6 latency_growth 0.3
+SYNTH_FIGURES_laypnr :=
+
+ifeq ($(filter $(SYNTH_WIRES),longer laypnr),)
+  $(error SYNTH_WIRES must be longer or laypnr)
+endif
+
 define synth
 mkdir -p $(5)
-gatesyn $(PT_ROOT)/tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) $(6) > $(5)/synth.log 2>&1 \
+PT_SYNTH_FIGURES='$(SYNTH_FIGURES_$(SYNTH_WIRES))' gatesyn $(PT_ROOT)/tools/synth.tcl $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) $(6) > $(5)/synth.log 2>&1 \
   || { tail -40 $(5)/synth.log; exit 1; }
 grep -E 'FLOW-04[0246]' $(5)/synth.log
 endef
