@@ -28,12 +28,11 @@ module pt_rr_arb #(
   assign pick_plain  = req_i & (~req_i + 1'b1);
   assign grant_o     = masked_req != '0 ? pick_masked : pick_plain;
 
+  // The grant is one-hot, so the index ORs positions instead of a priority chain
   always_comb begin
     grant_index_o = '0;
     for (int unsigned i = 0; i < N; i++) begin
-      if (grant_o[i]) begin
-        grant_index_o = IDX_W'(i);
-      end
+      grant_index_o |= grant_o[i] ? IDX_W'(i) : '0;
     end
   end
 
