@@ -226,12 +226,15 @@ module pt_xc_send
     .grant_index_o (cluster_pick)
   );
 
-  // Slots held by a tracker that must send again
-  assign resend_column = resend_mask_q[cluster_pick];
-
+  // Slots held by a tracker that must send again. Both columns are selected
+  // by the one-hot grant, which keeps the index encode off the pick path.
   always_comb begin
+    resend_column = '0;
+    for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
+      resend_column |= cluster_grant[cluster] ? resend_mask_q[cluster] : '0;
+    end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      column[slot] = aged[slot][cluster_pick] && (!resend_pick || resend_column[slot]);
+      column[slot] = (aged[slot] & cluster_grant) != '0 && (!resend_pick || resend_column[slot]);
     end
   end
 
@@ -287,11 +290,10 @@ module pt_xc_send
         end
       end
     end
+    // Exactly one slot is oldest, so its number is an OR of the positions
     slot_pick = '0;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      if (oldest[slot]) begin
-        slot_pick = SLOT_W'(slot);
-      end
+      slot_pick |= oldest[slot] ? SLOT_W'(slot) : '0;
     end
   end
 
@@ -499,10 +501,6 @@ module pt_xc_send
       half_q <= !half_q;
     end
   end
-
-  // The arbiters' indices are used, not their one-hot grants
-  logic unused_grants;
-  assign unused_grants = ^cluster_grant;
 
   // ===========================================================================
   // Assertions
