@@ -139,6 +139,7 @@ module pt_sd_dist_cpl
   logic                    can_pick;
   logic                    pick;
   logic [SLOT_W-1:0]       pick_slot;
+  logic [MAX_CLUSTERS-1:0] pick_clusters;
   cpl_state_e              state_q;
   logic                    gather_first_q;
   logic [SLOT_W-1:0]       slot_q;
@@ -262,6 +263,15 @@ module pt_sd_dist_cpl
   assign pick     = can_pick && ready_i != '0 && room_i;
   assign pick_o   = pick;
 
+  // Remote clusters of the pick, selected by the one-hot grant to keep the
+  // index encode off the path
+  always_comb begin
+    pick_clusters = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      pick_clusters |= pick_grant_o[slot] ? clusters_i[slot] : '0;
+    end
+  end
+
   // ===========================================================================
   // Gather
   // ===========================================================================
@@ -319,7 +329,7 @@ module pt_sd_dist_cpl
       if (pick) begin
         state_q <= CPL_GATHER;
         slot_q  <= pick_slot;
-        mask_q  <= clusters_i[pick_slot];
+        mask_q  <= pick_clusters;
       end
     end
   end
