@@ -208,6 +208,7 @@ module pt_sd_dist
 
   // Timeout scan
   logic [SLOT_W-1:0]       scan_q;
+  logic [SLOTS-1:0]        scan_hot_q;
   logic [TIME_W-1:0]       timeout_q;
   logic                    scan1_armed_q;
   logic [SLOT_W-1:0]       scan1_slot_q;
@@ -493,12 +494,20 @@ module pt_sd_dist
   // times out between timeout_i and timeout_i + SLOTS + 3 cycles after dispatch.
   // The walker term never times out. The age subtraction is split over two
   // stages, low half first, and uses the time one cycle ahead, so the age is
-  // that of the second stage.
-  assign scan1_stamp = stamp_q[scan_q];
+  // that of the second stage. The stamp is read through a one-hot copy of the
+  // scan position, which keeps the select of the binary count off the
+  // subtraction.
+  always_comb begin
+    scan1_stamp = '0;
+    for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+      scan1_stamp |= scan_hot_q[slot] ? stamp_q[slot] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scan_q        <= '0;
+      scan_hot_q    <= SLOTS'(1);
       timeout_q     <= '0;
       scan1_armed_q <= 1'b0;
       scan1_slot_q  <= '0;
@@ -511,6 +520,7 @@ module pt_sd_dist
       scan2_age_q   <= '0;
     end else begin
       scan_q        <= scan_q + 1'b1;
+      scan_hot_q    <= {scan_hot_q[SLOTS-2:0], scan_hot_q[SLOTS-1]};
       timeout_q     <= timeout_i;
       scan1_armed_q <= live_q[scan_q] && dispatched_q[scan_q] && !timed_out_q[scan_q];
       scan1_slot_q  <= scan_q;
@@ -839,6 +849,7 @@ module pt_sd_dist
   `PT_ASSERT(dist_pick_once, pick |-> (pick_grant & completing_q) == '0)
   `PT_ASSERT(dist_err_room, err_push |-> err_push_ready)
   `PT_ASSERT(dist_err_bound, err_used <= (ERR_CNT_W + 1)'(ERR_DEPTH))
+  `PT_ASSERT(dist_scan_hot, scan_hot_q == SLOTS'(1) << scan_q)
 
   // An agent acks each request once, and an ack names one request only
   for (genvar hart = 0; hart < NUM_HARTS; hart++) begin : g_ack_check
