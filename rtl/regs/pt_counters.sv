@@ -226,12 +226,17 @@ module pt_counters
   logic [COUNTERS-1:0][COUNTER_W-1:0] count_q;
   logic                               clear_q;
 
+  // The freeze is the next value of CNT_CTRL[0], so zeroed increments stop
+  // the counters from the cycle the register is set. This keeps the freeze
+  // off the enables of the 384 counter flops and their adders.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_q <= '0;
     end else begin
       for (int unsigned c = 0; c < COUNTERS; c++) begin
-        if (cluster_event(event_i[c])) begin
+        if (freeze_i) begin
+          inc_q[c] <= '0;
+        end else if (cluster_event(event_i[c])) begin
           inc_q[c] <= cluster_value(event_i[c]);
         end else if (cluster_i[c]) begin
           inc_q[c] <= sum_value(event_i[c]);
@@ -258,7 +263,7 @@ module pt_counters
       count_q <= '0;
     end else if (clear_q) begin
       count_q <= '0;
-    end else if (!freeze_i) begin
+    end else begin
       for (int unsigned c = 0; c < COUNTERS; c++) begin
         count_q[c] <= count_q[c] + COUNTER_W'(inc_q[c]);
       end

@@ -154,6 +154,7 @@ module pt_regs
   logic      [COUNTERS-1:0][          3:0] cnt_hart_q;
   logic      [COUNTERS-1:0]                cnt_cluster_q;
   logic                                    cnt_freeze_q;
+  logic                                    cnt_freeze_next;
   logic      [CNT_HI_W-1:0]                cnt_hi_q;
   logic                                    cnt_clear;
   logic      [COUNTERS-1:0][COUNTER_W-1:0] cnt_value;
@@ -379,6 +380,10 @@ module pt_regs
   // same setup cycle, so the two halves always belong together.
   assign cnt_clear = access_done && sel_q == REG_CNT_CTRL && pstrb_i[0] && pwdata_i[1];
 
+  // The counters take the freeze a cycle early, as the register's next value
+  assign cnt_freeze_next = access_done && sel_q == REG_CNT_CTRL && pstrb_i[0] ? pwdata_i[0] :
+                                                                               cnt_freeze_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cnt_event_q   <= '{default: EV_NONE};
@@ -396,9 +401,7 @@ module pt_regs
           cnt_cluster_q[sel_counter_q] <= pwdata_i[12];
         end
       end
-      if (access_done && sel_q == REG_CNT_CTRL && pstrb_i[0]) begin
-        cnt_freeze_q <= pwdata_i[0];
-      end
+      cnt_freeze_q <= cnt_freeze_next;
 
       if (cnt_clear) begin
         cnt_hi_q <= '0;
@@ -421,7 +424,7 @@ module pt_regs
     .event_i       (cnt_event_q),
     .hart_i        (cnt_hart_q),
     .cluster_i     (cnt_cluster_q),
-    .freeze_i      (cnt_freeze_q),
+    .freeze_i      (cnt_freeze_next),
     .clear_i       (cnt_clear),
     .count_o       (cnt_value)
   );
