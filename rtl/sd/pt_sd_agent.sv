@@ -206,7 +206,7 @@ module pt_sd_agent
   assign offer_index = index(send_next ? send_q + 1'b1 : send_q);
 
   always_ff @(posedge clk_i) begin
-    if (take && !merge && index(wr_q) == offer_index) begin
+    if (take && !full && index(wr_q) == offer_index) begin
       offer_q <= disp_i.action;
     end else begin
       offer_q <= action_q[offer_index];
@@ -494,10 +494,14 @@ module pt_sd_agent
         end
       end
 
+      // The entry at the write pointer is also written by a take that merges,
+      // which is harmless as that entry is not live. This keeps the merge,
+      // which waits for the pop, off the enables of the FIFO.
       if (take && merge) begin
         entry_q[tail].skip <= 1'b1;
         entry_q[tail].last <= entry_q[tail].last | disp_i.last;
-      end else if (take) begin
+      end
+      if (take && !full) begin
         entry_q[index(wr_q)].slot    <= disp_i.slot;
         entry_q[index(wr_q)].dseq    <= disp_i.dseq;
         entry_q[index(wr_q)].first   <= disp_i.first;
@@ -511,7 +515,7 @@ module pt_sd_agent
 
   // Action payload, written on intake only
   always_ff @(posedge clk_i) begin
-    if (take && !merge) begin
+    if (take && !full) begin
       action_q[index(wr_q)] <= disp_i.action;
     end
   end
