@@ -641,7 +641,10 @@ finished one to ``pt_xc`` with its status word. Section 15 gives the link side.
 
 The paths to watch are the ack match across 16 agents and 32 slots, which the
 ack register splits, the round-robin pick over 32 slots and the per-slot
-update logic. The timeout compare is pipelined by the scan.
+update logic. The timeout compare is pipelined by the scan, which reads
+the dispatch stamp through a one-hot copy of its position. The completion
+pick loads the request's remote-cluster mask through the one-hot grant
+rather than its index.
 
 10. Shootdown agent
 ===================
@@ -655,7 +658,10 @@ to the ITLB, DTLB and L2 together, and the pointer moves on once all three
 have taken it. The offered action is read from the FIFO a cycle ahead into
 a register, with a bypass from the dispatch bus for an action written into
 the entry that comes next, and the full and occupied flags are registered
-from the next pointers. An entry retires when its three done bits are set,
+from the next pointers. A new entry is written whenever the FIFO has room,
+even for an action that merges while the hart goes offline, because the
+merge waits for the retire of the same cycle and the entry written is not
+live. An entry retires when its three done bits are set,
 and the
 last action of a request also waits until the walker has passed the request's
 ``dseq``. The ack pulses in the cycle after the last action retires, so each
@@ -805,7 +811,10 @@ L2 slice             8               9
 ===================  ==============  ============
 
 The clear of CNT_CTRL comes straight from the APB access, so it is
-registered once before it reaches the 384 counter flops. The counters read
+registered once before it reaches the 384 counter flops. The freeze reaches
+the bank as the next value of CNT_CTRL[0] and zeroes the increments, which
+stops the counters in the same cycles as an enable would, without putting
+the freeze on the counter adders. The counters read
 as zero in the cycle between, and a read that follows the clearing write
 sees zero.
 
@@ -1006,6 +1015,8 @@ harts from the status RAM. ``pt_xc_send`` picks a destination round-robin
 among those that answered HELLO and have a free tracker, and then the oldest
 slot among that destination's bits, into a register. The pick works on a
 registered copy of the bits, so the distributor's logic is not on its path.
+The destination's bits are selected by the one-hot grant, and the oldest
+slot, which the matrix makes unique, is encoded by OR.
 Age is kept as a 32 x 32 matrix of flops, updated in the cycle after a
 slot's first bit rises, so REQs to one destination leave in doorbell order.
 A slot whose bits rise again for a REQ sent again after HELLO keeps the age
