@@ -119,6 +119,11 @@ module pt_xc_send
   logic [SLOTS-1:0]        column;
   logic [SLOT_W-1:0]       slot_pick;
   logic                    pick_load;
+  logic                    chosen_q;
+  logic [MAX_CLUSTERS-1:0] chosen_grant_q;
+  logic [CLUSTER_W-1:0]    chosen_cluster_q;
+  logic                    chosen_resend_q;
+  logic                    slot_load;
   logic                    pick_valid_q;
   logic [SLOT_W-1:0]       pick_slot_q;
   logic [CLUSTER_W-1:0]    pick_cluster_q;
@@ -167,7 +172,8 @@ module pt_xc_send
   // A REQ goes only to a cluster that answered HELLO and has a free tracker.
   // Clusters take turns, and each sends its oldest waiting request first. A
   // REQ sent again after the destination's HELLO goes first, on its own
-  // tracker.
+  // tracker. The destination is chosen in one cycle and its oldest slot in
+  // the next, so the round-robin and the age matrix are on separate paths.
   always_comb begin
     own = '0;
     own[cluster_id_i] = 1'b1;
@@ -226,15 +232,32 @@ module pt_xc_send
     .grant_index_o (cluster_pick)
   );
 
-  // Slots held by a tracker that must send again. Both columns are selected
-  // by the one-hot grant, which keeps the index encode off the pick path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chosen_q         <= 1'b0;
+      chosen_grant_q   <= '0;
+      chosen_cluster_q <= '0;
+      chosen_resend_q  <= 1'b0;
+    end else begin
+      chosen_q <= pick_load;
+      if (pick_load) begin
+        chosen_grant_q   <= cluster_grant;
+        chosen_cluster_q <= cluster_pick;
+        chosen_resend_q  <= resend_pick;
+      end
+    end
+  end
+
+  // Slots of the chosen destination, and those held by a tracker that must
+  // send again. Both are selected by the registered one-hot grant.
   always_comb begin
     resend_column = '0;
     for (int unsigned cluster = 0; cluster < MAX_CLUSTERS; cluster++) begin
-      resend_column |= cluster_grant[cluster] ? resend_mask_q[cluster] : '0;
+      resend_column |= chosen_grant_q[cluster] ? resend_mask_q[cluster] : '0;
     end
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-      column[slot] = (aged[slot] & cluster_grant) != '0 && (!resend_pick || resend_column[slot]);
+      column[slot] = (aged[slot] & chosen_grant_q) != '0 &&
+                     (!chosen_resend_q || resend_column[slot]);
     end
   end
 
@@ -298,10 +321,11 @@ module pt_xc_send
   end
 
   assign hello_left = hello_pend_q & ~own;
-  assign hello_load = !busy_q && !pick_valid_q && !head_valid_q && hello_left != '0 &&
-                      gen_valid_i;
-  assign pick_load  = !busy_q && !pick_valid_q && !head_valid_q && hello_left == '0 &&
-                      candidates != '0;
+  assign hello_load = !busy_q && !pick_valid_q && !chosen_q && !head_valid_q &&
+                      hello_left != '0 && gen_valid_i;
+  assign pick_load  = !busy_q && !pick_valid_q && !chosen_q && !head_valid_q &&
+                      hello_left == '0 && candidates != '0;
+  assign slot_load  = chosen_q && column != '0;
 
   // The pick is checked again when it is offered, because the request may
   // have timed out or the tracker gone meanwhile. It is not offered while a
@@ -327,10 +351,10 @@ module pt_xc_send
       pick_valid_q   <= 1'b0;
       pick_slot_q    <= '0;
       pick_cluster_q <= '0;
-    end else if (pick_load) begin
+    end else if (slot_load) begin
       pick_valid_q   <= 1'b1;
       pick_slot_q    <= slot_pick;
-      pick_cluster_q <= cluster_pick;
+      pick_cluster_q <= chosen_cluster_q;
     end else if (take || !pick_live) begin
       pick_valid_q <= 1'b0;
     end
@@ -515,6 +539,7 @@ module pt_xc_send
   `PT_ASSERT(send_actions_in_message, act_valid |-> busy_q)
   `PT_ASSERT_ONEHOT0(send_one_oldest, oldest)
   `PT_ASSERT(send_oldest_found, column != '0 |-> oldest != '0)
+  `PT_ASSERT(send_chosen_alone, chosen_q |-> !busy_q && !pick_valid_q && !head_valid_q)
 
   `PT_COVER(send_take, take)
   `PT_COVER(send_pick_dropped, pick_valid_q && !pick_live)
