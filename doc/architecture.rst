@@ -1012,11 +1012,12 @@ request times out, and set again by the destination's HELLO while the
 request still waits for that cluster. The bits of a slot are hidden while
 its status words are being written, because the take reads the targeted
 harts from the status RAM. ``pt_xc_send`` picks a destination round-robin
-among those that answered HELLO and have a free tracker, and then the oldest
-slot among that destination's bits, into a register. The pick works on a
-registered copy of the bits, so the distributor's logic is not on its path.
-The destination's bits are selected by the one-hot grant, and the oldest
-slot, which the matrix makes unique, is encoded by OR.
+among those that answered HELLO and have a free tracker, and in the next
+cycle the oldest slot among that destination's bits, into a register. The
+pick works on a registered copy of the bits, so the distributor's logic is
+not on its path. The destination's bits are selected by the registered
+one-hot grant, and the oldest slot, which the matrix makes unique, is
+encoded by OR.
 Age is kept as a 32 x 32 matrix of flops, updated in the cycle after a
 slot's first bit rises, so REQs to one destination leave in doorbell order.
 A slot whose bits rise again for a REQ sent again after HELLO keeps the age
