@@ -511,12 +511,12 @@ void hello_under_flood_with_timeouts(Env& env) {
   }
   env.run_until([&] { return peer.busy_contexts() == kTrackers; }, 2000, "two REQs held by the peer");
 
-  // The timer starts at dispatch, 8 cycles before the REQ head. The peer resets from 80 cycles
+  // The timer starts at dispatch, 9 cycles before the REQ head. The peer resets from 80 cycles
   // before the first timeout can take effect to 40 cycles after.
   flood.start();
   const uint64_t first_req = fabric.track(timing.front(), kHelloPeer)->req_sent;
   const int64_t lead = int64_t((env.options.seed * 37) % 121) - 40;
-  const uint64_t reset_at = first_req - 8 + kTimeout - lead;
+  const uint64_t reset_at = first_req - 9 + kTimeout - lead;
   if (env.cycle() + 40 > reset_at) env.fail("setup took too long for the chosen offset");
   env.run(reset_at - env.cycle());
   const uint64_t reset_cycle = env.cycle();
