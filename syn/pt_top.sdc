@@ -18,7 +18,12 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 # the layout gives this clock the insertion delay of the cluster's own tree.
 # Before the tree both clocks are ideal and time the ports alike.
 create_clock -name clk_ports -period $clock_period
-set_clock_uncertainty 50 [all_clocks]
+set_clock_uncertainty -setup 50 [all_clocks]
+
+# Hold compares launch and capture on the same edge, so cycle-to-cycle jitter
+# does not apply to it, and from the clock tree on the skew is computed rather
+# than estimated. Its uncertainty is the remaining margin for variation.
+set_clock_uncertainty -hold  20 [all_clocks]
 
 # -----------------------------------------------------------------------------
 # Port budgets
