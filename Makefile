@@ -137,7 +137,15 @@ $(addprefix netlist-test-,$(NETLIST_KINDS)): netlist-test-%:
 # =============================================================================
 PNR_DIR     := $(BUILD)/pnr
 PNR_DESIGN  ?= hyp4
-PNR_NETLIST ?= $(BUILD)/synth/hyp-$(NETLIST_HARTS)/pt_top.v
+PNR_SYNTH   := $(BUILD)/synth/hyp4-units
+PNR_NETLIST ?= $(PNR_SYNTH)/pt_top.v
+
+# The units stay whole in the layout's netlist, so that each instance can be
+# proved against its own RTL
+PNR_UNITS   := pt_l1tlb pt_l2tlb pt_sd_agent pt_walker pt_axi pt_sd_init pt_sd_dist pt_xc pt_regs
+
+$(PNR_SYNTH)/pt_top.v: $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top.sdc
+	$(call synth,pt_top,$(PT_ROOT)/syn/pt_top.sdc,4,$(FLIST_hyp),$(PNR_SYNTH),$(PNR_UNITS))
 
 pnr: $(PNR_NETLIST)
 	mkdir -p $(PNR_DIR)
