@@ -37,6 +37,12 @@ CELLS_LINE = re.compile(rf"cells ([0-9]+) macros ([0-9]+) area {NUMBER}$")
 DIE_LINE = re.compile(rf"die {NUMBER} x {NUMBER} core_area {NUMBER} utilization {NUMBER}$")
 TIME_LINE = re.compile(r"Elapsed time: (?:([0-9]+):)?([0-9]+):([0-9.]+)\[h:\]min:sec\..*"
                        r"Peak memory: ([0-9]+)KB\.")
+FINISH_LINES = {
+    "setup_count": re.compile(r"setup violation count ([0-9]+)$"),
+    "hold_count": re.compile(r"hold violation count ([0-9]+)$"),
+    "setup_worst": re.compile(rf"worst slack max {NUMBER}$"),
+    "setup_total": re.compile(rf"tns max {NUMBER}$"),
+}
 DRC_ENTRY = re.compile(r"\s*violation type: .+")
 DRC_DETAIL = re.compile(r"\s*(srcs:|congestion information:|bbox = |comment:).*")
 
@@ -114,6 +120,28 @@ def summary(report):
 
 
 # -----------------------------------------------------------------------------
+# Violation counts and worst slack of the flow's own final report, taken over
+# both corners, which must agree with the summary
+# -----------------------------------------------------------------------------
+def finish(report):
+    figures = {}
+    lines = read(report)
+    if lines is None:
+        return figures
+    for line in lines:
+        line = line.strip()
+        for key, pattern in FINISH_LINES.items():
+            if match := pattern.match(line):
+                if key in figures:
+                    fail(f"{key} given twice in {report.name}")
+                figures[key] = float(match.group(1))
+    for key in FINISH_LINES:
+        if key not in figures:
+            fail(f"missing section {key} in {report.name}")
+    return figures
+
+
+# -----------------------------------------------------------------------------
 # Violations left by the router
 # -----------------------------------------------------------------------------
 def drc_count(report):
@@ -144,6 +172,7 @@ def main():
 
     times = stage_times(log_dir)
     figures = summary(report_dir / "6_summary.rpt")
+    flow = finish(report_dir / "6_finish.rpt")
     violations = drc_count(report_dir / "5_route_drc.rpt")
 
     print(f"{'stage':<24}{'seconds':>10}{'peak GB':>10}")
@@ -163,6 +192,19 @@ def main():
         for name, value in slack.items():
             if value < 0:
                 fail(f"{corner} {name} is {value:.2f} ps")
+    for kind in ("setup", "hold"):
+        if f"{kind}_count" in flow:
+            count = flow[f"{kind}_count"]
+            print(f"endpoints failing {kind} at either corner: {count:.0f}")
+            if count > 0:
+                fail(f"{count:.0f} endpoints fail {kind} in the final report")
+    if "setup_worst" in flow and flow["setup_worst"] < 0:
+        fail(f"final report setup worst slack is {flow['setup_worst']:.2f} ps")
+    if "setup_worst" in flow and all(corner in figures for corner in CORNERS):
+        worst = min(figures[corner]["setup_worst"] for corner in CORNERS)
+        if abs(worst - flow["setup_worst"]) > 0.01:
+            fail(f"summary setup worst slack {worst:.2f} ps differs from the final "
+                 f"report's {flow['setup_worst']:.2f} ps")
     print()
 
     if "nets" in figures:
