@@ -45,9 +45,9 @@ export MACRO_PLACE_HALO     = 2 2
 export TNS_END_PERCENT      = 100
 export NUM_CORES           ?= 6
 
-# Hold is repaired on global-route parasitics, which detailed routing can
-# undo by tens of ps at BC. The repair after the clock tree and after global
-# route aims 40 ps past the requirement, and any endpoint still short after
+# Hold is repaired on estimated wires. The repair after the clock tree and
+# after global route aims 40 ps past the requirement, so that the routed wires
+# do not take an endpoint below it, and any endpoint still short after
 # detailed routing is mended on the routed layout.
 export HOLD_SLACK_MARGIN    = 40
 
@@ -56,5 +56,5 @@ export HOLD_SLACK_MARGIN    = 40
 # -----------------------------------------------------------------------------
 export PRE_FLOORPLAN_TCL     = $(SYN_DIR)pnr_floorplan.tcl
 export PRE_GLOBAL_PLACE_TCL  = $(SYN_DIR)pnr_data_pins.tcl
-export POST_DETAIL_ROUTE_TCL = $(SYN_DIR)pnr_route_hold.tcl
+export POST_DETAIL_ROUTE_TCL = $(SYN_DIR)pnr_route_repair.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)pnr_report.tcl

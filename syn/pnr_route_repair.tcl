@@ -1,39 +1,42 @@
 # =============================================================================
-# pnr_route_hold.tcl : hold repair on the routed layout
+# pnr_route_repair.tcl : timing repair on the routed layout
 # =============================================================================
 
 # Hold is repaired before detailed routing on estimated wires, and the routed
 # wires can leave some endpoints short of it. Those are mended here on
 # extracted parasitics: hold buffers go in, the cells are legalized, and the
-# nets that changed are routed again. The margin covers the small change that
-# the new routes and the filler cells make.
-set hold_routed_margin 5
-set hold_routed_rounds 3
-set hold_spef          [file join $::env(RESULTS_DIR) 5_2_route_hold.spef]
+# nets that changed are routed again. The new buffers and routes can take a
+# few ps of setup slack, so setup is repaired in the same rounds. The margins
+# cover the small change that the new routes make.
+set routed_setup_margin 5
+set routed_hold_margin  5
+set routed_rounds       3
+set routed_spef         [file join $::env(RESULTS_DIR) 5_2_route_repair.spef]
 
 # -----------------------------------------------------------------------------
 # Extracted parasitics, as in the final report
 # -----------------------------------------------------------------------------
-proc hold_extract {spef} {
+proc routed_extract {spef} {
   define_process_corner -ext_model_index 0 X
   extract_parasitics -ext_model_file $::env(RCX_RULES)
   write_spef $spef
   read_spef $spef
 }
 
-proc hold_worst {} {
+proc routed_worst {kind} {
   set worst {}
   foreach corner $::env(CORNERS) {
-    lappend worst [worst_slack -min -corner $corner]
+    lappend worst [worst_slack $kind -corner $corner]
   }
   return [tcl::mathfunc::min {*}$worst]
 }
 
-proc hold_report {label} {
+proc routed_report {label} {
   foreach corner $::env(CORNERS) {
-    puts [format "hold %-18s %-3s setup_worst %10.2f hold_worst %10.2f hold_total %12.2f" \
+    puts [format "routed %-9s %-3s setup_worst %10.2f setup_total %12.2f hold_worst %10.2f hold_total %12.2f" \
       $label $corner \
       [worst_slack -max -corner $corner] \
+      [total_negative_slack -max -corner $corner] \
       [worst_slack -min -corner $corner] \
       [total_negative_slack -min -corner $corner]]
   }
@@ -42,7 +45,7 @@ proc hold_report {label} {
 # -----------------------------------------------------------------------------
 # Placement of every instance, to find what the repair changed
 # -----------------------------------------------------------------------------
-proc hold_placements {block} {
+proc routed_placements {block} {
   set placed [dict create]
   foreach inst [$block getInsts] {
     dict set placed [$inst getId] \
@@ -51,7 +54,7 @@ proc hold_placements {block} {
   return $placed
 }
 
-proc hold_touched_nets {block placed} {
+proc routed_touched_nets {block placed} {
   set nets [dict create]
   foreach inst [$block getInsts] {
     set id [$inst getId]
@@ -71,39 +74,39 @@ proc hold_touched_nets {block placed} {
 }
 
 # -----------------------------------------------------------------------------
-# Rounds of repair and routing until hold is met
+# Rounds of repair and routing until setup and hold are met
 # -----------------------------------------------------------------------------
 set block [ord::get_db_block]
-hold_extract $hold_spef
-hold_report routed
+routed_extract $routed_spef
+routed_report routed
 
-for {set round 1} {$round <= $hold_routed_rounds} {incr round} {
-  if {[hold_worst] >= 0} {
+for {set round 1} {$round <= $routed_rounds} {incr round} {
+  if {[routed_worst -min] >= 0 && [routed_worst -max] >= 0} {
     break
   }
 
-  set placed [hold_placements $block]
+  set placed [routed_placements $block]
 
   global_route -start_incremental
-  repair_timing -hold -hold_margin $hold_routed_margin -verbose
+  repair_timing -setup_margin $routed_setup_margin -hold_margin $routed_hold_margin -verbose
   detailed_placement
   global_route -end_incremental
 
   # The wires of changed nets no longer reach their pins, so they are
   # removed and the detailed router draws them anew
-  set touched [hold_touched_nets $block $placed]
+  set touched [routed_touched_nets $block $placed]
   foreach net $touched {
     set wire [$net getWire]
     if {$wire ne "NULL"} {
       odb::dbWire_destroy $wire
     }
   }
-  puts "hold round $round: [llength $touched] nets routed again"
+  puts "routed round $round: [llength $touched] nets routed again"
 
   detailed_route {*}$::all_args
 
-  hold_extract $hold_spef
-  hold_report "round $round"
+  routed_extract $routed_spef
+  routed_report "round $round"
 }
 
-file delete $hold_spef
+file delete $routed_spef
