@@ -150,11 +150,12 @@ runs outside CI named in the last column.
 | Protocol models, as one command | no error, each link run decided in 5 minutes | no error in 9 runs: shootdown messages (7,200,087 states, 371 s), window, and 7 link runs (largest 707,860 states in 52 s, longest 118 s) | `make model` |
 | Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 97.9% lines, 97.6% branches, every plan point hit, 6 RTL cover points unhit (listed below) | `make coverage` (hyp half) |
 | Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 94.7% lines, 95.3% branches, every plan point hit, the same 6 RTL cover points unhit | `make coverage` (native half) |
-| Synthesis, HYP, 4 harts, slow corner, the layout's netlist | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
+| Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
+| Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist) | 1739 ps | missed by 251 ps (estimate), 1,172,836 cells | `make pnr` (its synthesis step) |
 | Synthesis, HYP, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 42 ps (estimate), 4.17 M cells | `make synth-hyp` |
 | Synthesis, NATIVE, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 47 ps (estimate), 2.71 M cells | `make synth-native` |
-| Layout, HYP, 4 harts, whole cluster, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,551,376), 0 DRC; setup +74.9 ps (WC), +485.1 ps (BC); hold -3.3 ps (WC, total -5.8 ps), -31.0 ps (BC, total -355.9 ps, 140 endpoints) | `make pnr` |
-| Layout size and run time, HYP, 4 harts | none set | 1,536,410 cells with 115 RAM macros, 253,275 um2, 45.4% of a 751.3 x 751.3 um die; 66 minutes of flow steps on 6 threads, 15.4 GB peak | `make pnr` |
+| Layout, HYP, 4 harts, whole cluster, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,634,095), 0 DRC; setup -1.5 ps (WC, total -2.7 ps, 2 endpoints), +412.3 ps (BC); hold +62.8 ps (WC), +4.9 ps (BC), no endpoint failing | `make pnr` |
+| Layout size and run time, HYP, 4 harts | none set | 1,619,129 cells with 115 RAM macros, 260,766 um2, 46.7% of a 751.4 x 751.4 um die; 4.5 minutes of synthesis and 127 minutes of flow steps on 6 threads, 15.9 GB peak | `make pnr` |
 | Routed netlist against the synthesized netlist it was laid out from | proved | proved register by register, 194 s | `make eqcheck-layout` |
 | Synthesized 4-hart HYP netlist against the RTL, flat | proved | undecided: 16 GB and 4 threads ran out of its 2,400 s budget (an 8 GB run ran out of memory after 20 minutes) | `make eqcheck` |
 | Each of 10 units synthesized alone against its RTL (not the laid-out netlist) | proved | 10 of 10 proved | `make eqcheck-units` |
@@ -163,8 +164,9 @@ runs outside CI named in the last column.
 
 The synthesis figures are the synthesis tool's own estimate of the layout,
 and the layout figures are those of the flow's final reports, checked by
-`syn/pnr_check.py`. The cluster is laid out whole, because the flow finishes
-it in about 70 minutes with synthesis. The following table gives the size of
+`syn/pnr_check.py`. The layout's netlist keeps the unit boundaries, so that
+each instance can be proved against its own RTL, and the cluster is then
+placed and routed flat in one run. The following table gives the size of
 each unit of the HYP build at 4 harts, with the units kept apart, from
 `make synth-units` on the RTL before the final timing changes.
 
@@ -186,22 +188,39 @@ each unit of the HYP build at 4 harts, with the units kept apart, from
 
 ## Known issues
 
-The layout misses hold and the flat equivalence proof is undecided, as the
-first two items say. Neither is a missing feature, a data corruption or a
-hang, so the version is set to 1.0 with them listed here.
+The layout misses setup by 1.5 ps and the flat equivalence proof is
+undecided, as the first two items say. Neither is a missing feature, a data
+corruption or a hang, so the version is set to 1.0 with them listed here.
 
-- `make pnr` misses hold by 31.0 ps at the BC corner (140 endpoints, most
-  of them 16 ps or less: the L2's write data into its RAM macros and its
-  fill stage registers, and the APB read data port) and by 3.3 ps at WC
-  (one input port), because the stock flow repairs hold after the clock
-  tree and global route but not after detailed routing. Setup is met at
-  both corners. This is the second attempt: the first showed the ports
-  timed against the ideal clock, which led to the virtual port clock of
-  `syn/pt_top.sdc`. The reported run was resumed at the clock tree step when
-  that clock's alignment hook was added, so a fresh `make pnr` with the
-  hook has not run end to end. The 50 ps clock uncertainty also applies to
-  hold, which cost about 190,000 hold buffers (6% of the area), and the RAM
-  macros have one Liberty file, used at both corners.
+- `make pnr` meets hold at both corners but misses setup at WC by 1.5 ps
+  (2 endpoints, from `u_xc/u_send.row_any_q` to `u_xc/u_send.pick_slot_q`),
+  so `syn/pnr_check.py` fails. The run started from an empty build folder
+  with every hook in place. After detailed routing hold was 158.1 ps short
+  at WC and 152.3 ps short at BC (162 endpoints under the repair's 5 ps
+  margin). The repair on the routed layout mended them with 2,618 hold
+  buffers and 6,150 nets routed again, and took setup at WC from +26.9 ps
+  to -1.4 ps. The repair now mends setup in the same rounds, which has run
+  only on a small test design, not on the cluster.
+- The virtual port clock takes one latency for both corners, from the
+  earliest arrival of the tree, which is at BC (414 ps after global route),
+  to the last, which is at WC. A port path is then timed against the other
+  corner's tree: WC input paths and BC output paths read up to about 400 ps
+  short of hold after the clock tree. By the same reasoning, not measured,
+  WC output paths lose setup. Hold repair pads these paths, which with the
+  40 ps hold margin took 267,527 hold buffers after the clock tree (the
+  repair's limit of a fifth of the cells) and 63,315 after global route. A
+  timing mode for each corner would give each corner its own port latency.
+  On a small test design the flow's corners stayed timed beside the new
+  modes, so the flow's corner setup would have to change, which was not
+  done.
+- Synthesis with the unit boundaries kept misses the clock by 251 ps by
+  its estimate, where the flat netlist met it by 39 ps. The worst paths are
+  the walker's result into the L2 slice's fill data (`u_walker/done_q` to
+  `u_l2tlb/s2_data_q`, 310 ps short) and the walk cache's S1 compare
+  (`u_walker/s1_slot_q` to `u_pwc.g_hyp.u_g.deepest_q`, 286 ps short). The
+  layout's repairs won this back (setup +55 ps at WC after the clock tree's
+  setup repair).
+- The RAM macros have one Liberty file, used at both corners.
 - The flat proof of the synthesized 4-hart netlist against the RTL (`make
   eqcheck`) is undecided, so the routed netlist is not proved against its
   RTL. With 8 GB and 2 threads it ran out of memory after 20 minutes, and
