@@ -151,11 +151,11 @@ runs outside CI named in the last column.
 | Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 97.9% lines, 97.6% branches, every plan point hit, 6 RTL cover points unhit (listed below) | `make coverage` (hyp half) |
 | Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 94.7% lines, 95.3% branches, every plan point hit, the same 6 RTL cover points unhit | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
-| Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist) | 1739 ps | missed by 251 ps (estimate), 1,172,836 cells | `make pnr` (its synthesis step) |
+| Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), RTL before the two translation fixes | 1739 ps | missed by 251 ps (estimate), 1,172,836 cells | `make pnr` (its synthesis step) |
 | Synthesis, HYP, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 42 ps (estimate), 4.17 M cells | `make synth-hyp` |
 | Synthesis, NATIVE, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 47 ps (estimate), 2.71 M cells | `make synth-native` |
-| Layout, HYP, 4 harts, whole cluster, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,634,095), 0 DRC; setup -1.5 ps (WC, total -2.7 ps, 2 endpoints), +412.3 ps (BC); hold +62.8 ps (WC), +4.9 ps (BC), no endpoint failing | `make pnr` |
-| Layout size and run time, HYP, 4 harts | none set | 1,619,129 cells with 115 RAM macros, 260,766 um2, 46.7% of a 751.4 x 751.4 um die; 4.5 minutes of synthesis and 127 minutes of flow steps on 6 threads, 15.9 GB peak | `make pnr` |
+| Layout, HYP, 4 harts, whole cluster, WC and BC corners, RTL before the two translation fixes | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,634,095), 0 DRC; setup -1.5 ps (WC, total -2.7 ps, 2 endpoints), +412.3 ps (BC); hold +62.8 ps (WC), +4.9 ps (BC), no endpoint failing | `make pnr` |
+| Layout size and run time, HYP, 4 harts, RTL before the two translation fixes | none set | 1,619,129 cells with 115 RAM macros, 260,766 um2, 46.7% of a 751.4 x 751.4 um die; 4.5 minutes of synthesis and 127 minutes of flow steps on 6 threads, 15.9 GB peak | `make pnr` |
 | Routed netlist against the synthesized netlist it was laid out from | proved | proved register by register, 194 s | `make eqcheck-layout` |
 | Synthesized 4-hart HYP netlist against the RTL, flat | proved | undecided: 16 GB and 4 threads ran out of its 2,400 s budget (an 8 GB run ran out of memory after 20 minutes) | `make eqcheck` |
 | Each of 10 units synthesized alone against its RTL (not the laid-out netlist) | proved | 10 of 10 proved | `make eqcheck-units` |
@@ -188,11 +188,15 @@ each unit of the HYP build at 4 harts, with the units kept apart, from
 
 ## Known issues
 
-The layout misses setup by 1.5 ps and the flat equivalence proof is
-undecided, as the first two items say. Neither is a missing feature, a data
-corruption or a hang, so the version is set to 1.0 with them listed here.
+The layout misses setup by 1.5 ps and was run on the RTL before the two
+translation fixes, as the first item says. Neither is a missing feature, a
+data corruption or a hang, so the version stays 1.0 with them listed here.
 
-- `make pnr` meets hold at both corners but misses setup at WC by 1.5 ps
+- `make pnr` has not run on the final RTL. The reported run started at the
+  synthesis of the RTL before the fixes of the guest physical tag width and
+  of fills from requests of an earlier context, because the flow took 127
+  minutes on a loaded machine and a second run did not fit in the time
+  left. It meets hold at both corners but misses setup at WC by 1.5 ps
   (2 endpoints, from `u_xc/u_send.row_any_q` to `u_xc/u_send.pick_slot_q`),
   so `syn/pnr_check.py` fails. The run started from an empty build folder
   with every hook in place. After detailed routing hold was 158.1 ps short
