@@ -244,6 +244,21 @@ data corruption or a hang, so the version stays 1.0 with them listed here.
   (the distributor's completion mask), 69 ps in the link unit's REQ pick
   and 61 ps from the command register to the initiator. The layout met
   setup on all of them.
+- A request accepted in the first one or two cycles after a change of its
+  hart's context can still join an L1 miss entry of the old context for the
+  same page and ASID or VMID, because the L1 merge compare leaves the roots
+  out and the entry's context mark is set from a registered compare. When a
+  shootdown window then sends that miss back, it walks the old tables and
+  can answer the joined request with the old translation after completion.
+  Found by reasoning, and no test reaches it. Marked entries take no joiners
+  from then on, so the window is those cycles only. The fix is a context
+  compare in the join, computed in stage 1 with a bypass from stage 2.
+- No test makes a request of an earlier context hit an L1 or L2 entry that
+  the live context filled, which the interface specification allows
+  (section 4.2). The scoreboard accepts it, but takes the live context as
+  driven in the answer's cycle, while the block sees a change up to 3 cycles
+  late, so a context that changes and changes back within those cycles
+  could fail a correct design.
 - Six cover points of the RTL are not hit by any test of the lists, all in
   the link unit: `recv_hello_drops_taken`, `recv_read_waits`,
   `track_res_cancelled`, and `xc_hello_timeout`, `recv_hello_behind_wait`
