@@ -189,8 +189,10 @@ each unit of the HYP build at 4 harts, with the units kept apart, from
 ## Known issues
 
 The layout misses setup by 1.5 ps and was run on the RTL before the two
-translation fixes, as the first item says. Neither is a missing feature, a
-data corruption or a hang, so the version stays 1.0 with them listed here.
+translation fixes, as the first item says. The join of a miss in the first
+cycles after a context change, found by reasoning after the fixes, can
+return a stale translation and is a known data corruption of release 1.0
+until it is fixed. The BUILD register still reads version 1.0.
 
 - `make pnr` has not run on the final RTL. The reported run started at the
   synthesis of the RTL before the fixes of the guest physical tag width and
