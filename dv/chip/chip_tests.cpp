@@ -1017,6 +1017,9 @@ RequestStream& start_stream(ChipEnv& env, ChipWorld& world) {
 // page is probed everywhere
 void end_stream(ChipEnv& env, ChipWorld& world, RequestStream& stream, uint32_t reset_clusters) {
   env.run(env.random(200, 500));
+
+  // The stream rings at random, so a short run is topped up to ten requests
+  env.run_until([&] { return stream.rung >= 10; }, 5000, "ten requests rung");
   stream.on = false;
   world.start_traffic(0.2);
   world.wait_links(reset_clusters);
