@@ -239,13 +239,17 @@ until it is fixed. The BUILD register still reads version 1.0.
   RTL holds an unknown (constant x values and reads past an array's end in
   the L1, the L2 slice, the distributor, the registers and the link unit).
 - The 16-hart synthesis figures (`make synth-hyp`, `make synth-native`)
-  were taken on the RTL before the final walk-cache, agent, L1 and link
-  changes and with the former SDC, because the 16-hart runs did not fit in
-  memory beside the layout. On the final RTL at 4 harts the estimate meets
-  the clock by 39 ps, and the longer-wire report's worst path is 87 ps late
-  (the distributor's completion mask), 69 ps in the link unit's REQ pick
-  and 61 ps from the command register to the initiator. The layout met
-  setup on all of them.
+  were taken on the RTL of an earlier release step and with the former SDC.
+  They have not been taken again on the final RTL: a run of the HYP build
+  was stopped after 38 minutes to free the machine for the regression. The
+  link unit, distributor, initiator, agent, counters, L1, L2 slice and
+  walker were each synthesized alone with their 16-hart parameters under
+  the longer-wire estimate that synthesis now aims at (`SYNTH_WIRES` in
+  `tools/tools.mk`), and the paths found short were pipelined or
+  restructured. Of the L1, L2 slice, walker and AXI manager estimates
+  after those changes, the lowest are the AXI manager (+9.6 ps, a
+  port-to-port path that the walker registers in the cluster), the walker
+  (+35.0 ps) and the ITLB (+38.8 ps).
 - A request accepted in the first one or two cycles after a change of its
   hart's context can still join an L1 miss entry of the old context for the
   same page and ASID or VMID, because the L1 merge compare leaves the roots
