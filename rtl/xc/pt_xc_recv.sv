@@ -52,6 +52,8 @@ module pt_xc_recv
   localparam int unsigned CONTEXTS  = XC_TRACKERS * PEERS;
   localparam int unsigned CTX_W     = $clog2(CONTEXTS);
   localparam int unsigned PEER_W    = $clog2(PEERS);
+  localparam int unsigned CTX_ROWS  = 1 << CTX_W;
+  localparam int unsigned PEER_ROWS = 1 << PEER_W;
   localparam int unsigned CLUSTER_W = $clog2(MAX_CLUSTERS);
   localparam int unsigned COUNT_W   = ACT_IX_W + 1;
   localparam int unsigned FLIT_IX_W = COUNT_W + 1;
@@ -81,14 +83,15 @@ module pt_xc_recv
   endfunction
 
   // verilog_format: off
-  // Contexts
-  ctx_state_e [CONTEXTS-1:0]                   state_q;
-  logic       [CONTEXTS-1:0]                   drop_q;
-  logic       [CONTEXTS-1:0][SEQ_W-1:0]        seq_q;
-  logic       [CONTEXTS-1:0][HARTS_PER_CL-1:0] harts_q;
-  logic       [CONTEXTS-1:0][3:0]              origin_q;
-  logic       [CONTEXTS-1:0][COUNT_W-1:0]      count_q;
-  logic       [PEERS-1:0]                      older_q;
+  // Contexts, a row for every index value. The rows past the last context
+  // are never offered, and keep reads at an idle or refused index known.
+  ctx_state_e [CTX_ROWS-1:0]                   state_q;
+  logic       [CTX_ROWS-1:0]                   drop_q;
+  logic       [CTX_ROWS-1:0][SEQ_W-1:0]        seq_q;
+  logic       [CTX_ROWS-1:0][HARTS_PER_CL-1:0] harts_q;
+  logic       [CTX_ROWS-1:0][3:0]              origin_q;
+  logic       [CTX_ROWS-1:0][COUNT_W-1:0]      count_q;
+  logic       [PEER_ROWS-1:0]                  older_q;
 
   // Head register
   logic                 flit_valid_q;
@@ -314,7 +317,7 @@ module pt_xc_recv
   // holds finishes locally, without an ACK, and keeps the context until then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= {CONTEXTS{CTX_FREE}};
+      state_q <= {CTX_ROWS{CTX_FREE}};
       drop_q  <= '0;
       older_q <= '0;
     end else begin
