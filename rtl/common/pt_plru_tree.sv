@@ -48,22 +48,22 @@ module pt_plru_tree #(
   // ---------------------------------------------------------------------------
   // Victim: follow the bits, never into a subtree of padding leaves
   // ---------------------------------------------------------------------------
-  always_comb begin
-    int unsigned node;
-    int unsigned base;
-    victim_o = '0;
-    node     = 0;
-    base     = 0;
-    for (int unsigned level = 0; level < LEVELS; level++) begin
-      int unsigned half;
-      logic        go_right;
-      half     = LEAVES >> (level + 1);
-      go_right = tree_q[node] && (base + half < N);
-      if (go_right) begin
-        base = base + half;
-      end
-      victim_o[LEVELS-1-level] = go_right;
-      node = 2 * node + 1 + int'(go_right);
+  // Each level indexes only its own nodes, by the path above it
+  for (genvar level = 0; level < LEVELS; level++) begin : g_victim
+    localparam int unsigned WIDTH = 1 << level;
+    localparam int unsigned HALF = LEAVES >> (level + 1);
+
+    logic [WIDTH-1:0] nodes;
+
+    assign nodes = tree_q[WIDTH-1+:WIDTH];
+
+    if (level == 0) begin : g_root
+      assign victim_o[LEVELS-1] = nodes[0] && HALF < N;
+    end else begin : g_inner
+      logic [level-1:0] path;
+
+      assign path = victim_o[LEVELS-1-:level];
+      assign victim_o[LEVELS-1-level] = nodes[path] && (int'(path) << (LEVELS - level)) + HALF < N;
     end
   end
 
