@@ -148,13 +148,15 @@ package pt_l2tlb_pkg;
 
   // Tree PLRU over 8 ways; node 0 is the root, bit set means the victim is right
   function automatic logic [WAY_W-1:0] plru8_victim(input logic [PLRU_W-1:0] tree);
-    logic        [WAY_W-1:0] way;
-    int unsigned             node;
-    node = 0;
-    for (int unsigned level = 0; level < WAY_W; level++) begin
-      way[WAY_W-1-level] = tree[node];
-      node = 2 * node + 1 + int'(tree[node]);
-    end
+    logic [WAY_W-1:0] way;
+    logic [      1:0] middle;
+    logic [      3:0] bottom;
+    // Nodes 1-2 and 3-6, each level indexed by the path above it
+    middle = tree[2:1];
+    bottom = tree[6:3];
+    way[2] = tree[0];
+    way[1] = middle[way[2]];
+    way[0] = bottom[way[2:1]];
     return way;
   endfunction
 
