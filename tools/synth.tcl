@@ -55,8 +55,10 @@ foreach setting [split $settings ,] {
   }
 }
 
+# Kept modules keep the ports of the text, with no constant or logic moved
+# across them, so that each instance can be proved against its RTL module
 if {[llength $kept] > 0} {
-  set_keep_hierarchy {*}$kept
+  set_keep_hierarchy -in_place {*}$kept
 }
 read_rtl -top $top {*}$includes -define PT_ASAP7_MACROS=1 {*}$parameters {*}$sources
 read_sdc $sdc
