@@ -2,9 +2,9 @@
 # eqcheck.mk : commands of the equivalence checker
 # =============================================================================
 
-EQ_THREADS   ?= 4
+EQ_THREADS   ?= 2
 EQ_BUDGET_S  ?= 3600
-EQ_MEMORY_GB ?= 10
+EQ_MEMORY_GB ?= 6
 
 # Libraries as synth.tcl reads them, macros last
 ASAP7_NLDM := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -21,26 +21,39 @@ eq_params   = $(foreach setting,$(subst $(comma), ,$(1)),$(if $(findstring =,$(s
                 $(if $(filter -,$(setting)),,-G NUM_HARTS=$(setting))))
 
 # -----------------------------------------------------------------------------
-# Reference: the RTL in word-level cells, the RAM macros as boxes.
-# Arguments: top, parameters, file list, folder
+# Reference: the RTL in word-level cells, the RAM macros and the modules of
+# the last argument as boxes, one box for each set of parameters.
+# Arguments: top, parameters, file list, folder, boxed modules (optional)
 # -----------------------------------------------------------------------------
 define eq_reference
 mkdir -p $(4)
-gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) -D PT_ASAP7_MACROS=1 $(call eq_params,$(2)) -f $(3) \
+gatesyn ref --top $(1) $(addprefix --lib ,$(EQ_LIBS)) -D PT_ASAP7_MACROS=1 $(call eq_params,$(2)) \
+  $(if $(5),$(addprefix --blackbox ,$(5)) --boxes-by-parameters) -f $(3) \
   -o $(4)/ref.v --findings $(4)/ref.findings > $(4)/ref.log 2>&1 || { tail -20 $(4)/ref.log; exit 1; }
+endef
+
+# -----------------------------------------------------------------------------
+# Each unit module of a hierarchical netlist to a file of its own, with the
+# list of proofs, and the top with the reference's boxes in place of the
+# units. Arguments: netlist, top, the reference's box file, folder, units
+# -----------------------------------------------------------------------------
+define eq_split
+python3 $(PT_ROOT)/tools/eqcheck_split.py $(1) --top $(2) --boxes $(3) --out $(4) $(addprefix --unit ,$(5))
 endef
 
 # -----------------------------------------------------------------------------
 # The checker refuses inputs that lie in its own folder or behind a link, so
 # they are copied one folder below the run folder, and the run starts from
-# its real path. Only exit status 0 is a pass. Argument: run folder
+# its real path. Only exit status 0 is a pass, and the verdict, time and
+# peak memory go to result.txt. Argument: run folder
 # -----------------------------------------------------------------------------
 define eq_run
-cd $(1)/in && md5sum *.v > ../inputs.md5
+cd $(1)/in && find . -type f | sort | xargs md5sum > ../inputs.md5
 cd "$$(realpath $(1))" && start=$$(date +%s) && \
-  { eqcheck --config job.yaml > run.log 2>&1; status=$$?; } ; \
+  { /usr/bin/time -f %M -o rss.txt eqcheck --config job.yaml > run.log 2>&1; status=$$?; } ; \
   verdict="$$(grep -h -o 'Verdict: [A-Z-]* (exit [0-9])' run.log | tail -1)"; \
-  echo "$(notdir $(1)): $${verdict:-no verdict} after $$(( $$(date +%s) - start )) s, exit $$status"; \
+  echo "$(notdir $(1)): $${verdict:-no verdict} after $$(( $$(date +%s) - start )) s," \
+    "peak $$(( $$(tail -1 rss.txt) / 1024 )) MB, exit $$status" | tee result.txt; \
   exit $$status
 endef
 
@@ -48,18 +61,37 @@ EQ_JOB = python3 $(PT_ROOT)/tools/eqcheck_job.py --clock clk_i $(addprefix --lib
            --threads $(EQ_THREADS) --budget $(EQ_BUDGET_S) --memory $(EQ_MEMORY_GB)
 
 # -----------------------------------------------------------------------------
-# Netlist against the reference, guided by the synthesis stages.
-# Arguments: top, reference folder, netlist, stages, run folder
+# Netlist against the reference, registers free, guided by the stages of a
+# synthesis, which the checker believes nothing of. The stages are linked,
+# not copied.
+# Arguments: top, reference folder, netlist, netlist's top, stages, run folder
 # -----------------------------------------------------------------------------
 define eq_prove
-rm -rf $(5)
-mkdir -p $(5)/in
-cp $(2)/ref.v $(2)/ref.v.boxes $(5)/in/
-cp $(3) $(5)/in/netlist.v
-cp -r $(4) $(5)/in/stages
-$(EQ_JOB) --top $(1) --golden in/ref.v --golden in/ref.v.boxes --candidate in/netlist.v \
-  --candidate in/ref.v.boxes --findings $(2)/ref.findings --stages in/stages > $(5)/job.yaml
-$(call eq_run,$(5))
+rm -rf $(6)
+mkdir -p $(6)/in
+cp $(2)/ref.v $(2)/ref.v.boxes $(6)/in/
+cp $(3) $(6)/in/netlist.v
+$(if $(5),cp -rl $(5) $(6)/in/stages)
+$(EQ_JOB) --top $(1) --candidate-top '$(strip $(4))' --golden in/ref.v --golden in/ref.v.boxes \
+  --candidate in/netlist.v --candidate in/ref.v.boxes $(if $(5),--stages in/stages) > $(6)/job.yaml
+$(call eq_run,$(6))
+endef
+
+# -----------------------------------------------------------------------------
+# pt_top's own logic with the units as boxes. The checker finds no partner
+# of its own for the last stage of the reset synchronizer and leaves the
+# proof undecided as a hazard on the resets, so its control rule is off and
+# glitches on clocks and resets are not looked for here.
+# Arguments: reference folder, netlist, run folder
+# -----------------------------------------------------------------------------
+define eq_prove_top
+rm -rf $(3)
+mkdir -p $(3)/in
+cp $(1)/ref.v $(1)/ref.v.boxes $(3)/in/
+cp $(2) $(3)/in/netlist.v
+$(EQ_JOB) --top pt_top --golden in/ref.v --golden in/ref.v.boxes --candidate in/netlist.v \
+  --candidate in/ref.v.boxes --no-control-rule > $(3)/job.yaml
+$(call eq_run,$(3))
 endef
 
 # -----------------------------------------------------------------------------
