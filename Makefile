@@ -22,8 +22,8 @@ UNIT_XFAIL :=
 SEED      ?= 1
 
 .PHONY: all lint elab synth synth-units netlist-reset netlist-test netlist-routed routed-cells eqcheck \
-        eqcheck-layout eqcheck-units test unit refmodel top chip spike mutants model coverage formal \
-        random-long clean pnr
+        eqcheck-synth eqcheck-unit eqcheck-top eqcheck-layout test unit refmodel top chip spike mutants model \
+        coverage formal random-long clean pnr
 
 all: lint elab test
 
@@ -137,7 +137,15 @@ $(addprefix netlist-test-,$(NETLIST_KINDS)): netlist-test-%:
 # =============================================================================
 PNR_DIR     := $(BUILD)/pnr
 PNR_DESIGN  ?= hyp4
-PNR_NETLIST ?= $(BUILD)/synth/hyp-$(NETLIST_HARTS)/pt_top.v
+PNR_SYNTH   := $(BUILD)/synth/hyp4-units
+PNR_NETLIST ?= $(PNR_SYNTH)/pt_top.v
+
+# The units stay whole in the layout's netlist, so that each instance can be
+# proved against its own RTL
+PNR_UNITS   := pt_l1tlb pt_l2tlb pt_sd_agent pt_walker pt_axi pt_sd_init pt_sd_dist pt_xc pt_regs
+
+$(PNR_SYNTH)/pt_top.v: $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top.sdc
+	$(call synth,pt_top,$(PT_ROOT)/syn/pt_top.sdc,4,$(FLIST_hyp),$(PNR_SYNTH),$(PNR_UNITS))
 
 pnr: $(PNR_NETLIST)
 	mkdir -p $(PNR_DIR)
@@ -145,48 +153,70 @@ pnr: $(PNR_NETLIST)
 	python3 $(PT_ROOT)/syn/pnr_check.py $(PNR_DIR) $(PNR_DESIGN)
 
 # =============================================================================
-# Equivalence of a netlist of the 4-hart HYP cluster with the RTL, outside CI
+# Equivalence of the layout's netlists with the RTL, outside CI
 # =============================================================================
-EQ_HARTS   := $(NETLIST_HARTS)
-EQ_SYNTH   := $(BUILD)/synth/hyp-$(EQ_HARTS)
-EQ_NETLIST ?= $(EQ_SYNTH)/pt_top.v
-EQ_NAME    ?= synth-hyp-$(EQ_HARTS)
-EQ_REF     := $(BUILD)/eqcheck/ref-hyp-$(EQ_HARTS)
+# Each unit module of the synthesized netlist is proved against its RTL module
+# with the parameters that pt_top gives it at 4 harts, and pt_top's own logic
+# with the units as boxes. Each unit is named after its instance (u_<name>).
+# The routed netlist is then proved against the synthesized one.
+EQ_DIR    := $(BUILD)/eqcheck
+EQ_HARTS  := 4
+EQ_SYNTH  := $(PNR_SYNTH)
+EQ_ROUTED ?= $(PNR_DIR)/results/asap7/$(PNR_DESIGN)/base/6_final.v
+EQ_UNITS  := itlb:pt_l1tlb:ENTRIES=32 dtlb:pt_l1tlb:ENTRIES=48 l2tlb:pt_l2tlb:- agent:pt_sd_agent:- \
+             walker:pt_walker:$(EQ_HARTS) axi:pt_axi:- sd_init:pt_sd_init:$(EQ_HARTS) \
+             sd_dist:pt_sd_dist:$(EQ_HARTS) xc:pt_xc:- regs:pt_regs:$(EQ_HARTS),LOST_W=5
+eq_unit    = $(word $(2),$(subst :, ,$(filter $(1):%,$(EQ_UNITS))))
+EQ_REFS   := $(foreach unit,$(EQ_UNITS),$(EQ_DIR)/ref-$(firstword $(subst :, ,$(unit)))/ref.v)
+EQ_SPLIT  := $(EQ_DIR)/split
 
-# The synthesized netlist, or a routed one given as EQ_NETLIST with EQ_NAME
-eqcheck: $(EQ_NETLIST) $(EQ_REF)/ref.v
-	$(call eq_prove,pt_top,$(EQ_REF),$(EQ_NETLIST),$(EQ_SYNTH)/stages,$(BUILD)/eqcheck/$(EQ_NAME))
+# Every proof is run, and the summary fails on any that is not proved or has
+# no result
+eqcheck:
+	@mkdir -p $(EQ_DIR)
+	@rm -f $(EQ_DIR)/*/result.txt $(EQ_SPLIT)/proofs.txt
+	-$(MAKE) eqcheck-synth
+	-$(MAKE) eqcheck-layout
+	@{ test -f $(EQ_SPLIT)/proofs.txt || echo "units: no list of proofs"; \
+	  for proof in $$(cut -d' ' -f1 $(EQ_SPLIT)/proofs.txt 2> /dev/null) top layout; do \
+	    cat $(EQ_DIR)/$$proof/result.txt 2> /dev/null || echo "$$proof: no result"; \
+	  done; } > $(EQ_DIR)/summary.txt
+	@cat $(EQ_DIR)/summary.txt
+	@! grep -v -q 'exit 0$$' $(EQ_DIR)/summary.txt
 
-$(EQ_REF)/ref.v: $(RTL_SOURCES)
-	$(call eq_reference,pt_top,$(EQ_HARTS),$(FLIST_hyp),$(EQ_REF))
+eqcheck-synth: $(EQ_SYNTH)/pt_top.v $(EQ_DIR)/ref-top/ref.v $(EQ_REFS)
+	$(call eq_split,$(EQ_SYNTH)/pt_top.v,pt_top,$(EQ_DIR)/ref-top/ref.v.boxes,$(EQ_SPLIT),$(EQ_UNITS))
+	@status=0; for proof in $$(tr ' ' ':' < $(EQ_SPLIT)/proofs.txt); do \
+	  set -- $$(echo $$proof | tr ':' ' '); \
+	  $(MAKE) -s eqcheck-unit EQ_PROOF=$$1 EQ_UNIT=$$2 EQ_MODULE=$$3 < /dev/null || status=1; \
+	done; \
+	$(MAKE) -s eqcheck-top < /dev/null || status=1; exit $$status
 
-# The routed netlist EQ_ROUTED against the synthesized netlist it was laid
-# out from, which the router's results folder holds as 1_2_yosys.v
+eqcheck-unit: $(EQ_DIR)/ref-$(EQ_UNIT)/ref.v $(EQ_DIR)/hints-$(EQ_UNIT)/stages/ladder.txt
+	$(call eq_prove,$(call eq_unit,$(EQ_UNIT),2),$(EQ_DIR)/ref-$(EQ_UNIT),$(EQ_SPLIT)/$(EQ_MODULE).v, \
+	  $(EQ_MODULE),$(EQ_DIR)/hints-$(EQ_UNIT)/stages,$(EQ_DIR)/$(EQ_PROOF))
+
+eqcheck-top: $(EQ_DIR)/ref-top/ref.v
+	$(call eq_prove_top,$(EQ_DIR)/ref-top,$(EQ_SPLIT)/top.v,$(EQ_DIR)/top)
+
+$(EQ_DIR)/ref-top/ref.v: $(RTL_SOURCES)
+	$(call eq_reference,pt_top,$(EQ_HARTS),$(FLIST_hyp),$(@D),$(PNR_UNITS))
+
+$(EQ_DIR)/ref-%/ref.v: $(RTL_SOURCES)
+	$(call eq_reference,$(call eq_unit,$*,2),$(call eq_unit,$*,3),$(FLIST_hyp),$(@D))
+
+# Hints for a unit's proofs: the stages of a synthesis of that unit alone,
+# with the same parameters
+$(EQ_DIR)/hints-%/stages/ladder.txt: SYNTH_THREADS = $(EQ_THREADS)
+$(EQ_DIR)/hints-%/stages/ladder.txt: $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top.sdc
+	$(call synth,$(call eq_unit,$*,2),$(PT_ROOT)/syn/pt_top.sdc,$(call eq_unit,$*,3),$(FLIST_hyp),$(EQ_DIR)/hints-$*)
+
+# The routed netlist against the synthesized netlist it was laid out from,
+# which the router's results folder holds as 1_2_yosys.v
 eqcheck-layout: $(EQ_SYNTH)/pt_top.v
-	test -n "$(EQ_ROUTED)" || { echo "EQ_ROUTED names no routed netlist"; exit 1; }
+	@test -f "$(EQ_ROUTED)" || { echo "no routed netlist at $(EQ_ROUTED) (make pnr writes it)"; exit 1; }
 	cmp $(dir $(EQ_ROUTED))1_2_yosys.v $(EQ_SYNTH)/pt_top.v
-	$(call eq_compare,pt_top,$(EQ_SYNTH)/pt_top.v,$(EQ_ROUTED),$(BUILD)/eqcheck/layout-hyp-$(EQ_HARTS))
-
-# Units one at a time, each synthesized alone with the parameters it takes in
-# the 4-hart cluster (LOST_W as pt_top derives it). The logic of pt_top
-# around them is not covered this way.
-EQ_UNITS := itlb:pt_l1tlb:ENTRIES=32 dtlb:pt_l1tlb:ENTRIES=48 l2tlb:pt_l2tlb:- agent:pt_sd_agent:- \
-            walker:pt_walker:$(EQ_HARTS) axi:pt_axi:- sd_init:pt_sd_init:$(EQ_HARTS) \
-            sd_dist:pt_sd_dist:$(EQ_HARTS) xc:pt_xc:- regs:pt_regs:$(EQ_HARTS),LOST_W=5
-EQ_UNIT_DIR := $(BUILD)/eqcheck/units
-eq_unit      = $(word $(2),$(subst :, ,$(filter $(1):%,$(EQ_UNITS))))
-
-eqcheck-units:
-	@status=0; for unit in $(foreach u,$(EQ_UNITS),$(firstword $(subst :, ,$(u)))); do \
-	  $(MAKE) -s eqcheck-unit-$$unit || status=1; \
-	done; exit $$status
-
-eqcheck-unit-%: SYNTH_THREADS := $(EQ_THREADS)
-eqcheck-unit-%:
-	$(call synth,$(call eq_unit,$*,2),$(PT_ROOT)/syn/pt_top.sdc,$(call eq_unit,$*,3),$(FLIST_hyp),$(EQ_UNIT_DIR)/$*/synth)
-	$(call eq_reference,$(call eq_unit,$*,2),$(call eq_unit,$*,3),$(FLIST_hyp),$(EQ_UNIT_DIR)/$*/ref)
-	$(call eq_prove,$(call eq_unit,$*,2),$(EQ_UNIT_DIR)/$*/ref,$(EQ_UNIT_DIR)/$*/synth/$(call eq_unit,$*,2).v, \
-	  $(EQ_UNIT_DIR)/$*/synth/stages,$(BUILD)/eqcheck/unit-$*)
+	$(call eq_compare,pt_top,$(EQ_SYNTH)/pt_top.v,$(EQ_ROUTED),$(EQ_DIR)/layout)
 
 # =============================================================================
 # Tests
