@@ -61,20 +61,19 @@ EQ_JOB = python3 $(PT_ROOT)/tools/eqcheck_job.py --clock clk_i $(addprefix --lib
            --threads $(EQ_THREADS) --budget $(EQ_BUDGET_S) --memory $(EQ_MEMORY_GB)
 
 # -----------------------------------------------------------------------------
-# Netlist against the reference, registers free, guided by the stages of a
-# synthesis, which the checker believes nothing of. The stages are linked,
-# not copied.
-# Arguments: top, reference folder, netlist, netlist's top, stages, run folder
+# Netlist against the reference, registers free. The stages of the layout's
+# synthesis are not given as hints: the checker leaves out stages of the
+# whole cluster under every memory budget that was tried, up to 16 GB.
+# Arguments: top, reference folder, netlist, netlist's top, run folder
 # -----------------------------------------------------------------------------
 define eq_prove
-rm -rf $(6)
-mkdir -p $(6)/in
-cp $(2)/ref.v $(2)/ref.v.boxes $(6)/in/
-cp $(3) $(6)/in/netlist.v
-$(if $(5),cp -rl $(5) $(6)/in/stages)
+rm -rf $(5)
+mkdir -p $(5)/in
+cp $(2)/ref.v $(2)/ref.v.boxes $(5)/in/
+cp $(3) $(5)/in/netlist.v
 $(EQ_JOB) --top $(1) --candidate-top '$(strip $(4))' --golden in/ref.v --golden in/ref.v.boxes \
-  --candidate in/netlist.v --candidate in/ref.v.boxes $(if $(5),--stages in/stages) > $(6)/job.yaml
-$(call eq_run,$(6))
+  --candidate in/netlist.v --candidate in/ref.v.boxes > $(5)/job.yaml
+$(call eq_run,$(5))
 endef
 
 # -----------------------------------------------------------------------------

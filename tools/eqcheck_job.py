@@ -16,7 +16,6 @@ def main():
     parser.add_argument("--candidate-top")
     parser.add_argument("--golden", action="append", required=True)
     parser.add_argument("--candidate", action="append", required=True)
-    parser.add_argument("--stages")
     parser.add_argument("--paired", action="store_true")
     parser.add_argument("--no-control-rule", action="store_true")
     parser.add_argument("--clock", action="append", required=True)
@@ -47,8 +46,6 @@ def main():
 
     if args.no_control_rule:
         lines.append("control_rule: off")
-    if args.stages:
-        lines.append(f"hints: {quoted([args.stages])}")
     lines += [
         "report_json: 'report.json'",
         "log_file: 'eqcheck.log'",
