@@ -192,9 +192,9 @@ eqcheck-synth: $(EQ_SYNTH)/pt_top.v $(EQ_DIR)/ref-top/ref.v $(EQ_REFS)
 	done; \
 	$(MAKE) -s eqcheck-top < /dev/null || status=1; exit $$status
 
-eqcheck-unit: $(EQ_DIR)/ref-$(EQ_UNIT)/ref.v $(EQ_DIR)/hints-$(EQ_UNIT)/stages/ladder.txt
+eqcheck-unit: $(EQ_DIR)/ref-$(EQ_UNIT)/ref.v
 	$(call eq_prove,$(call eq_unit,$(EQ_UNIT),2),$(EQ_DIR)/ref-$(EQ_UNIT),$(EQ_SPLIT)/$(EQ_MODULE).v, \
-	  $(EQ_MODULE),$(EQ_DIR)/hints-$(EQ_UNIT)/stages,$(EQ_DIR)/$(EQ_PROOF))
+	  $(EQ_MODULE),$(EQ_DIR)/$(EQ_PROOF))
 
 eqcheck-top: $(EQ_DIR)/ref-top/ref.v
 	$(call eq_prove_top,$(EQ_DIR)/ref-top,$(EQ_SPLIT)/top.v,$(EQ_DIR)/top)
@@ -204,12 +204,6 @@ $(EQ_DIR)/ref-top/ref.v: $(RTL_SOURCES)
 
 $(EQ_DIR)/ref-%/ref.v: $(RTL_SOURCES)
 	$(call eq_reference,$(call eq_unit,$*,2),$(call eq_unit,$*,3),$(FLIST_hyp),$(@D))
-
-# Hints for a unit's proofs: the stages of a synthesis of that unit alone,
-# with the same parameters
-$(EQ_DIR)/hints-%/stages/ladder.txt: SYNTH_THREADS = $(EQ_THREADS)
-$(EQ_DIR)/hints-%/stages/ladder.txt: $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top.sdc
-	$(call synth,$(call eq_unit,$*,2),$(PT_ROOT)/syn/pt_top.sdc,$(call eq_unit,$*,3),$(FLIST_hyp),$(EQ_DIR)/hints-$*)
 
 # The routed netlist against the synthesized netlist it was laid out from,
 # which the router's results folder holds as 1_2_yosys.v
