@@ -99,10 +99,11 @@ make random-long    # longer seeded random runs, outside CI
 make synth          # synthesis at the ASAP7 slow corner, outside CI
 make synth-units    # per-unit cell counts at 4 harts, outside CI
 make pnr            # layout of the 4-hart HYP cluster, outside CI
-make eqcheck        # the 4-hart HYP netlist against the RTL, outside CI
-make eqcheck-layout # the routed netlist against the synthesized one,
+make eqcheck        # the layout's netlists against the RTL: each unit and
+                    # pt_top of the synthesized one, then the routed one,
+                    # outside CI
+make eqcheck-layout # the routed netlist against the synthesized one alone,
                     # outside CI (EQ_ROUTED names it)
-make eqcheck-units  # each unit synthesized alone against its RTL, outside CI
 make netlist-reset  # 4-hart netlists leaving both resets from X, outside CI
 make netlist-test   # one top-level test on the 4-hart netlists, outside CI
 make netlist-routed # both on the routed netlist (ROUTED_NETLIST names it),
@@ -156,9 +157,8 @@ runs outside CI named in the last column.
 | Synthesis, NATIVE, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 47 ps (estimate), 2.71 M cells | `make synth-native` |
 | Layout, HYP, 4 harts, whole cluster, WC and BC corners, RTL before the two translation fixes | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,634,095), 0 DRC; setup -1.5 ps (WC, total -2.7 ps, 2 endpoints), +412.3 ps (BC); hold +62.8 ps (WC), +4.9 ps (BC), no endpoint failing | `make pnr` |
 | Layout size and run time, HYP, 4 harts, RTL before the two translation fixes | none set | 1,619,129 cells with 115 RAM macros, 260,766 um2, 46.7% of a 751.4 x 751.4 um die; 4.5 minutes of synthesis and 127 minutes of flow steps on 6 threads, 15.9 GB peak | `make pnr` |
-| Routed netlist against the synthesized netlist it was laid out from | proved | proved register by register, 194 s | `make eqcheck-layout` |
-| Synthesized 4-hart HYP netlist against the RTL, flat | proved | undecided: 16 GB and 4 threads ran out of its 2,400 s budget (an 8 GB run ran out of memory after 20 minutes) | `make eqcheck` |
-| Each of 10 units synthesized alone against its RTL (not the laid-out netlist) | proved | 10 of 10 proved | `make eqcheck-units` |
+| Routed netlist against the synthesized netlist it was laid out from, the flat layout of the release 1.0 RTL | proved | proved register by register, 194 s | `make eqcheck-layout` |
+| Layout's synthesized netlist with the units kept in place, HYP, 4 harts, RTL before the two translation fixes: 16 unit modules, each against its RTL module with its parameters, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 17 proved: 4 ITLB variants, the DTLB, 4 agent variants, the walker, AXI manager, initiator, distributor, link unit and registers (longest the walker, 175 s and 1.8 GB) and pt_top's own logic (5 s); the L2 slice is undecided (3,600 s, 2.9 GB, over 27,000 points open) | `make eqcheck` (its proofs run one by one) |
 | Netlists from X, 4 harts, synthesized HYP and NATIVE and routed HYP: handshake, interrupt, APB and link outputs known through the cold reset and a cluster reset alone, registers restored, HELLOs of generation 1 then 2 | all known | all known on all three | `make netlist-reset`, `make netlist-reset-routed` |
 | One top-level test on the 4-hart netlists, synthesized HYP and NATIVE and routed HYP | passes | passes (page_sizes) on all three | `make netlist-test`, `make netlist-test-routed` |
 
@@ -227,17 +227,26 @@ until it is fixed. The BUILD register still reads version 1.0.
   layout's repairs won this back (setup +55 ps at WC after the clock tree's
   setup repair).
 - The RAM macros have one Liberty file, used at both corners.
-- The flat proof of the synthesized 4-hart netlist against the RTL (`make
-  eqcheck`) is undecided, so the routed netlist is not proved against its
-  RTL. With 8 GB and 2 threads it ran out of memory after 20 minutes, and
-  with 16 GB and 4 threads it ran out of its 40-minute budget, which was all
-  the time left. `make eqcheck` fails, and CI does not run it. The routed
-  netlist is proved against the synthesized netlist it was laid out from
-  (`make eqcheck-layout`), and each unit synthesized alone against its RTL
-  (`make eqcheck-units`), which does not cover the laid-out netlist or
-  pt_top's own logic. The proofs let the netlist take any value where the
-  RTL holds an unknown (constant x values and reads past an array's end in
-  the L1, the L2 slice, the distributor, the registers and the link unit).
+- The routed netlist is not proved against its RTL. `make eqcheck` takes
+  the layout's synthesized netlist, in which synthesis keeps each unit in
+  place with the ports of its RTL, and proves each unit module against its
+  RTL module with the parameters that pt_top gives it, then pt_top's own
+  logic with the units as boxes, then the routed netlist against the
+  synthesized one. On a netlist synthesized from the RTL before the two
+  translation fixes, 16 of the 17 proofs of the synthesized netlist are
+  proved and the L2 slice's is undecided. At 2 harts, where the slice is
+  the same module, 54 points were left open after 1,200 s, and the eight
+  that the checker names are the census's group sums. The census
+  synthesized alone proves in 14 s with the stages of its own synthesis as
+  hints and is undecided after 600 s without them, and the checker leaves
+  out the stages of the whole cluster for one unit under every memory
+  budget that was tried (up to 16 GB). The routed netlist of the reported
+  layout was not compared with its synthesized netlist, and the chain has
+  not run on the final RTL. `make eqcheck` fails, and CI does not run it.
+- The proof of pt_top's own logic runs with the checker's control rule off,
+  because with it on the checker finds no partner of its own for the last
+  stage of the reset synchronizer and leaves the proof undecided. Glitches
+  on pt_top's resets are therefore not looked for.
 - The 16-hart synthesis figures (`make synth-hyp`, `make synth-native`)
   were taken on the RTL of an earlier release step and with the former SDC.
   They have not been taken again on the final RTL: a run of the HYP build
