@@ -6,6 +6,7 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -353,6 +354,9 @@ class PtModel {
   bool tlb_cleared_by(const Request& request, unsigned hart, const WalkResult& stale) const;
   bool reuse_applies(const Reuse& reuse, const HartCtx& ctx, const XlateReq& req, HartCtx& older) const;
   bool reuse_covered(unsigned hart, const Reuse& reuse, const WalkResult& stale, uint64_t accept_stamp) const;
+  bool cache_and_tlb_cleared(unsigned hart, const WalkResult& stale, uint64_t accept_stamp,
+                             const std::function<bool(const Request&)>& late_enough,
+                             const std::function<bool(const Action&)>& removes_cache_entry) const;
   bool live_tables(const HartCtx& ctx, const HartCtx& live, const XlateReq& req, HartCtx& shared) const;
   bool local_target(const Request& request, unsigned hart) const;
   bool any_local_target(const Request& request) const;

@@ -391,13 +391,23 @@ bool PtModel::stale_covered(unsigned hart, const WalkResult& stale, const WalkSt
 
   // The walk-cache entry must be gone, and the hart's TLBs cleared by the same
   // request or by a later one
+  return cache_and_tlb_cleared(
+      hart, stale, accept_stamp, [diff](const Request& request) { return request.diff_count > diff; },
+      [&](const Action& action) { return walk_cache_covered(action, role, stale); });
+}
+
+// A completed request that starts late enough removed the walk-cache entry,
+// and it or a later request cleared the hart's TLBs
+bool PtModel::cache_and_tlb_cleared(unsigned hart, const WalkResult& stale, uint64_t accept_stamp,
+                                    const std::function<bool(const Request&)>& late_enough,
+                                    const std::function<bool(const Action&)>& removes_cache_entry) const {
   for (const Request& cache_clear : requests_) {
-    if (!cache_clear.completed || cache_clear.diff_count <= diff || !any_local_target(cache_clear)) {
+    if (!cache_clear.completed || !late_enough(cache_clear) || !any_local_target(cache_clear)) {
       continue;
     }
     bool covered = false;
     for (const Action& action : cache_clear.executed) {
-      covered = covered || walk_cache_covered(action, role, stale);
+      covered = covered || removes_cache_entry(action);
     }
     if (!covered) {
       continue;
@@ -451,28 +461,9 @@ bool PtModel::reuse_applies(const Reuse& reuse, const HartCtx& ctx, const XlateR
 bool PtModel::reuse_covered(unsigned hart, const Reuse& reuse, const WalkResult& stale,
                             uint64_t accept_stamp) const {
   const Role role = reuse.reg == Register::Hgatp ? Role::GPointer : Role::FirstPointer;
-  for (const Request& cache_clear : requests_) {
-    if (!cache_clear.completed || cache_clear.issue_stamp <= reuse.stamp || !any_local_target(cache_clear)) {
-      continue;
-    }
-    bool covered = false;
-    for (const Action& action : cache_clear.executed) {
-      covered = covered || walk_cache_covered(action, role, stale);
-    }
-    if (!covered) {
-      continue;
-    }
-    if (tlb_cleared_by(cache_clear, hart, stale) ||
-        hart_flushed_after(hart, cache_clear.complete_stamp, accept_stamp)) {
-      return true;
-    }
-    for (const Request& later : requests_) {
-      if (later.completed && later.issue_stamp > cache_clear.complete_stamp && tlb_cleared_by(later, hart, stale)) {
-        return true;
-      }
-    }
-  }
-  return false;
+  return cache_and_tlb_cleared(
+      hart, stale, accept_stamp, [&reuse](const Request& request) { return request.issue_stamp > reuse.stamp; },
+      [&](const Action& action) { return walk_cache_covered(action, role, stale); });
 }
 
 // =============================================================================
