@@ -28,7 +28,9 @@ run_one() {
   local mark="" cpu status times
   local start=$SECONDS TIMEFORMAT=%1U
   [ "$expect" = xfail ] && mark=" (known issue)"
-  cpu=$({ time timeout 600 "$build/tb_$variant/Vpt_top" "+test=$test" "+seed=$seed" > "$log" 2>&1; } 2>&1)
+  # The wall limit leaves room for the eight-cluster runs, which share the
+  # cores with this list in make test
+  cpu=$({ time timeout 900 "$build/tb_$variant/Vpt_top" "+test=$test" "+seed=$seed" > "$log" 2>&1; } 2>&1)
   status=$?
   times="$((SECONDS - start)) s, $cpu s CPU"
   if [ "$status" = 0 ]; then
