@@ -149,8 +149,8 @@ runs outside CI named in the last column.
 | Mutants | 30, half on control lines, at most 2 waived | 56 rows, 32 on control lines; 54 killed, 2 waived as equivalent | `make mutants` |
 | Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13) | `make formal` |
 | Protocol models, as one command | no error, each link run decided in 5 minutes | no error in 9 runs: shootdown messages (7,200,087 states, 371 s), window, and 7 link runs (largest 707,860 states in 52 s, longest 118 s) | `make model` |
-| Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 97.9% lines, 97.6% branches, every plan point hit, 6 RTL cover points unhit (listed below) | `make coverage` (hyp half) |
-| Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 94.7% lines, 95.3% branches, every plan point hit, the same 6 RTL cover points unhit | `make coverage` (native half) |
+| Line and branch coverage, HYP, 4 harts, RTL before the two translation fixes (not measured since) | 90% of lines and of branches | 97.9% lines, 97.6% branches, every plan point hit, 6 RTL cover points unhit (listed below) | `make coverage` (hyp half) |
+| Line and branch coverage, NATIVE, 4 harts, RTL before the two translation fixes (not measured since) | 90% of lines and of branches | 94.7% lines, 95.3% branches, every plan point hit, the same 6 RTL cover points unhit | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
 | Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), RTL before the two translation fixes | 1739 ps | missed by 251 ps (estimate), 1,172,836 cells | `make pnr` (its synthesis step) |
 | Synthesis, HYP, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 42 ps (estimate), 4.17 M cells | `make synth-hyp` |
