@@ -158,7 +158,7 @@ runs outside CI named in the last column.
 | Layout, HYP, 4 harts, whole cluster, WC and BC corners, RTL before the two translation fixes | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,634,095), 0 DRC; setup -1.5 ps (WC, total -2.7 ps, 2 endpoints), +412.3 ps (BC); hold +62.8 ps (WC), +4.9 ps (BC), no endpoint failing | `make pnr` |
 | Layout size and run time, HYP, 4 harts, RTL before the two translation fixes | none set | 1,619,129 cells with 115 RAM macros, 260,766 um2, 46.7% of a 751.4 x 751.4 um die; 4.5 minutes of synthesis and 127 minutes of flow steps on 6 threads, 15.9 GB peak | `make pnr` |
 | Routed netlist against the synthesized netlist it was laid out from, the reported layout | proved | proved register by register, 197 s, 2.9 GB | `make eqcheck-layout` |
-| Layout's synthesized netlist with the units kept in place, HYP, 4 harts, RTL before the two translation fixes: 16 unit modules, each against its RTL module with its parameters, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 17 proved: 4 ITLB variants, the DTLB, 4 agent variants, the walker, AXI manager, initiator, distributor, link unit and registers (longest the walker, 175 s and 1.8 GB) and pt_top's own logic (5 s); the L2 slice is undecided (3,600 s, 2.9 GB, over 27,000 points open) | `make eqcheck` (its proofs run one by one) |
+| Layout's synthesized netlist with the units kept in place, HYP, 4 harts, RTL before the two translation fixes: 16 unit modules, each against its RTL module with its parameters, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 17 proved: 4 ITLB variants, the DTLB, 4 agent variants, the walker, AXI manager, initiator, distributor, link unit and registers (longest the walker, 175 s and 1.8 GB) and pt_top's own logic (5 s); the L2 slice is undecided (3,591 s, 2.9 GB, 3,571 points open); 68 minutes in all | `make eqcheck` (its proofs run one by one) |
 | Netlists from X, 4 harts, synthesized HYP and NATIVE and routed HYP: handshake, interrupt, APB and link outputs known through the cold reset and a cluster reset alone, registers restored, HELLOs of generation 1 then 2 | all known | all known on all three | `make netlist-reset`, `make netlist-reset-routed` |
 | One top-level test on the 4-hart netlists, synthesized HYP and NATIVE and routed HYP | passes | passes (page_sizes) on all three | `make netlist-test`, `make netlist-test-routed` |
 
@@ -243,8 +243,12 @@ until it is fixed. The BUILD register still reads version 1.0.
   budget that was tried (up to 16 GB). The routed netlist of the reported
   layout is proved equal to the synthesized netlist it was laid out from
   (197 s), but that netlist was synthesized before synthesis kept the units
-  in place, so the unit proofs above are of a second netlist of the same
-  RTL. The chain has not run on the final RTL. `make eqcheck` fails, and CI
+  in place. In it constants were folded into the units and some ports were
+  added or dropped, so its units cannot be proved alone (its DTLB taken
+  alone came out not equivalent on a partial witness), and the unit proofs
+  above are of a second netlist of the same RTL made with the units in
+  place, which misses the clock by 239 ps in the synthesis estimate. The
+  next layout must be made from such a netlist. The chain has not run on the final RTL. `make eqcheck` fails, and CI
   does not run it.
 - The proof of pt_top's own logic runs with the checker's control rule off,
   because with it on the checker finds no partner of its own for the last
