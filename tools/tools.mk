@@ -50,9 +50,9 @@ tools-check:
 # -----------------------------------------------------------------------------
 SYNTH_THREADS ?= 8
 
-# Layout estimate that the build aims at: the longer wires and deeper clock
-# tree of OpenROAD (longer), or gatesyn's own figures, fitted to laypnr
-SYNTH_WIRES          ?= longer
+# Layout estimate that the build aims at: gatesyn's own figures, fitted to
+# laypnr, or the longer wires and deeper clock tree of OpenROAD (longer)
+SYNTH_WIRES          ?= laypnr
 SYNTH_FIGURES_longer := wires 1.5 wire_lag 0.7 latency_buffers 2.6 latency_growth 0.3
 SYNTH_FIGURES_laypnr :=
 
