@@ -77,4 +77,4 @@ synthesize -removed $out/removed.txt -stages $out/stages
 write_netlist $out/$top.v
 report_cell_usage > $out/cells.txt
 report_estimate -path_count 20 > $out/estimate.txt
-report_checks -path_count 100 -format end > $out/checks.txt
+report_checks -path_count 1000 -format end > $out/checks.txt
