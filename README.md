@@ -254,18 +254,19 @@ until it is fixed. The BUILD register still reads version 1.0.
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
   on pt_top's resets are therefore not looked for.
-- The 16-hart synthesis figures (`make synth-hyp`, `make synth-native`)
-  were taken on the RTL of an earlier release step and with the former SDC.
-  They have not been taken again on the final RTL: a run of the HYP build
-  was stopped after 38 minutes to free the machine for the regression. The
-  link unit, distributor, initiator, agent, counters, L1, L2 slice and
-  walker were each synthesized alone with their 16-hart parameters under
-  the longer-wire estimate that synthesis now aims at (`SYNTH_WIRES` in
-  `tools/tools.mk`), and the paths found short were pipelined or
-  restructured. Of the L1, L2 slice, walker and AXI manager estimates
-  after those changes, the lowest are the AXI manager (+9.6 ps, a
-  port-to-port path that the walker registers in the cluster), the walker
-  (+35.0 ps) and the ITLB (+38.8 ps).
+- 16-hart synthesis on the final link, distributor, agent and counter RTL,
+  before the merge of the translation fixes: HYP meets 1739 ps by 69 ps by
+  its estimate (4,164,608 cells, 10.5 GB) and NATIVE by 26 ps (2,709,711
+  cells, 16.8 GB), but the whole-design report (`checks.txt`) has late
+  paths in both, worst the walker's result into the L2 slice (-138 ps,
+  HYP) and the L2 MSHR and DTLB array (-285 and -277 ps, NATIVE). Built
+  for the longer wires of the OpenROAD flow (`SYNTH_WIRES=longer`, an
+  option in `tools/tools.mk`), HYP misses by 1,511 ps on paths that cross
+  the die (walker to the L2 slices and the AXI port, the dispatch bus into
+  the walk-cache purge, APB address to register read data). Those need
+  register stages on the interfaces, and the APB path a wait state that
+  the interface specification (section 7.1) does not allow. The 16-hart
+  runs were not repeated on the final RTL.
 - A request accepted in the first one or two cycles after a change of its
   hart's context can still join an L1 miss entry of the old context for the
   same page and ASID or VMID, because the L1 merge compare leaves the roots
