@@ -181,6 +181,7 @@ module pt_l2tlb_mshr
 
   assign walk_valid_o      = walk_pending_q;
   assign walk_o.id         = walk_id_q;
+  assign walk_o.epoch      = '0;
   assign walk_o.vpn        = mshr_q[walk_id_q].vpn;
   assign walk_o.access     = mshr_q[walk_id_q].access;
   assign walk_o.priv_u     = mshr_q[walk_id_q].priv_u;

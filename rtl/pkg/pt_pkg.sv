@@ -170,6 +170,7 @@ package pt_pkg;
 
   typedef struct packed {
     logic [MSHR_ID_W-1:0]  id;
+    logic [EPOCH_W-1:0]    epoch;
     logic [FULL_VPN_W-1:0] vpn;
     pt_access_e            access;
     logic                  priv_u;
@@ -470,6 +471,7 @@ package pt_pkg;
     logic                   merged_miss;
     logic                   walk;
     logic                   walk_done;
+    logic                   walk_stale;
     logic                   stale_fill;
     logic                   sd_action;
     logic                   hold;

@@ -568,6 +568,7 @@ module pt_top
         event_q.merged_miss <= l2_merge_event;
         event_q.walk        <= walk_valid[hart] && walk_ready[hart];
         event_q.walk_done   <= walk_rsp_valid[hart] && walk_rsp_ready[hart];
+        event_q.walk_stale  <= 1'b0;
         event_q.stale_fill  <= l2_stale_event;
         event_q.sd_action   <= disp_fire && disp_targets[hart];
         event_q.hold        <= hold;
