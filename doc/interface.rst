@@ -250,7 +250,12 @@ hits and is walked, and the walk reports the fault.
 
 One walker serves every hart and keeps up to 8 walks in flight. A two-stage
 walk reads at most 24 PTEs. Misses of one hart to the same 4 KiB page with
-the same context are merged into one walk. With every non-leaf level of both
+the same context are merged into one walk, in the L1 TLB and in the L2 TLB.
+Two misses have the same context when their sampled contexts (section 4.2)
+agree in V and in MODE, ASID or VMID and PPN of every address translation
+register that the translation uses, so a request accepted after a context
+change never waits for a walk of the earlier context, whatever the cycle of
+the change. With every non-leaf level of both
 stages in the walk caches and A and D already set, a two-stage miss finishes
 within 96 cycles at 40-cycle memory latency, measured from the walk request
 leaving the hart's L2 TLB to the walk result returning to it.
