@@ -3,7 +3,9 @@
 # draw.sh : draws mutant lines and faults for one unit
 # =============================================================================
 # Usage: draw.sh UNIT TEST COUNT SEED [CONTROL]
-# UNIT is a folder under rtl/ or a file pattern under the root (rtl/sd/pt_sd_dist_cpl.sv).
+# UNIT is a folder under rtl/ or a file pattern under the root (rtl/sd/pt_sd_dist_cpl.sv),
+# optionally with a line range (rtl/l1tlb/pt_l1tlb_miss.sv:120-160) that limits the draw
+# to the lines of a change.
 # Appends COUNT rows to mutants.tsv for the RTL files of UNIT: CONTROL of them
 # (half by default) from control lines (valid, ready, state, hold, enables,
 # counters) and the rest from other logic. Candidates are logic lines only: no comments,
@@ -45,6 +47,15 @@ if [ ! -f "$table" ]; then
   } > "$table"
 fi
 
+first=1
+last=1000000
+if [[ "$unit" == *.sv:* ]]; then
+  range="${unit##*:}"
+  unit="${unit%:*}"
+  first="${range%-*}"
+  last="${range#*-}"
+fi
+
 case "$unit" in
   sd_init|sd_dist|sd_agent) files="$(ls "$root"/rtl/sd/pt_"$unit"*.sv)" ;;
   *.sv)                     files="$(ls "$root"/$unit)" ;;
@@ -56,9 +67,10 @@ trap 'rm -f "$candidates"' EXIT
 
 # Logic lines with at least one operator of the list
 for file in $files; do
-  awk -v name="${file#"$root"/}" '
+  awk -v name="${file#"$root"/}" -v first="$first" -v last="$last" '
     /`PT_/                                   { macro = 1 }
     macro                                    { if ($0 ~ /\)[[:space:]]*$/) macro = 0; next }
+    NR < first || NR > last                  { next }
     /^[[:space:]]*\/\//                      { next }
     /^[[:space:]]*(input|output|logic|localparam|parameter|typedef|import|module|function|for)/ { next }
     /^[[:space:]]*\./                        { next }
