@@ -114,6 +114,8 @@ module pt_regs
   logic                         setup;
   logic [11:0]                  word_offset;
   logic                         access_done;
+  logic                         write_done;
+  logic                         read_sample;
   reg_e                         decode_reg;
   logic [PART_IX_W-1:0]         decode_part;
   logic [CNT_IX_W-1:0]          decode_counter;
@@ -128,7 +130,8 @@ module pt_regs
   reg_e                         sel_q;
   logic [PART_IX_W-1:0]         sel_part_q;
   logic [CNT_IX_W-1:0]          sel_counter_q;
-  logic                         pop_ok_q;
+  logic                         write_q;
+  logic                         read_wait_q;
   logic                         cmd_valid_q;
   pt_cmd_req_t                  cmd_q;
 
@@ -162,10 +165,13 @@ module pt_regs
   // ===========================================================================
   // Decode
   // ===========================================================================
-  // Decode and read data are taken in the setup phase and registered, so every
-  // global access completes in its first access cycle.
+  // Only the decode is taken from the address in the setup phase. A read
+  // selects its data from the registered decode in the first access cycle,
+  // so no path runs from PADDR to PRDATA within a cycle.
   assign setup       = psel_i && !penable_i;
   assign access_done = psel_i && penable_i && pready_o;
+  assign write_done  = access_done && write_q;
+  assign read_sample = read_wait_q;
 
   assign word_offset = {paddr_i[11:2], 2'b00};
 
@@ -208,7 +214,7 @@ module pt_regs
   // ---------------------------------------------------------------------------
   always_comb begin
     read_data = '0;
-    unique case (decode_reg)
+    unique case (sel_q)
       REG_ID:           read_data = ID_VALUE;
       REG_BUILD:        read_data = {VERSION_MAJOR, VERSION_MINOR, 5'd0, cluster_id_i, 8'(NUM_HARTS), 7'd0, HYP};
       REG_ONLINE:       read_data = 32'(online_q);
@@ -216,18 +222,18 @@ module pt_regs
       REG_ERR_STATUS:   read_data = {15'd0, log_valid, log_lost, 3'd0, 5'(log_count)};
       REG_ERR_LO:       read_data = log_valid ? log_head[31:0] : '0;
       REG_ERR_HI:       read_data = log_valid ? log_head[63:32] : '0;
-      REG_PART_CTRL:    read_data = {part_valid_q[decode_part], 17'd0, part_vmid_q[decode_part]};
-      REG_PART_VS:      read_data = part_vs_q[decode_part];
-      REG_PART_G:       read_data = part_g_q[decode_part];
-      REG_PART_NEST:    read_data = 32'(part_nest_q[decode_part]);
+      REG_PART_CTRL:    read_data = {part_valid_q[sel_part_q], 17'd0, part_vmid_q[sel_part_q]};
+      REG_PART_VS:      read_data = part_vs_q[sel_part_q];
+      REG_PART_G:       read_data = part_g_q[sel_part_q];
+      REG_PART_NEST:    read_data = 32'(part_nest_q[sel_part_q]);
       REG_VS_DEFAULT:   read_data = vs_default_q;
       REG_G_DEFAULT:    read_data = g_default_q;
       REG_NEST_DEFAULT: read_data = 32'(nest_default_q);
       REG_CNT_SEL: begin
-        read_data = {19'd0, cnt_cluster_q[decode_counter], cnt_hart_q[decode_counter], 3'd0,
-                     cnt_event_q[decode_counter]};
+        read_data = {19'd0, cnt_cluster_q[sel_counter_q], cnt_hart_q[sel_counter_q], 3'd0,
+                     cnt_event_q[sel_counter_q]};
       end
-      REG_CNT_LO:       read_data = cnt_value[decode_counter][31:0];
+      REG_CNT_LO:       read_data = cnt_value[sel_counter_q][31:0];
       REG_CNT_HI:       read_data = 32'(cnt_hi_q);
       REG_CNT_CTRL:     read_data = 32'(cnt_freeze_q);
       default:          read_data = '0;
@@ -237,8 +243,9 @@ module pt_regs
   // ===========================================================================
   // APB response
   // ===========================================================================
-  // A command page access is forwarded in its first access cycle and
-  // completes the cycle after the command port answers.
+  // A global write completes in its first access cycle and a global read in
+  // its second. A command page access is forwarded in its first access cycle
+  // and completes the cycle after the command port answers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pready_q      <= 1'b0;
@@ -247,20 +254,21 @@ module pt_regs
       sel_q         <= REG_NONE;
       sel_part_q    <= '0;
       sel_counter_q <= '0;
-      pop_ok_q      <= 1'b0;
+      write_q       <= 1'b0;
+      read_wait_q   <= 1'b0;
       cmd_valid_q   <= 1'b0;
       cmd_q         <= '0;
     end else begin
+      read_wait_q <= 1'b0;
       if (access_done) begin
         pready_q <= 1'b0;
       end
 
       if (setup) begin
-        sel_q         <= pwrite_i ? decode_reg : REG_NONE;
+        sel_q         <= decode_reg;
         sel_part_q    <= decode_part;
         sel_counter_q <= decode_counter;
-        pop_ok_q      <= !pwrite_i && decode_reg == REG_ERR_HI && log_valid;
-        prdata_q      <= pwrite_i ? '0 : read_data;
+        write_q       <= pwrite_i;
         if (decode_cmd) begin
           cmd_valid_q <= 1'b1;
           cmd_q.write <= pwrite_i;
@@ -268,10 +276,19 @@ module pt_regs
           cmd_q.word  <= paddr_i[5:2];
           cmd_q.wdata <= pwdata_i;
           cmd_q.strb  <= pwrite_i ? pstrb_i : '0;
-        end else begin
+        end else if (pwrite_i) begin
           pready_q  <= 1'b1;
-          pslverr_q <= decode_reg == REG_NONE || (pwrite_i && decode_read_only);
+          pslverr_q <= decode_reg == REG_NONE || decode_read_only;
+          prdata_q  <= '0;
+        end else begin
+          read_wait_q <= 1'b1;
         end
+      end
+
+      if (read_sample) begin
+        pready_q  <= 1'b1;
+        pslverr_q <= sel_q == REG_NONE;
+        prdata_q  <= read_data;
       end
 
       if (cmd_valid_q && cmd_ready_i) begin
@@ -292,7 +309,6 @@ module pt_regs
   // ===========================================================================
   // Register writes
   // ===========================================================================
-  // sel_q holds REG_NONE for reads, so only a write access reaches here
   always_comb begin
     for (int unsigned b = 0; b < APB_DATA_W / 8; b++) begin
       write_mask[8*b+:8] = {8{pstrb_i[b]}};
@@ -318,7 +334,7 @@ module pt_regs
         part_g_q[i]    <= '0;
         part_nest_q[i] <= '0;
       end
-    end else if (access_done) begin
+    end else if (write_done) begin
       unique case (sel_q)
         REG_ONLINE: begin
           online_q <= NUM_HARTS'(merge(32'(online_q), pwdata_i, write_mask));
@@ -377,12 +393,12 @@ module pt_regs
   // Event counters
   // ===========================================================================
   // The CNT_LO read and the latch of the upper bits sample the counter in the
-  // same setup cycle, so the two halves always belong together.
-  assign cnt_clear = access_done && sel_q == REG_CNT_CTRL && pstrb_i[0] && pwdata_i[1];
+  // same cycle, so the two halves always belong together.
+  assign cnt_clear = write_done && sel_q == REG_CNT_CTRL && pstrb_i[0] && pwdata_i[1];
 
   // The counters take the freeze a cycle early, as the register's next value
-  assign cnt_freeze_next = access_done && sel_q == REG_CNT_CTRL && pstrb_i[0] ? pwdata_i[0] :
-                                                                               cnt_freeze_q;
+  assign cnt_freeze_next = write_done && sel_q == REG_CNT_CTRL && pstrb_i[0] ? pwdata_i[0] :
+                                                                              cnt_freeze_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,7 +408,7 @@ module pt_regs
       cnt_freeze_q  <= 1'b0;
       cnt_hi_q      <= '0;
     end else begin
-      if (access_done && sel_q == REG_CNT_SEL) begin
+      if (write_done && sel_q == REG_CNT_SEL) begin
         if (pstrb_i[0]) begin
           cnt_event_q[sel_counter_q] <= pt_event_e'(pwdata_i[4:0]);
         end
@@ -405,8 +421,8 @@ module pt_regs
 
       if (cnt_clear) begin
         cnt_hi_q <= '0;
-      end else if (setup && !pwrite_i && decode_reg == REG_CNT_LO) begin
-        cnt_hi_q <= cnt_value[decode_counter][COUNTER_W-1:32];
+      end else if (read_sample && sel_q == REG_CNT_LO) begin
+        cnt_hi_q <= cnt_value[sel_counter_q][COUNTER_W-1:32];
       end
     end
   end
@@ -432,10 +448,10 @@ module pt_regs
   // ===========================================================================
   // Error log
   // ===========================================================================
-  // ERR_HI pops only an entry that was present in the setup phase, the one
-  // whose words the access returned.
-  assign log_pop        = access_done && pop_ok_q;
-  assign log_lost_clear = access_done && sel_q == REG_ERR_CLEAR && pstrb_i[0] && pwdata_i[0];
+  // ERR_HI pops the entry whose upper word it returns, in the cycle it
+  // samples it, and nothing from an empty log.
+  assign log_pop        = read_sample && sel_q == REG_ERR_HI && log_valid;
+  assign log_lost_clear = write_done && sel_q == REG_ERR_CLEAR && pstrb_i[0] && pwdata_i[0];
 
   pt_errlog #(
     .N     (NUM_ERR),
@@ -477,10 +493,39 @@ module pt_regs
 
   // Responses
   `PT_ASSERT(regs_ready_in_access, pready_o |-> psel_i && penable_i)
-  `PT_ASSERT(regs_global_no_wait, setup && !decode_cmd |=> pready_o)
+  `PT_ASSERT(regs_ready_one_cycle, access_done |=> !pready_o)
+  `PT_ASSERT(regs_write_no_wait, setup && pwrite_i && !decode_cmd |=> pready_o)
+  `PT_ASSERT(regs_read_one_wait, setup && !pwrite_i && !decode_cmd |=> !pready_o ##1 pready_o)
+  `PT_ASSERT(regs_read_sample_in_access, read_sample |-> psel_i && penable_i && !pready_o)
+  `PT_ASSERT(regs_rdata_registered, $changed(prdata_o) |-> $rose(pready_o))
+  `PT_ASSERT(regs_write_rdata_zero, access_done && write_q |-> prdata_o == '0)
   `PT_ASSERT_STABLE(regs_cmd_stable, cmd_valid_o, cmd_ready_i, cmd_o)
   `PT_ASSERT(regs_cmd_ready_when_valid, cmd_ready_i |-> cmd_valid_o)
   `PT_ASSERT(regs_cmd_hart_present, cmd_valid_o |-> 32'(cmd_o.hart) < NUM_HARTS)
+  `PT_ASSERT(regs_cmd_in_access, cmd_valid_o |-> psel_i && penable_i && !pready_o)
+
+  // Side effects: at most one per transfer, inside its access phase
+`ifdef PT_ASSERTIONS_ON
+  logic effect;
+  logic effect_seen_q;
+
+  assign effect = (write_done && sel_q != REG_NONE) || log_pop
+                  || (read_sample && sel_q == REG_CNT_LO) || (cmd_valid_o && cmd_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      effect_seen_q <= 1'b0;
+    end else if (access_done) begin
+      effect_seen_q <= 1'b0;
+    end else if (effect) begin
+      effect_seen_q <= 1'b1;
+    end
+  end
+
+  `PT_ASSERT(regs_effect_once, effect |-> !effect_seen_q)
+  `PT_ASSERT(regs_effect_in_access, effect |-> psel_i && penable_i)
+  `PT_ASSERT(regs_effect_before_done, effect_seen_q |-> psel_i && penable_i)
+`endif
 
   // Error log
   `PT_ASSERT(regs_log_bound, log_count <= ERR_CNT_W'(ERRLOG_DEPTH))
