@@ -32,12 +32,17 @@ module pt_counters
 
   // verilog_format: off
   localparam int unsigned HART_W     = $clog2(NUM_HARTS + 1);
-  localparam int unsigned BIT_EVENTS = 11;
+  localparam int unsigned BIT_EVENTS = 12;
   localparam int unsigned BIT_SUM_W  = 1 + HART_W;
   localparam int unsigned PAIR_SUM_W = 2 + HART_W;
   localparam int unsigned WIDE_SUM_W = PURGE_CNT_W + HART_W;
   localparam int unsigned INC_W      = WIDE_SUM_W;
   localparam int unsigned FLIGHT_W   = 6;
+  localparam int unsigned LOW_W      = COUNTER_W / 2;
+  localparam int unsigned HIGH_W     = COUNTER_W - LOW_W;
+
+  // Select of WALK_STALE, past the last member of pt_event_e
+  localparam pt_event_e EV_WALK_STALE = pt_event_e'(5'd21);
   // verilog_format: on
 
   // ===========================================================================
@@ -56,6 +61,7 @@ module pt_counters
       EV_L2_MISS:     return PURGE_CNT_W'(events.l2_miss);
       EV_MERGED_MISS: return PURGE_CNT_W'(events.merged_miss);
       EV_WALK:        return PURGE_CNT_W'(events.walk);
+      EV_WALK_STALE:  return PURGE_CNT_W'(events.walk_stale);
       EV_STALE_FILL:  return PURGE_CNT_W'(events.stale_fill);
       EV_SD_ACTION:   return PURGE_CNT_W'(events.sd_action);
       EV_HOLD_CYCLES: return PURGE_CNT_W'(events.hold);
@@ -117,6 +123,7 @@ module pt_counters
       bit_value[8][h]  = hart_event_i[h].stale_fill;
       bit_value[9][h]  = hart_event_i[h].sd_action;
       bit_value[10][h] = hart_event_i[h].hold;
+      bit_value[11][h] = hart_event_i[h].walk_stale;
       pair_value[0][h] = hart_event_i[h].l2_lookup;
       pair_value[1][h] = hart_event_i[h].array_error;
       wide_value[0][h] = hart_event_i[h].purged;
@@ -169,6 +176,7 @@ module pt_counters
       EV_L2_MISS:     return INC_W'(bit_sum[4]);
       EV_MERGED_MISS: return INC_W'(bit_sum[5]);
       EV_WALK:        return INC_W'(bit_sum[6]);
+      EV_WALK_STALE:  return INC_W'(bit_sum[11]);
       EV_STALE_FILL:  return INC_W'(bit_sum[8]);
       EV_SD_ACTION:   return INC_W'(bit_sum[9]);
       EV_HOLD_CYCLES: return INC_W'(bit_sum[10]);
@@ -224,6 +232,7 @@ module pt_counters
   // ===========================================================================
   logic [COUNTERS-1:0][    INC_W-1:0] inc_q;
   logic [COUNTERS-1:0][COUNTER_W-1:0] count_q;
+  logic [COUNTERS-1:0]                carry_q;
   logic                               clear_q;
 
   // The freeze is the next value of CNT_CTRL[0], so zeroed increments stop
@@ -258,19 +267,35 @@ module pt_counters
     end
   end
 
+  // The lower half adds the increment and registers its carry, which the
+  // upper half adds in the next cycle, so no carry runs through 48 bits in one
+  // cycle. The outputs add the carry in flight, so every read is exact.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      carry_q <= '0;
     end else if (clear_q) begin
       count_q <= '0;
+      carry_q <= '0;
     end else begin
       for (int unsigned c = 0; c < COUNTERS; c++) begin
-        count_q[c] <= count_q[c] + COUNTER_W'(inc_q[c]);
+        logic [LOW_W:0] low_sum;
+        low_sum = (LOW_W + 1)'(count_q[c][LOW_W-1:0]) + (LOW_W + 1)'(inc_q[c]);
+        count_q[c][LOW_W-1:0]         <= low_sum[LOW_W-1:0];
+        count_q[c][COUNTER_W-1:LOW_W] <= count_q[c][COUNTER_W-1:LOW_W] + HIGH_W'(carry_q[c]);
+        carry_q[c]                    <= low_sum[LOW_W];
       end
     end
   end
 
-  assign count_o = clear_q ? '0 : count_q;
+  always_comb begin
+    for (int unsigned c = 0; c < COUNTERS; c++) begin
+      count_o[c] = {count_q[c][COUNTER_W-1:LOW_W] + HIGH_W'(carry_q[c]), count_q[c][LOW_W-1:0]};
+      if (clear_q) begin
+        count_o[c] = '0;
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -279,5 +304,6 @@ module pt_counters
              flight_q + FLIGHT_W'(bit_sum[6]) >= FLIGHT_W'(bit_sum[7]))
   `PT_ASSERT(counters_flight_bound, flight_q <= FLIGHT_W'(2 * WALK_SLOTS))
   `PT_STATIC_ASSERT(counters_harts_fit, NUM_HARTS <= 16)
+  `PT_STATIC_ASSERT(counters_increment_fits, INC_W < LOW_W)
 
 endmodule
