@@ -142,13 +142,19 @@ module tb_regs;
   // APB requester
   // ===========================================================================
   int unsigned last_wait_states;
+  bit          back_to_back;
+  time         access_end;
 
+  // A chained access starts its setup phase in the cycle after the previous
+  // access phase ends, with no idle cycle between them.
   task automatic apb_access(input logic write, input logic [15:0] addr, input logic [31:0] data,
                             input logic [3:0] strobe, output logic [31:0] rdata,
                             output logic slverr);
     int unsigned waited;
-    @(posedge clk);
-    #1;
+    if (!(back_to_back && access_end == $time)) begin
+      @(posedge clk);
+      #1;
+    end
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -171,12 +177,22 @@ module tb_regs;
     rdata            = prdata;
     slverr           = pslverr;
     #1;
-    psel    = 1'b0;
-    penable = 1'b0;
-    paddr   = 'x;
-    pwdata  = 'x;
-    pwrite  = 1'bx;
+    psel       = 1'b0;
+    penable    = 1'b0;
+    paddr      = 'x;
+    pwdata     = 'x;
+    pwrite     = 1'bx;
+    access_end = $time;
   endtask
+
+  // Wait states of an access: none for a global write, one for any other
+  // read and two for a command page of a present hart
+  function automatic int unsigned expected_waits(input logic write, input logic [15:0] addr);
+    if (addr[15:10] == 6'b0001_00 && 32'(addr[9:6]) < NUM_HARTS) begin
+      return 2;
+    end
+    return write ? 0 : 1;
+  endfunction
 
   task automatic apb_write(input logic [15:0] addr, input logic [31:0] data,
                            input logic [3:0] strobe, input logic expect_err);
@@ -206,7 +222,7 @@ module tb_regs;
     if (data !== value) begin
       fail($sformatf("read %h = %h, expected %h", addr, data, value));
     end
-    if (addr < 16'h1000 && last_wait_states != 0) begin
+    if (addr < 16'h1000 && last_wait_states != 1) begin
       fail($sformatf("read %h took %0d wait states", addr, last_wait_states));
     end
   endtask
@@ -445,6 +461,9 @@ module tb_regs;
       if (data !== '0) begin
         fail($sformatf("unmapped read %h returned %h", unmapped[i], data));
       end
+      if (last_wait_states != 1) begin
+        fail($sformatf("unmapped read %h took %0d wait states", unmapped[i], last_wait_states));
+      end
       apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1'b1);
       if (cmd_taken != taken_before) begin
         fail($sformatf("unmapped address %h reached the command port", unmapped[i]));
@@ -484,8 +503,8 @@ module tb_regs;
       strobe = 4'($urandom);
       value  = $urandom;
       apb_write(16'(32'h1000 + 32'h40 * h + 4 * w), value, strobe, 1'b0);
-      if (last_wait_states == 0) begin
-        fail("command page write completed without a wait state");
+      if (last_wait_states != 2) begin
+        fail($sformatf("command page write took %0d wait states", last_wait_states));
       end
       for (int b = 0; b < 4; b++) begin
         if (strobe[b]) begin
@@ -495,6 +514,9 @@ module tb_regs;
       h = $urandom % NUM_HARTS;
       w = $urandom % 6;
       apb_read(16'(32'h1000 + 32'h40 * h + 4 * w), data, 1'b0);
+      if (last_wait_states != 2) begin
+        fail($sformatf("command page read took %0d wait states", last_wait_states));
+      end
       if (data !== expected[h][w]) begin
         fail($sformatf(
              "command page hart %0d word %0d = %h, expected %h", h, w, data, expected[h][w]));
@@ -634,6 +656,7 @@ module tb_regs;
       15:      return events.purged;
       16:      return events.overpurged;
       17:      return events.array_error;
+      21:      return events.walk_stale;
       default: return 0;
     endcase
   endfunction
@@ -709,6 +732,7 @@ module tb_regs;
         next[h].stale_fill  = 1'($urandom_range(1));
         next[h].sd_action   = 1'($urandom_range(1));
         next[h].hold        = 1'($urandom_range(1));
+        next[h].walk_stale  = 1'($urandom_range(1));
         next[h].array_error = 2'($urandom_range(3));
         next[h].purged      = PURGE_CNT_W'($urandom_range(2384));
         next[h].overpurged  = PURGE_CNT_W'($urandom_range(int'(next[h].purged)));
@@ -795,7 +819,7 @@ module tb_regs;
       // A new selection for every counter, one of them on a hart that is absent
       for (int unsigned n = 0; n < COUNTERS; n++) begin
         int unsigned code;
-        code = n == 0 ? 20 : $urandom_range(21);
+        code = n == 0 ? 20 : $urandom_range(23);
         program_counter(n, code, n == 7 && NUM_HARTS < 16 ? NUM_HARTS : $urandom_range(NUM_HARTS - 1),
                         1'($urandom_range(1)));
       end
@@ -852,6 +876,194 @@ module tb_regs;
     if (rounds != 6) begin
       fail("event rounds not run");
     end
+  endtask
+
+  // WALK_STALE of one hart, of the cluster and of an absent hart, beside WALK
+  task automatic test_walk_stale();
+    int unsigned     stale[NUM_HARTS];
+    int unsigned     walks[NUM_HARTS];
+    int unsigned     stale_sum;
+    int unsigned     walk_sum;
+    longint unsigned value;
+    longint unsigned expected_stale[COUNTERS];
+    apb_write(CNT_CTRL, 32'h3, 4'hF, 1'b0);
+    program_counter(0, 21, 0, 1'b0);
+    program_counter(1, 21, NUM_HARTS - 1, 1'b0);
+    program_counter(2, 21, 0, 1'b1);
+    program_counter(3, 21, NUM_HARTS < 16 ? NUM_HARTS : 0, 1'b0);
+    program_counter(4, 8, 0, 1'b0);
+    program_counter(5, 8, 0, 1'b1);
+    program_counter(6, 11, 0, 1'b1);
+    program_counter(7, 22, 0, 1'b1);
+    repeat (DRAIN) @(posedge clk);
+    apb_write(CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    repeat (DRAIN) @(posedge clk);
+
+    // A walk is answered in the next cycle, and half of the walks are stale
+    manual = 1'b1;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      stale[h] = 0;
+      walks[h] = 0;
+    end
+    repeat (400) begin
+      pt_hart_event_t [NUM_HARTS-1:0] next;
+      @(posedge clk);
+      next = '0;
+      for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+        next[h].walk_done = hart_event[h].walk;
+        if ($urandom_range(1) == 1) begin
+          next[h].walk = 1'b1;
+          walks[h]++;
+          if ($urandom_range(1) == 1) begin
+            next[h].walk_stale = 1'b1;
+            stale[h]++;
+          end
+        end
+      end
+      hart_event <= next;
+    end
+    begin
+      pt_hart_event_t [NUM_HARTS-1:0] last;
+      @(posedge clk);
+      last = '0;
+      for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+        last[h].walk_done = hart_event[h].walk;
+      end
+      hart_event <= last;
+    end
+    @(posedge clk);
+    hart_event <= '0;
+    manual = 1'b0;
+    repeat (DRAIN) @(posedge clk);
+
+    stale_sum = 0;
+    walk_sum  = 0;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      stale_sum += stale[h];
+      walk_sum += walks[h];
+    end
+    expected_stale = '{stale[0], stale[NUM_HARTS-1], stale_sum, NUM_HARTS < 16 ? 0 : stale[0],
+                       walks[0], walk_sum, 0, 0};
+    for (int unsigned n = 0; n < COUNTERS; n++) begin
+      read_counter(n, value);
+      if (value != expected_stale[n]) begin
+        fail($sformatf("counter %0d (event %0d hart %0d cluster %0b) = %0d, expected %0d", n,
+                       sel_event[n], sel_hart[n], sel_cluster[n], value, expected_stale[n]));
+      end
+    end
+    if (stale[0] == 0 || stale[0] == walks[0]) begin
+      fail("no mix of stale and other walks on hart 0");
+    end
+    for (int unsigned n = 0; n < COUNTERS; n++) begin
+      program_counter(n, 0, 0, 1'b0);
+    end
+  endtask
+
+  // Accesses with no idle cycle between them: wait states, data, the error log
+  // pop and the counter latch
+  task automatic test_back_to_back();
+    rw_reg_t     regs[$];
+    logic [31:0] shadow[logic [15:0]];
+    logic [31:0] command[NUM_HARTS][6];
+    logic [31:0] data;
+    logic [31:0] low;
+    logic        slverr;
+    pt_err_t     entry;
+
+    back_to_back = 1'b1;
+    regs.push_back('{16'h00C, 32'hFFFF_FFFF});
+    regs.push_back('{16'h044, 32'hFFFF_FFFF});
+    regs.push_back('{16'h074, 32'hFFFF_FFFF});
+    regs.push_back('{16'h080, 32'hFFFF_FFFF});
+    regs.push_back('{16'h088, 32'h0000_FFFF});
+    foreach (regs[r]) begin
+      apb_write(regs[r].addr, 32'h0, 4'hF, 1'b0);
+      shadow[regs[r].addr] = 32'h0;
+    end
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      for (int w = 0; w < 6; w++) begin
+        command[h][w] = page[h][w];
+      end
+    end
+
+    repeat (400) begin
+      logic        write;
+      logic [15:0] addr;
+      logic [31:0] value;
+      int          r;
+      int          h;
+      int          w;
+      write = 1'($urandom_range(1));
+      value = $urandom;
+      unique case ($urandom_range(3))
+        0: begin
+          r    = $urandom % regs.size();
+          addr = regs[r].addr;
+          apb_access(write, addr, value, 4'hF, data, slverr);
+          if (write) begin
+            shadow[addr] = value & regs[r].mask;
+          end else if (data !== shadow[addr]) begin
+            fail($sformatf("chained read %h = %h, expected %h", addr, data, shadow[addr]));
+          end
+        end
+        1: begin
+          h    = $urandom % NUM_HARTS;
+          w    = $urandom % 6;
+          addr = 16'(32'h1000 + 32'h40 * h + 4 * w);
+          apb_access(write, addr, value, 4'hF, data, slverr);
+          if (write) begin
+            command[h][w] = value;
+          end else if (data !== command[h][w]) begin
+            fail($sformatf("chained command read %h = %h, expected %h", addr, data, command[h][w]));
+          end
+        end
+        2: begin
+          addr = 16'h000;
+          apb_access(1'b0, addr, '0, 4'h0, data, slverr);
+          write = 1'b0;
+          if (data !== 32'h5054_4C42) begin
+            fail($sformatf("chained ID read %h", data));
+          end
+        end
+        default: begin
+          addr = 16'h0F00;
+          apb_access(write, addr, value, 4'hF, data, slverr);
+          if (slverr !== 1'b1 || data !== '0) begin
+            fail($sformatf("chained unmapped access: PSLVERR %b data %h", slverr, data));
+          end
+        end
+      endcase
+      if (addr != 16'h0F00 && slverr !== 1'b0) begin
+        fail($sformatf("chained access %h completed with PSLVERR", addr));
+      end
+      if (last_wait_states != expected_waits(write, addr)) begin
+        fail($sformatf("chained %s %h took %0d wait states, expected %0d", write ? "write" : "read",
+                       addr, last_wait_states, expected_waits(write, addr)));
+      end
+    end
+
+    // Each chained ERR_HI read pops exactly the entry it returns
+    for (int n = 0; n < 3; n++) begin
+      source_queue[n].push_back(make_entry(n, 200 + n));
+    end
+    wait_sources_empty();
+    apb_read(16'h010, data, 1'b0);
+    if (data[4:0] != 5'd3) begin
+      fail($sformatf("ERR_STATUS %h before the chained pops", data));
+    end
+    for (int n = 0; n < 3; n++) begin
+      entry = taken_log.pop_front();
+      apb_read(16'h014, low, 1'b0);
+      apb_read(16'h018, data, 1'b0);
+      if ({data, low} !== entry) begin
+        fail($sformatf("chained log entry %0d = %h, expected %h", n, {data, low}, entry));
+      end
+    end
+    apb_read(16'h010, data, 1'b0);
+    if (data[4:0] != 5'd0) begin
+      fail($sformatf("ERR_STATUS %h after the chained pops", data));
+    end
+    back_to_back = 1'b0;
   endtask
 
   // Carry into the upper half and a consistent pair read while counting
@@ -930,6 +1142,8 @@ module tb_regs;
     tests_passed = 0;
     tests_failed = 0;
     hold_sources = 1'b0;
+    back_to_back = 1'b0;
+    access_end   = 0;
     psel         = 1'b0;
     penable      = 1'b0;
     pwrite       = 1'b0;
@@ -970,6 +1184,10 @@ module tb_regs;
     score("counter_registers");
     test_counter_events();
     score("counter_events");
+    test_walk_stale();
+    score("walk_stale");
+    test_back_to_back();
+    score("back_to_back");
     test_counter_wide();
     score("counter_48_bits");
 
