@@ -737,10 +737,32 @@ and ready of both translation ports of the hart with it, outside the L1.
 11. Registers and error log
 ===========================
 
-``pt_regs`` decodes an APB access in its setup phase and registers the
-answer, so a global register completes in its first access cycle. A command
-page access is forwarded to ``pt_sd_init`` in the first access cycle and
-completes the cycle after that answers. A partition mask of zero is replaced
+``pt_regs`` registers the decoded address of an APB access in its setup
+phase. A read selects its data from that register in the first access cycle
+and returns it from the PRDATA register in the second, so no path runs from
+PADDR to PRDATA within one cycle. At 16 harts that path crosses the die. A
+global write needs no read data and completes in its first access cycle. A
+command page access is forwarded to ``pt_sd_init`` in the first access cycle
+and completes the cycle after that answers. The following table gives the
+cycles of an access.
+
+========  =====================  =========================  ====================
+Cycle     Global write           Global read                Command page
+========  =====================  =========================  ====================
+Setup     decode registered,     decode registered          request registered
+          PREADY set
+Access 1  register written,      data selected into         ``pt_sd_init`` takes
+          PREADY high            PRDATA, ERR_HI pop or      the request
+                                 CNT_LO latch, PREADY set
+Access 2                         PREADY high                ``pt_sd_init``
+                                                            answers, PREADY set
+Access 3                                                    PREADY high
+========  =====================  =========================  ====================
+
+The ERR_HI pop and the CNT_LO latch are taken in the one cycle that selects
+the read data, so each happens once per read and matches the value returned.
+The WERR clear of a command page happens in ``pt_sd_init`` when it takes the
+request, which is also once per access. A partition mask of zero is replaced
 by the default mask before it reaches the walker. Error reports reach the
 16-entry log (``pt_errlog``) through merge stages that hold one pending report
 per source (one per hart for its ITLB, DTLB and L2, one across the harts) and
@@ -773,12 +795,20 @@ E3     ``pt_counters``         per counter, the increment of the selected
 E4     ``pt_counters``         counter update, unless frozen
 =====  ======================  ===============================================
 
+A counter is updated in two halves of 24 bits. The lower half adds the
+increment and registers its carry, and the upper half adds that carry in the
+next cycle, so no carry chain spans the 48 bits in one cycle. The value
+that a read sees adds the carry still in flight to the upper half, so it is
+exact in every cycle.
+
 The event vector of a hart holds one bit per single event and a count for
 the entries purged and overpurged. The ITLB, DTLB and L2 slice each register
 their own purge counts, and ``pt_top`` adds the three into the hart's vector.
 WALK_CYCLES is formed in ``pt_counters`` from a count of walks in flight,
 raised by each walk the walker accepts and lowered by each result a slice
-takes.
+takes. A request that the walker answers as stale without walking it sets
+the hart's ``walk_stale`` bit, and its acceptance still sets ``walk``, so
+WALK counts it as well.
 
 An L1 purge clears any subset of its 48 entries in one cycle. The purge
 stage counts its clear vector, and the part of it that is overpurged, and
@@ -850,12 +880,13 @@ removes the upper bits of the L1 and probe counts, which are constant zero.
 Part                                            Flops
 ==============================================  ======
 Counters, 8 x 48                                384
+Carries between the counter halves, 8 x 1       8
 Increments, 8 x 17                              136
 Per-counter hart picks, 8 x 12                  96
-Cluster sums (two stages, 15 events)            450
+Cluster sums (two stages, 16 events)            472
 Walks in flight and cluster events              10
 Selects, freeze, upper-half latch (pt_regs)     100
-Per-hart event registers in pt_top, 16 x 39     624
+Per-hart event registers in pt_top, 16 x 40     640
 L1 count registers, 32 x 24                     768
 L2 census, 16 x 1,501                           24,016
 L2 miss, merge and stale events, 16 x 3         48

@@ -314,14 +314,23 @@ must return in order.
 7.1 Map
 -------
 
-The APB4 port has 16-bit byte addresses and 32-bit data. An access to the
-global registers completes without wait states. An access to a command page
-takes two wait states. An access to an unmapped address, a write to a
-read-only global register, or a refused doorbell completes with PSLVERR.
-Writes to the read-only words of a command page are ignored, and DOORBELL
-reads as zero. PSTRB is
-honoured byte by byte on writes. The following table lists the global
-registers.
+The APB4 port has 16-bit byte addresses and 32-bit data. A read of a global
+register samples the register in its first access cycle, with PREADY low,
+and returns the value with PREADY high in the next cycle. The following
+table gives the wait states of an access.
+
+=================================  =====  =====
+Address                            Read   Write
+=================================  =====  =====
+Global register                    1      0
+Command page of a present hart     2      2
+Any other address                  1      0
+=================================  =====  =====
+
+An access to an unmapped address, a write to a read-only global register, or
+a refused doorbell completes with PSLVERR. Writes to the read-only words of a
+command page are ignored, and DOORBELL reads as zero. PSTRB is honoured byte
+by byte on writes. The following table lists the global registers.
 
 =============  ===================  ======  ====================================
 Offset         Name                 Access  Fields
@@ -369,10 +378,10 @@ For shootdown entries the hart field holds the initiating hart.
 
 The error log holds 16 entries of 64 bits. An entry that arrives while the
 log is full is dropped and counted as lost. ERR_LO and ERR_HI read as zero
-while the log is empty, and a read of ERR_HI pops only an entry that was
-present when the read started. ``irq_o`` is high while the log
-is not empty. The entry format is: bits [63:60] kind, [59:56] hart, [55:0]
-detail.
+while the log is empty. A read of ERR_HI pops the entry whose upper word it
+returns, once, and pops nothing when the log was empty in its first access
+cycle. ``irq_o`` is high while the log is not empty. The entry format is:
+bits [63:60] kind, [59:56] hart, [55:0] detail.
 
 =====  ===================  ===================================================
 Kind   Event                Detail
@@ -418,17 +427,17 @@ event that counter n counts. For an event counted per hart, the counter
 counts the events of the hart in CNT_SEL[11:8], or of every hart of the
 cluster when CNT_SEL[12] is set. A hart number of NUM_HARTS or above counts
 nothing. Events counted per cluster ignore both fields. Event 0 counts
-nothing, and so does an event number above 20. A counter wraps to zero after
+nothing, and so does an event number above 21. A counter wraps to zero after
 2^48 - 1.
 
 A 48-bit counter is read with CNT_LO[n] and then CNT_HI[n]. The CNT_LO read
-latches the upper 16 bits of the same counter, so the pair is consistent
-even while the counter runs. CNT_HI returns the latch, whatever n is.
-Writing CNT_CTRL[1] clears every counter and the latch. While CNT_CTRL[0] is
-set no counter changes. An event is counted between 4 and 9 cycles after it
-occurs, so events that occurred within 9 cycles before a write of CNT_CTRL
-may be counted on either side of it. Changing CNT_SEL[n] takes effect for
-events from the same point. The following table lists the events. "Hart"
+latches the upper 16 bits of the same counter in the cycle that it samples
+the lower bits, so the pair is consistent even while the counter runs.
+CNT_HI returns the latch, whatever n is. Writing CNT_CTRL[1] clears every
+counter and the latch. While CNT_CTRL[0] is set no counter changes. An event
+is counted between 4 and 9 cycles after it occurs, so events that occurred
+within 9 cycles before a write of CNT_CTRL may be counted on either side of
+it. Changing CNT_SEL[n] takes effect for events from the same point. The following table lists the events. "Hart"
 marks events counted per hart. The last column gives the most events that
 one hart, or the cluster, can add in one cycle.
 
@@ -464,6 +473,8 @@ Event  Name           Counted  Counted when                                     
 19     ACK_DROPPED    Cluster  an acknowledgement from another cluster matches  1
                                no live request and is dropped
 20     CYCLES         Cluster  every cycle                                      1
+21     WALK_STALE     Hart     the walker answers a walk request of the slice   1
+                               as stale without walking it
 =====  =============  =======  ===============================================  =====
 
 An L2 lookup is made for every miss that an L1 TLB sends, so L2_LOOKUP
@@ -471,7 +482,9 @@ equals the sum of ITLB_MISS and DTLB_MISS. An L2 miss either joins a
 waiting miss or takes a free miss entry of its own. PURGED does not count
 entries removed by a parity error, a multiple hit, a fill that replaces a
 copy of its page, or the flush of a hart that goes offline. ACK_DROPPED
-counts every ACK that section 9.3 drops and logs as kind 8.
+counts every ACK that section 9.3 drops and logs as kind 8. WALK counts
+every request that the walker accepts, stale ones included, so WALK_STALE
+never exceeds WALK.
 
 7.2 Command pages
 -----------------

@@ -10,6 +10,8 @@
 /* =============================================================================
  * Global registers, byte offsets on the APB port
  * ========================================================================== */
+/* A write completes without wait states and a read takes one. An access to a
+ * command page takes two, read or write. */
 #define PT_REG_ID                 0x000u
 #define PT_REG_BUILD              0x004u
 #define PT_REG_ONLINE             0x008u
@@ -136,6 +138,7 @@
 #define PT_EV_SD_TIMEOUT          18u
 #define PT_EV_ACK_DROPPED         19u
 #define PT_EV_CYCLES              20u
+#define PT_EV_WALK_STALE          21u
 
 static inline uint32_t pt_cnt_sel(uint32_t event, uint32_t hart, int cluster)
 {
