@@ -526,7 +526,7 @@ module tb_netlist_reset;
     read_data = apb_prdata_o;
     if (waits == ANSWER_LIMIT) begin
       fail($sformatf("%s not completed in %0d cycles", name, ANSWER_LIMIT));
-    end else if (waits != 0) begin
+    end else if (waits != (write ? 0 : 1)) begin
       fail($sformatf("%s took %0d wait states on a global register", name, waits));
     end else if (apb_pslverr_o !== 1'b0) begin
       fail($sformatf("%s completed with PSLVERR %b", name, apb_pslverr_o));

@@ -828,6 +828,78 @@ TB_TEST(cnt_identities) {
 }
 
 // =============================================================================
+// Stale walks: none without shootdowns, through every kind of hart filter
+// =============================================================================
+
+namespace {
+
+constexpr uint32_t kEventWalkStale = 21;
+
+}  // namespace
+
+TB_TEST(cnt_walk_stale_quiet) {
+  World& world = World::create(env);
+  Pages pages(world, 64);
+  const int last = kNumHarts - 1;
+
+  Bank bank(world);
+  bank.set(0, "WALK_STALE hart 0", cnt_select(kEventWalkStale, 0));
+  bank.set(1, "WALK_STALE last hart", cnt_select(kEventWalkStale, last));
+  bank.set(2, "WALK_STALE cluster", cnt_select(kEventWalkStale, last, true));
+  bank.set(3, "WALK_STALE hart 15", cnt_select(kEventWalkStale, 15));
+  bank.set(4, "WALK hart 0", cnt_select(kEvWalk, 0));
+  bank.set(5, "WALK last hart", cnt_select(kEvWalk, last));
+  bank.set(6, "WALK cluster", cnt_select(kEvWalk, 0, true));
+  bank.set(7, "WALK_STALE cluster, hart 15", cnt_select(kEventWalkStale, 15, true));
+  bank.clear();
+
+  // Each select keeps its event, hart and sum fields
+  for (int counter = 0; counter < kCounters; ++counter) {
+    const ApbResult select = env.apb().read(cnt_sel_reg(counter));
+    if (select.error || select.data != bank.select[counter]) {
+      env.fail(format("CNT_SEL[%d] reads 0x%x, written 0x%x", counter, select.data, bank.select[counter]));
+    }
+  }
+
+  // Walk handshakes of every slice
+  const Signal walk_valid("walk_valid");
+  const Signal walk_ready("walk_ready");
+  std::vector<uint64_t> walks(kNumHarts, 0);
+  env.monitors.push_back([&] {
+    env.dut().eval();
+    for (int hart = 0; hart < kNumHarts; ++hart) {
+      if (walk_valid.bit(hart) && walk_ready.bit(hart)) ++walks[hart];
+    }
+  });
+
+  // Loads and fetches on every hart over more pages than an L1 holds
+  const uint64_t per_port = 400;
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    for (int port = 0; port < 2; ++port) {
+      CorePort& core = env.core(hart, port);
+      core.rate = 0.8;
+      auto issued = std::make_shared<uint64_t>(0);
+      core.source = [&env, &pages, issued, per_port, port](XlateReq& req) {
+        if (++*issued > per_port) return false;
+        req.va = pages.va[env.random(0, pages.va.size() - 1)] + (env.random(0, 511) << 3);
+        req.access = port == kItlb ? kFetch : kLoad;
+        return true;
+      };
+    }
+  }
+  world.drain(200000);
+  env.monitors.pop_back();
+
+  uint64_t total = 0;
+  for (uint64_t count : walks) total += count;
+  env.note(format("%llu walks, %llu of hart 0, %llu of hart %d", (unsigned long long)total,
+                  (unsigned long long)walks[0], (unsigned long long)walks[last], last));
+  if (walks[0] == 0 || walks[last] == 0) env.fail("the traffic walked no page on hart 0 or the last hart");
+  bank.expect({{0, 0}, {1, 0}, {2, 0}, {3, 0}, {4, walks[0]}, {5, walks[last]}, {6, total}, {7, 0}},
+              "traffic without shootdowns");
+}
+
+// =============================================================================
 // Clear and freeze
 // =============================================================================
 

@@ -36,8 +36,8 @@ TB_TEST(regs_identity) {
   }
   if (env.dut().irq_o) env.fail("irq_o high after reset");
 
-  // Global registers answer without wait states
-  if (build.wait_states != 0) env.fail(format("BUILD read took %d wait states", build.wait_states));
+  // A global register read takes one wait state
+  if (build.wait_states != 1) env.fail(format("BUILD read took %d wait states", build.wait_states));
 
   // Read-only and unmapped addresses
   if (!apb.write(kRegId, 0).error) env.fail("write to ID completed without PSLVERR");
