@@ -462,7 +462,9 @@ CHIP_TEST(chip_cluster_reset) {
   world.start_traffic(0.2, 1u << reset);
 
   world.wait_all();
-  if (first_apb == 0 || first_apb > live_cycle + 1) {
+
+  // The ID read has its setup phase in the first live cycle and one wait state
+  if (first_apb == 0 || first_apb > live_cycle + 2) {
     env.fail(format("first APB access after the reset ended at cycle %llu, reset over at %llu",
                     (unsigned long long)first_apb, (unsigned long long)live_cycle));
   }
