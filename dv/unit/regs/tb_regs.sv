@@ -1066,6 +1066,50 @@ module tb_regs;
     back_to_back = 1'b0;
   endtask
 
+  // Chained pair reads at a constant rate of events: every pair is exactly the
+  // events of the cycles since the last one, also when the lower half has
+  // just carried into the upper one
+  task automatic test_counter_pairs();
+    longint unsigned value;
+    longint unsigned previous;
+    longint unsigned step;
+    int unsigned     wraps;
+    apb_write(CNT_CTRL, 32'h3, 4'hF, 1'b0);
+    program_counter(0, 15, 0, 1'b1);
+    for (int unsigned n = 1; n < COUNTERS; n++) begin
+      program_counter(n, 0, 0, 1'b0);
+    end
+    repeat (DRAIN) @(posedge clk);
+    manual = 1'b1;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      hart_event[h] <= '0;
+      hart_event[h].purged <= PURGE_CNT_W'('1);
+    end
+    apb_write(CNT_CTRL, 32'h2, 4'hF, 1'b0);
+    repeat (DRAIN) @(posedge clk);
+
+    // A chained read takes three cycles, so CNT_LO samples every six
+    step         = 64'd6 * 64'(NUM_HARTS) * 64'(PURGE_CNT_W'('1));
+    wraps        = 0;
+    back_to_back = 1'b1;
+    read_counter(0, previous);
+    repeat (4000) begin
+      read_counter(0, value);
+      if (value - previous != step) begin
+        fail($sformatf("pair read %h after %h, expected a step of %0d", value, previous, step));
+      end
+      wraps += value[47:24] != previous[47:24];
+      previous = value;
+    end
+    back_to_back = 1'b0;
+    hart_event <= '0;
+    manual = 1'b0;
+    repeat (DRAIN) @(posedge clk);
+    if (wraps < 10) begin
+      fail($sformatf("only %0d carries into the upper half", wraps));
+    end
+  endtask
+
   // Carry into the upper half and a consistent pair read while counting
   task automatic test_counter_wide();
     longint unsigned first;
@@ -1188,6 +1232,8 @@ module tb_regs;
     score("walk_stale");
     test_back_to_back();
     score("back_to_back");
+    test_counter_pairs();
+    score("counter_pairs");
     test_counter_wide();
     score("counter_48_bits");
 
