@@ -81,7 +81,8 @@ enum Event : uint32_t {
   kEvArrayError  = 17,
   kEvSdTimeout   = 18,
   kEvAckDropped  = 19,
-  kEvCycles      = 20
+  kEvCycles      = 20,
+  kEvWalkStale   = 21
 };
 
 inline uint32_t cnt_sel_reg(int counter) { return 0x100 + 16 * counter; }

@@ -727,7 +727,7 @@ TB_TEST(cnt_per_hart_cluster) {
   bank.set(4, "CYCLES", cnt_select(kEvCycles, 0));
   bank.set(5, "CYCLES with a hart and sum", cnt_select(kEvCycles, 7, true));
   bank.set(6, "event 0", cnt_select(0, 0, true));
-  bank.set(7, "event 21", cnt_select(21, 0, true));
+  bank.set(7, "event 22", cnt_select(22, 0, true));
   bank.clear();
 
   // Hart h issues 5 (h + 1) loads and 3 (h + 2) fetches, at full rate, together
@@ -831,26 +831,20 @@ TB_TEST(cnt_identities) {
 // Stale walks: none without shootdowns, through every kind of hart filter
 // =============================================================================
 
-namespace {
-
-constexpr uint32_t kEventWalkStale = 21;
-
-}  // namespace
-
 TB_TEST(cnt_walk_stale_quiet) {
   World& world = World::create(env);
   Pages pages(world, 64);
   const int last = kNumHarts - 1;
 
   Bank bank(world);
-  bank.set(0, "WALK_STALE hart 0", cnt_select(kEventWalkStale, 0));
-  bank.set(1, "WALK_STALE last hart", cnt_select(kEventWalkStale, last));
-  bank.set(2, "WALK_STALE cluster", cnt_select(kEventWalkStale, last, true));
-  bank.set(3, "WALK_STALE hart 15", cnt_select(kEventWalkStale, 15));
+  bank.set(0, "WALK_STALE hart 0", cnt_select(kEvWalkStale, 0));
+  bank.set(1, "WALK_STALE last hart", cnt_select(kEvWalkStale, last));
+  bank.set(2, "WALK_STALE cluster", cnt_select(kEvWalkStale, last, true));
+  bank.set(3, "WALK_STALE hart 15", cnt_select(kEvWalkStale, 15));
   bank.set(4, "WALK hart 0", cnt_select(kEvWalk, 0));
   bank.set(5, "WALK last hart", cnt_select(kEvWalk, last));
   bank.set(6, "WALK cluster", cnt_select(kEvWalk, 0, true));
-  bank.set(7, "WALK_STALE cluster, hart 15", cnt_select(kEventWalkStale, 15, true));
+  bank.set(7, "WALK_STALE cluster, hart 15", cnt_select(kEvWalkStale, 15, true));
   bank.clear();
 
   // Each select keeps its event, hart and sum fields

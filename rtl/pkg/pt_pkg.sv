@@ -453,7 +453,8 @@ package pt_pkg;
     EV_ARRAY_ERROR  = 5'd17,
     EV_SD_TIMEOUT   = 5'd18,
     EV_ACK_DROPPED  = 5'd19,
-    EV_CYCLES       = 5'd20
+    EV_CYCLES       = 5'd20,
+    EV_WALK_STALE   = 5'd21
   } pt_event_e;
 
   localparam int unsigned COUNTERS    = 8;

@@ -40,9 +40,6 @@ module pt_counters
   localparam int unsigned FLIGHT_W   = 6;
   localparam int unsigned LOW_W      = COUNTER_W / 2;
   localparam int unsigned HIGH_W     = COUNTER_W - LOW_W;
-
-  // Select of WALK_STALE, past the last member of pt_event_e
-  localparam pt_event_e EV_WALK_STALE = pt_event_e'(5'd21);
   // verilog_format: on
 
   // ===========================================================================
