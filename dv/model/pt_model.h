@@ -248,6 +248,12 @@ class PtModel {
                              const XlateRsp& rsp, uint64_t accept_stamp = ~uint64_t{0},
                              const HartCtx* live = nullptr) const;
 
+  // The same with every context that the hart's inputs held while the block
+  // may still see it as live. Each one is taken as the live context in turn.
+  CheckResult check_response(unsigned hart, const HartCtx& ctx, const XlateReq& req,
+                             const XlateRsp& rsp, uint64_t accept_stamp,
+                             const std::vector<HartCtx>& live) const;
+
   // The A and D bits of a walk's updates are set in memory
   CheckResult check_updates(const std::vector<PteUpdate>& updates) const;
 

@@ -502,14 +502,24 @@ bool PtModel::live_tables(const HartCtx& ctx, const HartCtx& live, const XlateRe
 
 CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const XlateReq& req,
                                     const XlateRsp& rsp, uint64_t accept_stamp, const HartCtx* live) const {
+  std::vector<HartCtx> held;
+  if (live) {
+    held.push_back(*live);
+  }
+  return check_response(hart, ctx, req, rsp, accept_stamp, held);
+}
+
+CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const XlateReq& req,
+                                    const XlateRsp& rsp, uint64_t accept_stamp,
+                                    const std::vector<HartCtx>& live) const {
   CheckResult result;
   const WalkResult current = walk(ctx, req);
   if (same_answer(current.rsp, rsp)) {
     return result;
   }
 
-  // Contexts whose translations the request may meet: its own, the live one
-  // when it shares the tag but not the tables (translations only), then the
+  // Contexts whose translations the request may meet: its own, each live one
+  // that shares the tag but not the tables (translations only), then the
   // old value of each reuse of their tag, going back one reuse at a time
   struct Candidate {
     HartCtx ctx;
@@ -517,10 +527,20 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
     bool live = false;
   };
   std::vector<Candidate> contexts{Candidate{ctx, {}, false}};
-  HartCtx shared;
-  const bool live_differs = live && !rsp.fault && live_tables(ctx, *live, req, shared);
-  if (live_differs) {
-    contexts.push_back(Candidate{shared, {}, true});
+  std::vector<HartCtx> live_shared;
+  for (const HartCtx& held : live) {
+    HartCtx shared;
+    if (rsp.fault || !live_tables(ctx, held, req, shared)) {
+      continue;
+    }
+    bool seen = false;
+    for (const HartCtx& other : live_shared) {
+      seen = seen || (other.satp == shared.satp && other.vsatp == shared.vsatp && other.hgatp == shared.hgatp);
+    }
+    if (!seen) {
+      live_shared.push_back(shared);
+      contexts.push_back(Candidate{shared, {}, true});
+    }
   }
   for (size_t i = 0; i < contexts.size(); ++i) {
     const size_t before = contexts[i].reuses.empty() ? reuses_.size() : contexts[i].reuses.back();
@@ -615,8 +635,9 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
   } else if (candidates) {
     result.message += " (an older translation matches but a completed shootdown covered it)";
   }
-  if (live_differs) {
-    result.message += "; the live context gives " + to_string(walk(shared, req).rsp);
+  for (const HartCtx& shared : live_shared) {
+    result.message += "; the live context with satp " + hex(shared.satp) + " vsatp " + hex(shared.vsatp) +
+                      " hgatp " + hex(shared.hgatp) + " gives " + to_string(walk(shared, req).rsp);
   }
   result.message += "; PTEs read:";
   for (const WalkStep& step : current.steps) {

@@ -18,6 +18,25 @@ namespace {
 
 constexpr int kSdWriteId = 8;
 
+model::HartCtx to_ctx(const HartCsr& csr) {
+  model::HartCtx out;
+  out.satp = csr.satp;
+  out.vsatp = csr.vsatp;
+  out.hgatp = csr.hgatp;
+  out.sum = csr.sum;
+  out.mxr = csr.mxr;
+  out.vsum = csr.vsum;
+  out.vmxr = csr.vmxr;
+  out.adue = csr.adue;
+  out.hadue = csr.hadue;
+  return out;
+}
+
+bool same_csr(const HartCsr& a, const HartCsr& b) {
+  return a.satp == b.satp && a.vsatp == b.vsatp && a.hgatp == b.hgatp && a.sum == b.sum && a.mxr == b.mxr &&
+         a.vsum == b.vsum && a.vmxr == b.vmxr && a.adue == b.adue && a.hadue == b.hadue;
+}
+
 }  // namespace
 
 // =============================================================================
@@ -46,6 +65,19 @@ World::World(Env& environment, int reset_cycles)
     return check(record, rsp, cycle);
   };
   env.event_stamp = [this] { return model ? model->stamp() : 0; };
+
+  // Context history, sampled with the inputs of each cycle
+  held_ = std::make_shared<std::vector<std::deque<HeldContext>>>(kNumHarts);
+  std::weak_ptr<std::vector<std::deque<HeldContext>>> held = held_;
+  env.samplers.push_back([this, held] {
+    const auto history = held.lock();
+    if (!history) return;
+    for (int hart = 0; hart < kNumHarts; ++hart) {
+      std::deque<HeldContext>& past = (*history)[hart];
+      past.push_back(HeldContext{this->env.cycle(), this->env.csr[hart]});
+      while (past.size() > static_cast<size_t>(kContextDelay)) past.pop_front();
+    }
+  });
 
   env.reset(reset_cycles);
 
@@ -100,21 +132,19 @@ model::XlateReq World::to_model(const XlateReq& req, int tag) {
 
 std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
   if (!check_responses) return "";
-  auto to_ctx = [](const HartCsr& csr) {
-    model::HartCtx out;
-    out.satp = csr.satp;
-    out.vsatp = csr.vsatp;
-    out.hgatp = csr.hgatp;
-    out.sum = csr.sum;
-    out.mxr = csr.mxr;
-    out.vsum = csr.vsum;
-    out.vmxr = csr.vmxr;
-    out.adue = csr.adue;
-    out.hadue = csr.hadue;
-    return out;
-  };
   const model::HartCtx ctx = to_ctx(record.csr);
-  const model::HartCtx live = to_ctx(env.csr[record.hart]);
+
+  // Live contexts: this cycle's inputs, then those of the previous cycles within the delay
+  std::vector<HartCsr> held{env.csr[record.hart]};
+  const std::deque<HeldContext>& past = (*held_)[record.hart];
+  for (auto it = past.rbegin(); it != past.rend(); ++it) {
+    if (it->cycle + kContextDelay < cycle) break;
+    bool known = false;
+    for (const HartCsr& csr : held) known = known || same_csr(csr, it->csr);
+    if (!known) held.push_back(it->csr);
+  }
+  std::vector<model::HartCtx> live;
+  for (const HartCsr& csr : held) live.push_back(to_ctx(csr));
   model::XlateRsp seen;
   seen.tag = static_cast<uint8_t>(record.tag);
   seen.fault = rsp.fault;
@@ -125,7 +155,7 @@ std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t c
   seen.implicit = rsp.implicit;
   ++responses_checked;
   const model::CheckResult result =
-      model->check_response(record.hart, ctx, to_model(record.req, record.tag), seen, record.event_stamp, &live);
+      model->check_response(record.hart, ctx, to_model(record.req, record.tag), seen, record.event_stamp, live);
   if (result.ok && shadow && !rsp.fault) {
     const model::WalkResult walk = model->walk(ctx, to_model(record.req, record.tag));
     const bool vs_bare = record.req.virt && (ctx.vsatp >> 60) == 0;

@@ -54,6 +54,10 @@ constexpr uint64_t kPayloadArea    = 0x7000'0000;
 
 inline uint32_t cmd_reg(int hart, uint32_t offset) { return kRegCmdPage + kCmdPageStride * hart + offset; }
 
+// The block sees a change of a hart's context inputs at most this many cycles
+// after it is driven
+constexpr int kContextDelay = 3;
+
 // Event counters
 constexpr int      kCounters       = 8;
 constexpr int      kCounterLatency = 11;
@@ -144,7 +148,8 @@ class World {
   // Target mask of the own cluster's harts, at the cluster's place in the mask
   model::TargetMask own_targets(uint32_t harts) const;
 
-  // Translation checks
+  // Translation checks. An answer takes as live every context that the hart's
+  // inputs held in its cycle and the kContextDelay cycles before it.
   bool check_responses = true;
   uint64_t responses_checked = 0;
   std::string check(const Accepted& record, const XlateRsp& rsp, uint64_t cycle);
@@ -218,6 +223,13 @@ class World {
   void on_write(const WriteEvent& event);
   void apply_to_shadow(const Shootdown& shootdown);
   void on_read_done(const ReadEvent& event);
+
+  // Context inputs of each hart in the last kContextDelay cycles, oldest first
+  struct HeldContext {
+    uint64_t cycle = 0;
+    HartCsr  csr;
+  };
+  std::shared_ptr<std::vector<std::deque<HeldContext>>> held_;
 
   // Harts set online again that have not accepted a request since, with their counts at that write
   uint32_t returning_ = 0;
