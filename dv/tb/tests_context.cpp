@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <memory>
+#include <utility>
 #include <vector>
 
 #include "tb_access.h"
@@ -426,3 +427,372 @@ TB_TEST(review_context_back) {
   }
   env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
 }
+
+// =============================================================================
+// A request of the new context in the first cycles after a change, for the
+// page of a miss of the old context that a shootdown sends back
+// =============================================================================
+
+namespace {
+
+constexpr int kJoinOffsets = 5;
+constexpr uint64_t kNewX = kNewFrames + 0x1000 * kX + 0x48;
+
+// Every register whose value changes under the same tag is a reuse
+void note_reuses(World& world, const HartCsr& from, const HartCsr& to) {
+  world.model->note_context_reuse(model::Register::Satp, from.satp, to.satp);
+  world.model->note_context_reuse(model::Register::Vsatp, from.vsatp, to.vsatp, kVmid);
+  world.model->note_context_reuse(model::Register::Hgatp, from.hgatp, to.hgatp);
+}
+
+bool same_registers(const HartCsr& a, const HartCsr& b) {
+  return a.satp == b.satp && a.vsatp == b.vsatp && a.hgatp == b.hgatp;
+}
+
+struct Answer {
+  Accepted record;
+  XlateRsp rsp;
+  uint64_t cycle = 0;
+};
+
+// Scoreboard failures are recorded and counted, so that every offset runs
+std::shared_ptr<int> defer_failures(World& world) {
+  Env& env = world.env;
+  auto failures = std::make_shared<int>(0);
+  env.check = [&env, &world, failures](const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
+    const std::string error = world.check(record, rsp, cycle);
+    if (!error.empty()) {
+      ++*failures;
+      env.fail_later(format("hart %d %s tag %d va 0x%llx accepted at %llu: %s", record.hart,
+                            record.port == kItlb ? "ITLB" : "DTLB", record.tag, (unsigned long long)record.req.va,
+                            (unsigned long long)record.accept_cycle, error.c_str()));
+    }
+    return std::string();
+  };
+  return failures;
+}
+
+// Steps until the port has accepted count requests more, and gives the cycle of the last
+uint64_t step_to_accept(Env& env, CorePort& core, uint64_t count, uint64_t limit = 200) {
+  const uint64_t target = core.accepted + count;
+  for (uint64_t cycles = 0; core.accepted < target; ++cycles) {
+    if (cycles >= limit) env.fail("a request of the case was not accepted");
+    env.step();
+  }
+  return env.cycle() - 1;
+}
+
+// Frame of a page under the new context, with the request's offset
+uint64_t new_frame(int page) { return kNewFrames + 0x1000 * page + 0x48; }
+
+// The two cases of a round: X, mapped by both contexts, on the DTLB, and A4,
+// which faults under the old one, on the ITLB
+struct JoinCase {
+  int      port;
+  int      page;
+  uint64_t accepted = 0;
+  std::string outcome = "not answered";
+};
+
+// Gives the new context, which the next round replaces
+HartCsr join_round(World& world, Reuse kind, int hart, int offset, const HartCsr* previous,
+                   const std::shared_ptr<int>& failures) {
+  Env& env = world.env;
+  const Contexts contexts = build_contexts(world, kind);
+
+  // Each later round starts clean: its tables take the tags of the previous round
+  set_context(env, hart, contexts.old_csr);
+  if (previous && !same_registers(*previous, contexts.old_csr)) {
+    note_reuses(world, *previous, contexts.old_csr);
+    Action all;
+    all.kind = static_cast<uint8_t>(SdKind::All);
+    all.every = true;
+    const RingResult clean = world.ring(hart, World::local_targets(1u << hart), {all});
+    if (!clean.accepted) env.fail("doorbell refused");
+    world.wait_complete(clean.index);
+  }
+  env.axi().slow.assign(1, SlowRange{contexts.old_lo, contexts.old_hi, kSlowLatency});
+
+  std::vector<JoinCase> cases = {JoinCase{kDtlb, kX}, JoinCase{kItlb, kA4}};
+  auto answers = std::make_shared<std::vector<Answer>>();
+  for (const JoinCase& item : cases) {
+    env.core(hart, item.port).on_response = [answers](const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
+      answers->push_back(Answer{record, rsp, cycle});
+    };
+  }
+  auto make = [&](const JoinCase& item) {
+    return request(page_va(item.page), item.port == kItlb ? kFetch : kLoad, contexts.virt);
+  };
+  const int failures_before = *failures;
+
+  // The old misses read the old tables
+  bool reading = false;
+  env.axi().on_read_issue = [&](const ReadEvent& event) {
+    reading = reading || (event.addr >= contexts.old_lo && event.addr < contexts.old_hi);
+  };
+  for (const JoinCase& item : cases) env.core(hart, item.port).push(make(item));
+  CorePort& dtlb = env.core(hart, kDtlb);
+  CorePort& itlb = env.core(hart, kItlb);
+  env.run_until([&] { return reading && dtlb.inflight() == 1 && itlb.inflight() == 1; }, 1000,
+                "PTE reads of the old walks");
+  env.axi().on_read_issue = nullptr;
+
+  // The new context, and each page under it accepted offset cycles after the change
+  if (offset == 0) {
+    for (const JoinCase& item : cases) env.core(hart, item.port).push(make(item));
+    env.run(1);
+  }
+  set_context(env, hart, contexts.new_csr);
+  note_reuses(world, contexts.old_csr, contexts.new_csr);
+  const uint64_t change = env.cycle();
+  if (offset > 1) env.run(offset - 1);
+  if (offset > 0) {
+    for (const JoinCase& item : cases) env.core(hart, item.port).push(make(item));
+  }
+  std::vector<uint64_t> before;
+  for (const JoinCase& item : cases) before.push_back(env.core(hart, item.port).accepted);
+  for (uint64_t cycles = 0; cycles < 200; ++cycles) {
+    bool all = true;
+    for (size_t index = 0; index < cases.size(); ++index) {
+      CorePort& core = env.core(hart, cases[index].port);
+      if (core.accepted > before[index] && cases[index].accepted == 0) cases[index].accepted = env.cycle() - 1;
+      all = all && core.accepted > before[index];
+    }
+    if (all) break;
+    env.step();
+  }
+  for (const JoinCase& item : cases) {
+    if (item.accepted != change + offset) {
+      env.fail(format("offset %d: the new request on the %s was accepted %lld cycles after the change", offset,
+                      item.port == kItlb ? "ITLB" : "DTLB", (long long)(item.accepted - change)));
+    }
+  }
+
+  // The shootdown of the reused tag sends the old misses back
+  env.run(4);
+  const RingResult ring = world.ring(hart, World::local_targets(1u << hart), {contexts.action});
+  if (!ring.accepted) env.fail("doorbell refused");
+  world.wait_complete(ring.index);
+  const uint64_t completion = world.shootdowns[ring.index].completion_cycle;
+  for (const Answer& answer : *answers) {
+    if (answer.record.accept_cycle < change) {
+      env.fail(format("offset %d: an old miss answered before completion, so the case was not reached", offset));
+    }
+  }
+
+  // After completion the new requests and every later one get the new tables' frame
+  world.drain();
+  env.axi().slow.clear();
+  for (const JoinCase& item : cases) world.translate(hart, item.port, make(item));
+  for (const JoinCase& item : cases) env.core(hart, item.port).on_response = nullptr;
+
+  for (JoinCase& item : cases) {
+    const uint64_t expected = new_frame(item.page);
+    for (const Answer& answer : *answers) {
+      if (answer.record.accept_cycle < change || answer.record.port != item.port) continue;
+      const bool right = !answer.rsp.fault && answer.rsp.pa == expected;
+      if (answer.record.accept_cycle == item.accepted) {
+        const std::string seen = right ? "the new tables' frame"
+                                 : answer.rsp.fault ? format("fault %d", answer.rsp.cause)
+                                 : answer.rsp.pa == kOldFrames + 0x1000 * item.page + 0x48 ? "the old tables' frame"
+                                                                                            : "another frame";
+        item.outcome = format("answered at %llu with %s", (unsigned long long)answer.cycle, seen.c_str());
+      }
+      if (answer.cycle >= completion && !right) {
+        env.fail_later(format("offset %d: %s request for page %d under the new context accepted at %llu, answered "
+                              "at %llu after completion at %llu: expected pa 0x%llx, seen fault %d cause %d pa 0x%llx",
+                              offset, item.port == kItlb ? "ITLB" : "DTLB", item.page,
+                              (unsigned long long)answer.record.accept_cycle, (unsigned long long)answer.cycle,
+                              (unsigned long long)completion, (unsigned long long)expected, answer.rsp.fault,
+                              answer.rsp.cause, (unsigned long long)answer.rsp.pa));
+      }
+    }
+  }
+  env.note(format("offset %d: change at %llu, completion at %llu; X on the DTLB %s; A4 on the ITLB %s; "
+                  "%d scoreboard failures",
+                  offset, (unsigned long long)change, (unsigned long long)completion, cases[0].outcome.c_str(),
+                  cases[1].outcome.c_str(), *failures - failures_before));
+  return contexts.new_csr;
+}
+
+void join(Env& env, Reuse kind) {
+  World& world = World::create(env);
+  if (kind != kReuseSatp) need_hyp(env);
+  const int hart = 1 % kNumHarts;
+  const std::shared_ptr<int> failures = defer_failures(world);
+  HartCsr previous;
+  for (int offset = 0; offset < kJoinOffsets; ++offset) {
+    previous = join_round(world, kind, hart, offset, offset == 0 ? nullptr : &previous, failures);
+  }
+  env.note(format("%llu responses checked, %d scoreboard failures", (unsigned long long)world.responses_checked,
+                  *failures));
+}
+
+}  // namespace
+
+TB_TEST(review_join_satp) { join(env, kReuseSatp); }
+TB_TEST(review_join_vsatp) { join(env, kReuseVsatp); }
+TB_TEST(review_join_hgatp) { join(env, kReuseHgatp); }
+
+// =============================================================================
+// A request of an earlier context that hits an entry of the live context
+// =============================================================================
+
+namespace {
+
+// A load of X waits on the old miss of X. The live context then fills X under
+// the same ASID through the DTLB (L1 case) or the ITLB (L2 case). When the old
+// walk answers, its entry is not written, so the waiter replays and hits the
+// live context's DTLB entry, or misses the DTLB and hits the L2.
+void earlier_hit(Env& env, bool in_l2) {
+  World& world = World::create(env);
+  const int hart = 2 % kNumHarts;
+  const Contexts contexts = build_contexts(world, kReuseSatp);
+  set_context(env, hart, contexts.old_csr);
+  env.axi().slow.push_back({contexts.old_lo, contexts.old_hi, kSlowLatency});
+  Counters counters(world, hart, {kEvDtlbMiss, kEvItlbMiss, kEvL2Lookup, kEvL2Miss, kEvWalk});
+
+  CorePort& dtlb = env.core(hart, kDtlb);
+  auto answers = std::make_shared<std::vector<Answer>>();
+  dtlb.on_response = [answers](const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
+    answers->push_back(Answer{record, rsp, cycle});
+  };
+
+  // The old miss and its waiter, both before the first PTE read returns
+  bool reading = false;
+  env.axi().on_read_issue = [&](const ReadEvent& event) {
+    reading = reading || (event.addr >= contexts.old_lo && event.addr < contexts.old_hi);
+  };
+  dtlb.push(request(page_va(kX), kLoad, false));
+  dtlb.push(request(page_va(kX), kLoad, false));
+  step_to_accept(env, dtlb, 2);
+  env.run_until([&] { return reading; }, 1000, "a PTE read of the old walk");
+  env.axi().on_read_issue = nullptr;
+
+  // The live context fills X under ASID 5
+  set_context(env, hart, contexts.new_csr);
+  note_reuses(world, contexts.old_csr, contexts.new_csr);
+  env.run(kContextDelay + 2);
+  CorePort& live = env.core(hart, in_l2 ? kItlb : kDtlb);
+  const uint64_t live_before = live.answered;
+  live.push(request(page_va(kX), in_l2 ? kFetch : kLoad, false));
+  env.run_until([&] { return live.answered > live_before; }, 5000, "the live request");
+  if (live.last_rsp.fault || live.last_rsp.pa != kNewX) {
+    env.fail("the live request was not answered from its own tables");
+  }
+  if (dtlb.inflight() != 2) env.fail("the old loads answered before the live fill, so the case was not reached");
+
+  // The owner answers from its walk, the waiter from the live entry
+  world.drain();
+  env.axi().slow.clear();
+  dtlb.on_response = nullptr;
+  std::vector<Answer> old_answers;
+  for (const Answer& answer : *answers) {
+    if (same_registers(answer.record.csr, contexts.old_csr)) old_answers.push_back(answer);
+  }
+  if (old_answers.size() != 2) env.fail(format("%zu answers of the old loads, expected 2", old_answers.size()));
+  if (old_answers[0].record.id > old_answers[1].record.id) std::swap(old_answers[0], old_answers[1]);
+  const Answer& owner = old_answers[0];
+  const Answer& waiter = old_answers[1];
+  env.note(format("owner answered at %llu with pa 0x%llx, waiter at %llu with pa 0x%llx",
+                  (unsigned long long)owner.cycle, (unsigned long long)owner.rsp.pa, (unsigned long long)waiter.cycle,
+                  (unsigned long long)waiter.rsp.pa));
+  if (waiter.rsp.fault || waiter.rsp.pa != kNewX) {
+    env.fail(format("the waiting load of the old context got pa 0x%llx, not the live entry's 0x%llx",
+                    (unsigned long long)waiter.rsp.pa, (unsigned long long)kNewX));
+  }
+
+  // Misses: the owner and the live fill walk; the waiter's second DTLB miss hits the L2
+  if (in_l2) {
+    counters.expect("old loads and a live fetch", {2, 1, 3, 2, 2});
+  } else {
+    counters.expect("old loads and a live load", {2, 0, 2, 2, 2});
+  }
+  env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
+}
+
+}  // namespace
+
+TB_TEST(review_ctx_hit_l1) { earlier_hit(env, false); }
+TB_TEST(review_ctx_hit_l2) { earlier_hit(env, true); }
+
+// =============================================================================
+// A context that changes and changes back within the block's delay
+// =============================================================================
+
+namespace {
+
+// R2 holds for cycles cycles with misses of R1 outstanding. Both ports present
+// a request in every cycle of the change and in the kContextDelay + 1 cycles
+// after it: the first a page that hits entries of R1, the others random pages
+// (hits, the page of an outstanding miss, cold pages, and A4, which faults in
+// R1 alone). Afterwards no entry of R2 may be left: every page is checked
+// under R1.
+void flip(Env& env, int cycles) {
+  World& world = World::create(env);
+  const int hart = 3 % kNumHarts;
+  const Contexts contexts = build_contexts(world, kReuseSatp);
+  set_context(env, hart, contexts.old_csr);
+
+  // Warm pages of R1 in both L1s and the L2
+  const std::vector<int> warm = {kY, kZ, kW};
+  for (int page : warm) {
+    world.translate(hart, kDtlb, request(page_va(page), kLoad, false));
+    world.translate(hart, kItlb, request(page_va(page), kFetch, false));
+  }
+
+  // Misses of R1 on the old tables
+  env.axi().slow.push_back({contexts.old_lo, contexts.old_hi, kSlowLatency});
+  bool reading = false;
+  env.axi().on_read_issue = [&](const ReadEvent& event) {
+    reading = reading || (event.addr >= contexts.old_lo && event.addr < contexts.old_hi);
+  };
+  CorePort& dtlb = env.core(hart, kDtlb);
+  CorePort& itlb = env.core(hart, kItlb);
+  dtlb.push(request(page_va(kX), kLoad, false));
+  dtlb.push(request(page_va(kA1), kLoad, false));
+  itlb.push(request(page_va(kA2), kFetch, false));
+  env.run_until([&] { return reading && dtlb.accepted + itlb.accepted >= 2u * warm.size() + 3; }, 1000,
+                "old misses");
+  env.axi().on_read_issue = nullptr;
+  env.run(10);
+
+  // One request a cycle on each port from the first cycle of the change
+  const std::vector<int> pool = {kY, kZ, kW, kX, kA1, kA2, kA3, kA4};
+  const int count = cycles + kContextDelay + 1;
+  for (CorePort* core : {&dtlb, &itlb}) {
+    for (int index = 0; index < count; ++index) {
+      const int page = index == 0 ? warm[env.random(0, warm.size() - 1)] : pool[env.random(0, pool.size() - 1)];
+      core->push(request(page_va(page), core->port == kItlb ? kFetch : kLoad, false));
+    }
+  }
+  const uint64_t dtlb_before = dtlb.accepted;
+  const uint64_t itlb_before = itlb.accepted;
+  env.run(1);
+  set_context(env, hart, contexts.new_csr);
+  env.run(cycles);
+  set_context(env, hart, contexts.old_csr);
+  const uint64_t dtlb_in_change = dtlb.accepted - dtlb_before;
+  const uint64_t itlb_in_change = itlb.accepted - itlb_before;
+  env.note(format("%d cycles of the second context: %llu DTLB and %llu ITLB requests accepted in them", cycles,
+                  (unsigned long long)dtlb_in_change, (unsigned long long)itlb_in_change));
+  if (dtlb_in_change != static_cast<uint64_t>(cycles) || itlb_in_change != static_cast<uint64_t>(cycles)) {
+    env.fail("a port did not accept a request in every cycle of the change");
+  }
+  if (dtlb.inflight() + itlb.inflight() == 0) env.fail("no miss outstanding at the change back");
+
+  // Every answer is checked; then nothing of R2 is left
+  world.drain();
+  env.axi().slow.clear();
+  for (int page = 0; page < kPages; ++page) {
+    world.translate(hart, kDtlb, request(page_va(page), kLoad, false));
+    world.translate(hart, kItlb, request(page_va(page), kFetch, false));
+  }
+  env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
+}
+
+}  // namespace
+
+TB_TEST(review_ctx_flip_1) { flip(env, 1); }
+TB_TEST(review_ctx_flip_2) { flip(env, 2); }
+TB_TEST(review_ctx_flip_3) { flip(env, 3); }
