@@ -436,7 +436,6 @@ TB_TEST(review_context_back) {
 namespace {
 
 constexpr int kJoinOffsets = 5;
-constexpr uint64_t kNewX = kNewFrames + 0x1000 * kX + 0x48;
 
 // Every register whose value changes under the same tag is a reuse
 void note_reuses(World& world, const HartCsr& from, const HartCsr& to) {
@@ -480,6 +479,16 @@ uint64_t step_to_accept(Env& env, CorePort& core, uint64_t count, uint64_t limit
     env.step();
   }
   return env.cycle() - 1;
+}
+
+// ALL with every set, to every hart
+void purge_everything(World& world) {
+  Action all;
+  all.kind = static_cast<uint8_t>(SdKind::All);
+  all.every = true;
+  const RingResult ring = world.ring(0, World::local_targets(world.all_harts_mask()), {all});
+  if (!ring.accepted) world.env.fail("doorbell refused");
+  world.wait_complete(ring.index);
 }
 
 // Frame of a page under the new context, with the request's offset
@@ -641,13 +650,13 @@ TB_TEST(review_join_hgatp) { join(env, kReuseHgatp); }
 namespace {
 
 // A load of X waits on the old miss of X. The live context then fills X under
-// the same ASID through the DTLB (L1 case) or the ITLB (L2 case). When the old
-// walk answers, its entry is not written, so the waiter replays and hits the
-// live context's DTLB entry, or misses the DTLB and hits the L2.
-void earlier_hit(Env& env, bool in_l2) {
-  World& world = World::create(env);
-  const int hart = 2 % kNumHarts;
-  const Contexts contexts = build_contexts(world, kReuseSatp);
+// the same ASID or VMID through the DTLB (L1 case) or the ITLB (L2 case).
+// When the old walk answers, its entry is not written, so the waiter replays
+// and hits the live context's DTLB entry, or misses the DTLB and hits the L2.
+void earlier_hit_round(World& world, Reuse kind, int hart, bool in_l2) {
+  Env& env = world.env;
+  const Contexts contexts = build_contexts(world, kind);
+  const bool virt = contexts.virt;
   set_context(env, hart, contexts.old_csr);
   env.axi().slow.push_back({contexts.old_lo, contexts.old_hi, kSlowLatency});
   Counters counters(world, hart, {kEvDtlbMiss, kEvItlbMiss, kEvL2Lookup, kEvL2Miss, kEvWalk});
@@ -663,21 +672,21 @@ void earlier_hit(Env& env, bool in_l2) {
   env.axi().on_read_issue = [&](const ReadEvent& event) {
     reading = reading || (event.addr >= contexts.old_lo && event.addr < contexts.old_hi);
   };
-  dtlb.push(request(page_va(kX), kLoad, false));
-  dtlb.push(request(page_va(kX), kLoad, false));
+  dtlb.push(request(page_va(kX), kLoad, virt));
+  dtlb.push(request(page_va(kX), kLoad, virt));
   step_to_accept(env, dtlb, 2);
   env.run_until([&] { return reading; }, 1000, "a PTE read of the old walk");
   env.axi().on_read_issue = nullptr;
 
-  // The live context fills X under ASID 5
+  // The live context fills X under the same tag
   set_context(env, hart, contexts.new_csr);
   note_reuses(world, contexts.old_csr, contexts.new_csr);
   env.run(kContextDelay + 2);
   CorePort& live = env.core(hart, in_l2 ? kItlb : kDtlb);
   const uint64_t live_before = live.answered;
-  live.push(request(page_va(kX), in_l2 ? kFetch : kLoad, false));
+  live.push(request(page_va(kX), in_l2 ? kFetch : kLoad, virt));
   env.run_until([&] { return live.answered > live_before; }, 5000, "the live request");
-  if (live.last_rsp.fault || live.last_rsp.pa != kNewX) {
+  if (live.last_rsp.fault || live.last_rsp.pa != new_frame(kX)) {
     env.fail("the live request was not answered from its own tables");
   }
   if (dtlb.inflight() != 2) env.fail("the old loads answered before the live fill, so the case was not reached");
@@ -694,12 +703,12 @@ void earlier_hit(Env& env, bool in_l2) {
   if (old_answers[0].record.id > old_answers[1].record.id) std::swap(old_answers[0], old_answers[1]);
   const Answer& owner = old_answers[0];
   const Answer& waiter = old_answers[1];
-  env.note(format("owner answered at %llu with pa 0x%llx, waiter at %llu with pa 0x%llx",
-                  (unsigned long long)owner.cycle, (unsigned long long)owner.rsp.pa, (unsigned long long)waiter.cycle,
+  env.note(format("%s: owner answered at %llu with pa 0x%llx, waiter at %llu with pa 0x%llx",
+                  kind == kReuseSatp ? "satp" : "hgatp", (unsigned long long)owner.cycle, (unsigned long long)owner.rsp.pa, (unsigned long long)waiter.cycle,
                   (unsigned long long)waiter.rsp.pa));
-  if (waiter.rsp.fault || waiter.rsp.pa != kNewX) {
+  if (waiter.rsp.fault || waiter.rsp.pa != new_frame(kX)) {
     env.fail(format("the waiting load of the old context got pa 0x%llx, not the live entry's 0x%llx",
-                    (unsigned long long)waiter.rsp.pa, (unsigned long long)kNewX));
+                    (unsigned long long)waiter.rsp.pa, (unsigned long long)new_frame(kX)));
   }
 
   // Misses: the owner and the live fill walk; the waiter's second DTLB miss hits the L2
@@ -708,6 +717,13 @@ void earlier_hit(Env& env, bool in_l2) {
   } else {
     counters.expect("old loads and a live load", {2, 0, 2, 2, 2});
   }
+}
+
+// satp under ASID 5, and in the HYP build hgatp under VMID 3 on another hart
+void earlier_hit(Env& env, bool in_l2) {
+  World& world = World::create(env);
+  earlier_hit_round(world, kReuseSatp, 2 % kNumHarts, in_l2);
+  if (!env.native()) earlier_hit_round(world, kReuseHgatp, 0, in_l2);
   env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
 }
 
@@ -728,17 +744,17 @@ namespace {
 // (hits, the page of an outstanding miss, cold pages, and A4, which faults in
 // R1 alone). Afterwards no entry of R2 may be left: every page is checked
 // under R1.
-void flip(Env& env, int cycles) {
-  World& world = World::create(env);
-  const int hart = 3 % kNumHarts;
-  const Contexts contexts = build_contexts(world, kReuseSatp);
+void flip_round(World& world, Reuse kind, int hart, int cycles) {
+  Env& env = world.env;
+  const Contexts contexts = build_contexts(world, kind);
+  const bool virt = contexts.virt;
   set_context(env, hart, contexts.old_csr);
 
   // Warm pages of R1 in both L1s and the L2
   const std::vector<int> warm = {kY, kZ, kW};
   for (int page : warm) {
-    world.translate(hart, kDtlb, request(page_va(page), kLoad, false));
-    world.translate(hart, kItlb, request(page_va(page), kFetch, false));
+    world.translate(hart, kDtlb, request(page_va(page), kLoad, virt));
+    world.translate(hart, kItlb, request(page_va(page), kFetch, virt));
   }
 
   // Misses of R1 on the old tables
@@ -749,9 +765,9 @@ void flip(Env& env, int cycles) {
   };
   CorePort& dtlb = env.core(hart, kDtlb);
   CorePort& itlb = env.core(hart, kItlb);
-  dtlb.push(request(page_va(kX), kLoad, false));
-  dtlb.push(request(page_va(kA1), kLoad, false));
-  itlb.push(request(page_va(kA2), kFetch, false));
+  dtlb.push(request(page_va(kX), kLoad, virt));
+  dtlb.push(request(page_va(kA1), kLoad, virt));
+  itlb.push(request(page_va(kA2), kFetch, virt));
   env.run_until([&] { return reading && dtlb.accepted + itlb.accepted >= 2u * warm.size() + 3; }, 1000,
                 "old misses");
   env.axi().on_read_issue = nullptr;
@@ -763,7 +779,7 @@ void flip(Env& env, int cycles) {
   for (CorePort* core : {&dtlb, &itlb}) {
     for (int index = 0; index < count; ++index) {
       const int page = index == 0 ? warm[env.random(0, warm.size() - 1)] : pool[env.random(0, pool.size() - 1)];
-      core->push(request(page_va(page), core->port == kItlb ? kFetch : kLoad, false));
+      core->push(request(page_va(page), core->port == kItlb ? kFetch : kLoad, virt));
     }
   }
   const uint64_t dtlb_before = dtlb.accepted;
@@ -774,7 +790,8 @@ void flip(Env& env, int cycles) {
   set_context(env, hart, contexts.old_csr);
   const uint64_t dtlb_in_change = dtlb.accepted - dtlb_before;
   const uint64_t itlb_in_change = itlb.accepted - itlb_before;
-  env.note(format("%d cycles of the second context: %llu DTLB and %llu ITLB requests accepted in them", cycles,
+  env.note(format("%s, %d cycles of the second context: %llu DTLB and %llu ITLB requests accepted in them",
+                  kind == kReuseSatp ? "satp" : kind == kReuseVsatp ? "vsatp" : "hgatp", cycles,
                   (unsigned long long)dtlb_in_change, (unsigned long long)itlb_in_change));
   if (dtlb_in_change != static_cast<uint64_t>(cycles) || itlb_in_change != static_cast<uint64_t>(cycles)) {
     env.fail("a port did not accept a request in every cycle of the change");
@@ -785,8 +802,21 @@ void flip(Env& env, int cycles) {
   world.drain();
   env.axi().slow.clear();
   for (int page = 0; page < kPages; ++page) {
-    world.translate(hart, kDtlb, request(page_va(page), kLoad, false));
-    world.translate(hart, kItlb, request(page_va(page), kFetch, false));
+    world.translate(hart, kDtlb, request(page_va(page), kLoad, virt));
+    world.translate(hart, kItlb, request(page_va(page), kFetch, virt));
+  }
+}
+
+// satp, and in the HYP build vsatp and hgatp, each on a hart of its own. The
+// V=1 rounds use VMID 3 with other G-stage tables, so the walk caches are
+// emptied before each round.
+void flip(Env& env, int cycles) {
+  World& world = World::create(env);
+  flip_round(world, kReuseSatp, 3 % kNumHarts, cycles);
+  if (!env.native()) {
+    flip_round(world, kReuseVsatp, 1 % kNumHarts, cycles);
+    purge_everything(world);
+    flip_round(world, kReuseHgatp, 2 % kNumHarts, cycles);
   }
   env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
 }
