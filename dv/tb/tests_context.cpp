@@ -481,12 +481,12 @@ uint64_t step_to_accept(Env& env, CorePort& core, uint64_t count, uint64_t limit
   return env.cycle() - 1;
 }
 
-// ALL with every set, to every hart
-void purge_everything(World& world) {
+// ALL with every set, rung by the lowest hart of the mask to every hart of it
+void purge_everything(World& world, uint32_t harts) {
   Action all;
   all.kind = static_cast<uint8_t>(SdKind::All);
   all.every = true;
-  const RingResult ring = world.ring(0, World::local_targets(world.all_harts_mask()), {all});
+  const RingResult ring = world.ring(__builtin_ctz(harts), World::local_targets(harts), {all});
   if (!ring.accepted) world.env.fail("doorbell refused");
   world.wait_complete(ring.index);
 }
@@ -513,12 +513,7 @@ HartCsr join_round(World& world, Reuse kind, int hart, int offset, const HartCsr
   set_context(env, hart, contexts.old_csr);
   if (previous && !same_registers(*previous, contexts.old_csr)) {
     note_reuses(world, *previous, contexts.old_csr);
-    Action all;
-    all.kind = static_cast<uint8_t>(SdKind::All);
-    all.every = true;
-    const RingResult clean = world.ring(hart, World::local_targets(1u << hart), {all});
-    if (!clean.accepted) env.fail("doorbell refused");
-    world.wait_complete(clean.index);
+    purge_everything(world, 1u << hart);
   }
   env.axi().slow.assign(1, SlowRange{contexts.old_lo, contexts.old_hi, kSlowLatency});
 
@@ -571,6 +566,7 @@ HartCsr join_round(World& world, Reuse kind, int hart, int offset, const HartCsr
     env.step();
   }
   for (const JoinCase& item : cases) {
+    if (item.accepted == 0) env.fail(format("offset %d: a new request was not accepted", offset));
     if (item.accepted != change + offset) {
       env.fail(format("offset %d: the new request on the %s was accepted %lld cycles after the change", offset,
                       item.port == kItlb ? "ITLB" : "DTLB", (long long)(item.accepted - change)));
@@ -815,7 +811,7 @@ void flip(Env& env, int cycles) {
   flip_round(world, kReuseSatp, 3 % kNumHarts, cycles);
   if (!env.native()) {
     flip_round(world, kReuseVsatp, 1 % kNumHarts, cycles);
-    purge_everything(world);
+    purge_everything(world, world.all_harts_mask());
     flip_round(world, kReuseHgatp, 2 % kNumHarts, cycles);
   }
   env.note(format("%llu responses checked", (unsigned long long)world.responses_checked));
