@@ -13,12 +13,14 @@ module fv_l1tlb_miss
   input logic       hold_i,
   input logic       epoch_bump_i,
 
-  // Stage 2 request, drawn from 4 pages and two contexts
+  // Stage 2 request, drawn from 4 pages and two values of each context field
   input logic [1:0] key_page_i,
   input logic       key_virt_i,
   input logic       key_vs_bare_i,
   input logic       key_asid_i,
   input logic       key_vmid_i,
+  input logic       key_s_root_i,
+  input logic       key_g_root_i,
   input logic       key_must_walk_i,
   input logic [1:0] key_access_i,
   input logic       alloc_offer_i,
@@ -34,7 +36,9 @@ module fv_l1tlb_miss
   // Live registers of the hart, drawn like the stage 2 contexts
   input logic       live_asid_i,
   input logic       live_vmid_i,
-  input logic       live_vs_bare_i
+  input logic       live_vs_bare_i,
+  input logic       live_s_root_i,
+  input logic       live_g_root_i
 );
   // A live entry is asked for within this many cycles with ready high and
   // no hold, one turn of each entry through the miss request register
@@ -46,6 +50,8 @@ module fv_l1tlb_miss
     logic       vs_bare;
     logic       asid;
     logic       vmid;
+    logic       s_root;
+    logic       g_root;
     logic       must_walk;
     logic [1:0] access;
   } key_t;
@@ -56,6 +62,8 @@ module fv_l1tlb_miss
   key_t                 key;
   logic                 vs_bare;
   logic                 vmid;
+  logic                 g_root;
+  pt_wctx_t             ctx;
   pt_miss_req_t         alloc_req;
   logic                 join_valid;
   logic [MISS_ID_W-1:0] join_id;
@@ -65,11 +73,14 @@ module fv_l1tlb_miss
   logic [L1_MISSES-1:0] sent_q;
   logic                 fill_valid;
 
-  // V=0 requests carry no VMID
+  // V=0 requests carry no VMID and no G-stage root
   assign vs_bare = key_virt_i && key_vs_bare_i;
   assign vmid    = key_virt_i && key_vmid_i;
+  assign g_root  = key_virt_i && key_g_root_i;
   assign key     = '{page: key_page_i, virt: key_virt_i, vs_bare: vs_bare, asid: key_asid_i,
-                     vmid: vmid, must_walk: key_must_walk_i, access: key_access_i};
+                     vmid: vmid, s_root: key_s_root_i, g_root: g_root,
+                     must_walk: key_must_walk_i, access: key_access_i};
+  assign ctx     = key_ctx(key);
 
   // Context of a key, as the stage 2 request carries it
   function automatic pt_wctx_t key_ctx(input key_t k);
@@ -79,6 +90,8 @@ module fv_l1tlb_miss
     ctx.s_mode = k.vs_bare ? MODE_BARE : MODE_SV39;
     ctx.asid   = ASID_W'(k.asid);
     ctx.vmid   = VMID_W'(k.vmid);
+    ctx.s_root = PPN_W'(k.s_root);
+    ctx.g_root = PPN_W'(k.g_root) << 2;
     return ctx;
   endfunction
 
@@ -86,9 +99,10 @@ module fv_l1tlb_miss
 
   always_comb begin
     live_csr       = '0;
-    live_csr.satp  = {SATP_SV39, ASID_W'(live_asid_i), 44'd0};
-    live_csr.vsatp = {live_vs_bare_i ? 4'd0 : SATP_SV39, ASID_W'(live_asid_i), 44'd0};
-    live_csr.hgatp = {4'd0, 2'd0, 14'(live_vmid_i), 44'd0};
+    live_csr.satp  = {SATP_SV39, ASID_W'(live_asid_i), 44'(live_s_root_i)};
+    live_csr.vsatp = {live_vs_bare_i ? 4'd0 : SATP_SV39, ASID_W'(live_asid_i),
+                      44'(live_s_root_i)};
+    live_csr.hgatp = {4'd0, 2'd0, 14'(live_vmid_i), 44'(live_g_root_i) << 2};
   end
 
   always_comb begin
@@ -97,10 +111,7 @@ module fv_l1tlb_miss
     alloc_req.vpn        = FULL_VPN_W'(key_page_i);
     alloc_req.access     = pt_access_e'(key_access_i);
     alloc_req.must_walk  = key_must_walk_i;
-    alloc_req.ctx.virt   = key_virt_i;
-    alloc_req.ctx.s_mode = vs_bare ? MODE_BARE : MODE_SV39;
-    alloc_req.ctx.asid   = ASID_W'(key_asid_i);
-    alloc_req.ctx.vmid   = VMID_W'(vmid);
+    alloc_req.ctx        = ctx;
   end
 
   assign alloc_valid = alloc_offer_i && !join_valid && free_valid;
@@ -125,10 +136,7 @@ module fv_l1tlb_miss
     .rst_ni          (rst_ni),
     .live_csr_i      (live_csr),
     .key_vpn_i       (FULL_VPN_W'(key_page_i)),
-    .key_virt_i      (key_virt_i),
-    .key_vs_bare_i   (vs_bare),
-    .key_asid_i      (ASID_W'(key_asid_i)),
-    .key_vmid_i      (VMID_W'(vmid)),
+    .key_ctx_i       (ctx),
     .key_must_walk_i (key_must_walk_i),
     .key_access_i    (pt_access_e'(key_access_i)),
     .join_valid_o    (join_valid),
@@ -177,12 +185,14 @@ module fv_l1tlb_miss
   function automatic key_t req_key(input pt_miss_req_t req);
     return '{page: req.vpn[1:0], virt: req.ctx.virt,
              vs_bare: req.ctx.virt && req.ctx.s_mode == MODE_BARE, asid: req.ctx.asid[0],
-             vmid: req.ctx.vmid[0], must_walk: req.must_walk, access: req.access};
+             vmid: req.ctx.vmid[0], s_root: req.ctx.s_root[0], g_root: req.ctx.g_root[2],
+             must_walk: req.must_walk, access: req.access};
   endfunction
 
   function automatic logic same_entry(input key_t a, input key_t b);
     return a.page == b.page && a.virt == b.virt && a.vs_bare == b.vs_bare && a.asid == b.asid
-           && a.vmid == b.vmid && a.must_walk == b.must_walk
+           && a.vmid == b.vmid && a.s_root == b.s_root && a.g_root == b.g_root
+           && a.must_walk == b.must_walk
            && (!a.must_walk || a.access == b.access);
   endfunction
 

@@ -109,6 +109,8 @@ module tb_formal;
   logic       l1m_vs_bare;
   logic       l1m_asid;
   logic       l1m_vmid;
+  logic       l1m_s_root;
+  logic       l1m_g_root;
   logic       l1m_must_walk;
   logic [1:0] l1m_access;
   logic       l1m_alloc_offer;
@@ -121,16 +123,20 @@ module tb_formal;
   logic       l1m_live_asid;
   logic       l1m_live_vmid;
   logic       l1m_live_vs_bare;
+  logic       l1m_live_s_root;
+  logic       l1m_live_g_root;
 
   fv_l1tlb_miss u_l1miss (
     .clk_i (clk), .rst_ni (rst_n), .hold_i (l1m_hold), .epoch_bump_i (l1m_bump),
     .key_page_i (l1m_page), .key_virt_i (l1m_virt), .key_vs_bare_i (l1m_vs_bare),
-    .key_asid_i (l1m_asid), .key_vmid_i (l1m_vmid), .key_must_walk_i (l1m_must_walk),
+    .key_asid_i (l1m_asid), .key_vmid_i (l1m_vmid), .key_s_root_i (l1m_s_root),
+    .key_g_root_i (l1m_g_root), .key_must_walk_i (l1m_must_walk),
     .key_access_i (l1m_access), .alloc_offer_i (l1m_alloc_offer), .alloc_tag_i (l1m_alloc_tag),
     .alloc_offset_i (l1m_alloc_offset), .fill_offer_i (l1m_fill_offer),
     .fill_pick_i (l1m_fill_pick), .fill_retry_i (l1m_fill_retry), .miss_ready_i (l1m_miss_ready),
     .live_asid_i (l1m_live_asid), .live_vmid_i (l1m_live_vmid),
-    .live_vs_bare_i (l1m_live_vs_bare)
+    .live_vs_bare_i (l1m_live_vs_bare), .live_s_root_i (l1m_live_s_root),
+    .live_g_root_i (l1m_live_g_root)
   );
 
   // ---------------------------------------------------------------------------
@@ -332,6 +338,8 @@ module tb_formal;
       l1m_vs_bare         <= 1'b0;
       l1m_asid            <= 1'b0;
       l1m_vmid            <= 1'b0;
+      l1m_s_root          <= 1'b0;
+      l1m_g_root          <= 1'b0;
       l1m_must_walk       <= 1'b0;
       l1m_access          <= '0;
       l1m_alloc_offer     <= 1'b0;
@@ -344,6 +352,8 @@ module tb_formal;
       l1m_live_asid       <= 1'b0;
       l1m_live_vmid       <= 1'b0;
       l1m_live_vs_bare    <= 1'b0;
+      l1m_live_s_root     <= 1'b0;
+      l1m_live_g_root     <= 1'b0;
       agent_online        <= 1'b1;
       agent_offer         <= 1'b0;
       agent_target        <= 1'b0;
@@ -480,6 +490,8 @@ module tb_formal;
       l1m_vs_bare      <= 1'($urandom);
       l1m_asid         <= 1'($urandom);
       l1m_vmid         <= 1'($urandom);
+      l1m_s_root       <= 1'($urandom);
+      l1m_g_root       <= 1'($urandom);
       l1m_must_walk    <= $urandom_range(3) == 0;
       l1m_access       <= 2'($urandom_range(2));
       l1m_alloc_offer  <= $urandom_range(2) == 0;
@@ -493,6 +505,8 @@ module tb_formal;
         l1m_live_asid    <= 1'($urandom);
         l1m_live_vmid    <= 1'($urandom);
         l1m_live_vs_bare <= 1'($urandom);
+        l1m_live_s_root  <= 1'($urandom);
+        l1m_live_g_root  <= 1'($urandom);
       end
 
       // Agent online for long stretches, offline now and then

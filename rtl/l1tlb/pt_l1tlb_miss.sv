@@ -14,12 +14,12 @@ module pt_l1tlb_miss
     // Live context of the hart, registered at the top
     input pt_hart_ctx_t live_csr_i,
 
-    // Merge compare against the stage 2 request
+    // Merge compare against the stage 2 request; the access flags of its
+    // context take no part
     input  logic       [FULL_VPN_W-1:0] key_vpn_i,
-    input  logic                        key_virt_i,
-    input  logic                        key_vs_bare_i,
-    input  logic       [    ASID_W-1:0] key_asid_i,
-    input  logic       [    VMID_W-1:0] key_vmid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pt_wctx_t                    key_ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        key_must_walk_i,
     input  pt_access_e                  key_access_i,
     output logic                        join_valid_o,
@@ -95,10 +95,9 @@ module pt_l1tlb_miss
   // ---------------------------------------------------------------------------
   // An entry whose sampled context is no longer the hart's live one is marked
   // until it is allocated again. Its answer still goes out but is not
-  // written, and no request joins it, because the merge compare leaves the
-  // roots and modes out and a request of the new context would take the old
-  // tables' fault. The compare is registered, so the mark follows the live
-  // view by a cycle.
+  // written, and no request joins it. The mark is registered behind a live
+  // view that the top registers too, so it is set one or two cycles after a
+  // change, and the merge compare below does not rely on it.
   always_comb begin
     for (int unsigned id = 0; id < L1_MISSES; id++) begin
       ctx_gone[id] = busy[id] && !pt_ctx_live(req_q[id].ctx, live_csr_i);
@@ -106,18 +105,23 @@ module pt_l1tlb_miss
   end
 
   // ---------------------------------------------------------------------------
-  // Merge compare: same 4 KiB page and context; a must-walk miss also needs the
-  // same access type
+  // Merge compare
   // ---------------------------------------------------------------------------
-  // A guest switching vsatp between Bare and paged needs no fence, so the two
-  // walk differently for the same page and must not merge.
-  logic [L1_MISSES-1:0] entry_vs_bare;
-
-  always_comb begin
-    for (int unsigned id = 0; id < L1_MISSES; id++) begin
-      entry_vs_bare[id] = req_q[id].ctx.virt && req_q[id].ctx.s_mode == MODE_BARE;
+  // A request joins an entry of the same 4 KiB page whose sampled context has
+  // the same page tables: MODE, ASID or VMID and root of every register that
+  // the translation uses. A request of a new context can then never take the
+  // answer of the old tables, even before the entry is marked. A must-walk
+  // miss also needs the same access type.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_tables(input pt_wctx_t a, input pt_wctx_t b);
+    logic same;
+    same = a.virt == b.virt && a.s_mode == b.s_mode && a.asid == b.asid && a.s_root == b.s_root;
+    if (a.virt) begin
+      same &= a.g_mode == b.g_mode && a.vmid == b.vmid && a.g_root == b.g_root;
     end
-  end
+    return same;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Both outcomes of the must-walk bit are compared, and the bit, which comes
   // late from the stage 2 check, only selects between them.
@@ -131,12 +135,8 @@ module pt_l1tlb_miss
   always_comb begin
     for (int unsigned id = 0; id < L1_MISSES; id++) begin
       logic page_match;
-      page_match = busy[id] && !lost_q[id]
-                && req_q[id].vpn == key_vpn_i
-                && req_q[id].ctx.virt == key_virt_i
-                && entry_vs_bare[id] == key_vs_bare_i
-                && req_q[id].ctx.asid == key_asid_i
-                && (!key_virt_i || req_q[id].ctx.vmid == key_vmid_i);
+      page_match = busy[id] && !lost_q[id] && req_q[id].vpn == key_vpn_i
+                && same_tables(req_q[id].ctx, key_ctx_i);
       join_plain[id] = page_match && !req_q[id].must_walk;
       join_walk[id]  = page_match && req_q[id].must_walk && req_q[id].access == key_access_i;
     end
@@ -317,10 +317,7 @@ module pt_l1tlb_miss
       for (int unsigned second = first + 1; second < L1_MISSES; second++) begin
         duplicate |= busy[first] && busy[second] && !lost_q[first] && !lost_q[second]
                   && req_q[first].vpn == req_q[second].vpn
-                  && req_q[first].ctx.virt == req_q[second].ctx.virt
-                  && entry_vs_bare[first] == entry_vs_bare[second]
-                  && req_q[first].ctx.asid == req_q[second].ctx.asid
-                  && req_q[first].ctx.vmid == req_q[second].ctx.vmid
+                  && same_tables(req_q[first].ctx, req_q[second].ctx)
                   && req_q[first].must_walk == req_q[second].must_walk
                   && (!req_q[first].must_walk || req_q[first].access == req_q[second].access);
       end
