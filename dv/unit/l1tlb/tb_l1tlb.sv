@@ -397,15 +397,23 @@ module tb_l1tlb
   // Tag for the next request, or -1 for any free one
   int chosen_tag = -1;
 
-  // Requests of a context that reuses the ASID and VMID with other roots
-  bit moved_root = 1'b0;
+  // Requests of a context that reuses the ASID and VMID with other roots, in
+  // the registers that moved_regs selects (satp, vsatp, hgatp)
+  bit       moved_root = 1'b0;
+  bit [2:0] moved_regs = 3'b111;
 
   function automatic pt_hart_ctx_t moved_csr(input pt_hart_ctx_t c);
     pt_hart_ctx_t m;
-    m               = c;
-    m.satp[43:0]    = c.satp[43:0] ^ 44'h1000;
-    m.vsatp[43:0]   = c.vsatp[43:0] ^ 44'h1000;
-    m.hgatp[43:0]   = c.hgatp[43:0] ^ 44'h1000;
+    m = c;
+    if (moved_regs[0]) begin
+      m.satp[43:0] = c.satp[43:0] ^ 44'h1000;
+    end
+    if (moved_regs[1]) begin
+      m.vsatp[43:0] = c.vsatp[43:0] ^ 44'h1000;
+    end
+    if (moved_regs[2]) begin
+      m.hgatp[43:0] = c.hgatp[43:0] ^ 44'h1000;
+    end
     return m;
   endfunction
 
@@ -1815,6 +1823,94 @@ module tb_l1tlb
     test_end();
   endtask
 
+  // Give a context another ASID, with every page of it
+  task automatic rename_asid(input int unsigned ctx, input bit [15:0] asid);
+    for (int unsigned index = 0; index < map_count; index++) begin
+      if (maps[index].virt == contexts[ctx].virt && maps[index].asid == contexts[ctx].asid
+          && (!contexts[ctx].virt || maps[index].vmid == contexts[ctx].vmid)) begin
+        maps[index].asid = asid;
+      end
+    end
+    contexts[ctx].asid = asid;
+  endtask
+
+  function automatic bit same_tables(input pt_wctx_t a, input pt_wctx_t b);
+    return a.virt == b.virt && a.s_mode == b.s_mode && a.asid == b.asid && a.s_root == b.s_root
+        && a.g_mode == b.g_mode && a.vmid == b.vmid && a.g_root == b.g_root;
+  endfunction
+
+  // A request for the page of an outstanding miss, accepted in the cycle in
+  // which one root of the hart's context changes or in one of the four cycles
+  // after it, keeps the ASID and VMID of the miss but must not join it. Its
+  // own miss request goes out, under the new root, while the old one is still
+  // unanswered.
+  task automatic test_join_after_change(input int unsigned ctx, input bit [2:0] regs,
+                                        input string reg_name);
+    int          index;
+    int unsigned tag;
+    int unsigned misses;
+    int unsigned changed;
+    int unsigned n;
+    tb_req_t     r;
+    bit          taken;
+    pt_wctx_t    new_ctx;
+    test_begin($sformatf("no join across a change of %s, context %0d", reg_name, ctx));
+    l2_retry_pct = 0;
+    l2_delay_max = 0;
+    moved_regs   = regs;
+    index        = easy_map(ctx, 0, 8);
+
+    for (int unsigned delay = 0; delay <= 4; delay++) begin
+      flush_all();
+      l2_hold_answers = 1'b1;
+      misses = miss_count;
+      send(user_load(ctx, index), tag);
+      wait_miss_taken();
+
+      // The change reaches the context port at this edge and the live view a
+      // cycle later, as the top registers it
+      r       = user_load(ctx, index);
+      csr     = moved_csr(make_csr(r));
+      changed = cycle;
+      for (n = 0; n < delay; n++) begin
+        step();
+      end
+      moved_root = 1'b1;
+      issue(r, taken);
+      new_ctx = pt_make_wctx(csr, contexts[ctx].virt);
+      step();
+      moved_root = 1'b0;
+      if (!taken || !last_accept || pending_cycle[req.tag] != changed + delay + 1) begin
+        fail($sformatf("request not accepted %0d cycles after the change", delay));
+      end
+
+      n = 0;
+      while (miss_count - misses < 2 && n < 20) begin
+        step();
+        n++;
+      end
+      if (miss_count - misses != 2) begin
+        fail($sformatf("accepted %0d cycles after the change: joined the old miss", delay));
+      end else if (last_miss.vpn != FULL_VPN_W'(maps[index].vpn)
+                   || !same_tables(last_miss.ctx, new_ctx)) begin
+        fail($sformatf("accepted %0d cycles after the change: miss not of the new context",
+                       delay));
+      end
+
+      l2_hold_answers = 1'b0;
+      wait_idle(300);
+      if (page_copies(index) != 1) begin
+        fail($sformatf("accepted %0d cycles after the change: %0d copies of the page", delay,
+                       page_copies(index)));
+      end
+    end
+
+    moved_regs   = 3'b111;
+    l2_delay_max = 20;
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
   task automatic test_reset_mid_traffic();
     tb_req_t r;
     bit      taken;
@@ -1880,6 +1976,13 @@ module tb_l1tlb
     test_context_change(0);
     if (HYP) begin
       test_context_change(2);
+    end
+    rename_asid(0, 16'd5);
+    test_join_after_change(0, 3'b001, "satp");
+    rename_asid(0, 16'd1);
+    if (HYP) begin
+      test_join_after_change(2, 3'b010, "vsatp");
+      test_join_after_change(2, 3'b100, "hgatp");
     end
     test_random(60);
     test_reset_mid_traffic();
