@@ -48,6 +48,7 @@ module fv_l1tlb_wait
   // Legal stimulus
   // ---------------------------------------------------------------------------
   logic [L1_TAGS-1:0][2:0] slot_state;
+  logic                    put_load;
   logic                    put_valid;
   pt_xlate_req_t           put_req;
   pt_result_e              answer_result;
@@ -58,9 +59,11 @@ module fv_l1tlb_wait
   logic                    owner_done;
   logic                    done_valid;
 
-  // A request that joins an entry answered in the same cycle is put as
-  // ready by stage 2 (hazard table of the L1), never as waiting for it
-  assign put_valid     = put_offer_i && slot_state[put_tag_i] == IDLE
+  // Every stage 2 request loads its idle slot, and one that joins an entry
+  // answered in the same cycle is put as ready (hazard table of the L1),
+  // never as waiting for it
+  assign put_load      = put_offer_i && slot_state[put_tag_i] == IDLE;
+  assign put_valid     = put_load
                          && !(put_kind_i == 2'd1 && answer_valid && put_miss_id_i == answer_id_i);
   assign answer_result = answer_result_i == 2'd3 ? RES_LEAF : pt_result_e'(answer_result_i);
   assign answer_valid  = answer_valid_i && miss_busy[answer_id_i];
@@ -105,6 +108,7 @@ module fv_l1tlb_wait
   pt_l1tlb_wait u_wait (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
+    .put_load_i       (put_load),
     .put_valid_i      (put_valid),
     .put_req_i        (put_req),
     .put_ctx_i        ('0),

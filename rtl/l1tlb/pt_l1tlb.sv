@@ -395,8 +395,10 @@ module pt_l1tlb
     end
   end
 
+  // The data register loads whenever an answer is possible, so the late hit
+  // outcome drives only the valid bit
   always_ff @(posedge clk_i) begin
-    if (rsp_valid_d) begin
+    if (s2_valid_q || fill_valid_i) begin
       rsp_o <= rsp_d;
     end
   end
@@ -574,6 +576,7 @@ module pt_l1tlb
   pt_l1tlb_wait u_wait (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .put_load_i      (s2_valid_q),
       .put_valid_i     (put_valid),
       .put_req_i       (s2_req_q),
       .put_ctx_i       (s2_ctx_q),

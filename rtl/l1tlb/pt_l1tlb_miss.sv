@@ -267,8 +267,10 @@ module pt_l1tlb_miss
     end
   end
 
+  // The free entry takes the stage 2 request in every cycle, so the late
+  // allocation strobe drives only the entry state. Nothing reads a free entry.
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) begin
+    if (free_valid_o) begin
       req_q[free_id_o]    <= alloc_req_i;
       req_q[free_id_o].id <= free_id_o;
       tag_q[free_id_o]    <= alloc_tag_i;

@@ -11,7 +11,10 @@ module pt_l1tlb_wait
     input logic clk_i,
     input logic rst_ni,
 
-    // Requests leaving stage 2 without an answer
+    // Requests leaving stage 2 without an answer. Every stage 2 request
+    // loads the fields of its slot, which is idle while the request is in the
+    // pipeline.
+    input logic                          put_load_i,
     input logic                          put_valid_i,
     input pt_xlate_req_t                 put_req_i,
     input pt_wctx_t                      put_ctx_i,
@@ -257,8 +260,10 @@ module pt_l1tlb_wait
     end
   end
 
+  // The fields load with every stage 2 request, so the late put strobe drives
+  // only the slot states
   always_ff @(posedge clk_i) begin
-    if (put_valid_i) begin
+    if (put_load_i) begin
       req_q[put_req_i.tag]     <= put_req_i;
       ctx_q[put_req_i.tag]     <= put_ctx_i;
       miss_id_q[put_req_i.tag] <= put_miss_id_i;
@@ -287,6 +292,8 @@ module pt_l1tlb_wait
 `endif
 
   `PT_ASSERT(wait_put_idle, put_valid_i |-> state_q[put_req_i.tag] == SLOT_IDLE)
+  `PT_ASSERT(wait_put_loaded, put_valid_i |-> put_load_i)
+  `PT_ASSERT(wait_load_idle, put_load_i |-> state_q[put_req_i.tag] == SLOT_IDLE)
   `PT_ASSERT(wait_put_not_replayed, put_valid_i |-> !oldest[put_req_i.tag])
   `PT_ASSERT(wait_put_one_state, put_valid_i |-> $onehot0({put_wait_fill_i, put_wait_entry_i,
                                                            put_fault_i}))
