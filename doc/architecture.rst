@@ -280,7 +280,8 @@ S1       Take a replay from the replay register, else a new request (ready
          check the VA range. Drop hits on entries cleared in this cycle.
 S2       Detect several hits, select the entry, check parity and
          permissions (``pt_l1tlb_check``) and form the physical address.
-         Answer, or send the request to the wait buffer and a miss entry.
+         Compare the page and context with every miss entry. Answer, or
+         send the request to the wait buffer and a miss entry.
 Out      Response register, one cycle after S2.
 =======  =====================================================================
 
@@ -309,10 +310,29 @@ pending fill, 4 miss entries, one miss request register, 8 wait-buffer slots
 (one per tag), the replay register and the purge compare registers.
 
 A request that S2 cannot answer leaves the pipeline into the wait-buffer slot
-of its tag, so S2 never stalls. It joins a miss entry with the same page and
-context (including whether a V=1 vsatp is Bare) that is not marked as of an
-earlier context (section 12.1), else takes a free one, else waits for any miss
-entry to answer. The L2 answer goes straight to the owner of the miss entry
+of its tag, so S2 never stalls. It joins a miss entry of the same 4 KiB page
+whose sampled context uses the same page tables, else takes a free one, else
+waits for any miss entry to answer. The following table lists the join rule.
+
+=====================  ========================================================
+Field                  Joins when
+=====================  ========================================================
+VPN                    Equal, VA[63:12]
+V                      Equal
+``satp`` (V=0)         MODE, ASID and root PPN equal
+``vsatp`` (V=1)        MODE, ASID and root PPN equal
+``hgatp`` (V=1)        MODE, VMID and root PPN equal
+Must-walk              Both clear, or both set with the same access type
+Entry mark             Not marked as of an earlier context (section 12.1)
+=====================  ========================================================
+
+MODE is decoded as for a lookup (interface specification, section 4.2), so
+a vsatp that changes between Bare and a paged mode never joins. SUM, MXR and
+ADUE take no part, because a fault that depends on them goes only to waiters
+whose flags match the owner's, and every other waiter replays. As in the L2
+MSHR, a request of a new context that reuses the ASID or VMID never joins a
+miss of the old tables, also in the cycles before the old entry is marked. The L2
+answer goes straight to the owner of the miss entry
 through a second permission check, and the owner takes the
 response register in the cycle after the fill arrives. Every other waiter
 becomes ready, or takes the fault, and replays through S1 oldest first, ahead
@@ -342,6 +362,9 @@ Fill behind a fill being written   The overlap bit of the entry being
 Fill answer while S2 is busy       The S2 request goes to the wait buffer
                                    as ready and replays
 Join into an entry answered now    The request replays and finds the fill
+Page of a miss of an old context   Roots and modes differ, so the request
+                                   takes an entry of its own before the old
+                                   entry is marked
 Fill while a purge compares        Not written. Only a stale fill can meet it
 Miss fill of an earlier context    Answered, not written (section 12.1)
 Two hits, or a parity error        Entries cleared and logged, lookup misses
@@ -366,7 +389,18 @@ entry select, parity and permission check to the response register and the
 wait-buffer slot states. The S2 hit register holds no hit on an entry that
 was cleared while the request was in S1, so no valid flop is on that chain.
 The must-walk bit from the check only selects between two miss-entry joins,
-one for each value, which are compared in parallel. The direct answer runs
+one for each value, which are compared in parallel. The join compare runs
+from the S2 request register and the miss entry flops, beside the entry
+select, and is done long before the must-walk bit arrives. A miss entry
+allocated by the request ahead is in its flops by then, so the compare
+needs no S1 stage and no bypass.
+
+The parity, multiple-hit and must-walk outcome drives only the response
+valid bit, the miss entry states and the wait-buffer slot states. The
+response data register loads whenever S2 holds a request or a fill arrives,
+the free miss entry takes the S2 request in every cycle, and the S2 request
+loads the fields of its own wait-buffer slot, which is idle while the
+request is in the pipeline. None of them is read while it is not valid. The direct answer runs
 from the L2 answer register through the fill check to the same register.
 The fill's overlap compare is made in the cycle the fill arrives and is
 registered beside the pending fill, so the write in the next cycle starts
@@ -378,6 +412,19 @@ The last page is formed from a 9-bit sum and the next-frame step, with no
 full-width add, and the removal counts are taken a cycle after the clear
 from registered clear vectors, so they reach a counter 6 cycles after the
 clear for a hart filter and 7 for the cluster.
+
+The following table gives the worst slack of ``pt_l1tlb`` synthesized alone
+at 1739 ps (ASAP7 slow corner, default layout estimate), from the timing
+report of the netlist and from the layout estimate.
+
+=========  =======  ==============  ==================  ==========================
+Build      Entries  Report slack    Estimate slack      Worst report endpoint
+=========  =======  ==============  ==================  ==========================
+HYP        32       +57 ps          +18 ps              Wait-buffer slot state
+HYP        48       +86 ps          +6 ps               Wait-buffer slot state
+NATIVE     32       +57 ps          +5 ps               Wait-buffer slot state
+NATIVE     48       +53 ps          +33 ps              Wait-buffer slot state
+=========  =======  ==============  ==================  ==========================
 
 5. L2 TLB slice
 ===============
