@@ -135,7 +135,8 @@ module pt_l1tlb_miss
   always_comb begin
     for (int unsigned id = 0; id < L1_MISSES; id++) begin
       logic page_match;
-      page_match = busy[id] && !lost_q[id] && req_q[id].vpn == key_vpn_i
+      page_match = busy[id] && !lost_q[id]
+                && req_q[id].vpn == key_vpn_i
                 && same_tables(req_q[id].ctx, key_ctx_i);
       join_plain[id] = page_match && !req_q[id].must_walk;
       join_walk[id]  = page_match && req_q[id].must_walk && req_q[id].access == key_access_i;
