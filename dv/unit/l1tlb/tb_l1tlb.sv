@@ -1977,12 +1977,16 @@ module tb_l1tlb
     if (HYP) begin
       test_context_change(2);
     end
-    rename_asid(0, 16'd5);
-    test_join_after_change(0, 3'b001, "satp");
-    rename_asid(0, 16'd1);
+    // The satp case runs under ASID 5, which context 3 has in the NATIVE
+    // build and context 0 takes for the case in the HYP build
     if (HYP) begin
+      rename_asid(0, 16'd5);
+      test_join_after_change(0, 3'b001, "satp");
+      rename_asid(0, 16'd1);
       test_join_after_change(2, 3'b010, "vsatp");
       test_join_after_change(2, 3'b100, "hgatp");
+    end else begin
+      test_join_after_change(3, 3'b001, "satp");
     end
     test_random(60);
     test_reset_mid_traffic();
