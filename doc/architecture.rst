@@ -331,14 +331,14 @@ a vsatp that changes between Bare and a paged mode never joins. SUM, MXR and
 ADUE take no part, because a fault that depends on them goes only to waiters
 whose flags match the owner's, and every other waiter replays. As in the L2
 MSHR, a request of a new context that reuses the ASID or VMID never joins a
-miss of the old tables, also in the cycles before the old entry is marked. The L2
-answer goes straight to the owner of the miss entry
-through a second permission check, and the owner takes the
-response register in the cycle after the fill arrives. Every other waiter
-becomes ready, or takes the fault, and replays through S1 oldest first, ahead
-of new requests. The oldest ready slot is copied into the replay register,
-which feeds S1 in the next cycle, so a waiter replays two cycles after the
-fill arrives.
+miss of the old tables, also in the cycles before the old entry is marked.
+
+The L2 answer goes straight to the owner of the miss entry through a second
+permission check, and the owner takes the response register in the cycle
+after the fill arrives. Every other waiter becomes ready, or takes the
+fault, and replays through S1 oldest first, ahead of new requests. The
+oldest ready slot is copied into the replay register, which feeds S1 in the
+next cycle, so a waiter replays two cycles after the fill arrives.
 
 4.3 Hazards
 -----------
@@ -393,16 +393,8 @@ one for each value, which are compared in parallel. The join compare runs
 from the S2 request register and the miss entry flops, beside the entry
 select, and is done long before the must-walk bit arrives. A miss entry
 allocated by the request ahead is in its flops by then, so the compare
-needs no S1 stage and no bypass.
-
-The parity, multiple-hit and must-walk outcome drives only the response
-valid bit, the miss entry states and the wait-buffer slot states. The
-response data register loads whenever S2 holds a request or a fill arrives,
-the free miss entry takes the S2 request in every cycle, and the S2 request
-loads the fields of its own wait-buffer slot, which is idle while the
-request is in the pipeline. None of them is read while it is not valid. The direct answer runs
-from the L2 answer register through the fill check to the same register.
-The fill's overlap compare is made in the cycle the fill arrives and is
+needs no S1 stage and no bypass. The direct answer runs from the L2 answer
+register through the fill check to the same register. The fill's overlap compare is made in the cycle the fill arrives and is
 registered beside the pending fill, so the write in the next cycle starts
 from flops. The entry written in the arrival cycle is compared with the fill
 written there instead, and an entry cleared in between drops out through its
@@ -412,6 +404,13 @@ The last page is formed from a 9-bit sum and the next-frame step, with no
 full-width add, and the removal counts are taken a cycle after the clear
 from registered clear vectors, so they reach a counter 6 cycles after the
 clear for a hart filter and 7 for the cluster.
+
+The parity, multiple-hit and must-walk outcome drives only the response
+valid bit, the miss entry states and the wait-buffer slot states. The
+response data register loads whenever S2 holds a request or a fill arrives,
+the free miss entry takes the S2 request in every cycle, and the S2 request
+loads the fields of its own wait-buffer slot, which is idle while the
+request is in the pipeline. None of them is read while it is not valid.
 
 The following table gives the worst slack of ``pt_l1tlb`` synthesized alone
 at 1739 ps (ASAP7 slow corner, default layout estimate), from the timing
