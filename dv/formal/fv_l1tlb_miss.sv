@@ -265,6 +265,7 @@ module fv_l1tlb_miss
   logic miss_matches;
   logic miss_sent_in_time;
   logic fill_lost_matches;
+  logic entry_holds_request;
 
   // One live entry per page among the entries whose context is still live;
   // a request never joins a marked entry
@@ -309,6 +310,22 @@ module fv_l1tlb_miss
 
     fill_lost_matches = !fill_valid || fill_lost == lost_q[fill_pick_i];
 
+    // Every live entry holds the whole request it was allocated with, and
+    // its context mark is the reference one
+    entry_holds_request = 1'b1;
+    for (int m = 0; m < L1_MISSES; m++) begin
+      pt_miss_req_t held;
+      held           = '0;
+      held.id        = MISS_ID_W'(m);
+      held.vpn       = FULL_VPN_W'(key_q[m].page);
+      held.access    = pt_access_e'(key_q[m].access);
+      held.must_walk = key_q[m].must_walk;
+      held.ctx       = key_ctx(key_q[m]);
+      if (live_q[m] && (u_miss.req_q[m] != held || u_miss.lost_q[m] != lost_q[m])) begin
+        entry_holds_request = 1'b0;
+      end
+    end
+
     miss_once    = !miss_valid || (live_q[miss.id] && !sent_q[miss.id]);
     miss_matches = !miss_valid || same_entry(req_key(miss), key_q[miss.id]);
 
@@ -341,6 +358,7 @@ module fv_l1tlb_miss
       assert (miss_matches);
       assert (miss_sent_in_time);
       assert (fill_lost_matches);
+      assert (entry_holds_request);
     end
   end
 `else
@@ -354,6 +372,7 @@ module fv_l1tlb_miss
   `PT_ASSERT(miss_request_matches, miss_matches)
   `PT_ASSERT(miss_asked_in_time, miss_sent_in_time)
   `PT_ASSERT(miss_fill_lost_matches, fill_lost_matches)
+  `PT_ASSERT(miss_entry_holds_request, entry_holds_request)
 
   // Sequence form of the send bound, for stimulus that keeps ready high and
   // hold low
