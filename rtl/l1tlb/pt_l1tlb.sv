@@ -395,8 +395,10 @@ module pt_l1tlb
     end
   end
 
+  // The data register loads whenever an answer is possible, so the late hit
+  // outcome drives only the valid bit
   always_ff @(posedge clk_i) begin
-    if (rsp_valid_d) begin
+    if (s2_valid_q || fill_valid_i) begin
       rsp_o <= rsp_d;
     end
   end
@@ -542,10 +544,7 @@ module pt_l1tlb
       .rst_ni         (rst_ni),
       .live_csr_i     (live_csr_i),
       .key_vpn_i      (s2_req_q.vaddr[XLEN-1:12]),
-      .key_virt_i     (s2_ctx_q.virt),
-      .key_vs_bare_i  (s2_ctx_q.virt && s2_ctx_q.s_mode == MODE_BARE),
-      .key_asid_i     (s2_ctx_q.asid),
-      .key_vmid_i     (s2_ctx_q.vmid),
+      .key_ctx_i      (s2_ctx_q),
       .key_must_walk_i(s2_must_walk),
       .key_access_i   (s2_req_q.access),
       .join_valid_o   (join_valid),
@@ -577,6 +576,7 @@ module pt_l1tlb
   pt_l1tlb_wait u_wait (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .put_load_i      (s2_valid_q),
       .put_valid_i     (put_valid),
       .put_req_i       (s2_req_q),
       .put_ctx_i       (s2_ctx_q),
