@@ -1024,9 +1024,9 @@ Walker      ``fill_right_q``, one per       Cleared for every slot of a hart
                                             cycle after its acceptance
 ==========  ==============================  ==================================
 
-The L1 merge compare leaves out the roots and modes to stay short. A request
-of the new context could join a miss of the old one under the reused ASID
-and take the old tables' fault, so no request joins a marked entry. A
+The L1 join compares the modes and roots as well (section 4.2), so a request
+of the new context never joins a miss of the old one, and a marked entry
+takes no joiners either. A
 request of the old context that waits in the wait buffer replays after the
 answer, misses again and takes an entry of its own, which is marked in turn.
 
