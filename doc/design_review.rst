@@ -13,7 +13,8 @@ was written. Rows 30 to 32 come from a review of the revised reset rules of
 the link, and row 33 from the link model of those rules, which was run
 before their RTL. Rows 34 to 37 come from the review of the Sv57x4 change of
 release 1.1. Rows 34 and 35 are faults of release 1.0 that the change would
-have carried over, and rows 36 and 37 are rules of the change itself. The
+have carried over, and rows 36 and 37 are rules of the change itself. Row
+38 was found by reasoning after the release 1.0 translation fixes. The
 following table lists every fault found, its severity, the change made, and
 the test or run that covers it. Tests are
 named as in the regression lists of the top-level testbench
@@ -358,3 +359,28 @@ runs as ``model-NAME``.
      - A rule of the Sv57x4 change, covered when release 1.1 lands. The
        release 1.0 switch of vsatp between Bare and Sv39 is run by
        guest_vsatp_mode.
+   * - 38
+     - A miss for page X is outstanding under satp root R1 and ASID 5.
+       Software moves satp to root R2 under ASID 5, and a request for X is
+       accepted in the cycle of the change. The L1 join compare left the
+       roots out, and the entry's context mark follows the live registers
+       one or two cycles late, so the request joined the old miss. A
+       self-targeted ASID action sent the miss back, it walked R1's tables,
+       and the joined request of the new context was answered from R1 after
+       completion. The same holds for vsatp and for hgatp with a VMID
+       action.
+     - Serious
+     - The L1 join compares V and the MODE, ASID or VMID and root of every
+       register that the translation uses, as the L2 MSHR join does. The
+       compare reads registers only and stays in stage 2, where an entry
+       allocated in the cycle before is already in its flops, so it needs no
+       bypass.
+     - review_join_satp, review_join_vsatp, review_join_hgatp,
+       review_ctx_hit_l1, review_ctx_hit_l2, review_ctx_flip_1,
+       review_ctx_flip_2, review_ctx_flip_3, unit-l1tlb.
+       On the release 1.0 RTL the three join tests failed in every build and
+       seed where they run: the fetch of a page that faults under R1,
+       accepted in the cycle of the change, took R1's page fault (cause 12)
+       after completion, where R2 maps the page. Requests accepted one to
+       four cycles after the change, and a page that both roots map, were
+       answered correctly. The unit case failed there in the same way.
