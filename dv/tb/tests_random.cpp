@@ -67,6 +67,7 @@ struct Knobs {
   int      max_outstanding = 6;
   int      resets = 0;
   unsigned events = kEveryEvent;
+  bool     walker_bound = false;
 };
 
 // Counts printed at the end of a run
@@ -149,6 +150,7 @@ class RandomRun {
 
   // Events
   void shootdown();
+  void single_page_shootdown();
   void switch_context();
   void toggle_offline();
   void service_online();
@@ -340,7 +342,7 @@ void RandomRun::build() {
 XlateReq RandomRun::draw(int hart, int port) {
   XlateReq req;
   req.access = port == kItlb ? kFetch : (env.chance(0.3) ? kStore : kLoad);
-  req.virt = hyp && env.chance(0.4);
+  req.virt = hyp && env.chance(knobs.walker_bound ? 0.8 : 0.4);
   const Space& space =
       req.virt ? spaces[guests[current_guest[hart]].vs[current_vs[hart]]] : spaces[plain[current_plain[hart]]];
 
@@ -352,7 +354,7 @@ XlateReq RandomRun::draw(int hart, int port) {
   // Mostly a few pages of each hart's own, so that hits are common. The misses
   // of all harts share one walker, so each hart misses less as harts are added.
   const size_t count = space.leaves.size();
-  const bool hot = env.chance(1.0 - 0.6 / kNumHarts);
+  const bool hot = env.chance(knobs.walker_bound ? 0.2 : 1.0 - 0.6 / kNumHarts);
   const size_t index = hot ? (size_t(hart) * 7 + env.random(0, 11)) % count : env.random(0, count - 1);
   const Leaf& leaf = space.leaves[index];
   const uint64_t pages = std::min<uint64_t>(level_size(leaf.level) / kPageBytes, 64);
@@ -645,6 +647,37 @@ void RandomRun::shootdown() {
     if (refused) env.fail(format("command page write of hart %d refused", initiator));
     ++tally.base_moves;
   }
+}
+
+// One leaf of a V=0 or VS-stage space changes, purged by one single-page ADDR
+// action, so that windows often meet walks that are about to return
+void RandomRun::single_page_shootdown() {
+  if (world.outstanding_shootdowns() >= knobs.max_outstanding) return;
+  model::PtBuilder& builder = world.builder;
+  const bool guest = hyp && env.chance(0.6);
+  const int guest_index = guest ? static_cast<int>(env.random(0, guests.size() - 1)) : -1;
+  if (guest && frozen(guest_index)) return;
+  Space& space = guest ? spaces[guests[guest_index].vs[env.random(0, guests[guest_index].vs.size() - 1)]]
+                       : spaces[plain[env.random(0, plain.size() - 1)]];
+  const Leaf leaf = space.leaves[env.random(0, space.leaves.size() - 1)];
+  if (leaf.global) return;
+  const uint64_t old = builder.read_pte(space.id, leaf.va, leaf.level);
+  builder.set_pte(space.id, leaf.va, leaf.level, new_leaf(old, leaf, guest ? &guests[guest_index] : nullptr, false));
+  world.commit_tables();
+
+  Action action = World::addr_action(leaf.va + env.random(0, std::min<uint64_t>(level_size(leaf.level) / kPageBytes, 512) - 1) * kPageBytes, 1);
+  if (guest) {
+    action.scope_vs = true;
+    action.vmid = guests[guest_index].vmid;
+  }
+  const uint32_t all = world.all_harts_mask();
+  const int initiator = static_cast<int>(env.random(0, kNumHarts - 1));
+  const uint32_t targets = env.chance(0.5) ? all : static_cast<uint32_t>(env.random(1, all)) | 1u << initiator;
+  const RingResult ring = world.ring(initiator, World::local_targets(targets), {action});
+  if (!ring.accepted) env.fail(format("doorbell of hart %d refused", initiator));
+  ++tally.requests;
+  ++tally.actions;
+  tally.most_in_flight = std::max(tally.most_in_flight, world.outstanding_shootdowns());
 }
 
 void RandomRun::switch_context() {
@@ -957,11 +990,15 @@ void RandomRun::run() {
   std::sort(reset_at.begin(), reset_at.end());
 
   while (env.cycle() < end) {
-    env.run(env.random(1, 150));
+    env.run(env.random(1, knobs.walker_bound ? 60 : 150));
     service_online();
     if (!reset_at.empty() && env.cycle() >= reset_at.front()) {
       reset_at.erase(reset_at.begin());
       reset_in_flight();
+      continue;
+    }
+    if (knobs.walker_bound && env.chance(0.5)) {
+      single_page_shootdown();
       continue;
     }
     const int draw_event = static_cast<int>(env.random(0, 99));
@@ -1051,6 +1088,9 @@ TB_TEST(random_reconfig) { random_run(env, Knobs{20000, 6, 0, kEveryEvent}); }
 TB_TEST(random_serial) { random_run(env, Knobs{20000, 1, 0, kEveryEvent}); }
 
 TB_TEST(random_reset) { random_run(env, Knobs{15000, 1, 3, kEveryEvent}); }
+
+// Walker-bound misses, most of them two-stage in HYP, and frequent single-page shootdowns
+TB_TEST(random_walker_race) { random_run(env, Knobs{20000, 6, 0, kEveryEvent, true}); }
 
 TB_TEST(random_reconfig_long) { random_run(env, Knobs{200000, 10, 2, kEveryEvent}); }
 
