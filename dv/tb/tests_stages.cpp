@@ -533,13 +533,18 @@ TB_TEST(sd_throughput_walker_bound) {
   report_figure("walker_bound_translations_with_shootdowns", double(with), "responses");
   report_figure("walker_bound_shootdown_throughput_cost", loss, "percent");
 
-  // Walks of each run. A stale miss that the walker really walked is a stale
-  // retirement that the walker did not answer as stale at once.
+  // Walks of each run. An L2 miss that neither merges nor gets a walk was
+  // retired stale before its walk was asked for, so the stale retirements at
+  // a walk result are STALE_FILL less those. Of these, the walker answered
+  // WALK_STALE without walking, and the rest were walked for a stale miss.
   const uint64_t base_walks = delta(middle, start, kWalk);
   const uint64_t walks = delta(end, middle, kWalk);
   const uint64_t walk_stale = delta(end, middle, kWalkStale);
   const uint64_t stale = delta(end, middle, kStale);
-  const uint64_t stale_walked = stale > walk_stale ? stale - walk_stale : 0;
+  const uint64_t misses = delta(end, middle, kL2Miss) - delta(end, middle, kMerged);
+  const uint64_t never_asked = misses > walks ? misses - walks : 0;
+  const uint64_t at_result = stale > never_asked ? stale - never_asked : 0;
+  const uint64_t stale_walked = at_result > walk_stale ? at_result - walk_stale : 0;
   const uint64_t walk_cycles = delta(end, middle, kWalkCycles);
   const double mean_walk = walks > walk_stale ? double(walk_cycles) / double(walks - walk_stale) : 0.0;
   const double stale_share = 100.0 * double(stale_walked) * mean_walk / (double(cycles) * 8);
@@ -547,6 +552,7 @@ TB_TEST(sd_throughput_walker_bound) {
   report_figure("walker_bound_walk_requests", double(walks), "walks");
   report_figure("walker_bound_walk_stale", double(walk_stale), "requests");
   report_figure("walker_bound_stale_fill", double(stale), "misses");
+  report_figure("walker_bound_stale_before_walk", double(never_asked), "misses");
   report_figure("walker_bound_stale_misses_walked", double(stale_walked), "walks");
   report_figure("walker_bound_mean_walk", mean_walk, "cycles");
   report_figure("walker_bound_stale_walk_slot_share", stale_share, "percent");
@@ -677,6 +683,10 @@ TB_TEST(review_result_at_window) {
   const std::shared_ptr<WindowWatch> window = watch_window(env, hart);
   probe(world, hart, kRegion + 511 * kPageBytes);
 
+  // Leaf reads take 80 cycles, so that every doorbell of the sweep rings after the push
+  const uint64_t leaf_table = world.builder.pte_addr(space, kRegion, 0) & ~uint64_t(0xFFF);
+  env.axi().slow.assign(1, SlowRange{leaf_table, leaf_table + 0x1000, 80});
+
   // Cycles from the push to the walk result, and from the doorbell call to the window
   walks->restart();
   const uint64_t pushed = env.cycle();
@@ -712,27 +722,15 @@ TB_TEST(review_result_at_window) {
 
       // Push at zero, doorbell at the offset that puts the window on the wanted cycle
       const long bell = to_result + wanted - to_window;
-      const uint64_t start = env.cycle();
-      auto push = [&] { env.core(hart, kDtlb).push(load(va)); };
-      auto ring = [&] {
-        remap(world, space, va, kNewBase + round * kPageBytes);
-        window->opened = 0;
-        window->armed = true;
-        const RingResult result = world.ring_bell(hart, World::local_targets(targets), {World::addr_action(va, 1)}, base);
-        if (!result.accepted) env.fail(format("round %d: doorbell refused", round));
-        return result.index;
-      };
-      int index;
-      if (bell >= 0) {
-        push();
-        env.run(bell);
-        index = ring();
-      } else {
-        index = ring();
-        const long spent = long(env.cycle() - start);
-        if (spent < -bell) env.run(-bell - spent);
-        push();
-      }
+      if (bell < 0) env.fail(format("round %d: the doorbell would ring %ld cycles before the push", round, -bell));
+      env.core(hart, kDtlb).push(load(va));
+      env.run(bell);
+      remap(world, space, va, kNewBase + round * kPageBytes);
+      window->opened = 0;
+      window->armed = true;
+      const RingResult ring = world.ring_bell(hart, World::local_targets(targets), {World::addr_action(va, 1)}, base);
+      if (!ring.accepted) env.fail(format("round %d: doorbell refused", round));
+      const int index = ring.index;
       world.wait_complete(index);
       world.drain();
       if (!walks->end_cycles.empty() && window->opened != 0) {
@@ -747,6 +745,7 @@ TB_TEST(review_result_at_window) {
     }
   }
   window->armed = false;
+  env.axi().slow.clear();
   env.note("wanted and seen offsets:" + seen);
   const long first = reached.empty() ? 0 : *reached.begin();
   const long last = reached.empty() ? 0 : *reached.rbegin();
