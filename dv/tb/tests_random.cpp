@@ -354,7 +354,7 @@ XlateReq RandomRun::draw(int hart, int port) {
   // Mostly a few pages of each hart's own, so that hits are common. The misses
   // of all harts share one walker, so each hart misses less as harts are added.
   const size_t count = space.leaves.size();
-  const bool hot = env.chance(knobs.walker_bound ? 0.2 : 1.0 - 0.6 / kNumHarts);
+  const bool hot = env.chance(1.0 - (knobs.walker_bound ? 3.2 : 0.6) / kNumHarts);
   const size_t index = hot ? (size_t(hart) * 7 + env.random(0, 11)) % count : env.random(0, count - 1);
   const Leaf& leaf = space.leaves[index];
   const uint64_t pages = std::min<uint64_t>(level_size(leaf.level) / kPageBytes, 64);
