@@ -665,7 +665,8 @@ void RandomRun::single_page_shootdown() {
   builder.set_pte(space.id, leaf.va, leaf.level, new_leaf(old, leaf, guest ? &guests[guest_index] : nullptr, false));
   world.commit_tables();
 
-  Action action = World::addr_action(leaf.va + env.random(0, std::min<uint64_t>(level_size(leaf.level) / kPageBytes, 512) - 1) * kPageBytes, 1);
+  const uint64_t span = std::min<uint64_t>(level_size(leaf.level) / kPageBytes, 512);
+  Action action = World::addr_action(leaf.va + env.random(0, span - 1) * kPageBytes, 1);
   if (guest) {
     action.scope_vs = true;
     action.vmid = guests[guest_index].vmid;

@@ -126,7 +126,8 @@ void write_command_page(World& world, int initiator, uint64_t base, const model:
   refused |= apb.write(cmd_reg(initiator, kCmdPayloadHi), static_cast<uint32_t>(base >> 32)).error;
   for (int word = 0; word < 4; ++word) {
     const uint64_t half = targets[word / 2];
-    refused |= apb.write(cmd_reg(initiator, kCmdTarget0 + 4 * word), static_cast<uint32_t>(half >> (32 * (word % 2)))).error;
+    const uint32_t value = static_cast<uint32_t>(half >> (32 * (word % 2)));
+    refused |= apb.write(cmd_reg(initiator, kCmdTarget0 + 4 * word), value).error;
   }
   if (refused) world.env.fail(format("command page write of hart %d refused", initiator));
 }
@@ -149,7 +150,9 @@ struct ClusterCounts {
   std::vector<uint64_t> read() {
     world.env.run(kCounterLatency + 2);
     std::vector<uint64_t> values;
-    for (size_t index = 0; index < events.size(); ++index) values.push_back(world.read_counter(static_cast<int>(index)));
+    for (size_t index = 0; index < events.size(); ++index) {
+      values.push_back(world.read_counter(static_cast<int>(index)));
+    }
     return values;
   }
 };
@@ -776,8 +779,8 @@ TB_TEST(review_walk_at_purge) {
   auto region = [](int round) { return kRegion + uint64_t(round) * kLeafSpan; };
   for (int round = 0; round < rounds; ++round) {
     for (int page = 1; page <= 3; ++page) {
-      world.builder.map(space, region(round) + page * kPageBytes, kOldBase + (uint64_t(round) * 4 + page) * kPageBytes, 0,
-                        model::PTE_LEAF_RWX);
+      const uint64_t frame = kOldBase + (uint64_t(round) * 4 + page) * kPageBytes;
+      world.builder.map(space, region(round) + page * kPageBytes, frame, 0, model::PTE_LEAF_RWX);
     }
   }
   world.builder.take_journal();
