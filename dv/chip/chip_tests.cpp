@@ -994,6 +994,167 @@ CHIP_TEST(chip_action_kinds) {
 }
 
 // =============================================================================
+// Guest translations
+// =============================================================================
+
+namespace {
+
+constexpr int kGuestPages = 12;
+constexpr int kHostPages  = 4;
+
+// Guest and host tracked pages, held by every hart, with traffic to them
+std::vector<uint64_t> start_guest_scene(ChipEnv& env, ChipWorld& world) {
+  world.start();
+  world.start_guest();
+  world.set_timeout(20000);
+  world.wait_links();
+  std::vector<uint64_t> pages;
+  for (int index = 0; index < kGuestPages; ++index) pages.push_back(world.track_guest(index));
+  for (int index = 0; index < kHostPages; ++index) pages.push_back(world.track(index));
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int hart = 0; hart < kHarts; ++hart) {
+      for (uint64_t page : pages) world.probe(cluster, hart, page);
+    }
+  }
+  world.drain();
+  world.traffic_tracked = pages;
+  world.start_traffic(0.2);
+  return pages;
+}
+
+// Remaps every page that an action of the payload covers, before the doorbell
+std::map<uint64_t, int> remap_covered(ChipWorld& world, const std::vector<uint64_t>& pages,
+                                      const std::vector<model::Action>& actions) {
+  std::map<uint64_t, int> remapped;
+  for (uint64_t page : pages) {
+    bool covered = false;
+    for (const model::Action& action : actions) covered = covered || world.covers(action, page);
+    if (covered) remapped[page] = world.remap(page);
+  }
+  return remapped;
+}
+
+// One guest-scope action about a guest page, with the guest's VMID and ASID most of the time
+model::Action random_guest_action(ChipEnv& env, ChipWorld& world, uint64_t page) {
+  const uint16_t vmid = env.chance(0.8) ? world.vmid : static_cast<uint16_t>(env.random(0, 0x3FFF));
+  const uint16_t asid = env.chance(0.8) ? world.guest_asid : static_cast<uint16_t>(env.random(0, 0xFFFF));
+  const uint64_t gpa = world.gpa_of(page);
+  switch (env.random(0, 9)) {
+    case 0: case 1: case 2:
+      return make_action(model::SdKind::Addr, true, asid, vmid, page_va(page) - (env.random(0, 2) << 12),
+                         static_cast<unsigned>(env.random(1, 4)), false, env.chance(0.4));
+    case 3:
+      return make_action(model::SdKind::Asid, true, asid, vmid, 0, 0);
+    case 4: case 5: case 6:
+      return make_action(model::SdKind::Gpa, false, asid, vmid, gpa - (env.random(0, 2) << 12),
+                         static_cast<unsigned>(env.random(1, 4)), env.chance(0.3));
+    case 7:
+      return make_action(model::SdKind::Vmid, false, asid, vmid, 0, 0);
+    case 8:
+      return make_action(model::SdKind::All, true, asid, vmid, 0, 0);
+    default:
+      return make_action(model::SdKind::All, false, asid, vmid, 0, 0, env.chance(0.3));
+  }
+}
+
+}  // namespace
+
+// Every guest-scope action kind over the links, with guest traffic on every
+// hart of the chip. Each request remaps the guest and host pages that its
+// actions cover, at the VS stage or the G stage, and every tracked page is
+// probed on every target at completion, so a V=1 translation that survives a
+// covering action fails the probe. Actions of another VMID or ASID cover
+// nothing of the guest's. A second phase rings random guest actions from
+// random harts to random targets, many in flight.
+CHIP_TEST(chip_guest_kinds) {
+  ChipWorld& world = ChipWorld::create(env);
+  const std::vector<uint64_t> pages = start_guest_scene(env, world);
+  const uint16_t vmid = world.vmid;
+  const uint16_t asid = world.guest_asid;
+  auto page = [&](int index) { return pages[index % kGuestPages]; };
+  auto gpa = [&](int index) { return world.gpa_of(page(index)); };
+  auto va = [&](int index) { return page_va(page(index)); };
+
+  // Built at the doorbell, because a VS-stage remap moves a page's guest physical page
+  using Payload = std::function<std::vector<model::Action>()>;
+  std::vector<Payload> payloads = {
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Addr, true, 0, vmid, va(0), 1)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Addr, true, asid, vmid, va(1) - 0x1000, 3, false, true)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Addr, true, asid + 1, vmid, va(2), 1, false, true)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Addr, true, 0, vmid + 1, va(3), 1)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Addr, false, world.asid, 0, va(4), 1)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Asid, true, asid, vmid, 0, 0)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Asid, true, asid + 1, vmid, 0, 0)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Gpa, false, 0, vmid, gpa(5), 1)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Gpa, false, 0, vmid + 3, gpa(6) - 0x2000, 4, true)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Gpa, false, 0, vmid + 3, gpa(7), 1)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Gpa, false, 0, vmid, gpa(8), 512)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Vmid, false, 0, vmid, 0, 0)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Vmid, false, 0, vmid + 1, 0, 0)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::All, true, 0, vmid, 0, 0)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::All, true, 0, vmid + 2, 0, 0)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::All, false, 0, 0, 0, 0)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::All, false, 0, 0, 0, 0, true)}; },
+      [&] { return std::vector<model::Action>{make_action(model::SdKind::Gpa, false, 0, vmid, gpa(9), 513)}; },
+      [&] {
+        return std::vector<model::Action>{make_action(model::SdKind::Addr, true, asid, vmid, va(10), 1, false, true),
+                                          make_action(model::SdKind::Gpa, false, 0, vmid, gpa(11), 1),
+                                          make_action(model::SdKind::Asid, false, world.asid, 0, 0, 0),
+                                          make_action(model::SdKind::Vmid, false, 0, vmid + 1, 0, 0),
+                                          make_action(model::SdKind::Addr, false, world.asid, 0, pages[kGuestPages], 1)};
+      },
+  };
+
+  // Directed kinds, from changing initiators to every hart of the chip
+  const uint64_t checked_before = world.reqs_checked;
+  int guest_remaps = 0;
+  const int first = static_cast<int>(env.options.seed % kClusters);
+  for (size_t index = 0; index < payloads.size(); ++index) {
+    const int cluster = static_cast<int>((first + index) % kClusters);
+    const std::vector<model::Action> actions = payloads[index]();
+    const std::map<uint64_t, int> remapped = remap_covered(world, pages, actions);
+    for (const auto& entry : remapped) guest_remaps += is_guest(entry.first);
+    probe_on_complete(world, world.ring(cluster, static_cast<int>(index % kHarts), world.every_hart(), actions, remapped));
+    env.run(env.random(0, 150));
+  }
+  world.wait_all();
+  if (world.reqs_checked - checked_before != 7 * payloads.size()) {
+    env.fail(format("%llu REQs checked, %zu expected", (unsigned long long)(world.reqs_checked - checked_before),
+                    7 * payloads.size()));
+  }
+
+  // Random guest actions, many in flight
+  for (int round = 0; round < 24; ++round) {
+    const int cluster = static_cast<int>(env.random(0, kClusters - 1));
+    const uint64_t target_page = page(static_cast<int>(env.random(0, kGuestPages - 1)));
+    std::vector<model::Action> actions;
+    const int count = static_cast<int>(env.random(1, 3));
+    for (int index = 0; index < count; ++index) actions.push_back(random_guest_action(env, world, target_page));
+    const std::map<uint64_t, int> remapped = remap_covered(world, pages, actions);
+    for (const auto& entry : remapped) guest_remaps += is_guest(entry.first);
+    probe_on_complete(world, world.ring(cluster, static_cast<int>(env.random(0, kHarts - 1)), random_targets(env),
+                                        actions, remapped));
+    env.run(env.random(0, 120));
+  }
+  world.wait_all();
+  world.stop_traffic();
+
+  // Every tracked page on every hart
+  world.drain();
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int hart = 0; hart < kHarts; ++hart) {
+      for (uint64_t tracked : pages) world.probe(cluster, hart, tracked);
+    }
+  }
+  world.drain();
+  env.note(format("%llu responses checked, %llu of them V=1, %llu on tracked pages, %llu of them V=1, %d guest "
+                  "page remaps", (unsigned long long)world.responses_checked, (unsigned long long)world.guest_checked,
+                  (unsigned long long)world.probes_answered, (unsigned long long)world.guest_tracked_checked,
+                  guest_remaps));
+  if (world.guest_tracked_checked == 0 || guest_remaps == 0) env.fail("no guest page remapped and probed");
+}
+
+// =============================================================================
 // Resets under a stream of requests
 // =============================================================================
 

@@ -86,6 +86,33 @@ void ChipWorld::start(int count) {
   }
 }
 
+// Static guest pages map one to one onto guest physical pages and frames. The
+// pool of guest physical pages for remaps lies in one 2 MiB page, so that its
+// G-stage tables exist from the start and a remap writes leaf PTEs only.
+void ChipWorld::start_guest(int count) {
+  if (kBuild != model::Build::Hyp) env.fail("guest space in the NATIVE build");
+  g_space = builder.new_space(model::Mode::Sv39x4);
+  vs_space = builder.new_space(model::Mode::Sv39, g_space, kGuestTableGpa);
+  for (int page = 0; page < count; ++page) {
+    const uint64_t gpa = kGuestStaticGpa + (uint64_t(page) << 12);
+    guest_static_pages.push_back(kGuestStaticVa + (uint64_t(page) << 12));
+    builder.map(g_space, gpa, kGuestStaticPa + (uint64_t(page) << 12), 0, model::PTE_LEAF_RWX | model::PTE_U);
+    builder.map(vs_space, guest_static_pages.back(), gpa, 0, model::PTE_LEAF_RWX);
+  }
+  builder.map(g_space, kGuestGpaPool, next_frame_, 0, model::PTE_LEAF_RWX | model::PTE_U);
+  next_frame_ += 0x1000;
+  builder.unmap(g_space, kGuestGpaPool, 0);
+  builder.take_journal();
+
+  for (int cluster = 0; cluster < kClusters; ++cluster) {
+    for (int hart = 0; hart < kHarts; ++hart) {
+      env.cluster(cluster).csr[hart].vsatp = builder.satp(vs_space, guest_asid);
+      env.cluster(cluster).csr[hart].hgatp = builder.hgatp(g_space, vmid);
+    }
+  }
+  guest = true;
+}
+
 // =============================================================================
 // Pages
 // =============================================================================
@@ -99,8 +126,32 @@ uint64_t ChipWorld::track(int index) {
   return page;
 }
 
+uint64_t ChipWorld::track_guest(int index) {
+  if (!guest) env.fail("guest page tracked before the guest space");
+  if (next_gpa_ >= kGuestGpaSlots) env.fail("guest physical pool used up");
+  const uint64_t key = (kGuestTrackedVa + (uint64_t(index) << 12)) | kGuestKey;
+  const uint64_t gpa = kGuestGpaPool + (uint64_t(next_gpa_++) << 12);
+  builder.map(g_space, gpa, next_frame_, 0, model::PTE_LEAF_RWX | model::PTE_U);
+  builder.map(vs_space, page_va(key), gpa, 0, model::PTE_LEAF_RWX);
+  builder.take_journal();
+  tracked[key] = {next_frame_};
+  guest_gpa[key] = gpa;
+  next_frame_ += 0x1000;
+  return key;
+}
+
 int ChipWorld::remap(uint64_t page) {
-  builder.map(space, page, next_frame_, 0, model::PTE_LEAF_RWX);
+  if (!is_guest(page)) {
+    builder.map(space, page, next_frame_, 0, model::PTE_LEAF_RWX);
+  } else if (env.chance(0.5) && next_gpa_ < kGuestGpaSlots) {
+    // VS-stage leaf to a fresh guest physical page; its G-stage leaf is written first
+    const uint64_t gpa = kGuestGpaPool + (uint64_t(next_gpa_++) << 12);
+    builder.map(g_space, gpa, next_frame_, 0, model::PTE_LEAF_RWX | model::PTE_U);
+    builder.map(vs_space, page_va(page), gpa, 0, model::PTE_LEAF_RWX);
+    guest_gpa[page] = gpa;
+  } else {
+    builder.map(g_space, guest_gpa.at(page), next_frame_, 0, model::PTE_LEAF_RWX | model::PTE_U);
+  }
   builder.take_journal();
   tracked.at(page).push_back(next_frame_);
   next_frame_ += 0x1000;
@@ -164,8 +215,10 @@ void ChipWorld::on_reset(int cluster) {
 
 std::string ChipWorld::check(int cluster, const tb::Accepted& record, const tb::XlateRsp& rsp) {
   ++responses_checked;
-  const uint64_t page = record.req.va & ~uint64_t(0xFFF);
+  const uint64_t page = (record.req.va & ~uint64_t(0xFFF)) | (record.req.virt ? kGuestKey : 0);
   const auto found = tracked.find(page);
+  guest_checked += record.req.virt;
+  guest_tracked_checked += record.req.virt && found != tracked.end();
   if (found == tracked.end()) {
     model::HartCtx ctx;
     ctx.satp = record.csr.satp;
@@ -217,7 +270,15 @@ void ChipWorld::start_traffic(double rate, uint32_t clusters) {
         tb::CorePort& core = env.cluster(cluster).core(hart, port);
         core.rate = rate;
         core.source = [this, port](tb::XlateReq& req) {
-          req.va = static_pages[env.random(0, static_pages.size() - 1)] + (env.random(0, 511) << 3);
+          const bool virt = guest && env.chance(0.5);
+          const std::vector<uint64_t>& pages = virt ? guest_static_pages : static_pages;
+          req.va = pages[env.random(0, pages.size() - 1)] + (env.random(0, 511) << 3);
+          req.virt = virt;
+          if (!traffic_tracked.empty() && env.chance(0.25)) {
+            const uint64_t key = traffic_tracked[env.random(0, traffic_tracked.size() - 1)];
+            req.va = page_va(key) + (env.random(0, 511) << 3);
+            req.virt = is_guest(key);
+          }
           req.access = port == tb::kItlb ? tb::kFetch : (env.chance(0.3) ? tb::kStore : tb::kLoad);
           return true;
         };
@@ -241,7 +302,8 @@ void ChipWorld::stop_traffic(uint32_t clusters) {
 
 void ChipWorld::probe(int cluster, int hart, uint64_t va) {
   tb::XlateReq req;
-  req.va = va + 0x80;
+  req.va = page_va(va) + 0x80;
+  req.virt = is_guest(va);
   req.access = tb::kLoad;
   env.cluster(cluster).core(hart, tb::kDtlb).push(req);
 }
@@ -351,6 +413,27 @@ model::Action ChipWorld::addr_action(uint64_t va, unsigned pages) {
 
 bool ChipWorld::covers(const model::Action& requested, uint64_t page) const {
   const model::Action action = model::executed_action(requested, kBuild);
+  if (is_guest(page)) {
+    const uint64_t vpn = page_va(page) >> 12;
+    const uint64_t gpn = gpa_of(page) >> 12;
+    const uint64_t first = (action.address >> 12) & ((uint64_t{1} << 38) - 1);
+    const bool own_vm = action.vmid == vmid;
+    switch (static_cast<model::SdKind>(action.kind)) {
+      case model::SdKind::Addr:
+        return action.scope_vs && own_vm && (!action.use_asid || action.asid == guest_asid) && vpn >= first &&
+               vpn < first + action.pages;
+      case model::SdKind::Asid:
+        return action.scope_vs && own_vm && action.asid == guest_asid;
+      case model::SdKind::Gpa:
+        return (action.every || own_vm) && gpn >= first && gpn < first + action.pages;
+      case model::SdKind::Vmid:
+        return own_vm;
+      case model::SdKind::All:
+        return action.every || (action.scope_vs && own_vm);
+      default:
+        return false;
+    }
+  }
   switch (static_cast<model::SdKind>(action.kind)) {
     case model::SdKind::Addr: {
       const uint64_t first = action.address >> 12;

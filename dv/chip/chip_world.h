@@ -57,6 +57,21 @@ constexpr uint64_t kStaticPa      = 0x9000'0000;
 constexpr uint64_t kTrackedVa     = 0x5000'0000;
 constexpr uint64_t kFramePool     = 0xA000'0000;
 
+// Guest memory of the HYP build: static and tracked guest pages, their guest
+// physical pages, and the backing frames of the static ones
+constexpr uint64_t kGuestStaticVa  = 0x6000'0000;
+constexpr uint64_t kGuestTrackedVa = 0x6010'0000;
+constexpr uint64_t kGuestStaticGpa = 0x2000'0000;
+constexpr uint64_t kGuestGpaPool   = 0x2020'0000;
+constexpr int      kGuestGpaSlots  = 512;
+constexpr uint64_t kGuestStaticPa  = 0x9100'0000;
+constexpr uint64_t kGuestTableGpa  = 0x1'0000'0000;
+
+// Key of a tracked page: the virtual page, with this bit for a V=1 translation
+constexpr uint64_t kGuestKey = uint64_t{1} << 63;
+inline bool is_guest(uint64_t key) { return key & kGuestKey; }
+inline uint64_t page_va(uint64_t key) { return key & ~kGuestKey; }
+
 #ifdef TB_NATIVE
 constexpr model::Build kBuild = model::Build::Native;
 #else
@@ -124,24 +139,45 @@ class ChipWorld {
   // Resets every cluster, checks ID and BUILD, and maps the static pages
   void start(int static_pages = 16);
 
+  // Two-stage guest space on every hart, HYP build only: VS-stage tables
+  // under the guest ASID, G-stage tables under the VMID
+  void start_guest(int static_pages = 8);
+  bool guest = false;
+  int g_space = -1;
+  int vs_space = -1;
+  uint16_t guest_asid = 2;
+  uint16_t vmid = 6;
+  std::vector<uint64_t> guest_static_pages;
+
   // Pages never remapped, checked against the model
   std::vector<uint64_t> static_pages;
 
-  // Pages remapped by the tests: every generation's frame, oldest first
+  // Pages remapped by the tests: every generation's frame, oldest first, by key
   std::map<uint64_t, std::vector<uint64_t>> tracked;
   uint64_t track(int index);
   int remap(uint64_t page);
+
+  // A tracked V=1 page maps its guest virtual page to a guest physical page
+  // and that to a frame. A remap either moves the VS-stage leaf to a fresh
+  // guest physical page or points the G-stage leaf at a fresh frame.
+  uint64_t track_guest(int index);
+  std::map<uint64_t, uint64_t> guest_gpa;
+  uint64_t gpa_of(uint64_t key) const { return guest_gpa.at(key); }
   int generation(uint64_t page) const { return static_cast<int>(tracked.at(page).size()) - 1; }
   int floor_of(int cluster, int hart, uint64_t page, uint64_t accept_cycle) const;
 
-  // Translation traffic and probes
+  // Translation traffic and probes. With the guest space up, half the traffic
+  // is V=1, and a part of it goes to the tracked pages listed for traffic.
   void start_traffic(double rate, uint32_t clusters = 0xFF);
+  std::vector<uint64_t> traffic_tracked;
   void stop_traffic(uint32_t clusters = 0xFF);
   void probe(int cluster, int hart, uint64_t va);
   void probe_targets(const Request& request);
   void drain(uint64_t limit = 40000);
   uint64_t probes_answered = 0;
   uint64_t responses_checked = 0;
+  uint64_t guest_checked = 0;
+  uint64_t guest_tracked_checked = 0;
 
   // Registers, blocking
   tb::ApbResult apb_read(int cluster, uint32_t addr);
@@ -164,7 +200,9 @@ class ChipWorld {
 
   static model::Action addr_action(uint64_t va, unsigned pages = 1);
 
-  // Whether an action, as the build executes it, removes the V=0 translation of a tracked page
+  // Whether an action, as the build executes it, removes the translation of a
+  // tracked page: the V=0 one in the address space's ASID, or the V=1 one in the
+  // guest's ASID and VMID through its current guest physical page
   bool covers(const model::Action& action, uint64_t page) const;
 
   // REQ messages delivered whole, each checked against its request
@@ -191,6 +229,7 @@ class ChipWorld {
   std::vector<Floor> floors_;
   uint64_t next_payload_ = kPayloadArea;
   uint64_t next_frame_ = kFramePool;
+  int next_gpa_ = 0;
   std::array<uint16_t, kClusters> next_seq_{};
   std::array<int, kClusters> next_order_{};
 };
