@@ -1064,7 +1064,8 @@ model::Action random_guest_action(ChipEnv& env, ChipWorld& world, uint64_t page)
 // actions cover, at the VS stage or the G stage, and every tracked page is
 // probed on every target at completion, so a V=1 translation that survives a
 // covering action fails the probe. Actions of another VMID or ASID cover
-// nothing of the guest's. A second phase rings random guest actions from
+// nothing of the guest's. The directed requests run one at a time and are
+// probed before the next, and a second phase rings random guest actions from
 // random harts to random targets, many in flight.
 CHIP_TEST(chip_guest_kinds) {
   ChipWorld& world = ChipWorld::create(env);
@@ -1114,10 +1115,13 @@ CHIP_TEST(chip_guest_kinds) {
     const std::vector<model::Action> actions = payloads[index]();
     const std::map<uint64_t, int> remapped = remap_covered(world, pages, actions);
     for (const auto& entry : remapped) guest_remaps += is_guest(entry.first);
-    probe_on_complete(world, world.ring(cluster, static_cast<int>(index % kHarts), world.every_hart(), actions, remapped));
-    env.run(env.random(0, 150));
+    const int request = world.ring(cluster, static_cast<int>(index % kHarts), world.every_hart(), actions, remapped);
+    probe_on_complete(world, request);
+
+    // One kind at a time, so that no later request removes what this one left behind
+    world.wait_complete(request);
+    env.run(300);
   }
-  world.wait_all();
   if (world.reqs_checked - checked_before != 7 * payloads.size()) {
     env.fail(format("%llu REQs checked, %zu expected", (unsigned long long)(world.reqs_checked - checked_before),
                     7 * payloads.size()));
