@@ -353,3 +353,56 @@ TB_TEST(xc_cover_read_meets_write) {
   const std::vector<uint64_t> entries = drain_log(world);
   if (!entries.empty()) env.fail(format("error log holds %zu entries, expected none", entries.size()));
 }
+
+// Peer 1 sends two REQs of eight long ADDR actions. The first fills the
+// agents' FIFOs, so the distributor reads the second one's actions one at a
+// time as the agents retire theirs. Meanwhile the other six peers send two
+// eight-action REQs each, spread over the reads, with a different phase in
+// each round. Every REQ is applied once and answered done.
+TB_TEST(xc_cover_read_behind_full_agents) {
+  PeerConfig steady;
+  steady.ack_delay_min = 4;
+  steady.ack_delay_max = 4;
+  std::vector<std::pair<int, PeerConfig>> peers;
+  for (int cluster = 1; cluster < kClusters; ++cluster) peers.push_back({cluster, steady});
+  Bench bench = make_bench(env, peers);
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  fabric.latency_min = fabric.latency_max = 2;
+  fabric.rx_gap = 0.0;
+  Scene scene(world, 16);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  XcPeer& holder = fabric.peer(1);
+
+  std::vector<std::pair<int, int>> remote;
+  for (int round = 0; round < 8; ++round) {
+    fabric.wait_quiet(20000);
+    const int first = fabric.issue(1, local, long_probes(8), 1);
+    const int second = fabric.issue(1, local, long_probes(8), 1);
+    remote.push_back({1, first});
+    remote.push_back({1, second});
+    env.run_until([&] { return holder.requests[second].copies > 0; }, 400, "both long REQs");
+    env.run(200 + 37 * uint64_t(round));
+
+    // Two REQs of each other peer, about one every 18 cycles
+    for (int copy = 0; copy < 2; ++copy) {
+      for (int cluster = 2; cluster < kClusters; ++cluster) {
+        remote.push_back({cluster, fabric.issue(cluster, local, actions_of(scene, round + cluster, 8), cluster)});
+        env.run(18 + uint64_t(round % 2));
+      }
+    }
+  }
+  fabric.wait_quiet(40000);
+  for (const auto& entry : remote) {
+    const PeerRequest& request = fabric.peer(entry.first).requests[entry.second];
+    const uint32_t expected = model::ack_status_word(request.harts, world.all_harts_mask());
+    if (!request.acked || request.status != expected) {
+      env.fail(format("request %u of cluster %d: ACK status 0x%08x, expected 0x%08x", unsigned(request.seq),
+                      entry.first, request.status, expected));
+    }
+  }
+  scene.warm(local);
+  const std::vector<uint64_t> entries = drain_log(world);
+  if (!entries.empty()) env.fail(format("error log holds %zu entries, expected none", entries.size()));
+}
