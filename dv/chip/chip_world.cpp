@@ -53,7 +53,9 @@ ChipWorld::ChipWorld(ChipEnv& environment) : env(environment), builder(mem, kTab
     node.axi().cfg.b_gap = 0.1;
     node.axi().on_write = [this, cluster](const tb::WriteEvent& event) { on_write(cluster, event); };
     node.check = [this, cluster](const tb::Accepted& record, const tb::XlateRsp& rsp, uint64_t) {
-      return check(cluster, record, rsp);
+      const std::string problem = check(cluster, record, rsp);
+      if (problem.empty()) return problem;
+      return format("cluster %d, V=%d: ", cluster, int(record.req.virt)) + problem;
     };
   }
   env.on_reset.push_back([this](int cluster) { on_reset(cluster); });
