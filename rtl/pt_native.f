@@ -18,6 +18,7 @@ ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_pkg.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_array.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_compare.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_mshr.sv
+${PT_ROOT}/rtl/l2tlb/pt_l2tlb_rsp.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_answer.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_purge.sv
 ${PT_ROOT}/rtl/l2tlb/pt_l2tlb_census.sv

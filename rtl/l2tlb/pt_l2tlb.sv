@@ -37,12 +37,13 @@ module pt_l2tlb
     input  logic         walk_ready_i,
     output pt_walk_req_t walk_o,
     input  logic         walk_rsp_valid_i,
-    output logic         walk_rsp_ready_o,
     input  pt_fill_t     walk_rsp_i,
+    output logic         walk_rsp_credit_o,
 
     // Shootdown agent
     input  logic                       hold_i,
     input  logic                       epoch_bump_i,
+    output logic      [   EPOCH_W-1:0] epoch_o,
     input  logic                       flush_i,
     output logic                       drained_o,
     output logic                       busy_o,
@@ -93,10 +94,14 @@ module pt_l2tlb
   logic                             live_q;
   logic                             s1_block;
   logic                             purge_go;
-  logic                             fill_go;
   logic                             fill_room;
-  logic                             drop_ready;
-  logic                             drop_room;
+  logic                             held_fill_go;
+  logic                             bypass_fill_go;
+  logic                             rsp_valid;
+  logic                             rsp_held;
+  pt_fill_t                         rsp;
+  logic                             rsp_take;
+  logic                             rsp_stale;
   logic                             walk_drop;
   logic                             imiss_go;
   logic                             dmiss_go;
@@ -203,9 +208,9 @@ module pt_l2tlb
     fill_op.kind      = OP_FILL;
     fill_op.miss.vpn  = fill_vpn;
     fill_op.miss.ctx  = fill_ctx;
-    fill_op.mshr      = walk_rsp_i.id;
-    fill_op.target    = fill_target(walk_rsp_i.entry.size);
-    fill_op.writes    = walk_rsp_i.result == RES_LEAF;
+    fill_op.mshr      = rsp.id;
+    fill_op.target    = fill_target(rsp.entry.size);
+    fill_op.writes    = rsp.result == RES_LEAF;
     fill_op.set       = fill_vpn[SET_W-1:0];
     fill_op.mid_set   = fill_vpn[MID_LSB+:SP_SET_W];
     fill_op.big_set   = fill_vpn[BIG_LSB+:SP_SET_W];
@@ -252,18 +257,39 @@ module pt_l2tlb
 
   assign s1_block  = !live_q || (s3_op.kind == OP_FILL && s3_op.writes);
 
+  // ---------------------------------------------------------------------------
+  // Walk results
+  // ---------------------------------------------------------------------------
+  // Every result is taken into the buffer, so the walker needs no ready and a
+  // slice held by a sweep stalls no other hart. A credit goes back for each
+  // result that leaves.
+  pt_l2tlb_rsp u_rsp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rsp_valid_i (walk_rsp_valid_i),
+      .rsp_i       (walk_rsp_i),
+      .credit_o    (walk_rsp_credit_o),
+      .head_valid_o(rsp_valid),
+      .head_held_o (rsp_held),
+      .head_o      (rsp),
+      .take_i      (rsp_take)
+  );
+
   // A purge step that must wait for a fill leaves S1 empty, which keeps its
   // set compare off the ready outputs.
-  assign purge_go  = purge_op_valid && !waits_for_fill(purge_op, s2_op);
-  // The fill slot is offered without looking at the walker's answer, so the
-  // walker's arbitration never waits on this slice's set compare. A fill
-  // behind a writing fill in S2 always waits one cycle.
-  assign fill_room = !s1_block && !purge_op_valid && !(s2_op.kind == OP_FILL && s2_op.writes);
-  assign fill_go   = walk_rsp_valid_i && fill_room;
-  assign drop_room = live_q && drop_ready;
-  assign walk_drop = walk_rsp_valid_i && !fill_room && drop_room;
-  assign imiss_go  = imiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(iop, s2_op);
-  assign dmiss_go  = dmiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(dop, s2_op);
+  assign purge_go       = purge_op_valid && !waits_for_fill(purge_op, s2_op);
+  // A fill behind a writing fill in S2 always waits one cycle
+  assign fill_room      = !s1_block && !purge_op_valid && !(s2_op.kind == OP_FILL && s2_op.writes);
+  // A result held in the buffer goes ahead of the lookups. One arriving now
+  // takes S1 only when no lookup or retirement wants it, which keeps the
+  // walker's wires off the L1 ready outputs; otherwise it is buffered.
+  assign held_fill_go   = rsp_held && fill_room;
+  assign bypass_fill_go = !rsp_held && walk_rsp_valid_i && fill_room;
+  // A stale MSHR's result needs no pipeline slot and leaves at once
+  assign walk_drop      = rsp_valid && !grant_fill && live_q && rsp_stale;
+  assign rsp_take       = grant_fill || walk_drop;
+  assign imiss_go       = imiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(iop, s2_op);
+  assign dmiss_go       = dmiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(dop, s2_op);
 
   always_comb begin
     grant_purge  = 1'b0;
@@ -274,7 +300,7 @@ module pt_l2tlb
     if (!s1_block) begin
       if (purge_op_valid) begin
         grant_purge = purge_go;
-      end else if (fill_go) begin
+      end else if (held_fill_go) begin
         grant_fill = 1'b1;
       end else if (retire_valid) begin
         grant_retire = 1'b1;
@@ -282,6 +308,8 @@ module pt_l2tlb
         grant_d = 1'b1;
       end else if (imiss_go) begin
         grant_i = 1'b1;
+      end else if (bypass_fill_go) begin
+        grant_fill = 1'b1;
       end
     end
   end
@@ -309,10 +337,9 @@ module pt_l2tlb
     end
   end
 
-  assign purge_ready_o    = purge_ready && live_q;
-  assign imiss_ready_o    = grant_i;
-  assign dmiss_ready_o    = grant_d;
-  assign walk_rsp_ready_o = fill_room || drop_room;
+  assign purge_ready_o = purge_ready && live_q;
+  assign imiss_ready_o = grant_i;
+  assign dmiss_ready_o = grant_d;
 
   // ===========================================================================
   // Pipeline registers
@@ -334,7 +361,7 @@ module pt_l2tlb
     s3_data_q <= s2_op;
     s4_data_q <= s3_op;
     if (grant_fill) begin
-      s2_fill_q <= walk_rsp_i;
+      s2_fill_q <= rsp;
     end else if (grant_retire) begin
       s2_fill_q <= retire_fill;
     end
@@ -535,9 +562,10 @@ module pt_l2tlb
       .hold_i        (hold_i),
       .epoch_bump_i  (epoch_bump_i),
       .live_csr_i    (live_csr_i),
-      .s1_id_i       (walk_rsp_i.id),
+      .s1_id_i       (rsp.id),
       .s1_vpn_o      (fill_vpn),
       .s1_ctx_o      (fill_ctx),
+      .s3_miss_i     (s3_op.miss),
       .miss_valid_i  (s4_to_mshr),
       .miss_port_d_i (s4_op.port_d),
       .miss_i        (s4_op.miss),
@@ -554,15 +582,16 @@ module pt_l2tlb
       .dwait_access_o(dwait_access),
       .dwait_priv_u_o(dwait_priv_u),
       .dwait_hlvx_o  (dwait_hlvx),
-      .drop_ready_o  (drop_ready),
+      .drop_id_i     (rsp.id),
+      .drop_stale_o  (rsp_stale),
       .drop_valid_i  (walk_drop),
-      .drop_id_i     (walk_rsp_i.id),
       .retire_valid_o(retire_valid),
       .retire_id_o   (retire_id),
       .retire_grant_i(grant_retire),
       .walk_valid_o  (walk_valid_o),
       .walk_ready_i  (walk_ready_i),
       .walk_o        (walk_o),
+      .epoch_o       (epoch_o),
       .full_o        (mshr_full),
       .any_valid_o   (mshr_busy),
       .starving_o    (starving_o)
@@ -808,16 +837,46 @@ module pt_l2tlb
   `PT_ASSERT(l2_dfill_once, dfill_valid_o |-> dopen_q[MISS_ID_W'(dfill_o.id)])
   `PT_ASSERT_ONEHOT0(l2_s1_one_grant, {grant_purge, grant_fill, grant_retire, grant_i, grant_d})
   `PT_ASSERT(l2_no_lookup_in_hold, hold_i |-> !grant_i && !grant_d)
-  `PT_ASSERT(l2_purge_results_stale, purge_op_valid |-> drop_ready)
   `PT_ASSERT(l2_write_leaf, s4_write |-> s4_result_q == RES_LEAF)
   `PT_ASSERT(l2_lost_not_written, s4_fill && s4_lost |-> !s4_write)
   `PT_ASSERT(l2_bubble_before_write, s4_write |-> s2_op.kind == OP_NONE)
   `PT_ASSERT(l2_must_walk_not_answered, s4_answer_hit |-> !s4_op.miss.must_walk)
   `PT_ASSERT_STABLE(l2_imiss_stable, imiss_valid_i, imiss_ready_o, imiss_i)
   `PT_ASSERT_STABLE(l2_dmiss_stable, dmiss_valid_i, dmiss_ready_o, dmiss_i)
-  `PT_ASSERT_STABLE(l2_walk_rsp_stable, walk_rsp_valid_i, walk_rsp_ready_o, walk_rsp_i)
   `PT_ASSERT_STABLE(l2_purge_stable, purge_valid_i, purge_ready_o, purge_i)
-  `PT_ASSERT_KNOWN(l2_ready_known, {imiss_ready_o, dmiss_ready_o, walk_rsp_ready_o})
+  `PT_ASSERT_KNOWN(l2_ready_known, {imiss_ready_o, dmiss_ready_o})
+
+`ifdef PT_ASSERTIONS_ON
+  // One walk out per MSHR. A walk is out from its request until its result
+  // leaves the buffer, and its MSHR stays issued, stale or not, all that time.
+  // A result only ever answers a walk that is out and not answered yet.
+  logic [L2_MSHRS-1:0] walk_out_q;
+  logic [L2_MSHRS-1:0] walk_back_q;
+  logic                walk_sent;
+
+  assign walk_sent = walk_valid_o && walk_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_out_q  <= '0;
+      walk_back_q <= '0;
+    end else begin
+      walk_out_q <= (walk_out_q | (walk_sent ? L2_MSHRS'(1) << walk_o.id : '0))
+                    & ~(rsp_take ? L2_MSHRS'(1) << rsp.id : '0);
+      walk_back_q <= (walk_back_q | (walk_rsp_valid_i ? L2_MSHRS'(1) << walk_rsp_i.id : '0))
+                     & ~(rsp_take ? L2_MSHRS'(1) << rsp.id : '0);
+    end
+  end
+
+  `PT_ASSERT(l2_one_walk_out, walk_sent |-> !walk_out_q[walk_o.id])
+  `PT_ASSERT(l2_result_of_walk_out, walk_rsp_valid_i |-> walk_out_q[walk_rsp_i.id]
+                                                      && !walk_back_q[walk_rsp_i.id])
+  `PT_ASSERT(l2_no_retire_with_walk_out, grant_retire |-> !walk_out_q[retire_id])
+
+  for (genvar i = 0; i < L2_MSHRS; i++) begin : g_walk_out
+    `PT_ASSERT(l2_walk_out_issued, walk_out_q[i] |-> u_mshr.valid_q[i] && u_mshr.issued_q[i])
+  end
+`endif
 
 `ifdef PT_ASSERTIONS_ON
   // The census classes match the valid and mark flops. V=0 entries are

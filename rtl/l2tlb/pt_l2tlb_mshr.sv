@@ -25,6 +25,12 @@ module pt_l2tlb_mshr
     output logic     [FULL_VPN_W-1:0] s1_vpn_o,
     output pt_wctx_t                  s1_ctx_o,
 
+    // Lookup in S3, compared with the MSHRs a cycle ahead of S4. Its waiter
+    // fields are read in S4.
+    // verilator lint_off UNUSEDSIGNAL
+    input pt_miss_req_t s3_miss_i,
+    // verilator lint_on UNUSEDSIGNAL
+
     // S4 lookup that missed
     input logic         miss_valid_i,
     input logic         miss_port_d_i,
@@ -45,10 +51,11 @@ module pt_l2tlb_mshr
     output logic       [L1_MISSES-1:0] dwait_priv_u_o,
     output logic       [L1_MISSES-1:0] dwait_hlvx_o,
 
-    // Stale walk result taken from the walker without a pipeline slot
-    output logic                 drop_ready_o,
-    input  logic                 drop_valid_i,
+    // Walk result at the head of the result buffer, dropped without a
+    // pipeline slot when its MSHR is stale
     input  logic [MSHR_ID_W-1:0] drop_id_i,
+    output logic                 drop_stale_o,
+    input  logic                 drop_valid_i,
 
     // Stale MSHR without a walk in flight, retired through the pipeline
     output logic                 retire_valid_o,
@@ -59,6 +66,9 @@ module pt_l2tlb_mshr
     output logic         walk_valid_o,
     input  logic         walk_ready_i,
     output pt_walk_req_t walk_o,
+
+    // Epoch count
+    output logic [EPOCH_W-1:0] epoch_o,
 
     // Status
     output logic full_o,
@@ -97,8 +107,12 @@ module pt_l2tlb_mshr
   logic       [  L1_MISSES-1:0] dwait_hlvx_q;
 
   logic                         walk_pending_q;
-  logic       [  MSHR_ID_W-1:0] walk_id_q;
+  pt_walk_req_t                 walk_q;
+  logic       [    EPOCH_W-1:0] epoch_q;
 
+  logic       [   L2_MSHRS-1:0] early_match;
+  logic       [   L2_MSHRS-1:0] early_match_q;
+  logic                         same_as_s4;
   logic       [   L2_MSHRS-1:0] join_match;
   logic       [   L2_MSHRS-1:0] free_onehot;
   logic       [  MSHR_ID_W-1:0] join_id;
@@ -114,17 +128,43 @@ module pt_l2tlb_mshr
   // ---------------------------------------------------------------------------
   // Join or allocate
   // ---------------------------------------------------------------------------
-  // A must-walk miss joins only must-walk misses of its own access type, and a
-  // stale MSHR takes no new waiters because its answer will be dropped.
+  // A must-walk miss joins only must-walk misses of its own access type
+  function automatic logic same_walk(input logic [FULL_VPN_W-1:0] vpn, input pt_wctx_t ctx,
+                                     input logic must_walk, input pt_access_e access,
+                                     input logic [FULL_VPN_W-1:0] miss_vpn,
+                                     input pt_wctx_t miss_ctx, input logic miss_must_walk,
+                                     input pt_access_e miss_access);
+    return vpn == miss_vpn && ctx == miss_ctx && must_walk == miss_must_walk
+           && (!miss_must_walk || access == miss_access);
+  endfunction
+
+  // The page and context compare runs in S3 and is registered, which keeps it
+  // off the allocation path in S4. The MSHR that S4 allocates in the same
+  // cycle is compared with S4's miss instead of its old contents.
   always_comb begin
     for (int unsigned i = 0; i < L2_MSHRS; i++) begin
-      join_match[i] = valid_q[i] && !stale_q[i]
-                      && mshr_q[i].vpn == miss_i.vpn
-                      && mshr_q[i].ctx == miss_i.ctx
-                      && mshr_q[i].must_walk == miss_i.must_walk
-                      && (!miss_i.must_walk || mshr_q[i].access == miss_i.access);
+      early_match[i] = same_walk(mshr_q[i].vpn, mshr_q[i].ctx, mshr_q[i].must_walk,
+                                 mshr_q[i].access, s3_miss_i.vpn, s3_miss_i.ctx,
+                                 s3_miss_i.must_walk, s3_miss_i.access);
     end
   end
+
+  assign same_as_s4 = same_walk(miss_i.vpn, miss_i.ctx, miss_i.must_walk, miss_i.access,
+                                s3_miss_i.vpn, s3_miss_i.ctx, s3_miss_i.must_walk,
+                                s3_miss_i.access);
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+      if (do_alloc && alloc_id == MSHR_ID_W'(i)) begin
+        early_match_q[i] <= same_as_s4;
+      end else begin
+        early_match_q[i] <= early_match[i];
+      end
+    end
+  end
+
+  // A stale MSHR takes no new waiters because its answer will be dropped
+  assign join_match  = early_match_q & valid_q & ~stale_q;
 
   assign free_onehot = ~valid_q & (valid_q + 1'b1);
 
@@ -170,33 +210,50 @@ module pt_l2tlb_mshr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_pending_q <= 1'b0;
-      walk_id_q      <= '0;
     end else if (issue) begin
       walk_pending_q <= 1'b1;
-      walk_id_q      <= issue_id;
     end else if (walk_ready_i) begin
       walk_pending_q <= 1'b0;
     end
   end
 
-  assign walk_valid_o      = walk_pending_q;
-  assign walk_o.id         = walk_id_q;
-  assign walk_o.epoch      = '0;
-  assign walk_o.vpn        = mshr_q[walk_id_q].vpn;
-  assign walk_o.access     = mshr_q[walk_id_q].access;
-  assign walk_o.priv_u     = mshr_q[walk_id_q].priv_u;
-  assign walk_o.hlvx       = mshr_q[walk_id_q].hlvx;
-  assign walk_o.ctx        = mshr_q[walk_id_q].ctx;
+  // The request carries the epoch of the cycle it is formed in and keeps it
+  // while it waits, so a bump in between makes the walker answer it stale.
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      walk_q.id     <= issue_id;
+      walk_q.epoch  <= epoch_q;
+      walk_q.vpn    <= mshr_q[issue_id].vpn;
+      walk_q.access <= mshr_q[issue_id].access;
+      walk_q.priv_u <= mshr_q[issue_id].priv_u;
+      walk_q.hlvx   <= mshr_q[issue_id].hlvx;
+      walk_q.ctx    <= mshr_q[issue_id].ctx;
+    end
+  end
+
+  assign walk_valid_o = walk_pending_q;
+  assign walk_o       = walk_q;
+
+  // ---------------------------------------------------------------------------
+  // Epoch count
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (epoch_bump_i) begin
+      epoch_q <= epoch_q + 1'b1;
+    end
+  end
+
+  assign epoch_o = epoch_q;
 
   // ---------------------------------------------------------------------------
   // Retirement of stale MSHRs without a walk in flight
   // ---------------------------------------------------------------------------
-  // While every issued MSHR is stale, any walk result is stale. It can then be
-  // taken at once and dropped, and the MSHR retires like one never sent. A
-  // purge holds the pipeline for up to a sweep per action, and the walker
-  // answers all harts through one port, so a result left waiting there would
-  // stall every other hart's walks.
-  assign drop_ready_o      = (valid_q & issued_q & ~stale_q) == '0;
+  // A stale MSHR stays issued until its own walk result comes back, however
+  // long that walk takes, so it never has two walks out. The result is then
+  // dropped without a pipeline slot and the MSHR retires like one never sent.
+  assign drop_stale_o      = valid_q[drop_id_i] && issued_q[drop_id_i] && stale_q[drop_id_i];
 
   assign retire_candidates = valid_q & stale_q & ~issued_q & ~retiring_q;
   assign retire_valid_o    = retire_candidates != '0;
@@ -358,10 +415,13 @@ module pt_l2tlb_mshr
   `PT_ASSERT(mshr_fill_valid,
              fill_valid_i |-> valid_q[fill_id_i] && (issued_q[fill_id_i] || retiring_q[fill_id_i]))
   `PT_ASSERT(mshr_retire_unissued, retire_grant_i |-> retire_valid_o)
-  `PT_ASSERT(mshr_drop_stale, drop_valid_i |-> drop_ready_o && valid_q[drop_id_i]
-                                            && issued_q[drop_id_i] && stale_q[drop_id_i])
+  `PT_ASSERT(mshr_drop_stale, drop_valid_i |-> drop_stale_o)
   `PT_ASSERT(mshr_drop_not_fill, !(drop_valid_i && fill_valid_i && fill_id_i == drop_id_i))
   `PT_ASSERT(mshr_issue_fresh, issue |-> !stale_q[issue_id])
+  `PT_ASSERT(mshr_one_walk_out, issue |-> valid_q[issue_id] && !issued_q[issue_id])
+  `PT_ASSERT(mshr_walk_payload_held, walk_valid_o |-> valid_q[walk_o.id] && issued_q[walk_o.id]
+                                                   && walk_o.vpn == mshr_q[walk_o.id].vpn
+                                                   && walk_o.ctx == mshr_q[walk_o.id].ctx)
   `PT_ASSERT(mshr_fill_has_waiter, fill_valid_i |-> (fill_iwait_o | fill_dwait_o) != '0)
   `PT_ASSERT(mshr_miss_or_fill, !(miss_valid_i && fill_valid_i))
   `PT_ASSERT_STABLE(mshr_walk_stable, walk_valid_o, walk_ready_i, walk_o)
@@ -370,6 +430,30 @@ module pt_l2tlb_mshr
   for (genvar i = 0; i < L2_MSHRS; i++) begin : g_lost
     `PT_ASSERT(mshr_lost_marked, ctx_gone[i] |=> lost_q[i])
   end
+
+  // An issued MSHR, stale or not, stays issued and valid until its result
+  // is dropped or reaches S4
+  for (genvar i = 0; i < L2_MSHRS; i++) begin : g_issued
+    `PT_ASSERT(mshr_issued_until_result,
+               issued_q[i] && !(drop_valid_i && drop_id_i == MSHR_ID_W'(i))
+               && !(fill_valid_i && fill_id_i == MSHR_ID_W'(i)) |=> issued_q[i] && valid_q[i])
+  end
+
+`ifdef PT_ASSERTIONS_ON
+  // The registered compare gives the join of a compare made in S4
+  logic [L2_MSHRS-1:0] late_match;
+
+  always_comb begin
+    for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+      late_match[i] = valid_q[i] && !stale_q[i]
+                      && same_walk(mshr_q[i].vpn, mshr_q[i].ctx, mshr_q[i].must_walk,
+                                   mshr_q[i].access, miss_i.vpn, miss_i.ctx,
+                                   miss_i.must_walk, miss_i.access);
+    end
+  end
+
+  `PT_ASSERT(mshr_join_early_exact, miss_valid_i |-> join_match == late_match)
+`endif
 
   for (genvar i = 0; i < L2_MSHRS; i++) begin : g_unique
     for (genvar j = i + 1; j < L2_MSHRS; j++) begin : g_pair

@@ -71,10 +71,11 @@ module tb_l2tlb;
   logic                          walk_ready;
   pt_walk_req_t                  walk_req;
   logic                          walk_rsp_valid;
-  logic                          walk_rsp_ready;
   pt_fill_t                      walk_rsp;
+  logic                          walk_rsp_credit;
   logic                          hold;
   logic                          epoch_bump;
+  logic         [   EPOCH_W-1:0] epoch;
   logic                          flush;
   logic                          drained;
   logic                          busy;
@@ -104,11 +105,12 @@ module tb_l2tlb;
       .walk_valid_o    (walk_valid),
       .walk_ready_i    (walk_ready),
       .walk_o          (walk_req),
-      .walk_rsp_valid_i(walk_rsp_valid),
-      .walk_rsp_ready_o(walk_rsp_ready),
-      .walk_rsp_i      (walk_rsp),
-      .hold_i          (hold),
-      .epoch_bump_i    (epoch_bump),
+      .walk_rsp_valid_i (walk_rsp_valid),
+      .walk_rsp_i       (walk_rsp),
+      .walk_rsp_credit_o(walk_rsp_credit),
+      .hold_i           (hold),
+      .epoch_bump_i     (epoch_bump),
+      .epoch_o          (epoch),
       .flush_i         (flush),
       .drained_o       (drained),
       .busy_o          (busy),
@@ -341,9 +343,12 @@ module tb_l2tlb;
   int          walker_ready_pct;
   int          release_index;
   bit          rsp_driving;
-  bit          rsp_taken;
   longint      rsp_taken_cycle;
   int unsigned rsp_count;
+  int unsigned rsp_credits;
+  bit          rsp_credit_q;
+  int unsigned credits_back;
+  longint      credit_cycle;
   int unsigned walks;
   walk_t       last_walk;
 
@@ -371,6 +376,39 @@ module tb_l2tlb;
   endfunction
 
   // ===========================================================================
+  // Epoch count and the epoch of each walk request
+  // ===========================================================================
+  // A request is formed in the cycle before it shows and keeps the count of
+  // that cycle while it waits.
+  int unsigned                epoch_count;
+  int unsigned                epoch_count_before;
+  bit                         walk_seen_q;
+  logic        [EPOCH_W-1:0] walk_epoch_q;
+
+  function automatic void check_epoch();
+    bit fresh;
+    if (!rst_n) begin
+      return;
+    end
+    if (epoch != EPOCH_W'(epoch_count)) begin
+      fail($sformatf("epoch count %0d, %0d bumps", epoch, epoch_count));
+    end
+    fresh = walk_valid && !walk_seen_q;
+    if (fresh && walk_req.epoch != EPOCH_W'(epoch_count_before)) begin
+      fail($sformatf("walk formed at epoch %0d carries %0d", epoch_count_before, walk_req.epoch));
+    end
+    if (walk_valid && !fresh && walk_req.epoch != walk_epoch_q) begin
+      fail("waiting walk request changed its epoch");
+    end
+    walk_epoch_q       = walk_req.epoch;
+    walk_seen_q        = walk_valid && !walk_ready;
+    epoch_count_before = epoch_count;
+    if (epoch_bump) begin
+      epoch_count++;
+    end
+  endfunction
+
+  // ===========================================================================
   // Sampling at the clock edge
   // ===========================================================================
   logic        [AGENT_FIFO-1:0] done_seen;
@@ -383,9 +421,10 @@ module tb_l2tlb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n && (imiss_ready || dmiss_ready || walk_rsp_ready || purge_ready)) begin
-      fail("a port is ready in reset");
+    if (!rst_n && (imiss_ready || dmiss_ready || walk_rsp_credit || purge_ready)) begin
+      fail("a port is ready or returns a credit in reset");
     end
+    check_epoch();
     if (rst_n) begin
       if (drive_valid[0] && imiss_ready) begin
         taken[0] = 1'b1;
@@ -438,13 +477,24 @@ module tb_l2tlb;
           $display("[%0d] walk id %0d vpn %h", cycle, walk.id, walk.vpn);
         end
       end
-      if (walk_rsp_valid && walk_rsp_ready) begin
+      if (walk_rsp_valid) begin
         if (debug) begin
           $display("[%0d] walk answer id %0d result %0d", cycle, walk_rsp.id, walk_rsp.result);
         end
-        rsp_taken       = 1'b1;
         rsp_taken_cycle = cycle;
         rsp_count++;
+      end
+      // The top registers the credit once on its way to the walker
+      if (rsp_credit_q) begin
+        rsp_credits++;
+      end
+      rsp_credit_q = walk_rsp_credit;
+      if (walk_rsp_credit) begin
+        credits_back++;
+        credit_cycle = cycle;
+        if (debug) begin
+          $display("[%0d] walk answer credit", cycle);
+        end
       end
       if (purge_valid && purge_ready) begin
         purge_taken        = 1'b1;
@@ -517,11 +567,10 @@ module tb_l2tlb;
     dmiss_valid = drive_valid[1];
     dmiss       = drive_valid[1] ? to_miss(drive_req[1]) : '0;
 
-    if (rsp_driving && rsp_taken) begin
-      rsp_driving    = 1'b0;
-      walk_rsp_valid = 1'b0;
-    end
-    if (!rsp_driving && walk_q.size() != 0) begin
+    // A result is sent for one cycle, only with a credit
+    rsp_driving    = 1'b0;
+    walk_rsp_valid = 1'b0;
+    if (rsp_credits != 0 && walk_q.size() != 0) begin
       int pick;
       pick = -1;
       if (walker_auto) begin
@@ -539,7 +588,7 @@ module tb_l2tlb;
         walk_q.delete(pick);
         walk_rsp_valid = 1'b1;
         rsp_driving    = 1'b1;
-        rsp_taken      = 1'b0;
+        rsp_credits--;
         if (change_on_answer) begin
           live_forced      = 1'b1;
           change_on_answer = 1'b0;
@@ -725,6 +774,10 @@ module tb_l2tlb;
     end
     rsp_driving    = 1'b0;
     walk_rsp_valid = 1'b0;
+    rsp_credits    = WALK_RSP_BUF;
+    rsp_credit_q   = 1'b0;
+    epoch_count    = 0;
+    walk_seen_q    = 1'b0;
     imiss_valid    = 1'b0;
     dmiss_valid    = 1'b0;
     tick(3);
@@ -1995,6 +2048,11 @@ module tb_l2tlb;
     walker_ready_pct = 100;
     release_index    = -1;
     rsp_driving      = 1'b0;
+    rsp_credits      = WALK_RSP_BUF;
+    rsp_credit_q     = 1'b0;
+    credits_back     = 0;
+    epoch_count      = 0;
+    walk_seen_q      = 1'b0;
     done_seen        = '0;
     test_name        = "reset";
     imiss_valid      = 1'b0;
