@@ -391,8 +391,9 @@ steps, one operation per cycle. The following table lists them.
 =======  =====================================================================
 Stage    Work
 =======  =====================================================================
-S1       Arbitrate in the order purge step, walker fill, stale-MSHR retry,
-         then the DTLB and ITLB alternately. Form the set of each array.
+S1       Arbitrate in the order purge step, buffered walk result,
+         stale-MSHR retry, the DTLB and ITLB alternately, then a walk result
+         arriving in this cycle. Form the set of each array.
 S2       Read all 12 way RAMs, each at its own array's set.
 S3       Compare tag, V, ``vs_bare``, VMID, ASID and G in all 12 ways,
          check parity and check the VA range of the request's modes.
@@ -423,14 +424,54 @@ engine are flops too.
 
 A lookup that misses, or a must-walk miss, joins a valid, fresh MSHR with the
 same page, the same whole walk context and the same must-walk flag (and the
-same access type when must-walk), else allocates one. Each MSHR records its
-waiters as one bit per L1 miss entry of each port. With 4 miss entries per
-L1 and 8 MSHRs a lookup reaching S4 always finds an MSHR, and S1 takes no L1
-miss while the MSHRs are full. Walk requests are sent one at a time from a
-register, lowest MSHR first, and not while ``hold_i`` is high. A fill
-answers every waiter of its MSHR in S4, through the answer slots.
+same access type when must-walk), else allocates one. The page and context
+are compared with every MSHR in S3 and the match is registered for S4. The
+MSHR that S4 allocates in that cycle is compared with the miss in S4
+instead. Each MSHR records its waiters as one bit per L1 miss entry of each
+port. With 4 miss entries per L1 and 8 MSHRs a lookup reaching S4 always
+finds an MSHR, and S1 takes no L1 miss while the MSHRs are full. Walk
+requests are sent one at a time, round-robin over the MSHRs, and not while
+``hold_i`` is high. The whole request is loaded into a register when it is
+formed and held there until the walker takes it. A fill answers every waiter
+of its MSHR in S4, through the answer slots.
 
-5.3 Hazards
+An MSHR has at most one walk out. It is marked issued when its request is
+formed and stays issued, stale or not, until the result of that walk leaves
+the result buffer. Only then can it retire or be allocated again. Walks
+finish out of order, so the rule is kept per MSHR and not by a count.
+
+5.3 Walk results and epoch count
+--------------------------------
+
+The walker sends results without a ready, against credits. Every result
+enters a buffer of ``WALK_RSP_BUF`` (2) entries that is bypassed when empty.
+The oldest result leaves the buffer when S1 takes it as a fill or when its
+MSHR is stale, in which case it is dropped without a pipeline slot and the
+MSHR retires through S1 as a retry. A credit pulse follows one cycle after
+each result leaves, including a result taken in its cycle of arrival. A
+result held behind a purge therefore costs the walker one credit of that
+hart and nothing else. A result arriving while a lookup or a retry takes S1
+is buffered and goes ahead of the lookups in the next cycle.
+
+The epoch count has ``EPOCH_W`` (2) bits. It is reset to zero and
+incremented, wrapping, on every ``epoch_bump_i``. A walk request carries the
+count of the cycle in which it was formed and keeps it while it waits at the
+port, so a request formed before a bump reaches the walker with an older
+count than the one the walker holds. The following table lists the slice's
+ports for results and the epoch.
+
+=====================  =========  ============================================
+Port                   Direction  Function
+=====================  =========  ============================================
+``walk_rsp_valid_i``   In         Walk result, one cycle, only with a credit
+``walk_rsp_i``         In         ``pt_fill_t``, ``id`` is the MSHR number
+``walk_rsp_credit_o``  Out        One-cycle pulse from a flop per result that
+                                  leaves the buffer
+``epoch_o``            Out        Epoch count, from a flop
+``walk_o.epoch``       Out        Epoch count when the request was formed
+=====================  =========  ============================================
+
+5.4 Hazards
 -----------
 
 The following table lists the hazards that the slice resolves.
@@ -440,21 +481,22 @@ Case                               Resolution
 =================================  ===========================================
 Fill write against an S2 read      S1 issues nothing while a writing fill is
                                    in S3 (one bubble per fill)
-Read of the set a fill writes      An operation whose set matches a writing
-                                   fill in S2 waits one cycle in S1, and
-                                   another fill always waits
+Read of the set a fill writes      A lookup whose set matches a writing fill
+                                   in S2 waits one cycle in S1, and a purge
+                                   step or another fill always waits
 Fill for a page already in a set   Written to that way, else the first
                                    invalid way, else the PLRU victim
 Stale fill                         No write, every waiter gets ``RES_RETRY``
 MSHR fill of an earlier context    Answered, not written (section 12.1)
-Walker result during a purge       Taken and dropped (it is stale), and the
-                                   MSHR retires through S1 as a retry
+Walker result during a purge       Buffered, or dropped at once if stale,
+                                   and then the MSHR retires through S1 as a
+                                   retry
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
 Flush in the cycle of a fill       Clears apply after the write
 First cycle after reset            S1 issues nothing, purge port not ready
 =================================  ===========================================
 
-5.4 Purge engine and timing paths
+5.5 Purge engine and timing paths
 ---------------------------------
 
 ``pt_l2tlb_purge`` routes each action as described in section 2.4. An ADDR
@@ -473,11 +515,14 @@ The path to watch is S3, from the RAM outputs through the 12-way compare and
 parity of 124-bit entries to the hit select, the victim pick and the S4
 registers. The RAM word of a fill is built from the walker's leaf alone,
 which keeps the RAM read out of that path. In S1 the same-set check against a
-fill in S2 drives the RAM address. A purge step that must wait leaves S1
-empty, and the walker's ready is formed without the set compare, which keeps
-that check off the ready outputs. The one-cycle GPA clear
-compares the hash of every entry, and the S4 set decode fans out to all 256
-sets.
+fill in S2 drives the RAM address for lookups only. A purge step waits for
+any writing fill in S2, because its set comes from an adder that would
+otherwise sit in front of the purge engine's step counter. A result
+arriving from the walker never decides an L1 grant, so the walker's wires
+reach the slice's RAM address and S2 registers but not the ready outputs.
+The MSHR join compare is registered in S3, which keeps it off the MSHR
+allocation in S4. The one-cycle GPA clear compares the hash of every entry,
+and the S4 set decode fans out to all 256 sets.
 
 6. Walker and walk caches
 =========================

@@ -17,7 +17,8 @@ module fv_l2tlb_mshr
   // Live ASID of the hart; the MSHRs' contexts differ in their ASID only
   input logic       live_asid_i,
 
-  // Miss offered by S4, legal only for a miss entry with nothing outstanding
+  // Miss offered by S3 and taken in S4 a cycle later, legal only for a miss
+  // entry with nothing outstanding
   input logic       miss_offer_i,
   input logic       miss_port_d_i,
   input logic [1:0] miss_entry_i,
@@ -32,7 +33,8 @@ module fv_l2tlb_mshr
   input logic       retire_take_i,
   input logic       walk_ready_i,
 
-  // Walk result dropped at the walker port, legal for a walk in flight
+  // Walk result at the head of the result buffer, dropped when the unit
+  // finds its MSHR stale, legal for a walk in flight
   input logic       drop_offer_i,
   input logic [2:0] drop_pick_i
 );
@@ -56,26 +58,45 @@ module fv_l2tlb_mshr
 
   logic         fill_valid;
   logic         drop_valid;
-  logic         drop_ready;
+  logic         drop_stale;
   logic         miss_valid;
+  pt_miss_req_t s3_miss;
   pt_miss_req_t miss;
+  key_t         s3_miss_key;
   key_t         miss_key;
+  logic         miss_offer_q;
+  logic         miss_port_d_q;
 
   assign fill_valid = fill_offer_i && answer_due_q[fill_pick_i];
-  assign drop_valid = drop_offer_i && drop_ready && walked_q[drop_pick_i] && answer_due_q[drop_pick_i]
+  assign drop_valid = drop_offer_i && drop_stale && walked_q[drop_pick_i] && answer_due_q[drop_pick_i]
                       && !(fill_valid && fill_pick_i == drop_pick_i);
-  assign miss_valid = miss_offer_i && !fill_valid && !outstanding_q[miss_port_d_i][miss_entry_i];
+  assign miss_valid = miss_offer_q && !fill_valid && !outstanding_q[miss_port_d_q][miss.id];
 
-  assign miss_key = '{page: miss_page_i, asid: miss_asid_i, must_walk: miss_must_walk_i,
-                      access: miss_access_i};
+  assign s3_miss_key = '{page: miss_page_i, asid: miss_asid_i, must_walk: miss_must_walk_i,
+                         access: miss_access_i};
 
   always_comb begin
-    miss           = '0;
-    miss.id        = miss_entry_i;
-    miss.vpn       = FULL_VPN_W'(miss_page_i);
-    miss.access    = pt_access_e'(miss_access_i);
-    miss.must_walk = miss_must_walk_i;
-    miss.ctx.asid  = ASID_W'(miss_asid_i);
+    s3_miss           = '0;
+    s3_miss.id        = miss_entry_i;
+    s3_miss.vpn       = FULL_VPN_W'(miss_page_i);
+    s3_miss.access    = pt_access_e'(miss_access_i);
+    s3_miss.must_walk = miss_must_walk_i;
+    s3_miss.ctx.asid  = ASID_W'(miss_asid_i);
+  end
+
+  // The S3 op moves to S4 on every clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_offer_q  <= 1'b0;
+      miss_port_d_q <= 1'b0;
+      miss          <= '0;
+      miss_key      <= '0;
+    end else begin
+      miss_offer_q  <= miss_offer_i;
+      miss_port_d_q <= miss_port_d_i;
+      miss          <= s3_miss;
+      miss_key      <= s3_miss_key;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -100,6 +121,7 @@ module fv_l2tlb_mshr
   logic                   retire_grant;
   logic                   walk_valid;
   pt_walk_req_t           walk;
+  logic [EPOCH_W-1:0]     epoch;
   logic                   full;
   logic                   any_valid;
   logic                   starving;
@@ -120,8 +142,9 @@ module fv_l2tlb_mshr
     .s1_id_i        (s1_id_i),
     .s1_vpn_o       (s1_vpn),
     .s1_ctx_o       (s1_ctx),
+    .s3_miss_i      (s3_miss),
     .miss_valid_i   (miss_valid),
-    .miss_port_d_i  (miss_port_d_i),
+    .miss_port_d_i  (miss_port_d_q),
     .miss_i         (miss),
     .miss_join_o    (miss_join),
     .fill_valid_i   (fill_valid),
@@ -136,15 +159,16 @@ module fv_l2tlb_mshr
     .dwait_access_o (dwait_access),
     .dwait_priv_u_o (dwait_priv_u),
     .dwait_hlvx_o   (dwait_hlvx),
-    .drop_ready_o   (drop_ready),
-    .drop_valid_i   (drop_valid),
     .drop_id_i      (drop_pick_i),
+    .drop_stale_o   (drop_stale),
+    .drop_valid_i   (drop_valid),
     .retire_valid_o (retire_valid),
     .retire_id_o    (retire_id),
     .retire_grant_i (retire_grant),
     .walk_valid_o   (walk_valid),
     .walk_ready_i   (walk_ready_i),
     .walk_o         (walk),
+    .epoch_o        (epoch),
     .full_o         (full),
     .any_valid_o    (any_valid),
     .starving_o     (starving)
@@ -175,7 +199,7 @@ module fv_l2tlb_mshr
     end else begin
       outstanding_q <= outstanding_q & ~answered;
       if (miss_valid) begin
-        outstanding_q[miss_port_d_i][miss_entry_i] <= 1'b1;
+        outstanding_q[miss_port_d_q][miss.id] <= 1'b1;
       end
       if (walk_taken) begin
         answer_due_q[walk.id] <= 1'b1;
@@ -200,7 +224,7 @@ module fv_l2tlb_mshr
 
   always_ff @(posedge clk_i) begin
     if (miss_valid) begin
-      waiter_key_q[miss_port_d_i][miss_entry_i] <= miss_key;
+      waiter_key_q[miss_port_d_q][miss.id] <= miss_key;
     end
   end
 
@@ -244,6 +268,8 @@ module fv_l2tlb_mshr
   logic fill_answers_waiting;
   logic walk_once;
   logic walk_matches;
+  logic walk_out_held;
+  logic drop_only_stale;
   logic retire_legal;
 
   always_comb begin
@@ -304,10 +330,47 @@ module fv_l2tlb_mshr
                    || (mshr_valid[walk.id] && mshr_key[walk.id].page == walk.vpn[1:0]
                        && walk.vpn[FULL_VPN_W-1:2] == '0
                        && ASID_W'(mshr_key[walk.id].asid) == walk.ctx.asid);
+    // A walk out keeps its MSHR valid and issued, stale or not, until its
+    // result is dropped or answered
+    walk_out_held = 1'b1;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if (walked_q[m] && !(mshr_valid[m] && u_mshr.issued_q[m])) begin
+        walk_out_held = 1'b0;
+      end
+    end
+    drop_only_stale = !drop_valid || mshr_stale[drop_pick_i];
+
     retire_legal = !retire_valid
                    || (mshr_valid[retire_id] && mshr_stale[retire_id]
                        && !walked_q[retire_id] && !retired_q[retire_id]);
   end
+
+  // Epoch count, and the count a walk request carries: that of the cycle
+  // before it shows, kept while it waits
+  logic [EPOCH_W-1:0] bumps_q;
+  logic [EPOCH_W-1:0] bumps_before_q;
+  logic               walk_held_q;
+  logic [EPOCH_W-1:0] walk_epoch_q;
+  logic               epoch_counts;
+  logic               walk_epoch_right;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bumps_q        <= '0;
+      bumps_before_q <= '0;
+      walk_held_q    <= 1'b0;
+      walk_epoch_q   <= '0;
+    end else begin
+      bumps_q        <= bumps_q + EPOCH_W'(epoch_bump_i);
+      bumps_before_q <= bumps_q;
+      walk_held_q    <= walk_valid && !walk_ready_i;
+      walk_epoch_q   <= walk.epoch;
+    end
+  end
+
+  assign epoch_counts     = epoch == bumps_q;
+  assign walk_epoch_right = !walk_valid
+                            || walk.epoch == (walk_held_q ? walk_epoch_q : bumps_before_q);
 
   // Checked one cycle on, the answered MSHR is free and no other MSHR was
   // freed
@@ -359,6 +422,10 @@ module fv_l2tlb_mshr
       assert (fill_answers_waiting);
       assert (walk_once);
       assert (walk_matches);
+      assert (walk_out_held);
+      assert (drop_only_stale);
+      assert (epoch_counts);
+      assert (walk_epoch_right);
       assert (retire_legal);
       assert (freed_own);
       assert (freed_only_own);
@@ -374,6 +441,10 @@ module fv_l2tlb_mshr
   `PT_ASSERT(mshr_fill_answers_waiting, fill_answers_waiting)
   `PT_ASSERT(mshr_walk_once, walk_once)
   `PT_ASSERT(mshr_walk_matches, walk_matches)
+  `PT_ASSERT(mshr_walk_out_held, walk_out_held)
+  `PT_ASSERT(mshr_drop_only_stale, drop_only_stale)
+  `PT_ASSERT(mshr_epoch_counts, epoch_counts)
+  `PT_ASSERT(mshr_walk_epoch_right, walk_epoch_right)
   `PT_ASSERT(mshr_retire_legal, retire_legal)
   `PT_ASSERT(mshr_freed_own, freed_own)
   `PT_ASSERT(mshr_freed_only_own, freed_only_own)

@@ -95,6 +95,7 @@ module pt_l2tlb
   logic                             s1_block;
   logic                             purge_go;
   logic                             fill_room;
+  logic                             s2_writes;
   logic                             held_fill_go;
   logic                             bypass_fill_go;
   logic                             rsp_valid;
@@ -227,8 +228,8 @@ module pt_l2tlb
     retire_fill.result = RES_RETRY;
   end
 
-  // A writing fill in S2 has read its set but not written it yet. An op that
-  // would read the same set now would miss the fill, so it waits a cycle.
+  // A writing fill in S2 has read its set but not written it yet. A lookup
+  // that would read the same set now would miss the fill, so it waits a cycle.
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic waits_for_fill(input pt_l2_op_t op, input pt_l2_op_t fill);
     logic same_set;
@@ -237,9 +238,6 @@ module pt_l2tlb
       ARR_MID: same_set = op.mid_set == fill.mid_set;
       default: same_set = op.big_set == fill.big_set;
     endcase
-    if (op.kind == OP_FILL) begin
-      same_set &= op.writes && op.target == fill.target;
-    end
     return fill.kind == OP_FILL && fill.writes && same_set;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
@@ -275,11 +273,12 @@ module pt_l2tlb
       .take_i      (rsp_take)
   );
 
-  // A purge step that must wait for a fill leaves S1 empty, which keeps its
-  // set compare off the ready outputs.
-  assign purge_go       = purge_op_valid && !waits_for_fill(purge_op, s2_op);
-  // A fill behind a writing fill in S2 always waits one cycle
-  assign fill_room      = !s1_block && !purge_op_valid && !(s2_op.kind == OP_FILL && s2_op.writes);
+  // A purge step or a fill behind a writing fill in S2 waits a cycle whatever
+  // its set. The probe's set comes from an adder, and comparing it would put
+  // the adder on the purge engine's own step count.
+  assign s2_writes      = s2_op.kind == OP_FILL && s2_op.writes;
+  assign purge_go       = purge_op_valid && !s2_writes;
+  assign fill_room      = !s1_block && !purge_op_valid && !s2_writes;
   // A result held in the buffer goes ahead of the lookups. One arriving now
   // takes S1 only when no lookup or retirement wants it, which keeps the
   // walker's wires off the L1 ready outputs; otherwise it is buffered.

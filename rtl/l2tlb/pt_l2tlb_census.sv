@@ -271,7 +271,7 @@ module pt_l2tlb_census
   // Each class counts the ways of its class that leave, in one cycle, and the
   // counts are updated from that sorting in the next. The sum that a wide
   // clear removes is added up over two more cycles, in groups of classes.
-  localparam int unsigned GROUP    = 9;
+  localparam int unsigned GROUP    = 4;
   localparam int unsigned GROUPS   = (CLASSES + GROUP - 1) / GROUP;
   localparam int unsigned GROUP_W  = CNT_W + $clog2(GROUP + 1);
 

@@ -41,6 +41,7 @@ module tb_l2tlb;
     logic               priv_u;
     logic               hlvx;
     pt_wctx_t           ctx;
+    bit                 old_epoch;
     longint             due;
   } walk_t;
 
@@ -356,7 +357,9 @@ module tb_l2tlb;
     pt_fill_t rsp;
     rsp    = '0;
     rsp.id = FILL_ID_W'(walk.id);
-    if (allow_retry && $urandom_range(99) < walker_retry_pct) begin
+    if (walk.old_epoch) begin
+      rsp.result = RES_RETRY;
+    end else if (allow_retry && $urandom_range(99) < walker_retry_pct) begin
       rsp.result = RES_RETRY;
     end else if (is_fault(walk.vpn)) begin
       rsp.result       = RES_FAULT;
@@ -469,6 +472,7 @@ module tb_l2tlb;
         walk.priv_u = walk_req.priv_u;
         walk.hlvx   = walk_req.hlvx;
         walk.ctx    = walk_req.ctx;
+        walk.old_epoch = walk_req.epoch != EPOCH_W'(epoch_count);
         walk.due    = cycle + longint'($urandom_range(walker_max_delay, walker_min_delay));
         walk_q.push_back(walk);
         last_walk = walk;
@@ -686,6 +690,12 @@ module tb_l2tlb;
   endtask
 
   // Releases one held walk; returns the cycle its answer entered the slice
+  task automatic bump();
+    epoch_bump = 1'b1;
+    tick();
+    epoch_bump = 1'b0;
+  endtask
+
   task automatic release_walk(input int index, output longint taken_cycle);
     int unsigned waited;
     int unsigned count_before;
@@ -1171,6 +1181,197 @@ module tb_l2tlb;
     tick(2);
     if (starving) begin
       fail("starving held after the walk ended");
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Walk result buffer and credits
+  // ===========================================================================
+  // The sweeps below run without a quiesce window, so fresh results reach a
+  // slice that cannot fill them. The swept ASID owns none of the pages.
+  task automatic test_rsp_buffer();
+    vpn_t        vpn         [3];
+    longint      arrival     [3];
+    longint      accepted;
+    int unsigned credits_before;
+    int unsigned count_before;
+    int unsigned walks_before;
+    int unsigned waited;
+    begin_test("rsp_buffer");
+    walker_auto = 1'b0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      vpn[i] = page(REG_4K, 'h8_1000 + 'h101 * longint'(i));
+      send(make_req(1, i, vpn[i], ACC_LOAD, 1'b0, ctx_a));
+    end
+    wait_walks(3);
+    tick(4);
+    walks_before = walks;
+    push_purge(make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 32'(ctx_c.asid), 0, 1'b0), 1, accepted);
+    tick(8);
+
+    // Back to back, as far as the credits go
+    credits_before = credits_back;
+    count_before   = rsp_count;
+    walker_auto    = 1'b1;
+    waited         = 0;
+    while (rsp_count - count_before < WALK_RSP_BUF && waited < 20) begin
+      tick();
+      waited++;
+    end
+    if (rsp_count - count_before != WALK_RSP_BUF) begin
+      fail($sformatf("%0d results sent with %0d credits", rsp_count - count_before, WALK_RSP_BUF));
+    end
+    arrival[0] = rsp_taken_cycle;
+    tick(20);
+    if (done_seen[1]) begin
+      fail("sweep ended before the buffered results were checked");
+    end
+    if (credits_back != credits_before) begin
+      fail("credit returned for a result held behind the sweep");
+    end
+    if (rsp_count - count_before != WALK_RSP_BUF) begin
+      fail("result sent without a credit");
+    end
+
+    // The credits return as the fills take the results after the sweep
+    waited = 0;
+    while (!done_seen[1] && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    waited = 0;
+    while (credits_back - credits_before < 3 && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    if (credits_back - credits_before != 3) begin
+      fail($sformatf("%0d credits back for 3 results", credits_back - credits_before));
+    end
+    if (credit_cycle <= done_cycle[1]) begin
+      fail("last credit returned before the sweep ended");
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      wait_answer(1, i);
+      if (answer[1][i].result != RES_LEAF) begin
+        fail($sformatf("buffered result %0d answered %0d", i, answer[1][i].result));
+      end
+    end
+    if (walks != walks_before) begin
+      fail("a buffered result walked again");
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      expect_lookup(vpn[i], ctx_a, 1'b1, "page filled from the buffer");
+    end
+    if (rsp_credits != WALK_RSP_BUF) begin
+      fail($sformatf("walker holds %0d credits at rest", rsp_credits));
+    end
+    end_test();
+  endtask
+
+  // A stale MSHR whose result waits in the buffer keeps its walk until the
+  // result is dropped, and only then retires
+  task automatic test_rsp_stale_held();
+    vpn_t        vpn;
+    longint      accepted;
+    longint      arrived;
+    longint      bumped;
+    int unsigned credits_before;
+    int unsigned walks_before;
+    int unsigned waited;
+    begin_test("rsp_stale_held");
+    vpn         = page(REG_4K, 'h8_2345);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    push_purge(make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 32'(ctx_c.asid), 0, 1'b0), 1, accepted);
+    tick(8);
+    credits_before = credits_back;
+    walks_before   = walks;
+    release_walk(0, arrived);
+    tick(6);
+    if (credits_back != credits_before) begin
+      fail("fresh result behind the sweep was not held");
+    end
+
+    // The bump makes the held result stale, and it leaves without waiting
+    // for the sweep
+    bumped = cycle;
+    bump();
+    waited = 0;
+    while (credits_back == credits_before && waited < 10) begin
+      tick();
+      waited++;
+    end
+    if (credits_back != credits_before + 1) begin
+      fail("stale result in the buffer not dropped");
+    end else if (credit_cycle > bumped + 3) begin
+      fail($sformatf("stale result dropped %0d cycles after the bump", credit_cycle - bumped));
+    end
+    if (done_seen[1]) begin
+      fail("sweep ended before the drop was checked");
+    end
+    if (walks != walks_before) begin
+      fail("stale MSHR asked again with its walk out");
+    end
+
+    // The MSHR retires after the sweep with a retry, and the page walks anew
+    wait_answer(1, 0);
+    if (answer[1][0].result != RES_RETRY) begin
+      fail("waiter of the dropped result not answered retry");
+    end
+    if (answer_cycle[1][0] < credit_cycle) begin
+      fail("MSHR retired before its result was dropped");
+    end
+    walker_auto = 1'b1;
+    expect_lookup(vpn, ctx_a, 1'b0, "page asked again after the drop");
+    if (answer[1][0].result != RES_LEAF) begin
+      fail("page asked again not filled");
+    end
+    end_test();
+  endtask
+
+  // Every bump counts, back to back or apart, and a request waiting at the
+  // port keeps the count it was formed with
+  task automatic test_epoch_count();
+    vpn_t        vpn;
+    int unsigned start;
+    int unsigned walks_before;
+    begin_test("epoch_count");
+    start = epoch_count;
+    bump();
+    bump();
+    tick(3);
+    bump();
+    tick();
+    bump();
+    bump();
+    tick(2);
+    if (epoch_count - start != 5 || epoch != EPOCH_W'(epoch_count)) begin
+      fail($sformatf("epoch %0d after 5 bumps from %0d", epoch, start));
+    end
+
+    vpn              = page(REG_4K, 'h8_3456);
+    walker_ready_pct = 0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    while (!walk_valid) begin
+      tick();
+    end
+    tick(2);
+    bump();
+    tick(2);
+    if (walk_req.epoch != EPOCH_W'(epoch_count - 1)) begin
+      fail("waiting request took the new count");
+    end
+    walks_before     = walks;
+    walker_ready_pct = 100;
+    wait_answer(1, 0);
+    if (walks != walks_before + 1 || answer[1][0].result != RES_RETRY) begin
+      fail("request of the old epoch not answered retry");
+    end
+    expect_lookup(vpn, ctx_a, 1'b0, "page asked again in the new epoch");
+    if (answer[1][0].result != RES_LEAF) begin
+      fail("page asked again in the new epoch not filled");
     end
     end_test();
   endtask
@@ -2099,6 +2300,9 @@ module tb_l2tlb;
     test_fill_then_lookup();
     test_dirty_upgrade();
     test_stale();
+    test_rsp_buffer();
+    test_rsp_stale_held();
+    test_epoch_count();
     test_addr_probe();
     test_sweep();
     test_addr_burst();
