@@ -280,8 +280,8 @@ module pt_l2tlb
   assign purge_go       = purge_op_valid && !s2_writes;
   assign fill_room      = !s1_block && !purge_op_valid && !s2_writes;
   // A result held in the buffer goes ahead of the lookups. One arriving now
-  // takes S1 only when no lookup or retirement wants it, which keeps the
-  // walker's wires off the L1 ready outputs; otherwise it is buffered.
+  // takes S1 only when no lookup or retirement wants it, and is buffered
+  // otherwise. This keeps the walker's wires off the L1 ready outputs.
   assign held_fill_go   = rsp_held && fill_room;
   assign bypass_fill_go = !rsp_held && walk_rsp_valid_i && fill_room;
   // A stale MSHR's result needs no pipeline slot and leaves at once

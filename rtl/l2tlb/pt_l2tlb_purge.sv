@@ -144,28 +144,36 @@ module pt_l2tlb_purge
   // The cycle after acceptance prepares the tags and the last frames. Steps
   // then issue one set per grant, back to back across actions, and an action
   // is done when its last step leaves S4. Actions issue and retire in order.
-  logic         [PROBE_CTX-1:0] addr_ready_q;
-  logic         [   PTAG_W-1:0] addr_tag_q     [PROBE_CTX];
-  pt_action_t                   addr_action_q  [PROBE_CTX];
-  pt_l2_probe_t [PROBE_CTX-1:0] probe_q;
-  logic                         issue_ptr_q;
-  logic                         prep_valid_q;
-  logic                         prep_ptr_q;
-  logic                         addr_issue;
-  logic         [   STEP_W-1:0] addr_step_q;
-  logic         [     STEP_W:0] addr_pos;
-  logic                         addr_step_last;
-  logic                         addr_grant;
-  logic         [    VPN_W-1:0] prep_vpn;
-  logic         [  PAGES_W-1:0] prep_pages_m1;
-  logic         [    MID_LSB:0] prep_mid_sum;
-  logic         [    BIG_LSB:0] prep_big_sum;
-  logic         [  PAGES_W-1:0] issue_pages;
+  logic         [    PROBE_CTX-1:0] addr_ready_q;
+  logic         [       PTAG_W-1:0] addr_tag_q     [PROBE_CTX];
+  pt_action_t                       addr_action_q  [PROBE_CTX];
+  pt_l2_probe_t [    PROBE_CTX-1:0] probe_q;
+  logic                             issue_ptr_q;
+  logic                             prep_valid_q;
+  logic                             prep_ptr_q;
+  logic                             addr_issue;
+  logic         [       STEP_W-1:0] addr_step_q;
+  logic         [         STEP_W:0] addr_pos;
+  logic                             addr_step_last;
+  logic                             addr_grant;
+  logic         [        VPN_W-1:0] prep_vpn;
+  logic         [      PAGES_W-1:0] prep_pages_m1;
+  logic         [        MID_LSB:0] prep_mid_sum;
+  logic         [        BIG_LSB:0] prep_big_sum;
+  logic         [VPN_W-MID_LSB-1:0] prep_mid_last;
+  logic         [VPN_W-BIG_LSB-1:0] prep_big_last;
+  logic         [      PAGES_W-1:0] issue_pages;
 
   assign prep_vpn = addr_action_q[prep_ptr_q].vpn[VPN_W-1:0];
   assign prep_pages_m1 = addr_action_q[prep_ptr_q].pages - 1'b1;
   assign prep_mid_sum = (MID_LSB + 1)'(prep_vpn[MID_LSB-1:0]) + (MID_LSB + 1)'(prep_pages_m1);
   assign prep_big_sum = (BIG_LSB + 1)'(prep_vpn[BIG_LSB-1:0]) + (BIG_LSB + 1)'(prep_pages_m1);
+  // The next frame is formed beside the carry and picked by it, which keeps
+  // the frame incrementer off the end of the carry chain
+  assign prep_mid_last = prep_mid_sum[MID_LSB] ? prep_vpn[VPN_W-1:MID_LSB] + 1'b1
+                                               : prep_vpn[VPN_W-1:MID_LSB];
+  assign prep_big_last = prep_big_sum[BIG_LSB] ? prep_vpn[VPN_W-1:BIG_LSB] + 1'b1
+                                               : prep_vpn[VPN_W-1:BIG_LSB];
   assign issue_pages = addr_action_q[issue_ptr_q].pages;
   assign addr_issue = addr_ready_q[issue_ptr_q];
   assign addr_pos      = (STEP_W + 1)'(addr_action_q[issue_ptr_q].vpn[SET_W-1:0])
@@ -205,9 +213,9 @@ module pt_l2tlb_purge
         probe_q[prep_ptr_q].tag_next  <= prep_vpn[VPN_W-1:SET_W] + 1'b1;
         probe_q[prep_ptr_q].tag_after <= prep_vpn[VPN_W-1:SET_W] + ETAG_W'(2);
         probe_q[prep_ptr_q].mid_first <= prep_vpn[VPN_W-1:MID_LSB];
-        probe_q[prep_ptr_q].mid_last  <= prep_vpn[VPN_W-1:MID_LSB] + prep_mid_sum[MID_LSB];
+        probe_q[prep_ptr_q].mid_last  <= prep_mid_last;
         probe_q[prep_ptr_q].big_first <= prep_vpn[VPN_W-1:BIG_LSB];
-        probe_q[prep_ptr_q].big_last  <= prep_vpn[VPN_W-1:BIG_LSB] + prep_big_sum[BIG_LSB];
+        probe_q[prep_ptr_q].big_last  <= prep_big_last;
       end
 
       if (addr_grant) begin

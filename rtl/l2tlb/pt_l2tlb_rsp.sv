@@ -79,8 +79,11 @@ module pt_l2tlb_rsp
   // ---------------------------------------------------------------------------
   // Storage
   // ---------------------------------------------------------------------------
+  // An arriving result is written even when it is taken on the bypass, which
+  // keeps the slice's take decision off the enables of the data registers.
+  // The entry at the write pointer is free whenever a result arrives.
   always_ff @(posedge clk_i) begin
-    if (push) begin
+    if (rsp_valid_i) begin
       entry_q[write_q] <= rsp_i;
     end
   end

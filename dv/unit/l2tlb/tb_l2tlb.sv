@@ -1192,7 +1192,6 @@ module tb_l2tlb;
   // slice that cannot fill them. The swept ASID owns none of the pages.
   task automatic test_rsp_buffer();
     vpn_t        vpn         [3];
-    longint      arrival     [3];
     longint      accepted;
     int unsigned credits_before;
     int unsigned count_before;
@@ -1222,7 +1221,6 @@ module tb_l2tlb;
     if (rsp_count - count_before != WALK_RSP_BUF) begin
       fail($sformatf("%0d results sent with %0d credits", rsp_count - count_before, WALK_RSP_BUF));
     end
-    arrival[0] = rsp_taken_cycle;
     tick(20);
     if (done_seen[1]) begin
       fail("sweep ended before the buffered results were checked");
