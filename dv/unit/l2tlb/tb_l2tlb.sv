@@ -1198,7 +1198,20 @@ module tb_l2tlb;
     int unsigned walks_before;
     int unsigned waited;
     begin_test("rsp_buffer");
+
+    // An idle slice takes a result on the bypass in its cycle of arrival
     walker_auto = 1'b0;
+    send(make_req(1, 0, page(REG_4K, 'h8_0fff), ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    tick(4);
+    credits_before = credits_back;
+    release_walk(0, accepted);
+    tick(3);
+    if (credits_back != credits_before + 1 || credit_cycle != accepted + 1) begin
+      fail("result reaching an idle slice not taken in its cycle of arrival");
+    end
+    wait_answer(1, 0);
+
     for (int unsigned i = 0; i < 3; i++) begin
       vpn[i] = page(REG_4K, 'h8_1000 + 'h101 * longint'(i));
       send(make_req(1, i, vpn[i], ACC_LOAD, 1'b0, ctx_a));
