@@ -445,9 +445,9 @@ finish out of order, so the rule is kept per MSHR and not by a count.
 
 The walker sends results without a ready, against credits. Every result
 enters a buffer of ``WALK_RSP_BUF`` (2) entries that is bypassed when empty.
-The oldest result leaves the buffer when S1 takes it as a fill or when its
-MSHR is stale, in which case it is dropped without a pipeline slot and the
-MSHR retires through S1 as a retry. A credit pulse follows one cycle after
+The oldest result leaves the buffer when S1 takes it as a fill. In a cycle
+without that grant, a result whose MSHR is stale is dropped without a
+pipeline slot, and the MSHR then retires through S1 as a retry. A credit pulse follows one cycle after
 each result leaves, including a result taken in its cycle of arrival. A
 result held behind a purge therefore costs the walker one credit of that
 hart and nothing else. A result arriving while a lookup or a retry takes S1
@@ -488,9 +488,9 @@ Fill for a page already in a set   Written to that way, else the first
                                    invalid way, else the PLRU victim
 Stale fill                         No write, every waiter gets ``RES_RETRY``
 MSHR fill of an earlier context    Answered, not written (section 12.1)
-Walker result during a purge       Buffered, or dropped at once if stale,
-                                   and then the MSHR retires through S1 as a
-                                   retry
+Walker result during a purge       A stale result is dropped at once and its
+                                   MSHR retires through S1 as a retry. A
+                                   fresh one waits in the result buffer
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
 Flush in the cycle of a fill       Clears apply after the write
 First cycle after reset            S1 issues nothing, purge port not ready
