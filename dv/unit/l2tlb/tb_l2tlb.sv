@@ -41,6 +41,7 @@ module tb_l2tlb;
     logic               priv_u;
     logic               hlvx;
     pt_wctx_t           ctx;
+    bit                 old_epoch;
     longint             due;
   } walk_t;
 
@@ -71,10 +72,11 @@ module tb_l2tlb;
   logic                          walk_ready;
   pt_walk_req_t                  walk_req;
   logic                          walk_rsp_valid;
-  logic                          walk_rsp_ready;
   pt_fill_t                      walk_rsp;
+  logic                          walk_rsp_credit;
   logic                          hold;
   logic                          epoch_bump;
+  logic         [   EPOCH_W-1:0] epoch;
   logic                          flush;
   logic                          drained;
   logic                          busy;
@@ -104,11 +106,12 @@ module tb_l2tlb;
       .walk_valid_o    (walk_valid),
       .walk_ready_i    (walk_ready),
       .walk_o          (walk_req),
-      .walk_rsp_valid_i(walk_rsp_valid),
-      .walk_rsp_ready_o(walk_rsp_ready),
-      .walk_rsp_i      (walk_rsp),
-      .hold_i          (hold),
-      .epoch_bump_i    (epoch_bump),
+      .walk_rsp_valid_i (walk_rsp_valid),
+      .walk_rsp_i       (walk_rsp),
+      .walk_rsp_credit_o(walk_rsp_credit),
+      .hold_i           (hold),
+      .epoch_bump_i     (epoch_bump),
+      .epoch_o          (epoch),
       .flush_i         (flush),
       .drained_o       (drained),
       .busy_o          (busy),
@@ -341,9 +344,12 @@ module tb_l2tlb;
   int          walker_ready_pct;
   int          release_index;
   bit          rsp_driving;
-  bit          rsp_taken;
   longint      rsp_taken_cycle;
   int unsigned rsp_count;
+  int unsigned rsp_credits;
+  bit          rsp_credit_q;
+  int unsigned credits_back;
+  longint      credit_cycle;
   int unsigned walks;
   walk_t       last_walk;
 
@@ -351,7 +357,9 @@ module tb_l2tlb;
     pt_fill_t rsp;
     rsp    = '0;
     rsp.id = FILL_ID_W'(walk.id);
-    if (allow_retry && $urandom_range(99) < walker_retry_pct) begin
+    if (walk.old_epoch) begin
+      rsp.result = RES_RETRY;
+    end else if (allow_retry && $urandom_range(99) < walker_retry_pct) begin
       rsp.result = RES_RETRY;
     end else if (is_fault(walk.vpn)) begin
       rsp.result       = RES_FAULT;
@@ -371,6 +379,39 @@ module tb_l2tlb;
   endfunction
 
   // ===========================================================================
+  // Epoch count and the epoch of each walk request
+  // ===========================================================================
+  // A request is formed in the cycle before it shows and keeps the count of
+  // that cycle while it waits.
+  int unsigned                epoch_count;
+  int unsigned                epoch_count_before;
+  bit                         walk_seen_q;
+  logic        [EPOCH_W-1:0] walk_epoch_q;
+
+  function automatic void check_epoch();
+    bit fresh;
+    if (!rst_n) begin
+      return;
+    end
+    if (epoch != EPOCH_W'(epoch_count)) begin
+      fail($sformatf("epoch count %0d, %0d bumps", epoch, epoch_count));
+    end
+    fresh = walk_valid && !walk_seen_q;
+    if (fresh && walk_req.epoch != EPOCH_W'(epoch_count_before)) begin
+      fail($sformatf("walk formed at epoch %0d carries %0d", epoch_count_before, walk_req.epoch));
+    end
+    if (walk_valid && !fresh && walk_req.epoch != walk_epoch_q) begin
+      fail("waiting walk request changed its epoch");
+    end
+    walk_epoch_q       = walk_req.epoch;
+    walk_seen_q        = walk_valid && !walk_ready;
+    epoch_count_before = epoch_count;
+    if (epoch_bump) begin
+      epoch_count++;
+    end
+  endfunction
+
+  // ===========================================================================
   // Sampling at the clock edge
   // ===========================================================================
   logic        [AGENT_FIFO-1:0] done_seen;
@@ -383,9 +424,10 @@ module tb_l2tlb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n && (imiss_ready || dmiss_ready || walk_rsp_ready || purge_ready)) begin
-      fail("a port is ready in reset");
+    if (!rst_n && (imiss_ready || dmiss_ready || walk_rsp_credit || purge_ready)) begin
+      fail("a port is ready or returns a credit in reset");
     end
+    check_epoch();
     if (rst_n) begin
       if (drive_valid[0] && imiss_ready) begin
         taken[0] = 1'b1;
@@ -430,6 +472,7 @@ module tb_l2tlb;
         walk.priv_u = walk_req.priv_u;
         walk.hlvx   = walk_req.hlvx;
         walk.ctx    = walk_req.ctx;
+        walk.old_epoch = walk_req.epoch != EPOCH_W'(epoch_count);
         walk.due    = cycle + longint'($urandom_range(walker_max_delay, walker_min_delay));
         walk_q.push_back(walk);
         last_walk = walk;
@@ -438,13 +481,24 @@ module tb_l2tlb;
           $display("[%0d] walk id %0d vpn %h", cycle, walk.id, walk.vpn);
         end
       end
-      if (walk_rsp_valid && walk_rsp_ready) begin
+      if (walk_rsp_valid) begin
         if (debug) begin
           $display("[%0d] walk answer id %0d result %0d", cycle, walk_rsp.id, walk_rsp.result);
         end
-        rsp_taken       = 1'b1;
         rsp_taken_cycle = cycle;
         rsp_count++;
+      end
+      // The top registers the credit once on its way to the walker
+      if (rsp_credit_q) begin
+        rsp_credits++;
+      end
+      rsp_credit_q = walk_rsp_credit;
+      if (walk_rsp_credit) begin
+        credits_back++;
+        credit_cycle = cycle;
+        if (debug) begin
+          $display("[%0d] walk answer credit", cycle);
+        end
       end
       if (purge_valid && purge_ready) begin
         purge_taken        = 1'b1;
@@ -517,11 +571,10 @@ module tb_l2tlb;
     dmiss_valid = drive_valid[1];
     dmiss       = drive_valid[1] ? to_miss(drive_req[1]) : '0;
 
-    if (rsp_driving && rsp_taken) begin
-      rsp_driving    = 1'b0;
-      walk_rsp_valid = 1'b0;
-    end
-    if (!rsp_driving && walk_q.size() != 0) begin
+    // A result is sent for one cycle, only with a credit
+    rsp_driving    = 1'b0;
+    walk_rsp_valid = 1'b0;
+    if (rsp_credits != 0 && walk_q.size() != 0) begin
       int pick;
       pick = -1;
       if (walker_auto) begin
@@ -539,7 +592,7 @@ module tb_l2tlb;
         walk_q.delete(pick);
         walk_rsp_valid = 1'b1;
         rsp_driving    = 1'b1;
-        rsp_taken      = 1'b0;
+        rsp_credits--;
         if (change_on_answer) begin
           live_forced      = 1'b1;
           change_on_answer = 1'b0;
@@ -637,6 +690,12 @@ module tb_l2tlb;
   endtask
 
   // Releases one held walk; returns the cycle its answer entered the slice
+  task automatic bump();
+    epoch_bump = 1'b1;
+    tick();
+    epoch_bump = 1'b0;
+  endtask
+
   task automatic release_walk(input int index, output longint taken_cycle);
     int unsigned waited;
     int unsigned count_before;
@@ -725,6 +784,10 @@ module tb_l2tlb;
     end
     rsp_driving    = 1'b0;
     walk_rsp_valid = 1'b0;
+    rsp_credits    = WALK_RSP_BUF;
+    rsp_credit_q   = 1'b0;
+    epoch_count    = 0;
+    walk_seen_q    = 1'b0;
     imiss_valid    = 1'b0;
     dmiss_valid    = 1'b0;
     tick(3);
@@ -1118,6 +1181,208 @@ module tb_l2tlb;
     tick(2);
     if (starving) begin
       fail("starving held after the walk ended");
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Walk result buffer and credits
+  // ===========================================================================
+  // The sweeps below run without a quiesce window, so fresh results reach a
+  // slice that cannot fill them. The swept ASID owns none of the pages.
+  task automatic test_rsp_buffer();
+    vpn_t        vpn         [3];
+    longint      accepted;
+    int unsigned credits_before;
+    int unsigned count_before;
+    int unsigned walks_before;
+    int unsigned waited;
+    begin_test("rsp_buffer");
+
+    // An idle slice takes a result on the bypass in its cycle of arrival
+    walker_auto = 1'b0;
+    send(make_req(1, 0, page(REG_4K, 'h8_0fff), ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    tick(4);
+    credits_before = credits_back;
+    release_walk(0, accepted);
+    tick(3);
+    if (credits_back != credits_before + 1 || credit_cycle != accepted + 1) begin
+      fail("result reaching an idle slice not taken in its cycle of arrival");
+    end
+    wait_answer(1, 0);
+
+    for (int unsigned i = 0; i < 3; i++) begin
+      vpn[i] = page(REG_4K, 'h8_1000 + 'h101 * longint'(i));
+      send(make_req(1, i, vpn[i], ACC_LOAD, 1'b0, ctx_a));
+    end
+    wait_walks(3);
+    tick(4);
+    walks_before = walks;
+    push_purge(make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 32'(ctx_c.asid), 0, 1'b0), 1, accepted);
+    tick(8);
+
+    // Back to back, as far as the credits go
+    credits_before = credits_back;
+    count_before   = rsp_count;
+    walker_auto    = 1'b1;
+    waited         = 0;
+    while (rsp_count - count_before < WALK_RSP_BUF && waited < 20) begin
+      tick();
+      waited++;
+    end
+    if (rsp_count - count_before != WALK_RSP_BUF) begin
+      fail($sformatf("%0d results sent with %0d credits", rsp_count - count_before, WALK_RSP_BUF));
+    end
+    tick(20);
+    if (done_seen[1]) begin
+      fail("sweep ended before the buffered results were checked");
+    end
+    if (credits_back != credits_before) begin
+      fail("credit returned for a result held behind the sweep");
+    end
+    if (rsp_count - count_before != WALK_RSP_BUF) begin
+      fail("result sent without a credit");
+    end
+
+    // The credits return as the fills take the results after the sweep
+    waited = 0;
+    while (!done_seen[1] && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    waited = 0;
+    while (credits_back - credits_before < 3 && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    if (credits_back - credits_before != 3) begin
+      fail($sformatf("%0d credits back for 3 results", credits_back - credits_before));
+    end
+    if (credit_cycle <= done_cycle[1]) begin
+      fail("last credit returned before the sweep ended");
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      wait_answer(1, i);
+      if (answer[1][i].result != RES_LEAF) begin
+        fail($sformatf("buffered result %0d answered %0d", i, answer[1][i].result));
+      end
+    end
+    if (walks != walks_before) begin
+      fail("a buffered result walked again");
+    end
+    for (int unsigned i = 0; i < 3; i++) begin
+      expect_lookup(vpn[i], ctx_a, 1'b1, "page filled from the buffer");
+    end
+    if (rsp_credits != WALK_RSP_BUF) begin
+      fail($sformatf("walker holds %0d credits at rest", rsp_credits));
+    end
+    end_test();
+  endtask
+
+  // A stale MSHR whose result waits in the buffer keeps its walk until the
+  // result is dropped, and only then retires
+  task automatic test_rsp_stale_held();
+    vpn_t        vpn;
+    longint      accepted;
+    longint      arrived;
+    longint      bumped;
+    int unsigned credits_before;
+    int unsigned walks_before;
+    int unsigned waited;
+    begin_test("rsp_stale_held");
+    vpn         = page(REG_4K, 'h8_2345);
+    walker_auto = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    push_purge(make_action(SD_ASID, '0, 0, 1'b0, 1'b0, 32'(ctx_c.asid), 0, 1'b0), 1, accepted);
+    tick(8);
+    credits_before = credits_back;
+    walks_before   = walks;
+    release_walk(0, arrived);
+    tick(6);
+    if (credits_back != credits_before) begin
+      fail("fresh result behind the sweep was not held");
+    end
+
+    // The bump makes the held result stale, and it leaves without waiting
+    // for the sweep
+    bumped = cycle;
+    bump();
+    waited = 0;
+    while (credits_back == credits_before && waited < 10) begin
+      tick();
+      waited++;
+    end
+    if (credits_back != credits_before + 1) begin
+      fail("stale result in the buffer not dropped");
+    end else if (credit_cycle > bumped + 3) begin
+      fail($sformatf("stale result dropped %0d cycles after the bump", credit_cycle - bumped));
+    end
+    if (done_seen[1]) begin
+      fail("sweep ended before the drop was checked");
+    end
+    if (walks != walks_before) begin
+      fail("stale MSHR asked again with its walk out");
+    end
+
+    // The MSHR retires after the sweep with a retry, and the page walks anew
+    wait_answer(1, 0);
+    if (answer[1][0].result != RES_RETRY) begin
+      fail("waiter of the dropped result not answered retry");
+    end
+    if (answer_cycle[1][0] < credit_cycle) begin
+      fail("MSHR retired before its result was dropped");
+    end
+    walker_auto = 1'b1;
+    expect_lookup(vpn, ctx_a, 1'b0, "page asked again after the drop");
+    if (answer[1][0].result != RES_LEAF) begin
+      fail("page asked again not filled");
+    end
+    end_test();
+  endtask
+
+  // Every bump counts, back to back or apart, and a request waiting at the
+  // port keeps the count it was formed with
+  task automatic test_epoch_count();
+    vpn_t        vpn;
+    int unsigned start;
+    int unsigned walks_before;
+    begin_test("epoch_count");
+    start = epoch_count;
+    bump();
+    bump();
+    tick(3);
+    bump();
+    tick();
+    bump();
+    bump();
+    tick(2);
+    if (epoch_count - start != 5 || epoch != EPOCH_W'(epoch_count)) begin
+      fail($sformatf("epoch %0d after 5 bumps from %0d", epoch, start));
+    end
+
+    vpn              = page(REG_4K, 'h8_3456);
+    walker_ready_pct = 0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx_a));
+    while (!walk_valid) begin
+      tick();
+    end
+    tick(2);
+    bump();
+    tick(2);
+    if (walk_req.epoch != EPOCH_W'(epoch_count - 1)) begin
+      fail("waiting request took the new count");
+    end
+    walks_before     = walks;
+    walker_ready_pct = 100;
+    wait_answer(1, 0);
+    if (walks != walks_before + 1 || answer[1][0].result != RES_RETRY) begin
+      fail("request of the old epoch not answered retry");
+    end
+    expect_lookup(vpn, ctx_a, 1'b0, "page asked again in the new epoch");
+    if (answer[1][0].result != RES_LEAF) begin
+      fail("page asked again in the new epoch not filled");
     end
     end_test();
   endtask
@@ -1995,6 +2260,11 @@ module tb_l2tlb;
     walker_ready_pct = 100;
     release_index    = -1;
     rsp_driving      = 1'b0;
+    rsp_credits      = WALK_RSP_BUF;
+    rsp_credit_q     = 1'b0;
+    credits_back     = 0;
+    epoch_count      = 0;
+    walk_seen_q      = 1'b0;
     done_seen        = '0;
     test_name        = "reset";
     imiss_valid      = 1'b0;
@@ -2041,6 +2311,9 @@ module tb_l2tlb;
     test_fill_then_lookup();
     test_dirty_upgrade();
     test_stale();
+    test_rsp_buffer();
+    test_rsp_stale_held();
+    test_epoch_count();
     test_addr_probe();
     test_sweep();
     test_addr_burst();
