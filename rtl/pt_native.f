@@ -27,6 +27,7 @@ ${PT_ROOT}/rtl/walker/pt_pwc_bank.sv
 ${PT_ROOT}/rtl/walker/pt_pwc.sv
 ${PT_ROOT}/rtl/walker/pt_walker_check.sv
 ${PT_ROOT}/rtl/walker/pt_walker_step.sv
+${PT_ROOT}/rtl/walker/pt_walk_skid.sv
 ${PT_ROOT}/rtl/walker/pt_walker.sv
 ${PT_ROOT}/rtl/axi/pt_axi.sv
 ${PT_ROOT}/rtl/sd/pt_sd_init.sv

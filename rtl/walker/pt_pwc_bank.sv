@@ -55,8 +55,6 @@ module pt_pwc_bank
     input logic [ASID_W-1:0] purge_asid_i
 );
 
-  localparam int unsigned IX_W = $clog2(ENTRIES);
-
   typedef struct packed {
     logic                virt;
     logic [3:0]          mode;
@@ -85,13 +83,23 @@ module pt_pwc_bank
   logic   [ENTRIES-1:0]              kill;
   logic   [ENTRIES-1:0]              victim;
   logic   [ENTRIES-1:0]              free_in_mask;
+  logic   [ENTRIES-1:0]              rr_mask_q;
+  logic   [ENTRIES-1:0]              rr_pool;
+  logic   [ENTRIES-1:0]              rr_below;
   logic   [ENTRIES-1:0]              rr_grant;
-  // The victim is taken from the one-hot grant
-  // verilator lint_off UNUSEDSIGNAL
-  logic   [   IX_W-1:0]              rr_index;
-  // verilator lint_on UNUSEDSIGNAL
-  logic   [   IX_W-1:0]              victim_index;
+  logic                              rr_advance;
   logic                              fill_write;
+  logic   [ LEVELS-1:0]              deeper [ENTRIES];
+
+  // Bit i is set when any bit below i is set, in log2 steps
+  function automatic logic [ENTRIES-1:0] any_below(input logic [ENTRIES-1:0] bits);
+    logic [ENTRIES-1:0] acc;
+    acc = bits << 1;
+    for (int unsigned step = 1; step < ENTRIES; step *= 2) begin
+      acc |= acc << step;
+    end
+    return acc;
+  endfunction
 
   function automatic logic [PREFIX_W-1:0] prefix_mask(input logic [LVL_W-1:0] level);
     logic [PREFIX_W-1:0] mask;
@@ -136,7 +144,16 @@ module pt_pwc_bank
     end
   end
 
-  assign deepest = level_match[deepest_level];
+  // Each entry checks for a match at a deeper level, so that no level index
+  // is decoded on the way to the registers
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        deeper[i][level] = LVL_W'(level) < entry_q[i].level;
+      end
+      deepest[i] = match[i] && (deeper[i] & match_level) == '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,7 +173,7 @@ module pt_pwc_bank
 
   // An entry rewritten or cleared since the compare no longer counts. When
   // the deepest ones are all gone, the lookup misses rather than fall back to
-  // a shallower level, which keeps the level select out of S2. The level and
+  // a deeper level, which keeps the level select out of S2. The level and
   // the hit levels come from S1 registers, so no entry's level is read here.
   // Duplicates are possible after a fill race, so the lowest index wins.
   assign alive        = valid_q & ~written_q;
@@ -183,28 +200,25 @@ module pt_pwc_bank
   // ===========================================================================
   // Victim: first free entry of the mask, else round-robin inside it
   // ===========================================================================
+  // The round-robin pointer is kept as the mask of entries above the last
+  // victim. The lowest set bit is found and the pointer moved by prefix ORs
+  // rather than by carry chains, which keep the mask register off the long
+  // paths into the entries.
   assign free_in_mask = fill_mask_i & ~valid_q;
+  assign rr_pool      = (fill_mask_i & rr_mask_q) != '0 ? fill_mask_i & rr_mask_q : fill_mask_i;
+  assign rr_below     = any_below(rr_pool);
+  assign rr_grant     = rr_pool & ~rr_below;
+  assign rr_advance   = fill_write && free_in_mask == '0;
 
-  pt_rr_arb #(
-      .N(ENTRIES)
-  ) u_victim_rr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (fill_mask_i),
-      .advance_i    (fill_write && free_in_mask == '0),
-      .grant_o      (rr_grant),
-      .grant_index_o(rr_index)
-  );
-
-  always_comb begin
-    victim       = free_in_mask != '0 ? free_in_mask & (~free_in_mask + 1'b1) : rr_grant;
-    victim_index = '0;
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (victim[i]) begin
-        victim_index = IX_W'(i);
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_mask_q <= '0;
+    end else if (rr_advance) begin
+      rr_mask_q <= rr_below;
     end
   end
+
+  assign victim = free_in_mask != '0 ? free_in_mask & ~any_below(free_in_mask) : rr_grant;
 
   assign fill_write = fill_valid_i && fill_mask_i != '0;
 
@@ -231,22 +245,24 @@ module pt_pwc_bank
       valid_q   <= valid_q & ~kill;
       written_q <= '0;
       if (fill_write) begin
-        valid_q[victim_index]   <= 1'b1;
-        written_q[victim_index] <= 1'b1;
+        valid_q   <= (valid_q & ~kill) | victim;
+        written_q <= victim;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fill_write) begin
-      entry_q[victim_index].virt   <= fill_virt_i;
-      entry_q[victim_index].mode   <= fill_mode_i;
-      entry_q[victim_index].vmid   <= fill_vmid_i;
-      entry_q[victim_index].asid   <= fill_asid_i;
-      entry_q[victim_index].glb    <= fill_glb_i;
-      entry_q[victim_index].level  <= fill_level_i;
-      entry_q[victim_index].prefix <= fill_prefix_i & prefix_mask(fill_level_i);
-      entry_q[victim_index].data   <= fill_data_i;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      if (fill_write && victim[i]) begin
+        entry_q[i].virt   <= fill_virt_i;
+        entry_q[i].mode   <= fill_mode_i;
+        entry_q[i].vmid   <= fill_vmid_i;
+        entry_q[i].asid   <= fill_asid_i;
+        entry_q[i].glb    <= fill_glb_i;
+        entry_q[i].level  <= fill_level_i;
+        entry_q[i].prefix <= fill_prefix_i & prefix_mask(fill_level_i);
+        entry_q[i].data   <= fill_data_i;
+      end
     end
   end
 
@@ -259,5 +275,7 @@ module pt_pwc_bank
   `PT_ASSERT(pwc_victim_in_mask, fill_write |-> (victim & ~fill_mask_i) == '0)
   `PT_ASSERT_KNOWN(pwc_match_known, level_match_q)
   `PT_ASSERT(pwc_deepest_matched, deepest_q == level_match_q[deepest_level_q])
+  `PT_ASSERT_ONEHOT0(pwc_rr_grant_onehot, rr_grant)
+  `PT_ASSERT(pwc_rr_grant_in_mask, (rr_grant & ~fill_mask_i) == '0)
 
 endmodule

@@ -15,14 +15,16 @@ module pt_walker
     input logic rst_ni,
 
     // Walk requests, one port per hart
-    input  logic         [NUM_HARTS-1:0] walk_valid_i,
-    output logic         [NUM_HARTS-1:0] walk_ready_o,
-    input  pt_walk_req_t [NUM_HARTS-1:0] walk_i,
+    input  logic         [NUM_HARTS-1:0]              walk_valid_i,
+    output logic         [NUM_HARTS-1:0]              walk_ready_o,
+    input  pt_walk_req_t [NUM_HARTS-1:0]              walk_i,
+    input  logic         [NUM_HARTS-1:0][EPOCH_W-1:0] walk_epoch_i,
+    output logic         [NUM_HARTS-1:0]              walk_stale_o,
 
-    // Walk results, one hart per cycle
+    // Walk results, one hart per cycle, sent against credits
     output logic     [NUM_HARTS-1:0] walk_rsp_valid_o,
-    input  logic     [NUM_HARTS-1:0] walk_rsp_ready_i,
     output pt_fill_t                 walk_rsp_o,
+    input  logic     [NUM_HARTS-1:0] walk_rsp_credit_i,
 
     // Memory
     output logic             mem_valid_o,
@@ -71,21 +73,54 @@ module pt_walker
   logic         [    NSLOT-1:0] ctx_live_q;
 
   // ===========================================================================
+  // Skid buffers, one per hart
+  // ===========================================================================
+  logic                         purge_fire;
+  logic         [NUM_HARTS-1:0] head_valid;
+  pt_walk_req_t [NUM_HARTS-1:0] head_req;
+  logic         [NUM_HARTS-1:0] head_stale;
+  logic         [NUM_HARTS-1:0] head_fill_right;
+  logic         [NUM_HARTS-1:0] head_pop;
+
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_skid
+    pt_walk_skid u_skid (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .valid_i          (walk_valid_i[h]),
+        .ready_o          (walk_ready_o[h]),
+        .req_i            (walk_i[h]),
+        .epoch_i          (walk_epoch_i[h]),
+        .purge_i          (purge_fire),
+        .head_valid_o     (head_valid[h]),
+        .head_o           (head_req[h]),
+        .head_stale_o     (head_stale[h]),
+        .head_fill_right_o(head_fill_right[h]),
+        .pop_i            (head_pop[h])
+    );
+  end
+
+  // ===========================================================================
   // Acceptance: one walk per cycle, round-robin over the harts
   // ===========================================================================
+  logic         [NUM_HARTS-1:0] walk_cand;
   logic         [NUM_HARTS-1:0] accept_grant;
   logic         [   HART_W-1:0] accept_hart;
   logic                         free_any;
   logic         [SLOT_ID_W-1:0] free_slot;
+  logic         [    NSLOT-1:0] free_pick;
   logic                         accept;
   pt_walk_req_t                 accept_req;
+  logic         [NUM_HARTS-1:0] stale_grant;
+
+  // A stale request never takes a slot, it leaves by the result path
+  assign walk_cand = head_valid & ~head_stale;
 
   pt_rr_arb #(
       .N(NUM_HARTS)
   ) u_accept_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (walk_valid_i),
+      .req_i        (walk_cand),
       .advance_i    (accept),
       .grant_o      (accept_grant),
       .grant_index_o(accept_hart)
@@ -102,18 +137,19 @@ module pt_walker
     end
   end
 
-  assign walk_ready_o = free_any ? accept_grant : '0;
-  assign accept       = free_any && walk_valid_i != '0;
+  assign free_pick = ~busy_q & (busy_q + 1'b1);
+
+  assign accept   = free_any && walk_cand != '0;
+  assign head_pop = (free_any ? accept_grant : '0) | stale_grant;
 
   always_comb begin
-    accept_req          = walk_i[accept_hart];
-    accept_req.ctx.virt = HYP && walk_i[accept_hart].ctx.virt;
+    accept_req          = head_req[accept_hart];
+    accept_req.ctx.virt = HYP && head_req[accept_hart].ctx.virt;
   end
 
   // ===========================================================================
   // Purge port
   // ===========================================================================
-  logic                 purge_fire;
   logic                 done_wait_q;
   logic [   DSEQ_W-1:0] done_dseq_q;
   logic [   DSEQ_W-1:0] done_out_q;
@@ -208,6 +244,7 @@ module pt_walker
   // ===========================================================================
   logic                         s1_valid_q;
   logic         [SLOT_ID_W-1:0] s1_slot_q;
+  logic         [    NSLOT-1:0] s1_pick_q;
   logic                         s1_rsp_q;
   logic         [     XLEN-1:0] s1_data_q;
   logic                         s1_err_q;
@@ -216,6 +253,7 @@ module pt_walker
 
   logic                         s2_valid_q;
   logic         [SLOT_ID_W-1:0] s2_slot_q;
+  logic         [    NSLOT-1:0] s2_pick_q;
   logic         [     XLEN-1:0] s2_data_q;
   pt_wchk_t                     s2_chk_q;
   pt_wslot_t                    s2_state;
@@ -234,16 +272,14 @@ module pt_walker
   logic                         fill_ok;
 
   logic         [    NSLOT-1:0] pass_cand;
-  // The arbiters' one-hot grants are unused, their indices select
-  // verilator lint_off UNUSEDSIGNAL
   logic         [    NSLOT-1:0] pass_grant;
-  // verilator lint_on UNUSEDSIGNAL
   logic         [SLOT_ID_W-1:0] pass_slot;
   logic                         loop_take;
   logic                         pass_take;
   logic                         new_take;
   logic                         s1_load;
   logic         [SLOT_ID_W-1:0] s1_load_slot;
+  logic         [    NSLOT-1:0] s1_load_pick;
 
   // ---------------------------------------------------------------------------
   // S1 entry: a memory answer, else the walk that S2 sends round again, else
@@ -257,15 +293,21 @@ module pt_walker
       && !(purge_fire && purge_targets_i[accept_hart]);
   assign s1_load = mem_rsp_valid_i || loop_take || pass_take || new_take;
 
+  // The slot is also kept one-hot, so that S1 and S2 read the slot state
+  // through an AND-OR rather than behind a decoder
   always_comb begin
     if (mem_rsp_valid_i) begin
       s1_load_slot = mem_rsp_i.slot;
+      s1_load_pick = NSLOT'(1) << mem_rsp_i.slot;
     end else if (loop_take) begin
       s1_load_slot = s2_slot_q;
+      s1_load_pick = s2_pick_q;
     end else if (pass_take) begin
       s1_load_slot = pass_slot;
+      s1_load_pick = pass_grant;
     end else begin
       s1_load_slot = free_slot;
+      s1_load_pick = free_pick;
     end
   end
 
@@ -284,6 +326,7 @@ module pt_walker
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
       s1_slot_q  <= '0;
+      s1_pick_q  <= '0;
       s1_rsp_q   <= 1'b0;
       s1_data_q  <= '0;
       s1_err_q   <= 1'b0;
@@ -291,6 +334,7 @@ module pt_walker
       s1_valid_q <= s1_load;
       if (s1_load) begin
         s1_slot_q <= s1_load_slot;
+        s1_pick_q <= s1_load_pick;
         s1_rsp_q  <= mem_rsp_valid_i;
         s1_data_q <= mem_rsp_i.data;
         s1_err_q  <= mem_rsp_i.err;
@@ -309,7 +353,14 @@ module pt_walker
   // verilator lint_on UNUSEDSIGNAL
   logic [GPPN_W-1:0] key_gppn;
 
-  assign s1_state = slot_q[s1_slot_q];
+  always_comb begin
+    s1_state = '0;
+    s2_state = '0;
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      s1_state |= s1_pick_q[s] ? slot_q[s] : '0;
+      s2_state |= s2_pick_q[s] ? slot_q[s] : '0;
+    end
+  end
 
   // A first-stage PTE of a guest walk looks up the G-stage cache with the
   // guest address it leads to: the leaf's page or the next table
@@ -334,12 +385,14 @@ module pt_walker
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_slot_q  <= '0;
+      s2_pick_q  <= '0;
       s2_data_q  <= '0;
       s2_chk_q   <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
         s2_slot_q <= s1_slot_q;
+        s2_pick_q <= s1_pick_q;
         s2_data_q <= s1_data_q;
         s2_chk_q  <= s1_chk;
       end
@@ -399,8 +452,6 @@ module pt_walker
   // ---------------------------------------------------------------------------
   // S2: next action
   // ---------------------------------------------------------------------------
-  assign s2_state = slot_q[s2_slot_q];
-
   // A walk whose context is no longer live reads no walk-cache entry either,
   // because entries of the new tables can carry the reused ASID or VMID and
   // the walk must still give its own translation.
@@ -530,42 +581,106 @@ module pt_walker
   end
 
   // ===========================================================================
-  // Results, one per cycle
+  // Results: one per cycle, registered before the fan-out to the slices
   // ===========================================================================
-  logic                 rsp_lock_q;
-  logic [SLOT_ID_W-1:0] rsp_lock_slot_q;
+  localparam int unsigned RSP_CAND = NSLOT + NUM_HARTS;
+  localparam int unsigned CREDIT_W = $clog2(WALK_RSP_BUF + 1);
+  localparam int unsigned COUNT_W = CREDIT_W + 1;
+
+  logic [NUM_HARTS-1:0][CREDIT_W-1:0] credit_q;
+  logic [NUM_HARTS-1:0]               credit_ok;
+  logic [    NSLOT-1:0]               slot_cand;
+  logic [ RSP_CAND-1:0]               rsp_cand;
+  logic [ RSP_CAND-1:0]               rsp_grant;
+  // The grant vector selects, its index is unused
   // verilator lint_off UNUSEDSIGNAL
-  logic [    NSLOT-1:0] rsp_grant;
+  logic [$clog2(RSP_CAND)-1:0]        rsp_grant_index;
   // verilator lint_on UNUSEDSIGNAL
-  logic [SLOT_ID_W-1:0] rsp_arb_slot;
-  logic [SLOT_ID_W-1:0] rsp_sel;
-  logic                 rsp_valid;
-  logic                 rsp_fire;
+  logic [    NSLOT-1:0]               slot_grant;
+  logic                               rsp_send;
+  logic [NUM_HARTS-1:0]               rsp_hart;
+  pt_fill_t                           rsp_d;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      credit_ok[h] = credit_q[h] != '0;
+    end
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      slot_cand[s] = done_q[s] && credit_ok[hart_q[s]];
+    end
+  end
+
+  // Finished walks and stale requests share one arbiter
+  assign rsp_cand = {head_valid & head_stale & credit_ok, slot_cand};
 
   pt_rr_arb #(
-      .N(NSLOT)
+      .N(RSP_CAND)
   ) u_rsp_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (done_q),
-      .advance_i    (rsp_fire && !rsp_lock_q),
+      .req_i        (rsp_cand),
+      .advance_i    (rsp_send),
       .grant_o      (rsp_grant),
-      .grant_index_o(rsp_arb_slot)
+      .grant_index_o(rsp_grant_index)
   );
 
-  assign rsp_sel          = rsp_lock_q ? rsp_lock_slot_q : rsp_arb_slot;
-  assign rsp_valid        = rsp_lock_q || done_q != '0;
-  assign rsp_fire         = rsp_valid && walk_rsp_ready_i[hart_q[rsp_sel]];
-  assign walk_rsp_o       = result_q[rsp_sel];
-  assign walk_rsp_valid_o = rsp_valid ? NUM_HARTS'(1) << hart_q[rsp_sel] : '0;
+  assign slot_grant  = rsp_grant[NSLOT-1:0];
+  assign stale_grant = rsp_grant[RSP_CAND-1:NSLOT];
+  assign rsp_send    = rsp_cand != '0;
+
+  // The result is ORed from the one-hot grant. A stale request answers
+  // RETRY with its own id.
+  logic [MSHR_ID_W-1:0] stale_id;
+
+  always_comb begin
+    rsp_hart = stale_grant;
+    rsp_d    = '0;
+    stale_id = '0;
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      rsp_hart |= slot_grant[s] ? NUM_HARTS'(1) << hart_q[s] : '0;
+      rsp_d    |= slot_grant[s] ? result_q[s] : '0;
+    end
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      stale_id |= stale_grant[h] ? head_req[h].id : '0;
+    end
+    if (stale_grant != '0) begin
+      rsp_d.id     = stale_id;
+      rsp_d.result = RES_RETRY;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_lock_q      <= 1'b0;
-      rsp_lock_slot_q <= '0;
+      walk_rsp_valid_o <= '0;
+      walk_rsp_o       <= '0;
+      walk_stale_o     <= '0;
     end else begin
-      rsp_lock_q      <= rsp_valid && !rsp_fire;
-      rsp_lock_slot_q <= rsp_sel;
+      walk_rsp_valid_o <= rsp_hart;
+      walk_stale_o     <= stale_grant;
+      if (rsp_send) begin
+        walk_rsp_o <= rsp_d;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credits: one per entry of the slice's result buffer
+  // ---------------------------------------------------------------------------
+  logic [NUM_HARTS-1:0] credit_excess;
+
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_credit
+    logic [COUNT_W-1:0] credit_next;
+
+    assign credit_next = COUNT_W'(credit_q[h]) - COUNT_W'(rsp_hart[h])
+        + COUNT_W'(walk_rsp_credit_i[h]);
+    assign credit_excess[h] = credit_next > COUNT_W'(WALK_RSP_BUF);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[h] <= CREDIT_W'(WALK_RSP_BUF);
+      end else begin
+        credit_q[h] <= credit_next[CREDIT_W-1:0];
+      end
     end
   end
 
@@ -580,7 +695,7 @@ module pt_walker
     for (int unsigned s = 0; s < NSLOT; s++) begin
       retire[s] = ended_q[s] && busy_q[s] && !pipe_q[s] && !mem_out_q[s]
           && !(mem_valid_o && mem_sel == SLOT_ID_W'(s))
-          && !(rsp_valid && rsp_sel == SLOT_ID_W'(s));
+          && !slot_grant[s];
     end
   end
 
@@ -662,11 +777,13 @@ module pt_walker
         ctx_live_q[check_slot_q]   <= 1'b0;
       end
 
-      // Result taken
-      if (rsp_fire) begin
-        busy_q[rsp_sel]  <= 1'b0;
-        done_q[rsp_sel]  <= 1'b0;
-        ended_q[rsp_sel] <= 1'b0;
+      // Result sent
+      for (int unsigned s = 0; s < NSLOT; s++) begin
+        if (slot_grant[s]) begin
+          busy_q[s]  <= 1'b0;
+          done_q[s]  <= 1'b0;
+          ended_q[s] <= 1'b0;
+        end
       end
 
       // New walk
@@ -675,7 +792,7 @@ module pt_walker
         pass_q[free_slot]       <= !new_take;
         done_q[free_slot]       <= 1'b0;
         ended_q[free_slot]      <= purge_fire && purge_targets_i[accept_hart];
-        fill_right_q[free_slot] <= !purge_fire;
+        fill_right_q[free_slot] <= head_fill_right[accept_hart] && !purge_fire;
         ctx_live_q[free_slot]   <= 1'b1;
         hart_q[free_slot]       <= accept_hart;
         slot_q[free_slot]       <= '0;
@@ -714,10 +831,15 @@ module pt_walker
   assign fill_context_live = pt_ctx_live(s2_state.req.ctx, fill_prev_csr);
 `endif
 
-  `PT_ASSERT_ONEHOT0(walk_ready_onehot, walk_ready_o)
   `PT_ASSERT_ONEHOT0(walk_rsp_onehot, walk_rsp_valid_o)
   `PT_ASSERT(walk_accept_into_free, accept |-> !busy_q[free_slot])
-  `PT_ASSERT(walk_answer_once, rsp_fire |-> busy_q[rsp_sel] && done_q[rsp_sel])
+  `PT_ASSERT(walk_accept_fresh, accept |-> head_valid[accept_hart] && !head_stale[accept_hart])
+  `PT_ASSERT(walk_stale_not_walked, (stale_grant & accept_grant & {NUM_HARTS{accept}}) == '0)
+  `PT_ASSERT(walk_rsp_needs_credit, (rsp_hart & ~credit_ok) == '0)
+  `PT_ASSERT(walk_credit_no_excess, credit_excess == '0)
+  `PT_ASSERT(walk_answer_once, (slot_grant & ~(busy_q & done_q)) == '0)
+  `PT_ASSERT(walk_stale_answer, walk_stale_o != '0 |-> walk_rsp_valid_o == walk_stale_o
+             && walk_rsp_o.result == RES_RETRY)
   `PT_ASSERT(mem_one_outstanding, mem_valid_o |-> !mem_out_q[mem_sel] && mem_pend_q[mem_sel])
   `PT_ASSERT(mem_rsp_expected, mem_rsp_valid_i |-> mem_out_q[mem_rsp_i.slot])
   `PT_ASSERT(slot_flags_need_busy,
@@ -725,6 +847,8 @@ module pt_walker
   `PT_ASSERT(slot_done_alone, (done_q & (pass_q | mem_pend_q | mem_out_q | pipe_q)) == '0)
   `PT_ASSERT(slot_pend_or_out, (mem_pend_q & mem_out_q) == '0)
   `PT_ASSERT(step_slot_in_pipe, s2_valid_q |-> pipe_q[s2_slot_q])
+  `PT_ASSERT(s1_pick_matches_slot, s1_valid_q |-> s1_pick_q == NSLOT'(1) << s1_slot_q)
+  `PT_ASSERT(s2_pick_matches_slot, s2_valid_q |-> s2_pick_q == NSLOT'(1) << s2_slot_q)
   `PT_ASSERT(
       pwc_fill_right,
       (u_pwc.fill_vs_i || u_pwc.fill_g_i || u_pwc.fill_nest_i) |-> fill_right_q[s2_slot_q] && !ended_q[s2_slot_q])
@@ -736,9 +860,11 @@ module pt_walker
   `PT_ASSERT(mem_pick_matches_sel, mem_valid_o |-> mem_pick == NSLOT'(1) << mem_sel)
   `PT_COVER(walk_restarted, s2_live && step_restart)
   `PT_COVER(walk_ended_in_flight, purge_fire && (busy_q & targeted & mem_out_q) != '0)
+  `PT_COVER(walk_answered_stale, stale_grant != '0)
+  `PT_COVER(walk_stale_beside_walk, stale_grant != '0 && accept)
+  `PT_COVER(walk_waits_for_credit, done_q != '0 && slot_cand == '0)
   `PT_ASSERT_STABLE(mem_req_stable, mem_valid_o, mem_ready_i, mem_o)
-  `PT_ASSERT_STABLE(walk_rsp_stable, rsp_valid, rsp_fire, {walk_rsp_valid_o, walk_rsp_o})
-  `PT_ASSERT_KNOWN(walk_rsp_known, rsp_valid ? walk_rsp_o : '0)
+  `PT_ASSERT_KNOWN(walk_rsp_known, walk_rsp_valid_o != '0 ? walk_rsp_o : '0)
   `PT_ASSERT_KNOWN(mem_req_known, mem_valid_o ? mem_o : '0)
 
 endmodule

@@ -14,6 +14,7 @@ module tb_walker
   localparam longint MAX_CYCLES = 3_000_000;
   localparam longint WALK_LIMIT = 20_000;
   localparam int unsigned BUDGET = 96;
+  localparam int unsigned HART_W = $clog2(NUM_HARTS);
 
   // ===========================================================================
   // DUT
@@ -24,8 +25,10 @@ module tb_walker
   logic             [NUM_HARTS-1:0] walk_ready;
   pt_walk_req_t     [NUM_HARTS-1:0] walk_req;
   logic             [NUM_HARTS-1:0] rsp_valid;
-  logic             [NUM_HARTS-1:0] rsp_ready;
   pt_fill_t                         rsp;
+  logic             [NUM_HARTS-1:0] rsp_credit;
+  logic [NUM_HARTS-1:0][EPOCH_W-1:0] walk_epoch;
+  logic             [NUM_HARTS-1:0] walk_stale;
   logic                             mem_valid;
   logic                             mem_ready;
   pt_walk_mem_req_t                 mem_req;
@@ -78,9 +81,11 @@ module tb_walker
       .walk_valid_i     (walk_valid),
       .walk_ready_o     (walk_ready),
       .walk_i           (walk_req),
+      .walk_epoch_i     (walk_epoch),
+      .walk_stale_o     (walk_stale),
       .walk_rsp_valid_o (rsp_valid),
-      .walk_rsp_ready_i (rsp_ready),
       .walk_rsp_o       (rsp),
+      .walk_rsp_credit_i(rsp_credit),
       .mem_valid_o      (mem_valid),
       .mem_ready_i      (mem_ready),
       .mem_o            (mem_req),
@@ -142,9 +147,11 @@ module tb_walker
       .walk_valid_i     (bus_walk_valid),
       .walk_ready_o     (bus_walk_ready),
       .walk_i           (bus_walk_req),
+      .walk_epoch_i     ('0),
+      .walk_stale_o     (),
       .walk_rsp_valid_o (bus_rsp_valid),
-      .walk_rsp_ready_i ('1),
       .walk_rsp_o       (bus_rsp),
+      .walk_rsp_credit_i(bus_rsp_valid),
       .mem_valid_o      (bus_mem_valid),
       .mem_ready_i      (bus_mem_ready),
       .mem_o            (bus_mem_req),
@@ -283,7 +290,7 @@ module tb_walker
   int unsigned lat_min;
   int unsigned lat_max;
   int unsigned mem_ready_pct;
-  int unsigned rsp_ready_pct;
+  int unsigned rsp_take_pct;
   int unsigned reads;
   int unsigned atomics;
   int unsigned in_flight;
@@ -300,9 +307,13 @@ module tb_walker
 
   mem_op_t                      mem_ops         [        $];
 
-  // Requests per hart, one walk outstanding per hart
+  // Requests per hart, one walk outstanding per hart, or several in burst
+  // mode, where the answers are matched by id
   pt_walk_req_t                 queue           [NUM_HARTS] [$];
   bit                           busy            [NUM_HARTS];
+  bit                           burst_mode;
+  pt_walk_req_t                 burst_req       [NUM_HARTS] [$];
+  longint                       take_cycle      [NUM_HARTS] [$];
   pt_walk_req_t                 busy_req        [NUM_HARTS];
   longint                       busy_since      [NUM_HARTS];
   bit                           must_retry      [NUM_HARTS];
@@ -313,6 +324,15 @@ module tb_walker
   pt_fill_t                     last_rsp        [NUM_HARTS];
   bit                           check_ref;
   int unsigned                  kinds           [string];
+
+  // Slice result buffers: the credit returns two cycles after an entry
+  // leaves, through the slice's pulse flop and the register at the top
+  int unsigned                  rsp_buffered    [NUM_HARTS];
+  bit                           rsp_hold        [NUM_HARTS];
+  logic         [NUM_HARTS-1:0] credit_pulse;
+  bit                           stale_ok        [NUM_HARTS];
+  int unsigned                  stale_events    [NUM_HARTS];
+  int unsigned                  slot_takes      [NUM_HARTS];
 
   // Purge requests
   pt_sd_disp_t                  purge_q         [        $];
@@ -335,7 +355,7 @@ module tb_walker
     end
     if (got.result == RES_RETRY) begin
       retries++;
-      if (!must_retry[h]) begin
+      if (!must_retry[h] && !stale_ok[h]) begin
         fail($sformatf("hart %0d RETRY without a purge", h));
       end
       return;
@@ -430,7 +450,8 @@ module tb_walker
   // ===========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_ready     <= '0;
+      rsp_credit    <= '0;
+      credit_pulse  = '0;
       mem_ready     <= 1'b0;
       mem_rsp_valid <= 1'b0;
       mem_rsp       <= '0;
@@ -441,6 +462,8 @@ module tb_walker
       in_flight = 0;
       for (int h = 0; h < NUM_HARTS; h++) begin
         busy[h] = 0;
+        rsp_buffered[h] = 0;
+        burst_req[h].delete();
         walk_valid[h] <= queue[h].size() != 0;
         if (queue[h].size() != 0) begin
           walk_req[h] <= queue[h][0];
@@ -457,9 +480,13 @@ module tb_walker
           busy_since[h] = cycle;
           must_retry[h] = 0;
           may_leaf[h]   = 0;
+          take_cycle[h].push_back(cycle);
+          if (burst_mode) begin
+            burst_req[h].push_back(walk_req[h]);
+          end
           void'(queue[h].pop_front());
         end
-        if (!busy[h] && queue[h].size() != 0) begin
+        if ((!busy[h] || burst_mode) && queue[h].size() != 0) begin
           walk_valid[h] <= 1'b1;
           walk_req[h]   <= queue[h][0];
         end else begin
@@ -471,10 +498,37 @@ module tb_walker
         end
       end
 
-      // Results
+      // Results, each taken into the slice's buffer on arrival
+      rsp_credit <= credit_pulse;
+      credit_pulse = '0;
       for (int h = 0; h < NUM_HARTS; h++) begin
-        if (rsp_valid[h] && rsp_ready[h]) begin
-          if (!busy[h]) begin
+        if (rsp_valid[h]) begin
+          rsp_buffered[h]++;
+          if (rsp_buffered[h] > WALK_RSP_BUF) begin
+            fail($sformatf("result for hart %0d sent without a credit", h));
+          end
+          if (walk_stale[h]) begin
+            stale_events[h]++;
+            if (rsp.result != RES_RETRY) fail($sformatf("stale pulse of hart %0d without RETRY", h));
+          end
+          if (burst_mode) begin
+            int found;
+            found = -1;
+            foreach (burst_req[h][i]) begin
+              if (burst_req[h][i].id == rsp.id && found < 0) begin
+                found = i;
+              end
+            end
+            if (found < 0) begin
+              fail($sformatf("result for hart %0d with unknown id %0d", h, rsp.id));
+            end else begin
+              last_rsp[h] = rsp;
+              check_result(h, burst_req[h][found], rsp);
+              burst_req[h].delete(found);
+              busy[h] = burst_req[h].size() != 0;
+              answered++;
+            end
+          end else if (!busy[h]) begin
             fail($sformatf("result for idle hart %0d", h));
           end else begin
             last_latency = cycle - busy_since[h];
@@ -483,8 +537,18 @@ module tb_walker
             busy[h] = 0;
             answered++;
           end
+        end else if (walk_stale[h]) begin
+          fail($sformatf("stale pulse of hart %0d without a result", h));
         end
-        rsp_ready[h] <= $urandom_range(99) < rsp_ready_pct;
+        if (rsp_buffered[h] != 0 && !rsp_hold[h] && $urandom_range(99) < rsp_take_pct) begin
+          rsp_buffered[h]--;
+          credit_pulse[h] = 1'b1;
+        end
+      end
+
+      // Walks that take a slot
+      if (dut.accept) begin
+        slot_takes[dut.accept_hart]++;
       end
 
       // Memory requests
@@ -555,12 +619,23 @@ module tb_walker
         end
       end
 
-      // Purge port
+      // Purge port: walks in a slot end, requests in a skid buffer do not.
+      // A result picked in the purge cycle leaves as it is.
       if (purge_valid && purge_ready) begin
         for (int h = 0; h < NUM_HARTS; h++) begin
-          if (purge_targets[h] && busy[h]) begin
+          bit in_slot;
+          bit picked;
+          in_slot = dut.accept && dut.accept_hart == HART_W'(h);
+          picked  = 0;
+          for (int s = 0; s < WALK_SLOTS; s++) begin
+            if (dut.busy_q[s] && dut.hart_q[s] == HART_W'(h)) begin
+              in_slot = 1;
+              picked |= dut.slot_grant[s];
+            end
+          end
+          if (purge_targets[h] && busy[h] && in_slot) begin
             if (!must_retry[h]) begin
-              may_leaf[h] = rsp_valid[h];
+              may_leaf[h] = picked;
             end
             must_retry[h] = 1;
           end

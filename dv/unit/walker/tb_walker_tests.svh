@@ -591,7 +591,7 @@ task automatic test_budget();
   lat_min       = 40;
   lat_max       = 40;
   mem_ready_pct = 100;
-  rsp_ready_pct = 100;
+  rsp_take_pct = 100;
   c             = two_stage_ctx(MODE_SV48, MODE_SV48, 16'h61, 14'h9);
   va            = 64'h12_3456_7000;
   gpa           = map_guest(c, va, 0, V | R | W | U | A | D, 0, V | R | W | U | A | D);
@@ -634,7 +634,7 @@ task automatic test_budget();
   lat_min       = 5;
   lat_max       = 60;
   mem_ready_pct = 80;
-  rsp_ready_pct = 80;
+  rsp_take_pct = 80;
   end_test("warm two-stage walk within 96 cycles", mark);
 endtask
 
@@ -1241,7 +1241,7 @@ task automatic test_context_change();
   map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
   queue[0].push_back(make_req(c, va, ACC_LOAD, 1'b0, 4));
   repeat (4) @(posedge clk);
-  if (!walk_valid[0] || busy[0]) fail("request of hart 0 did not wait for a slot");
+  if (!dut.head_valid[0]) fail("request of hart 0 did not wait for a slot");
   csr_force[0]  = csr_of(moved);
   csr_forced[0] = 1'b1;
   wait_idle();
@@ -1349,6 +1349,190 @@ task automatic test_context_reuse_hits();
   end_test("walk of an earlier context hits no entry of the reused ASID", mark);
 endtask
 
+// A slice passes one request per cycle while the walker has free slots, and
+// several slices pass theirs in the same cycle
+task automatic test_skid_throughput();
+  int unsigned mark;
+  pt_wctx_t    c;
+  logic [63:0] va;
+  begin_test("one request per cycle per slice while the walker is free", mark);
+  do_reset();
+  c          = single_ctx(MODE_SV48, 16'hd1);
+  burst_mode = 1;
+  for (int h = 0; h < NUM_HARTS; h++) begin
+    take_cycle[h].delete();
+  end
+  for (int k = 0; k < 4; k++) begin
+    va = 64'h21_4000_0000 + 64'h1000 * k;
+    map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[3].push_back(make_req(c, va, ACC_LOAD, 1'b0, MSHR_ID_W'(k)));
+  end
+  wait_idle();
+  if (take_cycle[3].size() != 4) begin
+    fail($sformatf("hart 3 passed %0d requests, expected 4", take_cycle[3].size()));
+  end else begin
+    for (int k = 1; k < 4; k++) begin
+      if (take_cycle[3][k] != take_cycle[3][0] + k) begin
+        fail($sformatf("request %0d of hart 3 passed %0d cycles after the first, expected %0d", k,
+                       take_cycle[3][k] - take_cycle[3][0], k));
+      end
+    end
+  end
+
+  for (int h = 4; h < 12; h++) begin
+    va = 64'h22_4000_0000 + 64'h1000 * h;
+    map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[h].push_back(make_req(c, va, ACC_LOAD, 1'b0, 0));
+  end
+  wait_idle();
+  for (int h = 5; h < 12; h++) begin
+    if (take_cycle[h].size() != 1 || take_cycle[h][0] != take_cycle[4][0]) begin
+      fail($sformatf("request of hart %0d not passed in the cycle of hart 4's", h));
+    end
+  end
+  burst_mode = 0;
+  end_test("one request per cycle per slice while the walker is free", mark);
+endtask
+
+// Every slot busy with the walks of harts 1 to 8
+task automatic fill_slots(input pt_wctx_t c, input logic [63:0] base);
+  for (int h = 1; h <= WALK_SLOTS; h++) begin
+    logic [63:0] va;
+    va = base + 64'h4000_0000 * h;
+    map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[h].push_back(make_req(c, va, ACC_LOAD, 1'b0, 1));
+  end
+  repeat (WALK_SLOTS + 6) @(posedge clk);
+  if (dut.busy_q != '1) fail("slots not all busy");
+endtask
+
+// A request of an older epoch of its slice is answered RETRY from the skid
+// buffer, without a slot and so without a memory read or walk-cache access
+task automatic test_stale_epoch();
+  int unsigned  mark;
+  pt_wctx_t     c;
+  pt_walk_req_t r;
+  logic [63:0]  va;
+  int unsigned  takes;
+  int unsigned  events;
+  longint       start;
+  begin_test("requests of an older epoch answered RETRY without a walk", mark);
+  do_reset();
+  lat_min = 200;
+  lat_max = 200;
+  c = single_ctx(MODE_SV48, 16'hd2);
+  va = 64'h23_4000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  stale_ok[0] = 1;
+
+  // Epoch moves while the request waits for a slot
+  fill_slots(c, 64'h30_0000_0000);
+  takes  = slot_takes[0];
+  events = stale_events[0];
+  queue[0].push_back(make_req(c, va, ACC_LOAD, 1'b0, 5));
+  repeat (4) @(posedge clk);
+  if (!dut.head_valid[0]) fail("request of hart 0 not waiting in its skid buffer");
+  walk_epoch[0] = walk_epoch[0] + 1'b1;
+  start = cycle;
+  while (busy[0] && cycle - start < 8) @(posedge clk);
+  if (busy[0]) fail("stale request not answered within 8 cycles");
+  wait_idle();
+  if (last_rsp[0].result != RES_RETRY || last_rsp[0].id != 5) begin
+    fail($sformatf("buffered request answered %s id %0d, expected RETRY id 5",
+                   last_rsp[0].result.name(), last_rsp[0].id));
+  end
+  if (slot_takes[0] != takes) fail("stale request took a slot");
+  if (stale_events[0] != events + 1) begin
+    fail($sformatf("%0d stale pulses, expected 1", stale_events[0] - events));
+  end
+
+  // Older epoch already when it arrives, with free slots
+  takes  = slot_takes[0];
+  events = stale_events[0];
+  r = make_req(c, va, ACC_LOAD, 1'b0, 6);
+  r.epoch = walk_epoch[0] - 1'b1;
+  walk_one(0, r, last_rsp[0]);
+  if (last_rsp[0].result != RES_RETRY) fail("request of an older epoch walked");
+  if (slot_takes[0] != takes || stale_events[0] != events + 1) begin
+    fail("request of an older epoch took a slot or missed its stale pulse");
+  end
+
+  // Current epoch: walked as usual
+  lat_min = 5;
+  lat_max = 60;
+  takes  = slot_takes[0];
+  events = stale_events[0];
+  r = make_req(c, va, ACC_LOAD, 1'b0, 7);
+  r.epoch = walk_epoch[0];
+  walk_one(0, r, last_rsp[0]);
+  expect_leaf("request of the current epoch", last_rsp[0], PG_4K);
+  if (slot_takes[0] != takes + 1 || stale_events[0] != events) begin
+    fail("request of the current epoch not walked");
+  end
+
+  // Four bumps bring the count back to the request's own value
+  lat_min = 200;
+  lat_max = 200;
+  fill_slots(c, 64'h38_0000_0000);
+  takes = slot_takes[0];
+  r = make_req(c, va, ACC_LOAD, 1'b0, 3);
+  r.epoch = walk_epoch[0];
+  queue[0].push_back(r);
+  repeat (4) @(posedge clk);
+  for (int k = 0; k < 4; k++) begin
+    walk_epoch[0] = walk_epoch[0] + 1'b1;
+    @(posedge clk);
+  end
+  wait_idle();
+  if (last_rsp[0].result != RES_RETRY || slot_takes[0] != takes) begin
+    fail("request held across a wrapped epoch walked");
+  end
+
+  walk_epoch[0] = '0;
+  repeat (2) @(posedge clk);
+  stale_ok[0] = 0;
+  lat_min     = 5;
+  lat_max     = 60;
+  end_test("requests of an older epoch answered RETRY without a walk", mark);
+endtask
+
+// A slice that holds its results back stops only its own results
+task automatic test_credits();
+  int unsigned mark;
+  pt_wctx_t    c;
+  logic [63:0] va;
+  int unsigned waiting;
+  begin_test("results sent only against credits, a full slice holds up no other", mark);
+  do_reset();
+  c           = single_ctx(MODE_SV48, 16'hd3);
+  burst_mode  = 1;
+  rsp_hold[3] = 1;
+  for (int k = 0; k < 4; k++) begin
+    va = 64'h24_4000_0000 + 64'h1000 * k;
+    map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[3].push_back(make_req(c, va, ACC_LOAD, 1'b0, MSHR_ID_W'(k)));
+  end
+  for (int k = 0; k < 3; k++) begin
+    va = 64'h25_4000_0000 + 64'h1000 * k;
+    map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[4].push_back(make_req(c, va, ACC_LOAD, 1'b0, MSHR_ID_W'(k)));
+  end
+  repeat (400) @(posedge clk);
+  if (rsp_buffered[3] != WALK_RSP_BUF) begin
+    fail($sformatf("held slice has %0d results, expected %0d", rsp_buffered[3], WALK_RSP_BUF));
+  end
+  waiting = 0;
+  for (int s = 0; s < WALK_SLOTS; s++) begin
+    waiting += dut.done_q[s] && dut.hart_q[s] == HART_W'(3);
+  end
+  if (waiting != 2) fail($sformatf("%0d results of hart 3 wait in slots, expected 2", waiting));
+  if (busy[4]) fail("walks of hart 4 held up by the full slice of hart 3");
+  rsp_hold[3] = 0;
+  wait_idle();
+  burst_mode = 0;
+  end_test("results sent only against credits, a full slice holds up no other", mark);
+endtask
+
 // ===========================================================================
 // Sequence
 // ===========================================================================
@@ -1360,7 +1544,7 @@ initial begin
   lat_min               = 5;
   lat_max               = 60;
   mem_ready_pct         = 80;
-  rsp_ready_pct         = 80;
+  rsp_take_pct         = 80;
   reads                 = 0;
   atomics               = 0;
   answered              = 0;
@@ -1371,8 +1555,14 @@ initial begin
   part_cfg.g_default    = '1;
   part_cfg.nest_default = '1;
   for (int h = 0; h < NUM_HARTS; h++) begin
-    walk_req[h] = '0;
+    walk_req[h]     = '0;
+    rsp_hold[h]     = 0;
+    stale_ok[h]     = 0;
+    stale_events[h] = 0;
+    slot_takes[h]   = 0;
   end
+  burst_mode     = 0;
+  walk_epoch     = '0;
   bus_walk_valid = '0;
   bus_walk_req   = '0;
   csr_forced     = '0;
@@ -1395,6 +1585,9 @@ initial begin
   test_purge_random();
   test_context_change();
   test_context_reuse_hits();
+  test_skid_throughput();
+  test_stale_epoch();
+  test_credits();
   if (HYP) begin
     test_two_stage_faults();
     test_budget();

@@ -1,0 +1,126 @@
+// =============================================================================
+// pt_walk_skid.sv : walk request skid buffer of one hart
+// =============================================================================
+
+`include "pt_assert.svh"
+
+module pt_walk_skid
+  import pt_cfg_pkg::*;
+  import pt_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests from the hart's L2 slice
+    input  logic         valid_i,
+    output logic         ready_o,
+    input  pt_walk_req_t req_i,
+
+    // Slice epoch, registered at the top
+    input logic [EPOCH_W-1:0] epoch_i,
+
+    // Purge applied by the walker in this cycle
+    input logic purge_i,
+
+    // Oldest request
+    output logic         head_valid_o,
+    output pt_walk_req_t head_o,
+    output logic         head_stale_o,
+    output logic         head_fill_right_o,
+    input  logic         pop_i
+);
+
+  localparam int unsigned DEPTH = WALK_SKID;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  // Entries stay in place and the pointers move, so that a pop touches no
+  // request bits
+  logic         [  DEPTH-1:0] valid_q;
+  pt_walk_req_t [  DEPTH-1:0] req_q;
+  logic         [  DEPTH-1:0] stale_q;
+  logic         [  DEPTH-1:0] fill_right_q;
+  logic         [  PTR_W-1:0] wr_ptr_q;
+  logic         [  PTR_W-1:0] rd_ptr_q;
+  logic         [EPOCH_W-1:0] epoch_prev_q;
+  logic                       ready_q;
+
+  logic                       push;
+  logic                       epoch_changed;
+  logic         [  DEPTH-1:0] valid_d;
+
+  assign push          = valid_i && ready_q;
+  assign epoch_changed = epoch_i != epoch_prev_q;
+
+  always_comb begin
+    valid_d = valid_q;
+    if (pop_i) begin
+      valid_d[rd_ptr_q] = 1'b0;
+    end
+    if (push) begin
+      valid_d[wr_ptr_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= '0;
+      stale_q      <= '0;
+      fill_right_q <= '0;
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      epoch_prev_q <= '0;
+      ready_q      <= 1'b1;
+    end else begin
+      valid_q      <= valid_d;
+      epoch_prev_q <= epoch_i;
+      ready_q      <= valid_d != '1;
+
+      // A held request is stale once its slice's epoch moves, even if the
+      // count later wraps back to the request's own value
+      for (int unsigned e = 0; e < DEPTH; e++) begin
+        if (epoch_changed) begin
+          stale_q[e] <= 1'b1;
+        end
+        if (purge_i) begin
+          fill_right_q[e] <= 1'b0;
+        end
+      end
+      if (push) begin
+        stale_q[wr_ptr_q]      <= req_i.epoch != epoch_i;
+        fill_right_q[wr_ptr_q] <= !purge_i;
+        wr_ptr_q               <= wr_ptr_q + 1'b1;
+      end
+      if (pop_i) begin
+        rd_ptr_q <= rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q <= '0;
+    end else if (push) begin
+      req_q[wr_ptr_q] <= req_i;
+    end
+  end
+
+  assign ready_o           = ready_q;
+  assign head_valid_o      = valid_q[rd_ptr_q];
+  assign head_o            = req_q[rd_ptr_q];
+  assign head_stale_o      = stale_q[rd_ptr_q] || req_q[rd_ptr_q].epoch != epoch_i;
+  assign head_fill_right_o = fill_right_q[rd_ptr_q];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `PT_STATIC_ASSERT(skid_depth, DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
+  `PT_ASSERT(skid_no_overflow, push |-> !valid_q[wr_ptr_q])
+  `PT_ASSERT(skid_pop_head, pop_i |-> valid_q[rd_ptr_q])
+  `PT_ASSERT(skid_ready_registered, ready_o == (valid_q != '1))
+  `PT_ASSERT(skid_in_order, valid_q != '0 |-> valid_q[rd_ptr_q])
+  `PT_ASSERT_STABLE(skid_req_stable, valid_i, ready_o, req_i)
+  `PT_ASSERT_KNOWN(skid_head_known, head_valid_o ? head_o : '0)
+  `PT_COVER(skid_full, valid_q == '1)
+  `PT_COVER(skid_push_pop, push && pop_i)
+
+endmodule
