@@ -11,11 +11,10 @@ public_flat_rw -module "pt_l1tlb_array" -var "valid_q"
 // L2 way RAMs
 public_flat_rw -module "pt_ram_1rw" -var "storage_q"
 
-// Walk handshake of each slice
+// Walk request handshake and result arrival of each slice
 public_flat_rw -module "pt_top" -var "walk_valid"
 public_flat_rw -module "pt_top" -var "walk_ready"
 public_flat_rw -module "pt_top" -var "walk_rsp_valid"
-public_flat_rw -module "pt_top" -var "walk_rsp_ready"
 
 // Event counter values, preloaded to reach a carry
 public_flat_rw -module "pt_counters" -var "count_q"

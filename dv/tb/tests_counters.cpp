@@ -237,12 +237,11 @@ TB_TEST(cnt_walk_cycles) {
   bank.set(2, "WALK cluster", cnt_select(kEvWalk, 0, true));
   bank.clear();
 
-  // A walk counts from the cycle after its request handshake to the cycle of
-  // its result handshake, so each edge adds the walks in flight before it
+  // A walk counts from the cycle after its request handshake to the cycle its
+  // result arrives at the slice, so each edge adds the walks in flight before it
   const Signal walk_valid("walk_valid");
   const Signal walk_ready("walk_ready");
   const Signal rsp_valid("walk_rsp_valid");
-  const Signal rsp_ready("walk_rsp_ready");
   uint64_t walks = 0;
   uint64_t open = 0;
   uint64_t in_flight = 0;
@@ -254,7 +253,7 @@ TB_TEST(cnt_walk_cycles) {
         ++open;
         ++walks;
       }
-      if (rsp_valid.bit(other) && rsp_ready.bit(other)) --open;
+      if (rsp_valid.bit(other)) --open;
     }
   });
   auto compare = [&](const char* what, uint64_t hart_walks) {

@@ -157,8 +157,10 @@ module pt_top
   pt_walk_req_t [NUM_HARTS-1:0] walk_req;
   pt_hart_ctx_t [NUM_HARTS-1:0] live_csr;
   logic         [NUM_HARTS-1:0] walk_rsp_valid;
-  logic         [NUM_HARTS-1:0] walk_rsp_ready;
   pt_fill_t                     walk_rsp;
+  logic         [NUM_HARTS-1:0] walk_rsp_credit;
+  logic [NUM_HARTS-1:0][EPOCH_W-1:0] walk_epoch;
+  logic         [NUM_HARTS-1:0] walk_stale;
   logic                         mem_valid;
   logic                         mem_ready;
   pt_walk_mem_req_t             mem_req;
@@ -457,6 +459,26 @@ module pt_top
     // -------------------------------------------------------------------------
     // L2 slice
     // -------------------------------------------------------------------------
+    logic [EPOCH_W-1:0] slice_epoch;
+    logic               slice_credit;
+    logic [EPOCH_W-1:0] walk_epoch_q;
+    logic               walk_rsp_credit_q;
+
+    // The slice's epoch and result credits are registered once on their way
+    // across to the walker
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        walk_epoch_q      <= '0;
+        walk_rsp_credit_q <= 1'b0;
+      end else begin
+        walk_epoch_q      <= slice_epoch;
+        walk_rsp_credit_q <= slice_credit;
+      end
+    end
+
+    assign walk_epoch[hart]      = walk_epoch_q;
+    assign walk_rsp_credit[hart] = walk_rsp_credit_q;
+
     pt_l2tlb u_l2tlb (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -475,8 +497,9 @@ module pt_top
       .walk_ready_i     (walk_ready[hart]),
       .walk_o           (walk_req[hart]),
       .walk_rsp_valid_i (walk_rsp_valid[hart]),
-      .walk_rsp_ready_o (walk_rsp_ready[hart]),
       .walk_rsp_i       (walk_rsp),
+      .walk_rsp_credit_o (slice_credit),
+      .epoch_o          (slice_epoch),
       .hold_i           (hold),
       .epoch_bump_i     (epoch_bump),
       .flush_i          (flush),
@@ -567,8 +590,8 @@ module pt_top
         event_q.l2_miss     <= l2_miss_event;
         event_q.merged_miss <= l2_merge_event;
         event_q.walk        <= walk_valid[hart] && walk_ready[hart];
-        event_q.walk_done   <= walk_rsp_valid[hart] && walk_rsp_ready[hart];
-        event_q.walk_stale  <= 1'b0;
+        event_q.walk_done   <= walk_rsp_valid[hart];
+        event_q.walk_stale  <= walk_stale[hart];
         event_q.stale_fill  <= l2_stale_event;
         event_q.sd_action   <= disp_fire && disp_targets[hart];
         event_q.hold        <= hold;
@@ -601,9 +624,11 @@ module pt_top
     .walk_valid_i      (walk_valid),
     .walk_ready_o      (walk_ready),
     .walk_i            (walk_req),
+    .walk_epoch_i      (walk_epoch),
+    .walk_stale_o      (walk_stale),
     .walk_rsp_valid_o  (walk_rsp_valid),
-    .walk_rsp_ready_i  (walk_rsp_ready),
     .walk_rsp_o        (walk_rsp),
+    .walk_rsp_credit_i (walk_rsp_credit),
     .mem_valid_o       (mem_valid),
     .mem_ready_i       (mem_ready),
     .mem_o             (mem_req),

@@ -83,15 +83,12 @@ module pt_pwc_bank
   logic   [ENTRIES-1:0]              kill;
   logic   [ENTRIES-1:0]              victim;
   logic   [ENTRIES-1:0]              free_in_mask;
-  logic   [ENTRIES-1:0]              rr_mask_q;
-  logic   [ENTRIES-1:0]              rr_pool;
-  logic   [ENTRIES-1:0]              rr_below;
   logic   [ENTRIES-1:0]              rr_grant;
   logic                              rr_advance;
   logic                              fill_write;
   logic   [ LEVELS-1:0]              deeper [ENTRIES];
 
-  // Bit i is set when any bit below i is set, in log2 steps
+  // Bit i is set when any bit below i is set, in log2(ENTRIES) steps
   function automatic logic [ENTRIES-1:0] any_below(input logic [ENTRIES-1:0] bits);
     logic [ENTRIES-1:0] acc;
     acc = bits << 1;
@@ -200,23 +197,20 @@ module pt_pwc_bank
   // ===========================================================================
   // Victim: first free entry of the mask, else round-robin inside it
   // ===========================================================================
-  // The round-robin pointer is kept as the mask of entries above the last
-  // victim. The lowest set bit is found and the pointer moved by prefix ORs
-  // rather than by carry chains, which keep the mask register off the long
-  // paths into the entries.
+  // The first free entry is found by a prefix OR rather than a carry chain,
+  // and the victim drives the entries' write enables without an index
   assign free_in_mask = fill_mask_i & ~valid_q;
-  assign rr_pool      = (fill_mask_i & rr_mask_q) != '0 ? fill_mask_i & rr_mask_q : fill_mask_i;
-  assign rr_below     = any_below(rr_pool);
-  assign rr_grant     = rr_pool & ~rr_below;
   assign rr_advance   = fill_write && free_in_mask == '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_mask_q <= '0;
-    end else if (rr_advance) begin
-      rr_mask_q <= rr_below;
-    end
-  end
+  pt_rr_pick #(
+      .N(ENTRIES)
+  ) u_victim_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (fill_mask_i),
+      .advance_i(rr_advance),
+      .grant_o  (rr_grant)
+  );
 
   assign victim = free_in_mask != '0 ? free_in_mask & ~any_below(free_in_mask) : rr_grant;
 
@@ -275,7 +269,5 @@ module pt_pwc_bank
   `PT_ASSERT(pwc_victim_in_mask, fill_write |-> (victim & ~fill_mask_i) == '0)
   `PT_ASSERT_KNOWN(pwc_match_known, level_match_q)
   `PT_ASSERT(pwc_deepest_matched, deepest_q == level_match_q[deepest_level_q])
-  `PT_ASSERT_ONEHOT0(pwc_rr_grant_onehot, rr_grant)
-  `PT_ASSERT(pwc_rr_grant_in_mask, (rr_grant & ~fill_mask_i) == '0)
 
 endmodule

@@ -22,10 +22,12 @@ module pt_walk_skid
     // Purge applied by the walker in this cycle
     input logic purge_i,
 
-    // Oldest request
+    // Oldest request. The stale mark is registered, and a head whose epoch
+    // moves in this cycle is shown by the moved flag.
     output logic         head_valid_o,
     output pt_walk_req_t head_o,
     output logic         head_stale_o,
+    output logic         epoch_moved_o,
     output logic         head_fill_right_o,
     input  logic         pop_i
 );
@@ -107,7 +109,8 @@ module pt_walk_skid
   assign ready_o           = ready_q;
   assign head_valid_o      = valid_q[rd_ptr_q];
   assign head_o            = req_q[rd_ptr_q];
-  assign head_stale_o      = stale_q[rd_ptr_q] || req_q[rd_ptr_q].epoch != epoch_i;
+  assign head_stale_o      = stale_q[rd_ptr_q];
+  assign epoch_moved_o     = epoch_changed;
   assign head_fill_right_o = fill_right_q[rd_ptr_q];
 
   // ===========================================================================
@@ -118,6 +121,7 @@ module pt_walk_skid
   `PT_ASSERT(skid_pop_head, pop_i |-> valid_q[rd_ptr_q])
   `PT_ASSERT(skid_ready_registered, ready_o == (valid_q != '1))
   `PT_ASSERT(skid_in_order, valid_q != '0 |-> valid_q[rd_ptr_q])
+  `PT_ASSERT(skid_stale_marked, head_valid_o && head_o.epoch != epoch_i |-> head_stale_o || epoch_changed)
   `PT_ASSERT_STABLE(skid_req_stable, valid_i, ready_o, req_i)
   `PT_ASSERT_KNOWN(skid_head_known, head_valid_o ? head_o : '0)
   `PT_COVER(skid_full, valid_q == '1)

@@ -79,6 +79,7 @@ module pt_walker
   logic         [NUM_HARTS-1:0] head_valid;
   pt_walk_req_t [NUM_HARTS-1:0] head_req;
   logic         [NUM_HARTS-1:0] head_stale;
+  logic         [NUM_HARTS-1:0] epoch_moved;
   logic         [NUM_HARTS-1:0] head_fill_right;
   logic         [NUM_HARTS-1:0] head_pop;
 
@@ -94,6 +95,7 @@ module pt_walker
         .head_valid_o     (head_valid[h]),
         .head_o           (head_req[h]),
         .head_stale_o     (head_stale[h]),
+        .epoch_moved_o    (epoch_moved[h]),
         .head_fill_right_o(head_fill_right[h]),
         .pop_i            (head_pop[h])
     );
@@ -108,23 +110,36 @@ module pt_walker
   logic                         free_any;
   logic         [SLOT_ID_W-1:0] free_slot;
   logic         [    NSLOT-1:0] free_pick;
+  logic                         accept_cancel;
   logic                         accept;
   pt_walk_req_t                 accept_req;
   logic         [NUM_HARTS-1:0] stale_grant;
 
-  // A stale request never takes a slot, it leaves by the result path
+  // A stale request never takes a slot, it leaves by the result path. The
+  // arbiter sees the registered stale marks only, and a grant to a hart whose
+  // epoch moves in this cycle is cancelled instead, which keeps the epoch
+  // input off the request select.
   assign walk_cand = head_valid & ~head_stale;
 
-  pt_rr_arb #(
+  pt_rr_pick #(
       .N(NUM_HARTS)
   ) u_accept_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (walk_cand),
-      .advance_i    (accept),
-      .grant_o      (accept_grant),
-      .grant_index_o(accept_hart)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (walk_cand),
+      .advance_i(accept),
+      .grant_o  (accept_grant)
   );
+
+  always_comb begin
+    accept_hart = '0;
+    accept_req  = '0;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      accept_hart |= accept_grant[h] ? HART_W'(h) : '0;
+      accept_req  |= accept_grant[h] ? head_req[h] : '0;
+    end
+    accept_req.ctx.virt = HYP && accept_req.ctx.virt;
+  end
 
   always_comb begin
     free_any  = 1'b0;
@@ -139,13 +154,9 @@ module pt_walker
 
   assign free_pick = ~busy_q & (busy_q + 1'b1);
 
-  assign accept   = free_any && walk_cand != '0;
-  assign head_pop = (free_any ? accept_grant : '0) | stale_grant;
-
-  always_comb begin
-    accept_req          = head_req[accept_hart];
-    accept_req.ctx.virt = HYP && head_req[accept_hart].ctx.virt;
-  end
+  assign accept_cancel = (accept_grant & epoch_moved) != '0;
+  assign accept        = free_any && walk_cand != '0 && !accept_cancel;
+  assign head_pop      = (accept ? accept_grant : '0) | stale_grant;
 
   // ===========================================================================
   // Purge port
@@ -208,7 +219,10 @@ module pt_walker
   logic [NUM_HARTS-1:0]                csr_changed;
   logic                                check_valid_q;
   logic [SLOT_ID_W-1:0]                check_slot_q;
-  logic [   HART_W-1:0]                check_hart_q;
+  logic [    NSLOT-1:0]                check_pick_q;
+  pt_wctx_t                            check_ctx_q;
+  pt_hart_ctx_t                        check_csr_q;
+  pt_hart_ctx_t                        accept_csr;
   logic                                check_lost;
 
   always_comb begin
@@ -222,7 +236,9 @@ module pt_walker
       csr_prev_q    <= '0;
       check_valid_q <= 1'b0;
       check_slot_q  <= '0;
-      check_hart_q  <= '0;
+      check_pick_q  <= '0;
+      check_ctx_q   <= '0;
+      check_csr_q   <= '0;
     end else begin
       for (int unsigned h = 0; h < NUM_HARTS; h++) begin
         csr_prev_q[h] <= csr_key(hart_csr_i[h]);
@@ -230,14 +246,23 @@ module pt_walker
       check_valid_q <= accept;
       if (accept) begin
         check_slot_q <= free_slot;
-        check_hart_q <= accept_hart;
+        check_pick_q <= free_pick;
+        check_ctx_q  <= accept_req.ctx;
+        check_csr_q  <= accept_csr;
       end
     end
   end
 
-  assign check_lost = check_valid_q && !pt_ctx_live(
-      slot_q[check_slot_q].req.ctx, hart_csr_i[check_hart_q]
-  );
+  // The walk is checked against the registers of its acceptance cycle. A
+  // change in the cycle after is caught by the context change above.
+  always_comb begin
+    accept_csr = '0;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      accept_csr |= accept_grant[h] ? hart_csr_i[h] : '0;
+    end
+  end
+
+  assign check_lost = check_valid_q && !pt_ctx_live(check_ctx_q, check_csr_q);
 
   // ===========================================================================
   // Step pipeline: S1 check and compare, S2 decide and write back
@@ -592,10 +617,6 @@ module pt_walker
   logic [    NSLOT-1:0]               slot_cand;
   logic [ RSP_CAND-1:0]               rsp_cand;
   logic [ RSP_CAND-1:0]               rsp_grant;
-  // The grant vector selects, its index is unused
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(RSP_CAND)-1:0]        rsp_grant_index;
-  // verilator lint_on UNUSEDSIGNAL
   logic [    NSLOT-1:0]               slot_grant;
   logic                               rsp_send;
   logic [NUM_HARTS-1:0]               rsp_hart;
@@ -613,15 +634,14 @@ module pt_walker
   // Finished walks and stale requests share one arbiter
   assign rsp_cand = {head_valid & head_stale & credit_ok, slot_cand};
 
-  pt_rr_arb #(
+  pt_rr_pick #(
       .N(RSP_CAND)
   ) u_rsp_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (rsp_cand),
-      .advance_i    (rsp_send),
-      .grant_o      (rsp_grant),
-      .grant_index_o(rsp_grant_index)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rsp_cand),
+      .advance_i(rsp_send),
+      .grant_o  (rsp_grant)
   );
 
   assign slot_grant  = rsp_grant[NSLOT-1:0];
@@ -767,14 +787,10 @@ module pt_walker
 
       // Context change: the hart's walks may no longer fill or hit
       for (int unsigned s = 0; s < NSLOT; s++) begin
-        if (csr_changed[hart_q[s]]) begin
+        if (csr_changed[hart_q[s]] || (check_lost && check_pick_q[s])) begin
           fill_right_q[s] <= 1'b0;
           ctx_live_q[s]   <= 1'b0;
         end
-      end
-      if (check_lost) begin
-        fill_right_q[check_slot_q] <= 1'b0;
-        ctx_live_q[check_slot_q]   <= 1'b0;
       end
 
       // Result sent
