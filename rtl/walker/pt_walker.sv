@@ -315,7 +315,7 @@ module pt_walker
   assign loop_take = !mem_rsp_valid_i && s2_live && step_pass;
   assign pass_take = !mem_rsp_valid_i && !loop_take && pass_cand != '0;
   assign new_take  = accept && !mem_rsp_valid_i && !loop_take && pass_cand == '0
-      && !(purge_fire && purge_targets_i[accept_hart]);
+      && !(purge_fire && (purge_targets_i & accept_grant) != '0);
   assign s1_load = mem_rsp_valid_i || loop_take || pass_take || new_take;
 
   // The slot is also kept one-hot, so that S1 and S2 read the slot state
@@ -807,8 +807,8 @@ module pt_walker
         busy_q[free_slot]       <= 1'b1;
         pass_q[free_slot]       <= !new_take;
         done_q[free_slot]       <= 1'b0;
-        ended_q[free_slot]      <= purge_fire && purge_targets_i[accept_hart];
-        fill_right_q[free_slot] <= head_fill_right[accept_hart] && !purge_fire;
+        ended_q[free_slot]      <= purge_fire && (purge_targets_i & accept_grant) != '0;
+        fill_right_q[free_slot] <= (head_fill_right & accept_grant) != '0 && !purge_fire;
         ctx_live_q[free_slot]   <= 1'b1;
         hart_q[free_slot]       <= accept_hart;
         slot_q[free_slot]       <= '0;
