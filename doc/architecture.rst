@@ -100,22 +100,56 @@ type.
 2.2 L2 slice to walker
 ----------------------
 
-A walk request (``pt_walk_req_t``) carries the MSHR number, VA[63:12], the
-access type, privilege, HLVX and walk context. The walker answers every
-accepted walk exactly once with a ``pt_fill_t`` (valid/ready, one hart per
-cycle) whose ``id`` is the MSHR number. The walker answers ``RES_RETRY`` for
-a walk it ended because a shootdown targeted its hart. The slice drops the
-result of a stale MSHR (no array write) and answers ``RES_RETRY`` to its
-waiters. A stale MSHR whose walk was never sent is not sent at all. It passes
-down the slice pipeline as a fill that answers ``RES_RETRY`` at once.
+A walk request (``pt_walk_req_t``) carries the MSHR number, the slice's epoch
+count of the cycle in which the request was formed, VA[63:12], the access
+type, privilege, HLVX and walk context. The request uses valid/ready. The
+slice drives ``walk_valid_o`` and ``walk_o`` from flops, and the walker drives
+``walk_ready_o`` from a flop of its skid buffer for that hart (section 6.4),
+so ready can be high for several harts at once and each slice can pass one
+request per cycle while the walker drains its buffer. A request still waiting
+at the slice's output when the slice bumps its epoch keeps its old count.
 
-The walker answers every hart through one result port and holds a result
-until its slice takes it. A slice whose pipeline is taken by a purge
-therefore takes a walk result all the same whenever every issued MSHR is
-stale, which holds for the whole of a window once the arrays have drained.
-The result is dropped at once and its MSHR retires as one whose walk was
-never sent. A window of one hart, which can last thousands of cycles, would
-otherwise stall the walks of every other hart.
+The walker answers every accepted walk exactly once with a ``pt_fill_t``
+whose ``id`` is the MSHR number. The result is registered once before it
+fans out to the slices, goes to one hart per cycle and has no ready. The
+walker holds ``WALK_RSP_BUF`` (2) credits per hart after reset, sends a
+result only against a credit, and regains a credit for each pulse of
+``walk_rsp_credit_i``. The slice takes every result into its result buffer
+(section 5) and pulses ``walk_rsp_credit_o`` each time an entry leaves the
+buffer or a result passes the empty buffer in its arrival cycle. A slice
+that holds back its results, for example during a purge sweep, therefore
+stops only its own results and never the walker.
+
+The following table lists the signals between each slice and the walker and
+the register stage that each crosses in ``pt_top``.
+
+============================  ================  =====================  =======================
+Signal                        Direction         Width                  Stage in ``pt_top``
+============================  ================  =====================  =======================
+``walk_valid``, ``walk_req``  slice to walker   1, ``pt_walk_req_t``   none (slice flops)
+``walk_ready``                walker to slice   1                      none (skid buffer flop)
+``epoch_o``                   slice to walker   ``EPOCH_W`` (2)        ``walk_epoch_q``
+``walk_rsp_valid``            walker to slice   1                      none (walker flops)
+``walk_rsp``                  walker to slices  ``pt_fill_t``, shared  none (walker flops)
+``walk_rsp_credit_o``         slice to walker   1                      ``walk_rsp_credit_q``
+``walk_stale_o``              walker to events  1                      event register
+============================  ================  =====================  =======================
+
+The walker answers ``RES_RETRY`` in two cases. A walk that it ended because
+a shootdown targeted its hart answers once nothing of it is in flight. A
+request whose epoch differs from its slice's count at the walker
+(``walk_epoch_i``), or that was held in the skid buffer when that count
+changed, is answered without a walk, so it makes no memory read and no
+walk-cache lookup or fill. ``walk_stale_o`` of its hart pulses in the cycle
+its result is sent, and feeds the WALK_STALE event. The count reaches the
+walker two cycles after the bump (the slice's flop and ``walk_epoch_q``), so
+a request taken into a slot in those cycles is walked, and the slice drops
+its result as that of a stale MSHR.
+
+The slice drops the result of a stale MSHR (no array write) and answers
+``RES_RETRY`` to its waiters. A stale MSHR whose walk was never sent is not
+sent at all. It passes down the slice pipeline as a fill that answers
+``RES_RETRY`` at once.
 
 A leaf entry from the walker holds the translation at the size that the
 slice and the L1 will cache:
@@ -486,8 +520,8 @@ sets.
 ---------------------------
 
 Eight walk slots share one step pipeline. One walk is accepted per cycle into
-a free slot, round-robin over the harts. The following table lists the
-pipeline.
+a free slot, round-robin over the harts whose skid buffer holds a request
+that is not stale (section 6.4). The following table lists the pipeline.
 
 =======  =====================================================================
 Stage    Work
@@ -502,14 +536,15 @@ S2       Read the chosen entry of each cache and decide the next step
          (``pt_walker_step``). Write the slot state back. Fill a walk cache.
 Memory   Round-robin over slots with a request pending. A request shown to
          the AXI manager is held until taken.
-Result   Round-robin over finished slots. A result is held until the hart's
-         slice takes it.
+Result   Round-robin over finished slots and stale requests at the head of a
+         skid buffer, among harts with a credit. The result is registered
+         before it fans out to the slices.
 =======  =====================================================================
 
 A slot's phase names what its next pass or memory answer means: the start
 (PH_LOOK), the start of a G-stage translation (PH_GLOOK), a VS-stage or
 G-stage PTE read (PH_VS_PTE, PH_G_PTE), a VS-stage or G-stage AtomicCompare
-(PH_VS_AD, PH_G_AD), or a result waiting for the slice (PH_DONE). A guest
+(PH_VS_AD, PH_G_AD), or a result waiting for a credit (PH_DONE). A guest
 physical address is translated for the next VS table (a fault is then
 implicit), for the leaf's guest page, or for a VS-stage A/D update, which is
 checked as a store. The VS leaf is checked and updated before its guest page
@@ -551,11 +586,14 @@ entries, and the lowest index then wins.
 -------------------------------
 
 Every action on the purge port clears the covered walk-cache entries (see
-the interface specification, section 8.2) in that cycle, withdraws the walk-cache fill right of every walk
-in flight, and ends every walk of a targeted hart. A walk accepted in the same
-cycle gets no fill right and is ended if its hart is targeted. An ended walk
+the interface specification, section 8.2) in that cycle, withdraws the
+walk-cache fill right of every walk in flight and of every request in a skid
+buffer, and ends every walk of a targeted hart. A walk accepted in the same
+cycle gets no fill right and is ended if its hart is targeted. A request in a
+skid buffer is not ended, because it has read nothing yet. An ended walk
 issues no new memory request and answers ``RES_RETRY`` once nothing of it is
-in the pipeline, at the AXI port or on the result port. A fill in the cycle
+in the pipeline or at the AXI port. A result already picked for the result
+register leaves as it is. A fill in the cycle
 of a purge is dropped. A change of a hart's address translation registers
 withdraws the fill right of that hart's walks in the same way (section
 12.1). After the last action of a request,
@@ -566,10 +604,60 @@ withdrawn. The port is not ready until then.
 The paths to watch are S1, where the PTE check, the compare of the 80
 walk-cache entries and the deepest-level select end in the match registers,
 and S2, where the read of the chosen entries feeds the next-step logic, the
-slot state write and the fill register. The memory port's request goes on to
-the AXI AR outputs in the same cycle. The memory and result ports hold a
-granted request in a lock register, so no arbiter feeds a ready
-combinationally.
+slot state write and the fill register. S1 and S2 read the slot state through
+one-hot slot registers, each entry of a walk cache finds the deepest match by
+comparing its own level with the levels that matched, and the victim and the
+result and acceptance arbiters pick by prefix ORs rather than carry chains.
+The walker's acceptance check compares the request's context with the hart's
+registers of the acceptance cycle. A change in the following cycle is caught
+by the context change rule above. The memory port's request goes on to the
+AXI AR outputs in the same cycle, and the memory port holds a granted request
+in a lock register, so no arbiter feeds a ready combinationally.
+
+The walker alone at 16 harts meets 1739 ps at the slow corner in both builds,
+in the synthesis estimate and in the netlist report without layout buffers.
+Its memory request reaches the port with the last 20 % of the clock left for
+the wires to the AXI manager, so the walker to AXI manager path has no
+register stage, and a warm two-stage walk pays no extra cycle for its two
+PTE reads.
+
+6.4 Skid buffers, stale requests and credits
+--------------------------------------------
+
+Each hart has a skid buffer of ``WALK_SKID`` (2) entries (``pt_walk_skid``).
+Entries are written in place and read through a pointer, so taking the head
+moves no request bits. Ready is registered and stays high while an entry is
+free after the current cycle, so a slice passes one request per cycle when
+the walker takes one from its buffer in each cycle.
+
+A request is stale when it arrives with an epoch other than its slice's
+count at the walker, or when that count changes while it waits. The mark is
+registered. The acceptance arbiter sees only the registered marks, and a
+grant to a hart whose count changes in that cycle is cancelled for the cycle,
+which keeps the epoch input off the request select. A stale request takes no
+slot. It enters the result arbiter beside the finished slots, answers
+``RES_RETRY`` with its own ``id`` and pulses ``walk_stale_o``. Because the
+mark is sticky, a request held across four bumps, which bring the 2-bit
+count back to its own value, is still answered stale.
+
+The credit counters sit beside the result register. A hart's finished slots
+and its stale head compete for the result register only while its count is
+not zero, so a hart without credits holds its own results in their slots and
+in its buffer, and other harts go on. The following table lists the state
+kept per hart.
+
+==================================  =========================  ===================================
+Register                            Width                      Function
+==================================  =========================  ===================================
+``req_q``, ``valid_q``              2 requests, 2              Buffered requests
+``wr_ptr_q``, ``rd_ptr_q``          1, 1                       Write and head pointers
+``stale_q``                         2                          Stale mark of each entry
+``fill_right_q``                    2                          Walk-cache fill right of each entry
+``head_valid_q``, ``head_stale_q``  1, 1                       Marks of the head, for the arbiters
+``epoch_prev_q``                    ``EPOCH_W``                Count of the previous cycle
+``ready_q``                         1                          ``walk_ready_o``
+``credit_q``                        2 (0 to ``WALK_RSP_BUF``)  Results the slice can still take
+==================================  =========================  ===================================
 
 7. AXI manager
 ==============
