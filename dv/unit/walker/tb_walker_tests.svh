@@ -1470,6 +1470,20 @@ task automatic test_stale_epoch();
     fail("request of the current epoch not walked");
   end
 
+  // Epoch moves in the first cycle the request could take a free slot
+  takes  = slot_takes[0];
+  events = stale_events[0];
+  r = make_req(c, va, ACC_LOAD, 1'b0, 4);
+  r.epoch = walk_epoch[0];
+  queue[0].push_back(r);
+  @(posedge clk iff (walk_valid[0] && walk_ready[0]));
+  #0.1 walk_epoch[0] = walk_epoch[0] + 1'b1;
+  wait_idle();
+  if (last_rsp[0].result != RES_RETRY || slot_takes[0] != takes
+      || stale_events[0] != events + 1) begin
+    fail("request whose epoch moved as it reached the head walked");
+  end
+
   // Four bumps bring the count back to the request's own value
   lat_min = 200;
   lat_max = 200;
