@@ -1547,6 +1547,47 @@ task automatic test_credits();
   end_test("results sent only against credits, a full slice holds up no other", mark);
 endtask
 
+// A purge withdraws the walk-cache fill right of a request that waits in a
+// skid buffer, without ending it
+task automatic test_skid_purge();
+  int unsigned       mark;
+  pt_wctx_t          c;
+  pt_wctx_t          other;
+  pt_action_t        acts  [$];
+  logic        [63:0] va;
+  logic [DSEQ_W-1:0] dseq;
+  begin_test("request held in a skid buffer at a purge fills no walk cache", mark);
+  do_reset();
+  lat_min = 200;
+  lat_max = 200;
+  c       = single_ctx(MODE_SV48, 16'hd4);
+  other   = single_ctx(MODE_SV48, 16'hd5);
+  va      = 64'h26_4000_0000;
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000, random_ppn(0), 0, V | R | A, '0);
+  fill_slots(other, 64'h40_0000_0000);
+  queue[0].push_back(make_req(c, va, ACC_LOAD, 1'b0, 2));
+  repeat (4) @(posedge clk);
+  if (!dut.head_valid[0]) fail("request of hart 0 not waiting in its skid buffer");
+  dseq = done_dseq + 1'b1;
+  acts = '{action(SD_ASID, 1'b0, 1'b0, 16'h77, 0)};
+  send_purge(dseq, acts, '0);
+  wait_idle();
+  expect_leaf("walk held in the skid buffer at the purge", last_rsp[0], PG_4K);
+  if (vs_entries(0, -1, 16'hd4) != 0) begin
+    fail("request held in the skid buffer at a purge filled the VS cache");
+  end
+
+  // Asked after the purge, the neighbour fills
+  lat_min = 5;
+  lat_max = 60;
+  queue[0].push_back(make_req(c, va + 64'h1000, ACC_LOAD, 1'b0, 3));
+  wait_idle();
+  expect_leaf("walk asked after the purge", last_rsp[0], PG_4K);
+  if (vs_entries(0, -1, 16'hd4) == 0) fail("walk asked after the purge filled nothing");
+  end_test("request held in a skid buffer at a purge fills no walk cache", mark);
+endtask
+
 // ===========================================================================
 // Sequence
 // ===========================================================================
@@ -1602,6 +1643,7 @@ initial begin
   test_skid_throughput();
   test_stale_epoch();
   test_credits();
+  test_skid_purge();
   if (HYP) begin
     test_two_stage_faults();
     test_budget();
