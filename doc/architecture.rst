@@ -115,7 +115,7 @@ fans out to the slices, goes to one hart per cycle and has no ready. The
 walker holds ``WALK_RSP_BUF`` (2) credits per hart after reset, sends a
 result only against a credit, and regains a credit for each pulse of
 ``walk_rsp_credit_i``. The slice takes every result into its result buffer
-(section 5) and pulses ``walk_rsp_credit_o`` each time an entry leaves the
+(section 5.3) and pulses ``walk_rsp_credit_o`` each time an entry leaves the
 buffer or a result passes the empty buffer in its arrival cycle. A slice
 that holds back its results, for example during a purge sweep, therefore
 stops only its own results and never the walker.

@@ -98,13 +98,15 @@ module pt_pwc
     end
   end
 
-  // The masks feed the victim arbiters every cycle, so they are reset
+  // The masks feed the victim arbiters every cycle, so they are reset. They
+  // load in every cycle rather than with the fill strobes, which arrive late
+  // from S2, and only the masks of a fill's own cycle are ever used.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vs_mask_q   <= '0;
       g_mask_q    <= '0;
       nest_mask_q <= '0;
-    end else if (fill_vs_i || fill_g_i || fill_nest_i) begin
+    end else begin
       vs_mask_q   <= vs_mask;
       g_mask_q    <= g_mask;
       nest_mask_q <= nest_mask;
