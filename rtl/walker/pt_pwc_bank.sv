@@ -109,6 +109,9 @@ module pt_pwc_bank
   // ===========================================================================
   // S1 compare
   // ===========================================================================
+  // A stored prefix is zero below its level, so the key is compared through
+  // one XOR per entry and the level mask applied after, which keeps the load
+  // on each key bit to one gate per entry.
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       match[i] = valid_q[i]
@@ -116,7 +119,7 @@ module pt_pwc_bank
           && entry_q[i].mode == key_mode_i
           && entry_q[i].vmid == key_vmid_i
           && (!USE_ASID || entry_q[i].glb || entry_q[i].asid == key_asid_i)
-          && (key_prefix_i & prefix_mask(entry_q[i].level)) == entry_q[i].prefix;
+          && ((key_prefix_i ^ entry_q[i].prefix) & prefix_mask(entry_q[i].level)) == '0;
     end
   end
 

@@ -270,10 +270,15 @@ module pt_walker
   logic                         s1_valid_q;
   logic         [SLOT_ID_W-1:0] s1_slot_q;
   logic         [    NSLOT-1:0] s1_pick_q;
+  logic         [    NSLOT-1:0] s1_key_pick_q;
   logic                         s1_rsp_q;
   logic         [     XLEN-1:0] s1_data_q;
   logic                         s1_err_q;
   pt_wslot_t                    s1_state;
+  // The walk-cache key takes a few fields only
+  // verilator lint_off UNUSEDSIGNAL
+  pt_wslot_t                    s1_key_state;
+  // verilator lint_on UNUSEDSIGNAL
   pt_wchk_t                     s1_chk;
 
   logic                         s2_valid_q;
@@ -349,20 +354,22 @@ module pt_walker
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_slot_q  <= '0;
-      s1_pick_q  <= '0;
-      s1_rsp_q   <= 1'b0;
-      s1_data_q  <= '0;
-      s1_err_q   <= 1'b0;
+      s1_valid_q    <= 1'b0;
+      s1_slot_q     <= '0;
+      s1_pick_q     <= '0;
+      s1_key_pick_q <= '0;
+      s1_rsp_q      <= 1'b0;
+      s1_data_q     <= '0;
+      s1_err_q      <= 1'b0;
     end else begin
       s1_valid_q <= s1_load;
       if (s1_load) begin
-        s1_slot_q <= s1_load_slot;
-        s1_pick_q <= s1_load_pick;
-        s1_rsp_q  <= mem_rsp_valid_i;
-        s1_data_q <= mem_rsp_i.data;
-        s1_err_q  <= mem_rsp_i.err;
+        s1_slot_q     <= s1_load_slot;
+        s1_pick_q     <= s1_load_pick;
+        s1_key_pick_q <= s1_load_pick;
+        s1_rsp_q      <= mem_rsp_valid_i;
+        s1_data_q     <= mem_rsp_i.data;
+        s1_err_q      <= mem_rsp_i.err;
       end
     end
   end
@@ -378,23 +385,27 @@ module pt_walker
   // verilator lint_on UNUSEDSIGNAL
   logic [GPPN_W-1:0] key_gppn;
 
+  // The walk-cache key is read through its own copy of the slot select, so
+  // that the select registers of the PTE check do not load the key path
   always_comb begin
-    s1_state = '0;
-    s2_state = '0;
+    s1_state     = '0;
+    s1_key_state = '0;
+    s2_state     = '0;
     for (int unsigned s = 0; s < NSLOT; s++) begin
-      s1_state |= s1_pick_q[s] ? slot_q[s] : '0;
-      s2_state |= s2_pick_q[s] ? slot_q[s] : '0;
+      s1_state     |= s1_pick_q[s] ? slot_q[s] : '0;
+      s1_key_state |= s1_key_pick_q[s] ? slot_q[s] : '0;
+      s2_state     |= s2_pick_q[s] ? slot_q[s] : '0;
     end
   end
 
   // A first-stage PTE of a guest walk looks up the G-stage cache with the
   // guest address it leads to: the leaf's page or the next table
-  assign s1_from_pte = HYP && s1_state.phase == PH_VS_PTE && s1_state.req.ctx.virt;
+  assign s1_from_pte = HYP && s1_key_state.phase == PH_VS_PTE && s1_key_state.req.ctx.virt;
   assign s1_pte_ppn = s1_data_q[PTE_PPN+:PPN_W];
   assign s1_pte_gppn = s1_data_q[PTE_R] || s1_data_q[PTE_X] ? pt_leaf_gppn(
-      s1_pte_ppn, s1_state.req.vpn[PPN_W-1:0], s1_state.vs_level
+      s1_pte_ppn, s1_key_state.req.vpn[PPN_W-1:0], s1_key_state.vs_level
   ) : s1_pte_ppn;
-  assign key_gppn = s1_from_pte ? s1_pte_gppn[GPPN_W-1:0] : s1_state.g_gpa[12+:GPPN_W];
+  assign key_gppn = s1_from_pte ? s1_pte_gppn[GPPN_W-1:0] : s1_key_state.g_gpa[12+:GPPN_W];
 
   pt_walker_check u_check (
       .clk_i (clk_i),
@@ -447,8 +458,8 @@ module pt_walker
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .lookup_i        (s1_valid_q),
-      .key_ctx_i       (s1_state.req.ctx),
-      .key_vpn_i       (s1_state.req.vpn[VPN_W-1:0]),
+      .key_ctx_i       (s1_key_state.req.ctx),
+      .key_vpn_i       (s1_key_state.req.vpn[VPN_W-1:0]),
       .key_gppn_i      (key_gppn),
       .vs_hit_o        (vs_hit),
       .vs_level_o      (vs_level),
@@ -863,7 +874,8 @@ module pt_walker
   `PT_ASSERT(slot_done_alone, (done_q & (pass_q | mem_pend_q | mem_out_q | pipe_q)) == '0)
   `PT_ASSERT(slot_pend_or_out, (mem_pend_q & mem_out_q) == '0)
   `PT_ASSERT(step_slot_in_pipe, s2_valid_q |-> pipe_q[s2_slot_q])
-  `PT_ASSERT(s1_pick_matches_slot, s1_valid_q |-> s1_pick_q == NSLOT'(1) << s1_slot_q)
+  `PT_ASSERT(s1_pick_matches_slot, s1_valid_q |-> s1_pick_q == NSLOT'(1) << s1_slot_q
+                                  && s1_key_pick_q == s1_pick_q)
   `PT_ASSERT(s2_pick_matches_slot, s2_valid_q |-> s2_pick_q == NSLOT'(1) << s2_slot_q)
   `PT_ASSERT(
       pwc_fill_right,
