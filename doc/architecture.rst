@@ -650,9 +650,11 @@ The paths to watch are S1, where the PTE check, the compare of the 80
 walk-cache entries and the deepest-level select end in the match registers,
 and S2, where the read of the chosen entries feeds the next-step logic, the
 slot state write and the fill register. S1 and S2 read the slot state through
-one-hot slot registers, each entry of a walk cache finds the deepest match by
-comparing its own level with the levels that matched, and the victim and the
-result and acceptance arbiters pick by prefix ORs rather than carry chains.
+one-hot slot registers, and the walk-cache key has its own copy of the S1
+select. Each entry of a walk cache compares the key by XOR before its level
+mask and finds the deepest match by comparing its own level with the levels
+that matched. The victim, result and acceptance arbiters pick by prefix ORs
+rather than carry chains.
 The walker's acceptance check compares the request's context with the hart's
 registers of the acceptance cycle. A change in the following cycle is caught
 by the context change rule above. The memory port's request goes on to the
