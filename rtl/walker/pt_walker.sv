@@ -62,6 +62,7 @@ module pt_walker
   pt_wslot_t    [    NSLOT-1:0] slot_q;
   pt_fill_t     [    NSLOT-1:0] result_q;
   logic         [   HART_W-1:0] hart_q       [NSLOT];
+  logic         [NUM_HARTS-1:0] hart_pick_q  [NSLOT];
   logic         [    NSLOT-1:0] busy_q;
   logic         [    NSLOT-1:0] pass_q;
   logic         [    NSLOT-1:0] mem_pend_q;
@@ -174,7 +175,7 @@ module pt_walker
 
   always_comb begin
     for (int unsigned s = 0; s < NSLOT; s++) begin
-      targeted[s] = purge_targets_i[hart_q[s]];
+      targeted[s] = (purge_targets_i & hart_pick_q[s]) != '0;
     end
   end
 
@@ -638,7 +639,7 @@ module pt_walker
       credit_ok[h] = credit_q[h] != '0;
     end
     for (int unsigned s = 0; s < NSLOT; s++) begin
-      slot_cand[s] = done_q[s] && credit_ok[hart_q[s]];
+      slot_cand[s] = done_q[s] && (credit_ok & hart_pick_q[s]) != '0;
     end
   end
 
@@ -668,7 +669,7 @@ module pt_walker
     rsp_d    = '0;
     stale_id = '0;
     for (int unsigned s = 0; s < NSLOT; s++) begin
-      rsp_hart |= slot_grant[s] ? NUM_HARTS'(1) << hart_q[s] : '0;
+      rsp_hart |= slot_grant[s] ? hart_pick_q[s] : '0;
       rsp_d    |= slot_grant[s] ? result_q[s] : '0;
     end
     for (int unsigned h = 0; h < NUM_HARTS; h++) begin
@@ -719,14 +720,16 @@ module pt_walker
   // Slot bookkeeping
   // ===========================================================================
 
-  // An ended walk answers RETRY once nothing of it is in flight
+  // An ended walk answers RETRY once nothing of it is in flight. A slot whose
+  // result is sent in the same cycle may be retired as well, which keeps the
+  // result arbiter off the result registers: the result has already left and
+  // the send frees the slot.
   logic [NSLOT-1:0] retire;
 
   always_comb begin
     for (int unsigned s = 0; s < NSLOT; s++) begin
       retire[s] = ended_q[s] && busy_q[s] && !pipe_q[s] && !mem_out_q[s]
-          && !(mem_valid_o && mem_sel == SLOT_ID_W'(s))
-          && !slot_grant[s];
+          && !(mem_valid_o && mem_sel == SLOT_ID_W'(s));
     end
   end
 
@@ -744,7 +747,8 @@ module pt_walker
       slot_q       <= '0;
       result_q     <= '0;
       for (int unsigned s = 0; s < NSLOT; s++) begin
-        hart_q[s] <= '0;
+        hart_q[s]      <= '0;
+        hart_pick_q[s] <= '0;
       end
     end else begin
 
@@ -798,7 +802,7 @@ module pt_walker
 
       // Context change: the hart's walks may no longer fill or hit
       for (int unsigned s = 0; s < NSLOT; s++) begin
-        if (csr_changed[hart_q[s]] || (check_lost && check_pick_q[s])) begin
+        if ((csr_changed & hart_pick_q[s]) != '0 || (check_lost && check_pick_q[s])) begin
           fill_right_q[s] <= 1'b0;
           ctx_live_q[s]   <= 1'b0;
         end
@@ -822,6 +826,7 @@ module pt_walker
         fill_right_q[free_slot] <= (head_fill_right & accept_grant) != '0 && !purge_fire;
         ctx_live_q[free_slot]   <= 1'b1;
         hart_q[free_slot]       <= accept_hart;
+        hart_pick_q[free_slot]  <= accept_grant;
         slot_q[free_slot]       <= '0;
         slot_q[free_slot].req   <= accept_req;
         slot_q[free_slot].phase <= PH_LOOK;
@@ -855,6 +860,15 @@ module pt_walker
   end
 
   assign pwc_fill          = u_pwc.fill_vs_i || u_pwc.fill_g_i || u_pwc.fill_nest_i;
+
+  // The one-hot hart of each busy slot
+  logic [NSLOT-1:0] hart_pick_wrong;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      hart_pick_wrong[s] = busy_q[s] && hart_pick_q[s] != NUM_HARTS'(1) << hart_q[s];
+    end
+  end
   assign fill_context_live = pt_ctx_live(s2_state.req.ctx, fill_prev_csr);
 `endif
 
@@ -884,6 +898,7 @@ module pt_walker
   `PT_ASSERT(pwc_fill_checked, pwc_fill |-> !(check_valid_q && check_slot_q == s2_slot_q))
   `PT_ASSERT(pwc_fill_live_context, pwc_fill |-> fill_context_live)
   `PT_ASSERT(walk_check_busy, check_valid_q |-> busy_q[check_slot_q])
+  `PT_ASSERT(walk_hart_pick, hart_pick_wrong == '0)
   `PT_ASSERT(ended_no_issue, mem_valid_o && !mem_lock_q |-> !ended_q[mem_sel])
   `PT_ASSERT(mem_pick_matches_sel, mem_valid_o |-> mem_pick == NSLOT'(1) << mem_sel)
   `PT_COVER(walk_restarted, s2_live && step_restart)
