@@ -621,10 +621,10 @@ module pt_walker
   // Results: one per cycle, registered before the fan-out to the slices
   // ===========================================================================
   localparam int unsigned RSP_CAND = NSLOT + NUM_HARTS;
-  localparam int unsigned CREDIT_W = $clog2(WALK_RSP_BUF + 1);
-  localparam int unsigned COUNT_W = CREDIT_W + 1;
 
-  logic [NUM_HARTS-1:0][CREDIT_W-1:0] credit_q;
+  // Each hart's credits are counted as a thermometer code, bit i set while
+  // more than i credits are left, so that a send or a return only shifts it
+  logic [NUM_HARTS-1:0][WALK_RSP_BUF-1:0] credit_q;
   logic [NUM_HARTS-1:0]               credit_ok;
   logic [    NSLOT-1:0]               slot_cand;
   logic [ RSP_CAND-1:0]               rsp_cand;
@@ -636,7 +636,7 @@ module pt_walker
 
   always_comb begin
     for (int unsigned h = 0; h < NUM_HARTS; h++) begin
-      credit_ok[h] = credit_q[h] != '0;
+      credit_ok[h] = credit_q[h][0];
     end
     for (int unsigned s = 0; s < NSLOT; s++) begin
       slot_cand[s] = done_q[s] && (credit_ok & hart_pick_q[s]) != '0;
@@ -701,19 +701,17 @@ module pt_walker
   logic [NUM_HARTS-1:0] credit_excess;
 
   for (genvar h = 0; h < NUM_HARTS; h++) begin : g_credit
-    logic [COUNT_W-1:0] credit_next;
-
-    assign credit_next = COUNT_W'(credit_q[h]) - COUNT_W'(rsp_hart[h])
-        + COUNT_W'(walk_rsp_credit_i[h]);
-    assign credit_excess[h] = credit_next > COUNT_W'(WALK_RSP_BUF);
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        credit_q[h] <= CREDIT_W'(WALK_RSP_BUF);
-      end else begin
-        credit_q[h] <= credit_next[CREDIT_W-1:0];
+        credit_q[h] <= '1;
+      end else if (walk_rsp_credit_i[h] && !rsp_hart[h]) begin
+        credit_q[h] <= WALK_RSP_BUF'({credit_q[h], 1'b1});
+      end else if (rsp_hart[h] && !walk_rsp_credit_i[h]) begin
+        credit_q[h] <= credit_q[h] >> 1;
       end
     end
+
+    assign credit_excess[h] = walk_rsp_credit_i[h] && !rsp_hart[h] && credit_q[h][WALK_RSP_BUF-1];
   end
 
   // ===========================================================================
@@ -861,6 +859,15 @@ module pt_walker
 
   assign pwc_fill          = u_pwc.fill_vs_i || u_pwc.fill_g_i || u_pwc.fill_nest_i;
 
+  // Each credit count a thermometer code
+  logic [NUM_HARTS-1:0] credit_code_bad;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      credit_code_bad[h] = !$onehot({1'b0, credit_q[h]} + 1'b1);
+    end
+  end
+
   // The one-hot hart of each busy slot
   logic [NSLOT-1:0] hart_pick_wrong;
 
@@ -878,6 +885,7 @@ module pt_walker
   `PT_ASSERT(walk_stale_not_walked, (stale_grant & accept_grant & {NUM_HARTS{accept}}) == '0)
   `PT_ASSERT(walk_rsp_needs_credit, (rsp_hart & ~credit_ok) == '0)
   `PT_ASSERT(walk_credit_no_excess, credit_excess == '0)
+  `PT_ASSERT(walk_credit_code, credit_code_bad == '0)
   `PT_ASSERT(walk_answer_once, (slot_grant & ~(busy_q & done_q)) == '0)
   `PT_ASSERT(walk_stale_answer, walk_stale_o != '0 |-> walk_rsp_valid_o == walk_stale_o
              && walk_rsp_o.result == RES_RETRY)
