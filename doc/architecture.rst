@@ -693,18 +693,18 @@ not zero, so a hart without credits holds its own results in their slots and
 in its buffer, and other harts go on. The following table lists the state
 kept per hart.
 
-==================================  =========================  ===================================
-Register                            Width                      Function
-==================================  =========================  ===================================
-``req_q``, ``valid_q``              2 requests, 2              Buffered requests
-``wr_ptr_q``, ``rd_ptr_q``          1, 1                       Write and head pointers
-``stale_q``                         2                          Stale mark of each entry
-``fill_right_q``                    2                          Walk-cache fill right of each entry
-``head_valid_q``, ``head_stale_q``  1, 1                       Marks of the head, for the arbiters
-``epoch_prev_q``                    ``EPOCH_W``                Count of the previous cycle
-``ready_q``                         1                          ``walk_ready_o``
-``credit_q``                        2 (0 to ``WALK_RSP_BUF``)  Results the slice can still take
-==================================  =========================  ===================================
+==================================  ================  ===================================
+Register                            Width             Function
+==================================  ================  ===================================
+``req_q``, ``valid_q``              2 requests, 2     Buffered requests
+``wr_ptr_q``, ``rd_ptr_q``          1, 1              Write and head pointers
+``stale_q``                         2                 Stale mark of each entry
+``fill_right_q``                    2                 Walk-cache fill right of each entry
+``head_valid_q``, ``head_stale_q``  1, 1              Marks of the head, for the arbiters
+``epoch_prev_q``                    ``EPOCH_W``       Count of the previous cycle
+``ready_q``                         1                 ``walk_ready_o``
+``credit_q``                        ``WALK_RSP_BUF``  Credits left, as a thermometer code
+==================================  ================  ===================================
 
 7. AXI manager
 ==============
