@@ -14,16 +14,12 @@ module pt_rr_pick #(
     output logic [N-1:0] grant_o
 );
 
-  // The pointer is kept as the mask of requesters above the last grant. The
-  // lowest requester above the pointer and the lowest overall are found side
-  // by side with prefix ORs in log2(N) steps, and the test for any requester
-  // above the pointer only picks between them, so no carry chain and no
-  // reduction lies ahead of the prefix ORs.
+  // The pointer is kept as the mask of requesters above the last grant. Both
+  // the lowest requester and the next mask come from one prefix OR in log2(N)
+  // steps, so no carry chain lies between the requests and the registers.
   logic [N-1:0] mask_q;
-  logic [N-1:0] masked;
-  logic [N-1:0] below_masked;
-  logic [N-1:0] below_plain;
-  logic         use_masked;
+  logic [N-1:0] pool;
+  logic [N-1:0] below;
 
   function automatic logic [N-1:0] any_below(input logic [N-1:0] bits);
     logic [N-1:0] acc;
@@ -34,17 +30,15 @@ module pt_rr_pick #(
     return acc;
   endfunction
 
-  assign masked       = req_i & mask_q;
-  assign below_masked = any_below(masked);
-  assign below_plain  = any_below(req_i);
-  assign use_masked   = masked != '0;
-  assign grant_o      = use_masked ? masked & ~below_masked : req_i & ~below_plain;
+  assign pool    = (req_i & mask_q) != '0 ? req_i & mask_q : req_i;
+  assign below   = any_below(pool);
+  assign grant_o = pool & ~below;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '0;
     end else if (advance_i && req_i != '0) begin
-      mask_q <= use_masked ? below_masked : below_plain;
+      mask_q <= below;
     end
   end
 
