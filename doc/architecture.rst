@@ -661,12 +661,13 @@ by the context change rule above. The memory port's request goes on to the
 AXI AR outputs in the same cycle, and the memory port holds a granted request
 in a lock register, so no arbiter feeds a ready combinationally.
 
-The walker alone at 16 harts meets 1739 ps at the slow corner in both builds,
-in the synthesis estimate and in the netlist report without layout buffers.
-Its memory request reaches the port with the last 20 % of the clock left for
-the wires to the AXI manager, so the walker to AXI manager path has no
-register stage, and a warm two-stage walk pays no extra cycle for its two
-PTE reads.
+The walker alone at 16 harts meets 1739 ps at the slow corner in both builds
+by the synthesis estimate. In the netlist report without layout buffers the
+HYP build meets it, and the NATIVE build misses it by 5 ps on the VS walk
+cache's victim select into its entry write enables. Its memory request
+reaches the port with the last 20 % of the clock left for the wires to the
+AXI manager, so the walker to AXI manager path has no register stage, and a
+warm two-stage walk pays no extra cycle for its two PTE reads.
 
 6.4 Skid buffers, stale requests and credits
 --------------------------------------------
