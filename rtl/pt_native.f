@@ -4,6 +4,7 @@ ${PT_ROOT}/rtl/pkg/pt_cfg_pkg.sv
 ${PT_ROOT}/rtl/pkg/pt_pkg.sv
 ${PT_ROOT}/rtl/common/pt_fifo.sv
 ${PT_ROOT}/rtl/common/pt_rr_arb.sv
+${PT_ROOT}/rtl/common/pt_rr_pick.sv
 ${PT_ROOT}/rtl/common/pt_plru_tree.sv
 ${PT_ROOT}/rtl/common/pt_ram_1rw.sv
 ${PT_ROOT}/rtl/common/pt_reset_sync.sv
@@ -28,6 +29,7 @@ ${PT_ROOT}/rtl/walker/pt_pwc_bank.sv
 ${PT_ROOT}/rtl/walker/pt_pwc.sv
 ${PT_ROOT}/rtl/walker/pt_walker_check.sv
 ${PT_ROOT}/rtl/walker/pt_walker_step.sv
+${PT_ROOT}/rtl/walker/pt_walk_skid.sv
 ${PT_ROOT}/rtl/walker/pt_walker.sv
 ${PT_ROOT}/rtl/axi/pt_axi.sv
 ${PT_ROOT}/rtl/sd/pt_sd_init.sv
