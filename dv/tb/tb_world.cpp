@@ -529,7 +529,6 @@ struct World::Plan {
   Signal walk_valid{"walk_valid", kRtlSignals};
   Signal walk_ready{"walk_ready", kRtlSignals};
   Signal rsp_valid{"walk_rsp_valid", kRtlSignals};
-  Signal rsp_ready{"walk_rsp_ready", kRtlSignals};
   uint64_t walks_asked[kNumHarts] = {};
   uint64_t walks_answered[kNumHarts] = {};
   std::map<int, std::array<uint64_t, kNumHarts>> asked_at_doorbell;
@@ -665,10 +664,9 @@ void World::plan_sample() {
     const std::vector<uint32_t> asked_valid = plan.walk_valid.read();
     const std::vector<uint32_t> asked_ready = plan.walk_ready.read();
     const std::vector<uint32_t> answer_valid = plan.rsp_valid.read();
-    const std::vector<uint32_t> answer_ready = plan.rsp_ready.read();
     for (int hart = 0; hart < kNumHarts; ++hart) {
       if (words_field(asked_valid, hart, 1) && words_field(asked_ready, hart, 1)) ++plan.walks_asked[hart];
-      if (words_field(answer_valid, hart, 1) && words_field(answer_ready, hart, 1)) {
+      if (words_field(answer_valid, hart, 1)) {
         ++plan.walks_answered[hart];
         if (plan.late_walks[hart] > 0) {
           --plan.late_walks[hart];

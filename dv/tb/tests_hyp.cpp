@@ -130,14 +130,13 @@ TB_TEST(guest_walk_latency) {
   const Signal walk_valid("walk_valid");
   const Signal walk_ready("walk_ready");
   const Signal rsp_valid("walk_rsp_valid");
-  const Signal rsp_ready("walk_rsp_ready");
   std::vector<uint64_t> walk_starts;
   std::vector<uint64_t> walk_ends;
   env.monitors.push_back([&] {
     // Settled with the inputs of the next cycle, so these are the values at the coming edge
     env.dut().eval();
     if (walk_valid.bit(0) && walk_ready.bit(0)) walk_starts.push_back(env.cycle());
-    if (rsp_valid.bit(0) && rsp_ready.bit(0)) walk_ends.push_back(env.cycle());
+    if (rsp_valid.bit(0)) walk_ends.push_back(env.cycle());
   });
 
   XlateReq req;
