@@ -87,15 +87,14 @@ std::shared_ptr<WalkWatch> watch_walks(Env& env, int hart) {
   auto valid = std::make_shared<Signal>("walk_valid");
   auto ready = std::make_shared<Signal>("walk_ready");
   auto rsp_valid = std::make_shared<Signal>("walk_rsp_valid");
-  auto rsp_ready = std::make_shared<Signal>("walk_rsp_ready");
-  env.monitors.push_back([&env, hart, watch, valid, ready, rsp_valid, rsp_ready] {
+  env.monitors.push_back([&env, hart, watch, valid, ready, rsp_valid] {
     // Settled with the inputs of the next cycle, so each handshake is seen at its edge
     env.dut().eval();
     if (valid->bit(hart) && ready->bit(hart)) {
       ++watch->starts;
       watch->start_cycles.push_back(env.cycle());
     }
-    if (rsp_valid->bit(hart) && rsp_ready->bit(hart)) {
+    if (rsp_valid->bit(hart)) {
       ++watch->ends;
       watch->end_cycles.push_back(env.cycle());
     }
