@@ -59,6 +59,7 @@ package pt_cfg_pkg;
   localparam int unsigned PWC_G        = HYP ? 32 : 0;
   localparam int unsigned PWC_NEST     = HYP ? 16 : 0;
   localparam int unsigned PARTITIONS   = 4;
+  localparam int unsigned WALK_PURGE_Q = 4;
 
   // ---------------------------------------------------------------------------
   // Cluster-wide buses

@@ -18,11 +18,11 @@ module pt_sd_agent
     input  logic online_i,
     output logic offline_o,
 
-    // Dispatch bus
+    // Dispatch stage and the credit back to pt_sd_dist
     input  logic                     disp_valid_i,
     input  pt_sd_disp_t              disp_i,
     input  logic                     disp_target_i,
-    output logic                     disp_ready_o,
+    output logic                     disp_credit_o,
     input  logic        [DSEQ_W-1:0] last_dseq_i,
     input  logic        [DSEQ_W-1:0] walker_done_dseq_i,
 
@@ -60,7 +60,8 @@ module pt_sd_agent
     MODE_GOING  = 3'd1,
     MODE_OFF    = 3'd2,
     MODE_SNAP   = 3'd3,
-    MODE_COMING = 3'd4
+    MODE_COMING = 3'd4,
+    MODE_WAIT   = 3'd5
   } mode_e;
 
   typedef enum logic [1:0] {
@@ -113,6 +114,8 @@ module pt_sd_agent
   logic                             offline_q;
   logic                             ack_valid_q;
   pt_sd_ack_t                       ack_q;
+  ptr_t                             owed_q;
+  logic                             credit_q;
 
   // ===========================================================================
   // Pointers and entry classes
@@ -130,7 +133,6 @@ module pt_sd_agent
   ptr_t                  win_end;
   logic                  full;
   logic                  full_q;
-  logic                  held_q;
   logic                  offline_mode;
   logic [AGENT_FIFO-1:0] live;
   logic [AGENT_FIFO-1:0] before_send;
@@ -158,19 +160,20 @@ module pt_sd_agent
   // ===========================================================================
   // Dispatch intake
   // ===========================================================================
-  // While going offline or offline, actions are taken and dropped. Only the
-  // request identity is kept, and the later actions of a request merge into
-  // its entry, so a request that has started is never back-pressured.
+  // The distributor holds a credit for every free entry, so an action always
+  // finds room. While going offline or offline, actions are taken and dropped.
+  // Only the request identity is kept, and the later actions of a request
+  // merge into its entry, so that the rest of a request cut by going offline
+  // needs no room. A merged action returns its credit at once.
 
   logic              take;
   logic              merge;
   logic              pop;
   logic [PTAG_W-1:0] tail;
 
-  assign tail = index(wr_q - 1'b1);
+  assign tail  = index(wr_q - 1'b1);
   assign merge = offline_mode && !disp_i.first && count != '0 && !(count == PTR_W'(1) && pop);
-  assign disp_ready_o = !full || (offline_mode && !disp_i.first && held_q);
-  assign take = disp_valid_i && disp_target_i && disp_ready_o;
+  assign take  = disp_valid_i && disp_target_i;
 
   // ===========================================================================
   // Purge send
@@ -250,7 +253,8 @@ module pt_sd_agent
   logic going_now;
   ptr_t keep_end;
 
-  assign mode_open = mode_q == MODE_ON || mode_q == MODE_SNAP || mode_q == MODE_COMING;
+  assign mode_open = mode_q == MODE_ON || mode_q == MODE_WAIT || mode_q == MODE_SNAP ||
+                     mode_q == MODE_COMING;
   // An action taken this cycle opens the window at once when nothing else
   // waits to be sent, which saves a cycle on an idle agent.
   assign win_work = send_q == wr_q ? take : !entry_q[send_index].discard;
@@ -306,9 +310,11 @@ module pt_sd_agent
   always_comb begin
     mode_d = mode_q;
     unique case (mode_q)
-      MODE_ON, MODE_SNAP, MODE_COMING: begin
+      MODE_ON, MODE_WAIT, MODE_SNAP, MODE_COMING: begin
         if (!online_i) begin
           mode_d = MODE_GOING;
+        end else if (mode_q == MODE_WAIT) begin
+          mode_d = MODE_SNAP;
         end else if (mode_q == MODE_SNAP) begin
           mode_d = MODE_COMING;
         end else if (mode_q == MODE_COMING && pt_dseq_le(snap_q, walker_done_dseq_i)) begin
@@ -322,7 +328,7 @@ module pt_sd_agent
       end
       MODE_OFF: begin
         if (online_i && offline_q) begin
-          mode_d = MODE_SNAP;
+          mode_d = MODE_WAIT;
         end
       end
       default: mode_d = MODE_OFF;
@@ -355,15 +361,16 @@ module pt_sd_agent
       // The hold is dropped while going offline once no window is open, so
       // that accepted requests can finish their lookups, walks and stale
       // retries. Only close_o keeps new hart requests out in that phase.
-      hold_q  <= win_d != WIN_IDLE || mode_d == MODE_OFF || mode_d == MODE_SNAP ||
-                 mode_d == MODE_COMING;
+      hold_q  <= win_d != WIN_IDLE || mode_d == MODE_OFF || mode_d == MODE_WAIT ||
+                 mode_d == MODE_SNAP || mode_d == MODE_COMING;
 
       // offline_o follows the flush by one cycle and falls when the hart is
-      // taken back. The snapshot is taken one cycle later still, once the
-      // last request dispatched against offline_o high is counted.
+      // taken back. The snapshot is taken two cycles later, because last_dseq
+      // reaches the agent through the dispatch stage. By then it counts the
+      // last request dispatched against offline_o high.
       if (flush_q) begin
         offline_q <= 1'b1;
-      end else if (mode_q == MODE_OFF && mode_d == MODE_SNAP) begin
+      end else if (mode_q == MODE_OFF && mode_d == MODE_WAIT) begin
         offline_q <= 1'b0;
       end
       if (mode_q == MODE_SNAP) begin
@@ -408,8 +415,8 @@ module pt_sd_agent
   // FIFO pointers, send state and acks
   // ===========================================================================
 
-  // The full and occupied flags are registered from the next pointers, which
-  // keeps the pointer subtract off the dispatch ready.
+  // The full flag is registered from the next pointers, which keeps the
+  // pointer subtract off the intake.
   ptr_t wr_next;
   ptr_t rd_next;
   ptr_t count_next;
@@ -421,12 +428,30 @@ module pt_sd_agent
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q <= 1'b0;
-      held_q <= 1'b0;
     end else begin
       full_q <= count_next == PTR_W'(AGENT_FIFO);
-      held_q <= count_next != '0;
     end
   end
+
+  // Credits back to the distributor
+  // A pop and a merged action can come in one cycle, so the credits owed are
+  // counted and sent one per cycle. The count never exceeds the FIFO size,
+  // because each credit stands for an action that the distributor sent.
+  ptr_t owed_next;
+
+  assign owed_next = owed_q + PTR_W'(pop) + PTR_W'(take && merge);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q   <= '0;
+      credit_q <= 1'b0;
+    end else begin
+      owed_q   <= owed_next - PTR_W'(owed_next != '0);
+      credit_q <= owed_next != '0;
+    end
+  end
+
+  assign disp_credit_o = credit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -551,10 +576,10 @@ module pt_sd_agent
 
   // FIFO bounds and flags
   `PT_ASSERT(fifo_full_flag, full_q == (count == PTR_W'(AGENT_FIFO)))
-  `PT_ASSERT(fifo_held_flag, held_q == (count != '0))
   `PT_ASSERT(fifo_count_bound, count <= PTR_W'(AGENT_FIFO))
   `PT_ASSERT(fifo_send_bound, sent_span <= count)
   `PT_ASSERT(fifo_no_overflow, !(take && !merge && full))
+  `PT_ASSERT(credit_owed_bound, (PTR_W + 1)'(count) + (PTR_W + 1)'(owed_q) <= (PTR_W + 1)'(AGENT_FIFO))
 
   // Every accepted request is acked once, in dispatch order
   `PT_ASSERT(ack_has_request, pop && head_entry.last |-> open_requests_q != '0)
@@ -586,23 +611,18 @@ module pt_sd_agent
 
   // Window never offers a dropped entry
   `PT_ASSERT(send_not_dropped, send_open |-> !entry_q[send_index].discard)
-  // The target bit may fall while the first action waits, when offline_o
-  // rises in the meantime.
-  `PT_ASSERT(dispatch_stable,
-             disp_valid_i && disp_target_i && !disp_ready_o |=> disp_valid_i && $stable(disp_i))
 
   // Flush and offline order
   `PT_ASSERT(flush_when_idle, flush_o |-> $past(busy_i == '0))
   `PT_ASSERT(offline_after_flush, $rose(offline_o) |-> $past(flush_o))
   `PT_ASSERT(offline_closed, offline_o |-> close_o)
   `PT_ASSERT(bump_with_hold, epoch_bump_o |-> hold_o)
-  `PT_ASSERT(
-      dispatch_never_stalls_request,
-      disp_valid_i && disp_target_i && offline_mode && !disp_i.first && count != '0 |-> disp_ready_o)
 
   `PT_COVER(cover_skip_ack, ack_valid_o && ack_o.skipped)
   `PT_COVER(cover_admission_end, admit_q && timer_q == TIMER_W'(WINDOW_LIMIT - 1))
   `PT_COVER(cover_merge, take && merge)
+  `PT_COVER(cover_credit_backlog, owed_q != '0)
+  `PT_COVER(cover_take_full, take && count == PTR_W'(AGENT_FIFO - 1))
 `endif
 
 endmodule

@@ -72,12 +72,12 @@ module pt_sd_dist
   input  logic                      rmt_hello_valid_i,
   input  logic [               2:0] rmt_hello_cluster_i,
 
-  // Dispatch bus to the agents and the walker
+  // Dispatch bus to the agents and the walker, with their credits
   output logic                        disp_valid_o,
   output pt_sd_disp_t                 disp_o,
   output logic        [NUM_HARTS-1:0] disp_targets_o,
-  input  logic        [NUM_HARTS-1:0] agent_ready_i,
-  input  logic                        walker_ready_i,
+  input  logic        [NUM_HARTS-1:0] agent_credit_i,
+  input  logic                        walker_credit_i,
   output logic        [   DSEQ_W-1:0] last_dseq_o,
   input  logic        [   DSEQ_W-1:0] walker_done_dseq_i,
 
@@ -109,6 +109,8 @@ module pt_sd_dist
   localparam int unsigned DISP_DEPTH = 4;
   localparam int unsigned ERR_DEPTH  = 4;
   localparam int unsigned ERR_CNT_W  = $clog2(ERR_DEPTH + 1);
+  localparam int unsigned AGENT_CR_W = $clog2(AGENT_FIFO + 1);
+  localparam int unsigned WALK_CR_W  = $clog2(WALK_PURGE_Q + 1);
 
   // Remote-origin contexts: two for each peer cluster
   localparam int unsigned CONTEXTS = 2 * (MAX_CLUSTERS - 1);
@@ -118,6 +120,7 @@ module pt_sd_dist
   typedef struct packed {
     pt_sd_disp_t          disp;
     logic                 remote;
+    logic [COUNT_W-1:0]   count;
     logic [NUM_HARTS-1:0] targets;
   } disp_entry_t;
 
@@ -183,8 +186,12 @@ module pt_sd_dist
   logic [$clog2(DISP_DEPTH+1)-1:0] disp_count;
   logic [NUM_HARTS-1:0]            held_targets_q;
   logic [DSEQ_W-1:0]               last_dseq_q;
+  logic                            head_valid;
   logic                            disp_ready;
   logic                            disp_xfer;
+  logic [NUM_HARTS-1:0]            agent_has_credit;
+  logic [NUM_HARTS-1:0][AGENT_CR_W-1:0] agent_credit_q;
+  logic [WALK_CR_W-1:0]            walker_credit_q;
   logic                            disp_start;
   logic                            local_start;
   logic                            rmt_first;
@@ -213,6 +220,7 @@ module pt_sd_dist
   logic                    scan1_armed_q;
   logic [SLOT_W-1:0]       scan1_slot_q;
   logic [TIME_W-1:0]       now_ahead_q;
+  logic                    now_carry_q;
   logic [TIME_W/2:0]       scan1_low_q;
   logic [TIME_W/2-1:0]     scan1_now_high_q;
   logic [TIME_W/2-1:0]     scan1_stamp_high_q;
@@ -330,6 +338,7 @@ module pt_sd_dist
     read_source.disp.first = cur_index_q == '0;
     read_source.disp.last  = COUNT_W'(cur_index_q) + 1'b1 == cur_count_q;
     read_source.remote     = cur_remote_q;
+    read_source.count      = cur_count_q;
     read_source.targets    = cur_targets_q;
     if (!cur_busy_q) begin
       read_source.disp.slot  = rq_i.slot;
@@ -337,6 +346,7 @@ module pt_sd_dist
       read_source.disp.first = 1'b1;
       read_source.disp.last  = rq_i.count == COUNT_W'(1);
       read_source.remote     = 1'b0;
+      read_source.count      = rq_i.count;
       read_source.targets    = rq_local;
     end
   end
@@ -397,19 +407,20 @@ module pt_sd_dist
       .push_valid_i(read_valid_q),
       .push_ready_o(disp_push_ready),
       .push_i      (read_entry),
-      .pop_valid_o (disp_valid_o),
+      .pop_valid_o (head_valid),
       .pop_ready_i (disp_xfer),
       .pop_o       (head),
       .count_o     (disp_count)
   );
 
-  // The online state is sampled in the cycle the first action transfers. A hart
+  // The online state is sampled in the cycle the first action is sent. A hart
   // that comes online while the first action waits then either takes the
   // request or sees last_dseq_o already include it.
   assign disp_o         = head.disp;
   assign disp_targets_o = head.disp.first ? head.targets & ~offline_i : held_targets_q;
-  assign disp_ready     = walker_ready_i && (agent_ready_i | ~disp_targets_o) == '1;
-  assign disp_xfer      = disp_valid_o && disp_ready;
+  assign disp_ready     = walker_credit_q != '0 && (agent_has_credit | ~disp_targets_o) == '1;
+  assign disp_xfer      = head_valid && disp_ready;
+  assign disp_valid_o   = disp_xfer;
   assign disp_start     = disp_xfer && head.disp.first;
   assign local_start    = disp_start && !head.remote;
   assign rmt_first      = disp_start && head.remote;
@@ -422,6 +433,39 @@ module pt_sd_dist
     end else if (disp_start) begin
       held_targets_q <= disp_targets_o;
       last_dseq_q    <= head.disp.dseq;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  // One credit per place in each agent's action FIFO and in the walker's purge
+  // queue. An action is sent only when every target and the walker hold one,
+  // so the stage in front of them never meets a full queue.
+  //
+  // The first action of a request waits until each target holds credits for
+  // the whole request. An agent that starts going offline keeps an open
+  // window until the walker has applied the window's requests, and its
+  // skipped entries until the flush, so it cannot free a place for the rest
+  // of a request already started. With the credits set aside, the rest of a
+  // request never waits on an agent.
+  always_comb begin
+    for (int unsigned hart = 0; hart < NUM_HARTS; hart++) begin
+      agent_has_credit[hart] = head.disp.first ?
+          32'(agent_credit_q[hart]) >= 32'(head.count) : agent_credit_q[hart] != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agent_credit_q  <= {NUM_HARTS{AGENT_CR_W'(AGENT_FIFO)}};
+      walker_credit_q <= WALK_CR_W'(WALK_PURGE_Q);
+    end else begin
+      for (int unsigned hart = 0; hart < NUM_HARTS; hart++) begin
+        agent_credit_q[hart] <= agent_credit_q[hart] + AGENT_CR_W'(agent_credit_i[hart]) -
+                                AGENT_CR_W'(disp_xfer && disp_targets_o[hart]);
+      end
+      walker_credit_q <= walker_credit_q + WALK_CR_W'(walker_credit_i) - WALK_CR_W'(disp_xfer);
     end
   end
 
@@ -512,6 +556,7 @@ module pt_sd_dist
       scan1_armed_q <= 1'b0;
       scan1_slot_q  <= '0;
       now_ahead_q        <= TIME_W'(1);
+      now_carry_q        <= 1'b0;
       scan1_low_q        <= '0;
       scan1_now_high_q   <= '0;
       scan1_stamp_high_q <= '0;
@@ -524,7 +569,11 @@ module pt_sd_dist
       timeout_q     <= timeout_i;
       scan1_armed_q <= live_q[scan_q] && dispatched_q[scan_q] && !timed_out_q[scan_q];
       scan1_slot_q  <= scan_q;
-      now_ahead_q        <= now_ahead_q + 1'b1;
+      // The high half takes the carry of the low half from a register
+      now_ahead_q[TIME_W/2-1:0]      <= now_ahead_q[TIME_W/2-1:0] + 1'b1;
+      now_ahead_q[TIME_W-1:TIME_W/2] <= now_ahead_q[TIME_W-1:TIME_W/2] +
+                                        (TIME_W/2)'(now_carry_q);
+      now_carry_q        <= now_ahead_q[TIME_W/2-1:0] == {{(TIME_W/2-1){1'b1}}, 1'b0};
       scan1_low_q        <= {1'b0, now_ahead_q[TIME_W/2-1:0]} -
                             {1'b0, scan1_stamp[TIME_W/2-1:0]};
       scan1_now_high_q   <= now_ahead_q[TIME_W-1:TIME_W/2];
@@ -826,11 +875,20 @@ module pt_sd_dist
   // ===========================================================================
   `PT_ASSERT_KNOWN(dist_valid_known, {rq_ready_o, rmt_ready_o, act_rd_valid_o, disp_valid_o,
                                       wr_valid_o, done_valid_o, err_valid_o})
-  `PT_ASSERT_STABLE(dist_disp_stable, disp_valid_o, disp_ready, disp_o)
   `PT_ASSERT_STABLE(dist_err_stable, err_valid_o, err_ready_i, err_o)
   `PT_ASSERT_STABLE(dist_rmt_stable, rmt_valid_i, rmt_ready_o, rmt_i)
-  `PT_ASSERT(dist_targets_held, disp_valid_o && !disp_ready && !disp_o.first |=> $stable
-                                (disp_targets_o))
+  `PT_ASSERT(dist_targets_held, disp_valid_o && !disp_o.first |-> disp_targets_o == held_targets_q)
+
+  // Credits never exceed the places they stand for
+  for (genvar hart = 0; hart < NUM_HARTS; hart++) begin : g_credit_check
+    `PT_ASSERT(dist_agent_credit_bound, agent_credit_q[hart] <= AGENT_CR_W'(AGENT_FIFO))
+    `PT_ASSERT(dist_agent_credit_spent,
+               disp_valid_o && disp_targets_o[hart] |-> agent_credit_q[hart] != '0)
+  end
+  `PT_ASSERT(dist_rest_has_credit,
+             head_valid && !head.disp.first |-> (agent_has_credit | ~held_targets_q) == '1)
+  `PT_ASSERT(dist_walker_credit_bound, walker_credit_q <= WALK_CR_W'(WALK_PURGE_Q))
+  `PT_ASSERT(dist_walker_credit_spent, disp_valid_o |-> walker_credit_q != '0)
 
   // Slot bookkeeping
   `PT_ASSERT(dist_handoff_free, handoff |-> !live_q[rq_i.slot])
@@ -850,6 +908,7 @@ module pt_sd_dist
   `PT_ASSERT(dist_err_room, err_push |-> err_push_ready)
   `PT_ASSERT(dist_err_bound, err_used <= (ERR_CNT_W + 1)'(ERR_DEPTH))
   `PT_ASSERT(dist_scan_hot, scan_hot_q == SLOTS'(1) << scan_q)
+  `PT_ASSERT(dist_now_ahead, now_ahead_q == now_q + 1'b1)
 
   // An agent acks each request once, and an ack names one request only
   for (genvar hart = 0; hart < NUM_HARTS; hart++) begin : g_ack_check
@@ -869,6 +928,7 @@ module pt_sd_dist
   `PT_ASSERT(dist_hold_live, rmt_hold_valid_i |-> live_q[rmt_hold_slot_i])
   `PT_ASSERT(dist_act_rd_one, !(own_read && rmt_act_rd_valid_i && rmt_act_rd_grant_o))
 
+  `PT_COVER(dist_credit_wait, head_valid && !disp_ready)
   `PT_COVER(dist_ack_dropped, ack_drop != '0)
   `PT_COVER(dist_timeout, expire)
   `PT_COVER(dist_remote_start, rmt_start)

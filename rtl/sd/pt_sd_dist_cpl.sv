@@ -123,6 +123,7 @@ module pt_sd_dist_cpl
 
   // Remote-cluster status words
   logic [MAX_CLUSTERS-1:0] words_mask_q;
+  logic                    words_busy_q;
   logic [SLOT_W-1:0]       words_slot_q;
   logic [TARGETS-1:0]      words_targets_q;
   logic [CLUSTER_W-1:0]    write_cluster;
@@ -179,7 +180,7 @@ module pt_sd_dist_cpl
   // Each remote cluster with targets gets its status word at hand-off, with
   // every targeted hart marked timed out. Only the timer resolves remote
   // targets while no link is up, and an ACK from the link overwrites the word.
-  assign word_write    = words_mask_q != '0;
+  assign word_write    = words_busy_q;
   assign write_cluster = lowest(words_mask_q);
   assign words_busy_o  = word_write;
   assign words_slot_o  = words_slot_q;
@@ -190,15 +191,20 @@ module pt_sd_dist_cpl
     end
   end
 
+  // The busy flag is kept in its own register, because it gates every slot's
+  // ready in front of the pick arbiter.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       words_mask_q <= '0;
+      words_busy_q <= 1'b0;
       words_slot_q <= '0;
     end else if (handoff_i) begin
       words_mask_q <= handoff_clusters_i;
+      words_busy_q <= handoff_clusters_i != '0;
       words_slot_q <= handoff_req_i.slot;
     end else if (word_write) begin
       words_mask_q[write_cluster] <= 1'b0;
+      words_busy_q                <= (words_mask_q & (words_mask_q - 1'b1)) != '0;
     end
   end
 
@@ -429,6 +435,7 @@ module pt_sd_dist_cpl
   `PT_ASSERT_KNOWN(cpl_valid_known, {wr_valid_o, done_valid_o, pick_o, words_busy_o})
   `PT_ASSERT_STABLE(cpl_wr_stable, wr_valid_o, wr_ready_i, wr_o)
   `PT_ASSERT(cpl_pick_ready, pick |-> ready_i[pick_slot])
+  `PT_ASSERT(cpl_words_busy, words_busy_q == (words_mask_q != '0))
   `PT_ASSERT(cpl_words_done, handoff_i |-> !word_write)
   `PT_ASSERT(cpl_resolve_alone,
              resolve_i |-> !word_write && (state_q != CPL_GATHER || slot_q != resolve_slot_i))

@@ -187,16 +187,34 @@ module pt_top
   logic                         done_valid;
   logic [SLOT_W-1:0]            done_slot;
   logic                         done_wr_err;
+  // Walker purge queue entry
+  typedef struct packed {
+    pt_sd_disp_t          disp;
+    logic [NUM_HARTS-1:0] targets;
+  } pt_sd_purge_entry_t;
+
   logic                         disp_valid;
   pt_sd_disp_t                  disp;
   logic [NUM_HARTS-1:0]         disp_targets;
-  logic [NUM_HARTS-1:0]         agent_ready;
-  logic                         disp_fire;
-  logic                         walker_purge_ready;
+  logic                         disp_stage_valid;
+  pt_sd_disp_t                  disp_stage;
+  logic [NUM_HARTS-1:0]         disp_stage_targets;
+  logic [NUM_HARTS-1:0]         online_stage;
   logic [DSEQ_W-1:0]            last_dseq;
+  logic [DSEQ_W-1:0]            last_dseq_stage;
+  logic [NUM_HARTS-1:0]         agent_credit;
+  logic [NUM_HARTS-1:0]         agent_credit_q;
+  logic                         walker_credit_q;
+  logic                         purge_q_valid;
+  logic                         walker_purge_ready;
+  logic                         walker_purge_pop;
+  pt_sd_purge_entry_t           purge_q_head;
   logic [DSEQ_W-1:0]            walker_done_dseq;
+  logic [DSEQ_W-1:0]            walker_done_q;
   logic [NUM_HARTS-1:0]         ack_valid;
   pt_sd_ack_t [NUM_HARTS-1:0]   ack;
+  logic [NUM_HARTS-1:0]         ack_valid_q;
+  pt_sd_ack_t [NUM_HARTS-1:0]   ack_q;
   logic [NUM_HARTS-1:0]         offline;
   logic                         wr_valid;
   logic                         wr_ready;
@@ -501,14 +519,14 @@ module pt_top
     pt_sd_agent u_agent (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
-      .online_i           (online[hart]),
+      .online_i           (online_stage[hart]),
       .offline_o          (offline[hart]),
-      .disp_valid_i       (disp_fire),
-      .disp_i             (disp),
-      .disp_target_i      (disp_targets[hart]),
-      .disp_ready_o       (agent_ready[hart]),
-      .last_dseq_i        (last_dseq),
-      .walker_done_dseq_i (walker_done_dseq),
+      .disp_valid_i       (disp_stage_valid),
+      .disp_i             (disp_stage),
+      .disp_target_i      (disp_stage_targets[hart]),
+      .disp_credit_o      (agent_credit[hart]),
+      .last_dseq_i        (last_dseq_stage),
+      .walker_done_dseq_i (walker_done_q),
       .ack_valid_o        (ack_valid[hart]),
       .ack_o              (ack[hart]),
       .hold_o             (hold),
@@ -570,7 +588,7 @@ module pt_top
         event_q.walk_done   <= walk_rsp_valid[hart] && walk_rsp_ready[hart];
         event_q.walk_stale  <= 1'b0;
         event_q.stale_fill  <= l2_stale_event;
-        event_q.sd_action   <= disp_fire && disp_targets[hart];
+        event_q.sd_action   <= disp_stage_valid && disp_stage_targets[hart];
         event_q.hold        <= hold;
         event_q.array_error <= 2'($countones(array_err_valid));
         event_q.purged      <= itlb_count.purged + dtlb_count.purged + l2_count.purged;
@@ -585,10 +603,74 @@ module pt_top
   // ===========================================================================
   // Dispatch broadcast
   // ===========================================================================
-  // An action moves only when the walker and every targeted agent can take
-  // it. Each of them sees the transfer rather than the bare valid, so that a
-  // ready agent never takes an action again while another one stalls the bus.
-  assign disp_fire = disp_valid && walker_purge_ready && (agent_ready | ~disp_targets) == '1;
+  // The distributor sends an action only with a credit of every target and of
+  // the walker's purge queue. One register stage carries it, with last_dseq and
+  // the online mask, to every agent and the purge queue in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_stage_valid   <= 1'b0;
+      disp_stage_targets <= '0;
+      last_dseq_stage    <= '0;
+      online_stage       <= '1;
+    end else begin
+      disp_stage_valid   <= disp_valid;
+      disp_stage_targets <= disp_valid ? disp_targets : '0;
+      last_dseq_stage    <= last_dseq;
+      online_stage       <= online;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (disp_valid) begin
+      disp_stage <= disp;
+    end
+  end
+
+  // Walker purge queue, never full thanks to the walker's credits
+  logic                                  purge_q_push_ready;
+  logic [$clog2(WALK_PURGE_Q + 1)-1:0]   purge_q_count;
+
+  pt_fifo #(
+    .DEPTH (WALK_PURGE_Q),
+    .T     (pt_sd_purge_entry_t)
+  ) u_purge_q (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .flush_i      (1'b0),
+    .push_valid_i (disp_stage_valid),
+    .push_ready_o (purge_q_push_ready),
+    .push_i       ('{disp: disp_stage, targets: disp_stage_targets}),
+    .pop_valid_o  (purge_q_valid),
+    .pop_ready_i  (walker_purge_ready),
+    .pop_o        (purge_q_head),
+    .count_o      (purge_q_count)
+  );
+
+  assign walker_purge_pop = purge_q_valid && walker_purge_ready;
+
+  // Credits, acks and the walker's done sequence, registered once on their
+  // way back to the distributor. The agents read the same done register as
+  // the distributor, so both see the walker's progress in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      agent_credit_q  <= '0;
+      walker_credit_q <= 1'b0;
+      walker_done_q   <= '0;
+      ack_valid_q     <= '0;
+    end else begin
+      agent_credit_q  <= agent_credit;
+      walker_credit_q <= walker_purge_pop;
+      walker_done_q   <= walker_done_dseq;
+      ack_valid_q     <= ack_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ack_q <= ack;
+  end
+
+  `PT_ASSERT(purge_q_room, disp_stage_valid |-> purge_q_push_ready, clk_i, rst_n)
+  `PT_ASSERT(purge_q_bound, 32'(purge_q_count) <= WALK_PURGE_Q, clk_i, rst_n)
 
   // ===========================================================================
   // Walker
@@ -609,10 +691,10 @@ module pt_top
     .mem_o             (mem_req),
     .mem_rsp_valid_i   (mem_rsp_valid),
     .mem_rsp_i         (mem_rsp),
-    .purge_valid_i     (disp_fire),
+    .purge_valid_i     (purge_q_valid),
     .purge_ready_o     (walker_purge_ready),
-    .purge_i           (disp),
-    .purge_targets_i   (disp_targets),
+    .purge_i           (purge_q_head.disp),
+    .purge_targets_i   (purge_q_head.targets),
     .purge_done_dseq_o (walker_done_dseq),
     .part_i            (part_cfg),
     .hart_csr_i        (live_csr),
@@ -772,12 +854,12 @@ module pt_top
     .disp_valid_o       (disp_valid),
     .disp_o             (disp),
     .disp_targets_o     (disp_targets),
-    .agent_ready_i      (agent_ready),
-    .walker_ready_i     (walker_purge_ready),
+    .agent_credit_i     (agent_credit_q),
+    .walker_credit_i    (walker_credit_q),
     .last_dseq_o        (last_dseq),
-    .walker_done_dseq_i (walker_done_dseq),
-    .ack_valid_i        (ack_valid),
-    .ack_i              (ack),
+    .walker_done_dseq_i (walker_done_q),
+    .ack_valid_i        (ack_valid_q),
+    .ack_i              (ack_q),
     .offline_i          (offline),
     .timeout_i          (sd_timeout),
     .wr_valid_o         (wr_valid),
@@ -820,7 +902,7 @@ module pt_top
       sd_timeout_event_q <= 1'b0;
       err_lost_q         <= '0;
     end else begin
-      sd_request_event_q <= disp_fire && disp.first;
+      sd_request_event_q <= disp_stage_valid && disp_stage.first;
       sd_timeout_event_q <= err_valid[ERR_SRC_DIST] && err_ready[ERR_SRC_DIST]
                             && err[ERR_SRC_DIST].kind == ERR_SD_TIMEOUT;
       err_lost_q         <= {tlb_err_lost_all, tlb_err_lost};
