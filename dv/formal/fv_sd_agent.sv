@@ -51,8 +51,13 @@ module fv_sd_agent
 
   // ---------------------------------------------------------------------------
   // Dispatch bus with requests of one or two actions, back to back, each
-  // held until taken. The action's page carries its dseq and index.
+  // held until sent. The action's page carries its dseq and index. An action
+  // is sent with a credit, the first one with credits for its whole request,
+  // and reaches the agent through the dispatch stage. last_dseq and the
+  // walker's done sequence pass a stage as well, and a credit comes back
+  // through one register.
   // ---------------------------------------------------------------------------
+  localparam int unsigned CREDIT_W = $clog2(AGENT_FIFO + 1);
   logic              bus_valid_q;
   pt_sd_disp_t       bus_q;
   logic              bus_target_q;
@@ -62,11 +67,20 @@ module fv_sd_agent
   logic [DSEQ_W-1:0] last_dseq_q;
   logic [DSEQ_W-1:0] done_dseq_q;
   logic [DSEQ_W-1:0] whole_dseq_q;
-  logic              disp_ready;
+  logic              disp_credit;
+  logic              credit_back_q;
+  logic [CREDIT_W-1:0] credits_q;
+  logic [CREDIT_W-1:0] credit_need;
+  logic              stage_valid_q;
+  pt_sd_disp_t       stage_q;
+  logic              stage_target_q;
+  logic [DSEQ_W-1:0] last_stage_q;
+  logic [DSEQ_W-1:0] done_stage_q;
   logic              bus_taken;
   logic [DSEQ_W-1:0] ahead;
 
-  assign bus_taken  = bus_valid_q && (disp_ready || !bus_target_q);
+  assign credit_need = bus_q.first && bus_two_q ? CREDIT_W'(2) : CREDIT_W'(1);
+  assign bus_taken   = bus_valid_q && (credits_q >= credit_need || !bus_target_q);
   // The distributor's slots keep the bus close to the walker and to the
   // oldest request not yet acked
   assign ahead      = count_q != '0 && pt_dseq_le(open_dseq_q[head_q], done_dseq_q)
@@ -83,7 +97,23 @@ module fv_sd_agent
       last_dseq_q  <= '0;
       done_dseq_q  <= '0;
       whole_dseq_q <= '0;
+      credits_q      <= CREDIT_W'(AGENT_FIFO);
+      credit_back_q  <= 1'b0;
+      stage_valid_q  <= 1'b0;
+      stage_q        <= '0;
+      stage_target_q <= 1'b0;
+      last_stage_q   <= '0;
+      done_stage_q   <= '0;
     end else begin
+      credits_q      <= credits_q + CREDIT_W'(credit_back_q) -
+                        CREDIT_W'(bus_taken && bus_target_q);
+      credit_back_q  <= disp_credit;
+      stage_valid_q  <= bus_taken;
+      stage_q        <= bus_q;
+      stage_target_q <= bus_target_q;
+      last_stage_q   <= last_dseq_q;
+      done_stage_q   <= done_dseq_q;
+
       // Second action follows the first at once, the next request when offered
       if (bus_taken && bus_q.first && bus_two_q) begin
         bus_q.first          <= 1'b0;
@@ -110,11 +140,12 @@ module fv_sd_agent
       if (bus_taken && bus_q.first) begin
         last_dseq_q <= bus_q.dseq;
       end
-      if (bus_taken && bus_q.last) begin
-        whole_dseq_q <= bus_q.dseq;
+      if (stage_valid_q && stage_q.last) begin
+        whole_dseq_q <= stage_q.dseq;
       end
 
       // The walker finishes requests in order, never one still on the bus
+      // or in the stage
       if (walker_step_i && done_dseq_q != whole_dseq_q) begin
         done_dseq_q <= done_dseq_q + 1'b1;
       end
@@ -143,12 +174,12 @@ module fv_sd_agent
     .rst_ni             (rst_ni),
     .online_i           (online_i),
     .offline_o          (offline),
-    .disp_valid_i       (bus_valid_q),
-    .disp_i             (bus_q),
-    .disp_target_i      (bus_target_q),
-    .disp_ready_o       (disp_ready),
-    .last_dseq_i        (last_dseq_q),
-    .walker_done_dseq_i (done_dseq_q),
+    .disp_valid_i       (stage_valid_q),
+    .disp_i             (stage_q),
+    .disp_target_i      (stage_target_q),
+    .disp_credit_o      (disp_credit),
+    .last_dseq_i        (last_stage_q),
+    .walker_done_dseq_i (done_stage_q),
     .ack_valid_o        (ack_valid),
     .ack_o              (ack),
     .hold_o             (hold),
@@ -236,6 +267,8 @@ module fv_sd_agent
   logic take_known;
   logic take_in_order;
   logic hold_after_walker;
+  logic intake_room;
+  logic credits_kept;
 
   function automatic logic dseq_before(input logic [8:0] a, input logic [8:0] b);
     return a[7:0] == b[7:0] ? a[8] < b[8] : pt_dseq_le(a[7:0], b[7:0]);
@@ -289,6 +322,12 @@ module fv_sd_agent
     end
 
     hold_after_walker = hold || !applied_q || pt_dseq_le(applied_dseq_q, done_dseq_q);
+
+    // An action never meets a full FIFO, and each credit is in one place:
+    // the distributor, the stage, an entry, owed by the agent or on its way
+    intake_room  = !(stage_valid_q && stage_target_q && !u_agent.merge && u_agent.full);
+    credits_kept = 32'(credits_q) + 32'(stage_valid_q && stage_target_q) + 32'(u_agent.count) +
+                   32'(u_agent.owed_q) + 32'(disp_credit) + 32'(credit_back_q) == AGENT_FIFO;
   end
 
 `ifdef FORMAL
@@ -308,6 +347,8 @@ module fv_sd_agent
       assert (ack_after_walker);
       assert (skip_only_offline);
       assert (model_room);
+      assert (intake_room);
+      assert (credits_kept);
 `endif
 `endif
 `ifndef CHECK_ORDER
@@ -333,6 +374,8 @@ module fv_sd_agent
   `PT_ASSERT(agent_take_known, take_known)
   `PT_ASSERT(agent_take_in_order, take_in_order)
   `PT_ASSERT(agent_hold_after_walker, hold_after_walker)
+  `PT_ASSERT(agent_intake_room, intake_room)
+  `PT_ASSERT(agent_credits_kept, credits_kept)
 
   // Once the hold falls, the walker has passed every action the arrays took
   agent_release: assert property (@(posedge clk_i) disable iff (!rst_ni)

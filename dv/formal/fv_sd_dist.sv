@@ -23,8 +23,8 @@ module fv_sd_dist
   input logic [1:0] rq_remote_i,
 
   // Agents, walker and link
-  input logic [1:0] agent_ready_i,
-  input logic       walker_ready_i,
+  input logic [1:0] agent_pop_i,
+  input logic       walker_pop_i,
   input logic       walker_step_i,
   input logic [1:0] offline_i,
   input logic [1:0] ack_pick_i,
@@ -78,7 +78,24 @@ module fv_sd_dist
   // ---------------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------------
-  logic [NUM_HARTS-1:0]                         agent_ready;
+  localparam int unsigned AGENT_CR_W = $clog2(AGENT_FIFO + 1);
+  localparam int unsigned WALK_CR_W  = $clog2(WALK_PURGE_Q + 1);
+
+  logic [NUM_HARTS-1:0]                         agent_credit_q;
+  logic [NUM_HARTS-1:0]                         agent_credit_back_q;
+  logic [NUM_HARTS-1:0][AGENT_CR_W-1:0]         agent_held_q;
+  logic [NUM_HARTS-1:0]                         agent_pop;
+  logic                                         stage_valid_q;
+  pt_sd_disp_t                                  stage_q;
+  logic [NUM_HARTS-1:0]                         stage_targets_q;
+  logic [WALK_PURGE_Q-1:0][DSEQ_W-1:0]          walk_dseq_q;
+  logic [WALK_PURGE_Q-1:0]                      walk_last_q;
+  logic [$clog2(WALK_PURGE_Q)-1:0]              walk_head_q;
+  logic [WALK_CR_W-1:0]                         walk_held_q;
+  logic                                         walk_pop;
+  logic                                         walker_credit_q;
+  logic                                         no_overrun;
+  logic                                         credits_kept;
   logic [NUM_HARTS-1:0][QUEUE-1:0]              agent_slot_q;
   logic [NUM_HARTS-1:0][QUEUE-1:0][DSEQ_W-1:0]  agent_dseq_q;
   logic [NUM_HARTS-1:0][1:0]                    agent_head_q;
@@ -203,8 +220,8 @@ module fv_sd_dist
     .disp_valid_o        (disp_valid),
     .disp_o              (disp),
     .disp_targets_o      (disp_targets),
-    .agent_ready_i       (agent_ready),
-    .walker_ready_i      (walker_ready_i),
+    .agent_credit_i      (agent_credit_q),
+    .walker_credit_i     (walker_credit_q),
     .last_dseq_o         (last_dseq),
     .walker_done_dseq_i  (walker_done_q),
     .ack_valid_i         (ack_valid),
@@ -222,14 +239,89 @@ module fv_sd_dist
   );
 
   // ---------------------------------------------------------------------------
+  // Dispatch stage, action FIFOs and the walker's purge queue, with credits
+  // ---------------------------------------------------------------------------
+  // Each agent holds a count of actions, popped at will, and returns a credit
+  // two cycles after each pop: one from the agent's flop, one from the stage
+  // in the top level. The walker's queue returns its credit one cycle after
+  // the pop and passes a request once its last action is popped.
+  assign disp_taken = disp_valid;
+  assign disp_first = disp_taken && disp.first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q   <= 1'b0;
+      stage_q         <= '0;
+      stage_targets_q <= '0;
+    end else begin
+      stage_valid_q   <= disp_valid;
+      stage_q         <= disp;
+      stage_targets_q <= disp_targets;
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HARTS; h++) begin : g_fifo
+    assign agent_pop[h] = agent_pop_i[h] && agent_held_q[h] != '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        agent_held_q[h]        <= '0;
+        agent_credit_back_q[h] <= 1'b0;
+        agent_credit_q[h]      <= 1'b0;
+      end else begin
+        agent_held_q[h] <= agent_held_q[h] + AGENT_CR_W'(stage_valid_q && stage_targets_q[h])
+                           - AGENT_CR_W'(agent_pop[h]);
+        agent_credit_back_q[h] <= agent_pop[h];
+        agent_credit_q[h]      <= agent_credit_back_q[h];
+      end
+    end
+  end
+
+  assign walk_pop = walker_pop_i && walk_held_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_dseq_q     <= '0;
+      walk_last_q     <= '0;
+      walk_head_q     <= '0;
+      walk_held_q     <= '0;
+      walker_credit_q <= 1'b0;
+    end else begin
+      if (stage_valid_q && walk_held_q != WALK_CR_W'(WALK_PURGE_Q)) begin
+        walk_dseq_q[walk_head_q + $bits(walk_head_q)'(walk_held_q)] <= stage_q.dseq;
+        walk_last_q[walk_head_q + $bits(walk_head_q)'(walk_held_q)] <= stage_q.last;
+      end
+      if (walk_pop) begin
+        walk_head_q <= walk_head_q + 1'b1;
+      end
+      walk_held_q     <= walk_held_q + WALK_CR_W'(stage_valid_q) - WALK_CR_W'(walk_pop);
+      walker_credit_q <= walk_pop;
+    end
+  end
+
+  // The stage never meets a full queue, and every credit is in exactly one
+  // place: the distributor, the stage, a FIFO or on its way back.
+  always_comb begin
+    no_overrun = !(stage_valid_q && walk_held_q == WALK_CR_W'(WALK_PURGE_Q));
+    credits_kept = 32'(u_dist.walker_credit_q) + 32'(stage_valid_q) + 32'(walk_held_q) +
+                   32'(walker_credit_q) == WALK_PURGE_Q;
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      if (stage_valid_q && stage_targets_q[h] && agent_held_q[h] == AGENT_CR_W'(AGENT_FIFO)) begin
+        no_overrun = 1'b0;
+      end
+      if (32'(u_dist.agent_credit_q[h]) + 32'(stage_valid_q && stage_targets_q[h]) +
+          32'(agent_held_q[h]) + 32'(agent_credit_back_q[h]) + 32'(agent_credit_q[h]) !=
+          AGENT_FIFO) begin
+        credits_kept = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Agents ack their requests in dispatch order, after the walker
   // ---------------------------------------------------------------------------
 
-  assign disp_taken = disp_valid && walker_ready_i && ((disp_targets & ~agent_ready) == '0);
-  assign disp_first = disp_taken && disp.first;
-
   for (genvar h = 0; h < NUM_HARTS; h++) begin : g_agent
-    assign agent_ready[h] = agent_ready_i[h] && agent_count_q[h] < 3'(QUEUE);
     assign ack_valid[h]   = ack_pick_i[h] && agent_count_q[h] != '0
                             && pt_dseq_le(agent_dseq_q[h][agent_head_q[h]], walker_done_q);
     assign ack[h]         = '{slot: SLOT_W'(agent_slot_q[h][agent_head_q[h]]),
@@ -242,14 +334,16 @@ module fv_sd_dist
         agent_head_q[h]  <= '0;
         agent_count_q[h] <= '0;
       end else begin
-        if (disp_first && disp_targets[h]) begin
+        if (disp_first && disp_targets[h] && agent_count_q[h] < 3'(QUEUE)) begin
           agent_slot_q[h][2'(agent_head_q[h] + agent_count_q[h])] <= disp.slot[0];
           agent_dseq_q[h][2'(agent_head_q[h] + agent_count_q[h])] <= disp.dseq;
         end
         if (ack_valid[h]) begin
           agent_head_q[h] <= agent_head_q[h] + 1'b1;
         end
-        agent_count_q[h] <= agent_count_q[h] + 3'(disp_first && disp_targets[h]) - 3'(ack_valid[h]);
+        agent_count_q[h] <= agent_count_q[h] +
+                            3'(disp_first && disp_targets[h] && agent_count_q[h] < 3'(QUEUE)) -
+                            3'(ack_valid[h]);
       end
     end
   end
@@ -261,8 +355,8 @@ module fv_sd_dist
       whole_dseq_q  <= '0;
       walker_done_q <= '0;
     end else begin
-      if (disp_taken && disp.last) begin
-        whole_dseq_q <= disp.dseq;
+      if (walk_pop && walk_last_q[walk_head_q]) begin
+        whole_dseq_q <= walk_dseq_q[walk_head_q];
       end
       if (walker_step_i && walker_done_q != whole_dseq_q) begin
         walker_done_q <= walker_done_q + 1'b1;
@@ -543,6 +637,8 @@ module fv_sd_dist
       assert (record_fields);
       assert (done_once);
       assert (targets_online);
+      assert (no_overrun);
+      assert (credits_kept);
     end
   end
 `else
@@ -553,6 +649,8 @@ module fv_sd_dist
   `PT_ASSERT(dist_record_fields, record_fields)
   `PT_ASSERT(dist_done_once, done_once)
   `PT_ASSERT(dist_targets_online, targets_online)
+  `PT_ASSERT(dist_no_overrun, no_overrun)
+  `PT_ASSERT(dist_credits_kept, credits_kept)
 
 `endif
 endmodule

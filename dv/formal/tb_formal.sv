@@ -166,8 +166,8 @@ module tb_formal;
   logic                   dist_rq_two;
   logic [1:0]             dist_rq_local;
   logic [1:0]             dist_rq_remote;
-  logic [1:0]             dist_agent_ready;
-  logic                   dist_walker_ready;
+  logic [1:0]             dist_agent_pop;
+  logic                   dist_walker_pop;
   logic                   dist_walker_step;
   logic [1:0]             dist_offline;
   logic [1:0]             dist_ack_pick;
@@ -185,8 +185,8 @@ module tb_formal;
   fv_sd_dist #(.TIMEOUT (40)) u_dist (
     .clk_i (clk), .rst_ni (rst_n), .rq_offer_i (dist_rq_offer), .rq_slot_i (dist_rq_slot),
     .rq_seq_i (dist_rq_seq), .rq_two_i (dist_rq_two), .rq_local_i (dist_rq_local),
-    .rq_remote_i (dist_rq_remote), .agent_ready_i (dist_agent_ready),
-    .walker_ready_i (dist_walker_ready), .walker_step_i (dist_walker_step),
+    .rq_remote_i (dist_rq_remote), .agent_pop_i (dist_agent_pop),
+    .walker_pop_i (dist_walker_pop), .walker_step_i (dist_walker_step),
     .offline_i (dist_offline), .ack_pick_i (dist_ack_pick), .ack_skip_i (dist_ack_skip),
     .take_pick_i (dist_take_pick), .take_slot_i (dist_take_slot), .res_pick_i (dist_res_pick),
     .res_slot_i (dist_res_slot), .res_skip_i (dist_res_skip), .wr_ready_i (dist_wr_ready),
@@ -362,8 +362,8 @@ module tb_formal;
       dist_rq_two         <= 1'b0;
       dist_rq_local       <= '0;
       dist_rq_remote      <= '0;
-      dist_agent_ready    <= '0;
-      dist_walker_ready   <= 1'b0;
+      dist_agent_pop      <= '0;
+      dist_walker_pop     <= 1'b0;
       dist_walker_step    <= 1'b0;
       dist_offline        <= '0;
       dist_ack_pick       <= '0;
@@ -522,8 +522,8 @@ module tb_formal;
       dist_rq_two       <= $urandom_range(3) == 0;
       dist_rq_local     <= 2'($urandom);
       dist_rq_remote    <= 2'($urandom);
-      dist_agent_ready  <= 2'($urandom);
-      dist_walker_ready <= $urandom_range(3) != 0;
+      dist_agent_pop    <= 2'($urandom);
+      dist_walker_pop   <= $urandom_range(3) != 0;
       dist_walker_step  <= 1'($urandom);
       dist_offline      <= $urandom_range(15) == 0 ? 2'($urandom) : 2'b00;
       dist_ack_pick     <= cycle % 1000 < 700 ? 2'($urandom) : 2'b00;

@@ -49,7 +49,7 @@ module tb_agent;
   logic                                     disp_valid;
   pt_sd_disp_t                              disp;
   logic                                     disp_target;
-  logic                                     disp_ready;
+  logic                                     disp_credit;
   logic        [DSEQ_W-1:0]                 last_dseq;
   logic        [DSEQ_W-1:0]                 walker_done;
   logic                                     ack_valid;
@@ -79,7 +79,7 @@ module tb_agent;
       .disp_valid_i      (disp_valid),
       .disp_i            (disp),
       .disp_target_i     (disp_target),
-      .disp_ready_o      (disp_ready),
+      .disp_credit_o     (disp_credit),
       .last_dseq_i       (last_dseq),
       .walker_done_dseq_i(walker_done),
       .ack_valid_o       (ack_valid),
@@ -164,6 +164,24 @@ module tb_agent;
   int unsigned last_first;  // last request whose first action went out
   bit          req_offline                                             [MAX_REQ];
 
+  // The distributor's side of the bus and its credits. The action is sent
+  // only with a credit and reaches the agent one cycle later, through the
+  // dispatch stage. Credits come back through one register.
+  logic        send_valid;
+  pt_sd_disp_t send;
+  logic        send_target;
+  logic        stage_valid;
+  pt_sd_disp_t stage;
+  logic        stage_target;
+  int unsigned credits;
+  int unsigned credit_need;
+  logic        credit_stage;
+  longint      actions_sent;
+  longint      credits_back;
+  longint      credit_stalls;
+  logic [DSEQ_W-1:0] last_dseq_stage;
+  logic [DSEQ_W-1:0] walker_done_stage;
+
   task automatic drive_dispatch();
     // At most SLOTS requests are open, as in the request table
     if (cur == 0 && traffic_on && req_count + 1 < MAX_REQ && req_count - walker_count < SLOTS &&
@@ -185,18 +203,18 @@ module tb_agent;
     if (cur != 0 && cur_action == 0) begin
       cur_target = cur_wants && !offline;
     end
-    disp_valid  = cur != 0;
-    disp_target = cur != 0 && cur_target;
-    disp        = '0;
+    send_valid  = cur != 0;
+    send_target = cur != 0 && cur_target;
+    send        = '0;
     if (cur != 0) begin
-      disp.slot         = req_slot[cur];
-      disp.dseq         = dseq_of(cur);
-      disp.first        = cur_action == 0;
-      disp.last         = cur_action + 1 == req_actions[cur];
-      disp.action.kind  = SD_ADDR;
-      disp.action.pages = 10'd1;
-      disp.action.vpn   = FULL_VPN_W'(cur * 16 + cur_action);
-      disp.action.asid  = ASID_W'(cur_action);
+      send.slot         = req_slot[cur];
+      send.dseq         = dseq_of(cur);
+      send.first        = cur_action == 0;
+      send.last         = cur_action + 1 == req_actions[cur];
+      send.action.kind  = SD_ADDR;
+      send.action.pages = 10'd1;
+      send.action.vpn   = FULL_VPN_W'(cur * 16 + cur_action);
+      send.action.asid  = ASID_W'(cur_action);
     end
   endtask
 
@@ -396,21 +414,50 @@ module tb_agent;
         end
       end
 
-      // Dispatch transfer
-      if (disp_valid && (!disp_target || disp_ready)) begin
-        if (disp.first) begin
+      // Dispatch transfer on a credit, into the stage
+      stage_valid = 1'b0;
+      // The first action waits for credits for the whole request
+      credit_need = send.first ? req_actions[cur] : 1;
+      if (send_valid && send_target && credits < credit_need) begin
+        credit_stalls++;
+        if (!send.first) begin
+          fail("later action of a request without a credit");
+        end
+      end
+      if (send_valid && (!send_target || credits >= credit_need)) begin
+        if (send.first) begin
           last_dseq_next      = dseq_of(cur);
           last_first          = cur;
           req_accept_cyc[cur] = cycle;
-          req_targeted[cur]   = disp_target;
+          req_targeted[cur]   = send_target;
           req_offline[cur]    = offline;
         end
+        if (send_target) begin
+          credits--;
+          actions_sent++;
+        end
+        stage_valid  = 1'b1;
+        stage        = send;
+        stage_target = send_target;
         cur_action++;
         if (cur_action == req_actions[cur]) begin
           req_sent[cur] = 1'b1;
           cur           = 0;
         end
       end
+
+      // Credits come back once per action, through one register
+      if (credit_stage) begin
+        credits++;
+        credits_back++;
+        if (credits > AGENT_FIFO) begin
+          fail("more credits back than the FIFO holds");
+        end
+        if (credits_back > actions_sent) begin
+          fail("credit returned for an action never sent");
+        end
+      end
+      credit_stage = disp_credit;
 
       // Online bit
       if (traffic_on && chance(cfg.offline_pct, 10000) != 0) begin
@@ -429,10 +476,15 @@ module tb_agent;
 
 
   always @(negedge clk) begin
-    purge_done  <= purge_done_next;
-    walker_done <= dseq_of(walker_count);
-    last_dseq   <= last_dseq_next;
-    online      <= online_next;
+    purge_done        <= purge_done_next;
+    walker_done       <= walker_done_stage;
+    walker_done_stage = dseq_of(walker_count);
+    last_dseq         <= last_dseq_stage;
+    last_dseq_stage   = last_dseq_next;
+    online            <= online_next;
+    disp_valid        <= stage_valid;
+    disp              <= stage;
+    disp_target       <= stage_target;
     drive_arrays();
     drive_dispatch();
   end
@@ -467,6 +519,16 @@ module tb_agent;
     latency_count   = 0;
     cur             = 0;
     last_dseq_next  = '0;
+    last_dseq_stage = '0;
+    walker_done_stage = '0;
+    stage_valid     = 1'b0;
+    stage           = '0;
+    stage_target    = 1'b0;
+    credits         = AGENT_FIFO;
+    credit_stage    = 1'b0;
+    actions_sent    = 0;
+    credits_back    = 0;
+    credit_stalls   = 0;
     online_next     = 1'b1;
     purge_done_next = '0;
     hold_prev       = 1'b0;
@@ -493,7 +555,8 @@ module tb_agent;
     // Let everything settle, then every targeted request must have acked
     start = cycle;
     while (cycle - start < WATCHDOG &&
-           (cur != 0 || ack_next <= req_count || offline || close || hold)) begin
+           (cur != 0 || ack_next <= req_count || offline || close || hold ||
+            credits != AGENT_FIFO)) begin
       @(posedge clk);
       while (ack_next <= req_count && !req_targeted[ack_next]) begin
         ack_next++;
@@ -514,8 +577,17 @@ module tb_agent;
            hold
            ));
     end
+    if (credits != AGENT_FIFO || credits_back != actions_sent) begin
+      fail($sformatf("%0d credits back for %0d actions, %0d held", credits_back, actions_sent,
+                     credits));
+    end
+    if (test.name == "full_fifo" && credit_stalls == 0) begin
+      fail("the FIFO never ran out of credits");
+    end
     $display("%s: %0d requests, %0d windows, %0d flushes, %0d skipped acks, %0d errors", test.name,
              req_count, windows, flushes, skips, errors);
+    $display("%s: %0d actions, %0d cycles waiting for a credit", test.name, actions_sent,
+             credit_stalls);
     if (latency_count != 0) begin
       $display("%s: accept to ack %0d cycles at least, %0d on average", test.name, latency_min,
                latency_sum / latency_count);
@@ -540,6 +612,8 @@ module tb_agent;
     tests.push_back('{"offline", 30, 3, 70, 10, 10, 80, 20, 0, 20});
     tests.push_back('{"offline_stream", 90, 8, 50, 20, 20, 100, 40, 2, 30});
     tests.push_back('{"offline_storm", 60, 4, 60, 10, 30, 70, 150, 4, 40});
+    tests.push_back('{"full_fifo", 95, 8, 3, 60, 10, 100, 0, 0, 20});
+    tests.push_back('{"full_offline", 95, 8, 5, 40, 20, 100, 60, 0, 20});
     foreach (tests[i]) begin
       run_test(tests[i]);
     end

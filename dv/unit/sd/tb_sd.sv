@@ -68,8 +68,8 @@ module tb_sd
   logic                                                 disp_valid;
   pt_sd_disp_t                                          disp;
   logic          [     NUM_HARTS-1:0]                   disp_targets;
-  logic          [     NUM_HARTS-1:0]                   agent_ready;
-  logic                                                 walker_ready;
+  logic          [     NUM_HARTS-1:0]                   agent_credit;
+  logic                                                 walker_credit;
   logic          [        DSEQ_W-1:0]                   last_dseq;
   logic          [        DSEQ_W-1:0]                   walker_done_dseq;
   logic          [     NUM_HARTS-1:0]                   ack_valid;
@@ -201,8 +201,8 @@ module tb_sd
       .disp_valid_o      (disp_valid),
       .disp_o            (disp),
       .disp_targets_o    (disp_targets),
-      .agent_ready_i     (agent_ready),
-      .walker_ready_i    (walker_ready),
+      .agent_credit_i    (agent_credit),
+      .walker_credit_i   (walker_credit),
       .last_dseq_o       (last_dseq),
       .walker_done_dseq_i(walker_done_dseq),
       .ack_valid_i       (ack_valid),
@@ -356,6 +356,22 @@ module tb_sd
   logic        [DSEQ_W-1:0] walker_queue  [        $];
   int unsigned              walker_due    [        $];
 
+  // Action FIFOs of the agents and the walker's purge queue, behind one
+  // register stage as in the top level. A held FIFO pops nothing.
+  logic                     stage_valid;
+  pt_sd_disp_t              stage_disp;
+  logic [NUM_HARTS-1:0]     stage_targets;
+  pt_sd_disp_t              agent_fifo    [NUM_HARTS] [$];
+  pt_sd_disp_t              walker_fifo   [        $];
+  bit                       fifo_held     [NUM_HARTS];
+  bit                       walker_held;
+  int unsigned              agent_credit_at [NUM_HARTS] [$];
+  int unsigned              walker_credit_at [$];
+  int unsigned              taken         [NUM_HARTS];
+  int unsigned              applied       [NUM_HARTS];
+  int unsigned              walker_applied;
+  int unsigned              overruns;
+
   // Expected requests on the bus, in doorbell order
   typedef struct {
     bit                   remote;
@@ -373,7 +389,7 @@ module tb_sd
   logic [NUM_HARTS-1:0] sent_targets[logic [SEQ_W-1:0]];
 
   logic disp_xfer;
-  assign disp_xfer = disp_valid && walker_ready && (agent_ready | ~disp_targets) == '1;
+  assign disp_xfer = disp_valid;
 
   always @(posedge clk) begin
     if (rst_n && disp_xfer) begin
@@ -419,18 +435,71 @@ module tb_sd
           end
           expected_bus.delete(found);
         end
+      end
+    end
+  end
+
+  // Dispatch stage into the FIFOs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      if (stage_valid) begin
         for (int hart = 0; hart < NUM_HARTS; hart++) begin
-          if (disp_targets[hart]) begin
+          if (stage_targets[hart]) begin
+            if (agent_fifo[hart].size() >= AGENT_FIFO) begin
+              overruns++;
+              check(1'b0, $sformatf("action reaches the full FIFO of agent %0d", hart));
+            end else begin
+              agent_fifo[hart].push_back(stage_disp);
+              taken[hart]++;
+            end
+          end
+        end
+        if (walker_fifo.size() >= WALK_PURGE_Q) begin
+          overruns++;
+          check(1'b0, "action reaches the full walker purge queue");
+        end else begin
+          walker_fifo.push_back(stage_disp);
+        end
+      end
+      stage_valid   <= disp_valid;
+      stage_disp    <= disp;
+      stage_targets <= disp_targets;
+    end
+  end
+
+  // Pops and credits. A pop in cycle c returns its agent credit in cycle c+2,
+  // from the agent's flop and the top level's register, and the walker's in
+  // cycle c+1. A popped last action is acked, or finished by the walker.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int hart = 0; hart < NUM_HARTS; hart++) begin
+        if (!fifo_held[hart] && agent_fifo[hart].size() != 0 &&
+            (!random_ready || $urandom_range(2) != 0)) begin
+          pt_sd_disp_t entry;
+          entry = agent_fifo[hart].pop_front();
+          applied[hart]++;
+          agent_credit_at[hart].push_back(cycle + 2);
+          if (entry.last) begin
             int unsigned due;
             due = cycle + 2 + $urandom_range(ack_delay_max);
             if (acks[hart].size() != 0 && acks[hart][$].due >= due) begin
               due = acks[hart][$].due + 1;
             end
-            acks[hart].push_back('{disp.slot, disp.dseq, due});
+            acks[hart].push_back('{entry.slot, entry.dseq, due});
           end
         end
-        walker_queue.push_back(disp.dseq);
-        walker_due.push_back(cycle + 2 + walker_extra + $urandom_range(ack_delay_max));
+      end
+      if (!walker_held && walker_fifo.size() != 0 && (!random_ready || $urandom_range(3) != 0)) begin
+        pt_sd_disp_t entry;
+        entry = walker_fifo.pop_front();
+        walker_applied++;
+        walker_credit_at.push_back(cycle + 1);
+        if (entry.last) begin
+          walker_queue.push_back(entry.dseq);
+          walker_due.push_back(cycle + 2 + walker_extra + $urandom_range(ack_delay_max));
+        end
       end
     end
   end
@@ -493,7 +562,11 @@ module tb_sd
 
   always @(negedge clk) begin
     for (int hart = 0; hart < NUM_HARTS; hart++) begin
-      agent_ready[hart] = random_ready ? ($urandom_range(4) != 0) : 1'b1;
+      agent_credit[hart] = 1'b0;
+      if (agent_credit_at[hart].size() != 0 && agent_credit_at[hart][0] <= cycle) begin
+        agent_credit[hart] = 1'b1;
+        void'(agent_credit_at[hart].pop_front());
+      end
       ack_valid[hart]   = 1'b0;
       ack[hart]         = '0;
       if (!stuck[hart] && acks[hart].size() != 0 && cycle >= acks[hart][0].due) begin
@@ -504,7 +577,11 @@ module tb_sd
         void'(acks[hart].pop_front());
       end
     end
-    walker_ready = random_ready ? ($urandom_range(4) != 0) : 1'b1;
+    walker_credit = 1'b0;
+    if (walker_credit_at.size() != 0 && walker_credit_at[0] <= cycle) begin
+      walker_credit = 1'b1;
+      void'(walker_credit_at.pop_front());
+    end
     if (walker_queue.size() != 0 && cycle >= walker_due[0]) begin
       walker_done_dseq = walker_queue.pop_front();
       void'(walker_due.pop_front());
@@ -1506,6 +1583,106 @@ module tb_sd
     finish_test("stream", start_errors);
   endtask
 
+  // One agent's FIFO is held full while the others are idle. The distributor
+  // must stop on that agent's credits without losing an action, and every
+  // agent, the held one included, must take every action once.
+  task automatic test_held_fifo();
+    localparam int unsigned REQUESTS = 3;
+    localparam int unsigned HELD     = 5 % NUM_HARTS;
+    int unsigned             start_errors;
+    logic                    error;
+    logic        [SEQ_W-1:0] seqs     [REQUESTS];
+    addr_t                   bases    [REQUESTS];
+    int unsigned             taken_before [NUM_HARTS];
+    int unsigned             walker_before;
+    pt_sd_raw_action_t       sweep[$];
+
+    start_errors = checks_failed;
+    @(negedge clk);
+    fifo_held[HELD] = 1'b1;
+    overruns        = 0;
+    taken_before    = taken;
+    walker_before   = walker_applied;
+    sweep.delete();
+    for (int i = 0; i < MAX_ACTIONS; i++) begin
+      sweep.push_back(raw_action(SD_ASID, '0, 0, 16'(16'h100 + i)));
+    end
+    for (int r = 0; r < REQUESTS; r++) begin
+      bases[r] = addr_t'(56'hb0_0000 + 56'h1000 * r);
+      ring(r, bases[r], local_bits('1), MAX_ACTIONS, sweep, 1'b0, error, seqs[r]);
+      check(!error, "doorbell accepted");
+    end
+
+    idle(300);
+    check(agent_fifo[HELD].size() == AGENT_FIFO, "held FIFO is full");
+    check(taken[HELD] - taken_before[HELD] == AGENT_FIFO,
+          "distributor stops at the held agent's credits");
+    for (int hart = 0; hart < NUM_HARTS; hart++) begin
+      check(taken[hart] - taken_before[hart] == AGENT_FIFO,
+            $sformatf("agent %0d took the same actions as the held one", hart));
+      if (hart != HELD) begin
+        check(agent_fifo[hart].size() == 0, $sformatf("agent %0d is idle", hart));
+      end
+    end
+    check(u_dist.head_valid && !u_dist.disp_ready, "distributor waits for a credit");
+    check(u_dist.agent_credit_q[HELD] == '0, "held agent has no credit left");
+
+    @(negedge clk);
+    fifo_held[HELD] = 1'b0;
+    for (int r = 0; r < REQUESTS; r++) begin
+      check_completion(bases[r], seqs[r], expand(local_bits('1), ST_DONE), 1'b0, 1'b0);
+    end
+    drain();
+    idle(8);
+    check(overruns == 0, "no action reached a full FIFO");
+    for (int hart = 0; hart < NUM_HARTS; hart++) begin
+      check(taken[hart] - taken_before[hart] == REQUESTS * MAX_ACTIONS,
+            $sformatf("agent %0d took every action once", hart));
+      check(agent_fifo[hart].size() == 0 && applied[hart] == taken[hart],
+            $sformatf("agent %0d applied every action", hart));
+      check(u_dist.agent_credit_q[hart] == AGENT_FIFO,
+            $sformatf("every credit of agent %0d is back", hart));
+    end
+    check(walker_applied - walker_before == REQUESTS * MAX_ACTIONS,
+          "walker took every action once");
+    check(u_dist.walker_credit_q == WALK_PURGE_Q, "every walker credit is back");
+    finish_test("held_fifo", start_errors);
+  endtask
+
+  // The walker's purge queue is held while requests arrive, so the distributor
+  // runs out of walker credits first.
+  task automatic test_held_walker();
+    int unsigned             start_errors;
+    logic                    error;
+    logic        [SEQ_W-1:0] seq;
+    int unsigned             walker_before;
+    pt_sd_raw_action_t       sweep[$];
+
+    start_errors = checks_failed;
+    @(negedge clk);
+    walker_held   = 1'b1;
+    overruns      = 0;
+    walker_before = walker_applied;
+    sweep.delete();
+    for (int i = 0; i < MAX_ACTIONS; i++) begin
+      sweep.push_back(raw_action(SD_ASID, '0, 0, 16'(16'h200 + i)));
+    end
+    ring(2, 56'hc0_0000, local_bits(NUM_HARTS'(3)), MAX_ACTIONS, sweep, 1'b0, error, seq);
+    check(!error, "doorbell accepted");
+    idle(200);
+    check(walker_fifo.size() == WALK_PURGE_Q, "walker purge queue is full");
+    check(u_dist.walker_credit_q == '0, "no walker credit left");
+    @(negedge clk);
+    walker_held = 1'b0;
+    check_completion(56'hc0_0000, seq, expand(local_bits(NUM_HARTS'(3)), ST_DONE), 1'b0, 1'b0);
+    drain();
+    idle(8);
+    check(overruns == 0, "no action reached a full queue");
+    check(walker_applied - walker_before == MAX_ACTIONS, "walker took every action once");
+    check(u_dist.walker_credit_q == WALK_PURGE_Q, "every walker credit is back");
+    finish_test("held_walker", start_errors);
+  endtask
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
@@ -1522,6 +1699,14 @@ module tb_sd
     random_ready     = 1'b0;
     ack_delay_max    = 3;
     walker_extra     = 0;
+    walker_held      = 1'b0;
+    overruns         = 0;
+    walker_applied   = 0;
+    for (int hart = 0; hart < NUM_HARTS; hart++) begin
+      fifo_held[hart] = 1'b0;
+      taken[hart]     = 0;
+      applied[hart]   = 0;
+    end
     chaos_on         = 1'b0;
     xc_on            = 1'b0;
     xc_delay         = 0;
@@ -1551,6 +1736,8 @@ module tb_sd
     test_walker_late();
     test_seq_wrap();
     test_remote_resolve();
+    test_held_fifo();
+    test_held_walker();
     test_stream(24);
     test_chaos(80);
 
