@@ -192,31 +192,72 @@ is low while the place that the offered action needs is taken.
 2.5 Dispatch bus
 ----------------
 
-``pt_sd_dist`` drives one ``pt_sd_disp_t`` per cycle with a per-hart target
-mask. A transfer completes when the walker's purge port and every targeted
-agent are ready. Every request with at least one local target, online or not,
-is sent to the walker. The actions of one request are sent back to back, the
-first marked ``first`` and the last ``last``. The target mask is the local
-mask without the offline harts, sampled when the first action transfers and
-held for the others. ``dseq`` numbers requests in dispatch order.
-``last_dseq_o`` is the ``dseq`` of the last request sent, and the walker's
-``purge_done_dseq_o`` is the ``dseq`` of the last request it has fully
-applied. Both start equal after reset. Order is compared with
-``pt_dseq_le``.
+``pt_sd_dist`` sends at most one ``pt_sd_disp_t`` per cycle with a per-hart
+target mask. It sends by credits and has no ready input. It holds one credit
+per entry of each agent's action FIFO (``AGENT_FIFO``, 8) and one per entry of
+the walker's purge queue (``WALK_PURGE_Q``, 4), and an action is sent only
+when the walker and every targeted agent hold one. The first action of a
+request also needs credits for the whole request at every target, so the
+rest of a request never waits on an agent. Every request with at least one
+local target, online or not, is sent to the walker. The actions of one
+request are sent back to back, the first marked ``first`` and the last
+``last``. The target mask is the local mask without the offline harts,
+sampled in the cycle the first action is sent and held for the others.
+``dseq`` numbers requests in dispatch order. ``last_dseq_o`` is the ``dseq``
+of the last request sent, and the walker's ``purge_done_dseq_o`` is the
+``dseq`` of the last request it has fully applied. Both start equal after
+reset. Order is compared with ``pt_dseq_le``.
 
-The walker takes one action per cycle. Its ready drops for at least one
-cycle after the last action of each request, and for longer while a memory
-request of a walk that the request ended is still held on the AXI port.
+``pt_top`` registers the bus once at the unit boundary. The stage feeds every
+agent and the walker's purge queue, so all of them take each action in the
+same cycle and in the same order. ``last_dseq_o`` and the ``ONLINE`` mask pass
+a register in step with it, so their timing against the actions is that of
+the bus. The following table lists the registers of the stage.
+
+======================  =========================================================
+Register                Contents
+======================  =========================================================
+``disp_stage_valid``    An action was sent in the previous cycle
+``disp_stage``          The action, ``pt_sd_disp_t``
+``disp_stage_targets``  Its target mask
+``last_dseq_stage``     ``last_dseq_o`` of the previous cycle
+``online_stage``        The ``ONLINE`` mask, set to all ones by reset
+======================  =========================================================
+
+The purge queue is a ``pt_fifo`` of ``WALK_PURGE_Q`` entries in front of the
+walker's purge port. It is popped when the walker takes its head. The walker
+takes one action per cycle. Its ready drops for at least one cycle after the
+last action of each request, and for longer while a memory request of a walk
+that the request ended is still held on the AXI port. The events
+``SD_ACTION`` and ``SD_REQUEST`` count at the stage.
 
 2.6 Agent to distributor
 ------------------------
 
 An agent sends one ack pulse (``pt_sd_ack_t``) per request it was targeted
 by, in dispatch order, with ``skipped`` set when the hart was offline or went
-offline before applying the request. ``offline_o`` is the effective offline
-state used by dispatch. It rises the cycle after the flush, which the agent
-issues once no window is open and none of the three arrays is busy, and it
-falls when the hart is taken back as a target.
+offline before applying the request. ``disp_credit_o`` pulses from a flop
+once for every action the agent has taken, when its entry retires or, for an
+action merged while the hart goes offline, at once. ``offline_o`` is the
+effective offline state used by dispatch. It rises the cycle after the
+flush, which the agent issues once no window is open and none of the three
+arrays is busy, and it falls when the hart is taken back as a target.
+
+On their way back the acks, the credits and the walker's done number pass
+one register in ``pt_top``, and the purge queue's credit is registered from
+its pop. The agents read the same done register as the distributor, so both
+see the walker's progress in the same cycle. The following table gives the
+delays from the event to the cycle in which the distributor acts on it.
+
+========================  ======  ==============================================
+Signal                    Cycles  Path
+========================  ======  ==============================================
+Action to agent           1       Dispatch stage
+Agent credit              3       Agent flop, stage, credit counter
+Walker credit             2       Stage, credit counter
+Ack                       2       Stage, ack register in ``pt_sd_dist``
+Walker done number        2       Stage, done register in ``pt_sd_dist``
+========================  ======  ==============================================
 
 3. Coverage of an action
 ========================
@@ -626,10 +667,19 @@ request with no local target is marked dispatched at hand-off and sends
 nothing on the bus. Otherwise its actions are read from the payload RAM one
 per cycle, the first in the hand-off cycle, into a 4-deep dispatch queue. A
 read is issued only when the queue has room for it, so the queue never pushes
-back on the RAM. The bus carries the queue head.
+back on the RAM. The bus carries the queue head when its credits are there
+(section 2.5).
 
-Acks and the walker's done number are registered and then matched against the
-slot table in the next cycle, by slot, ``dseq`` and a pending bit. An ack that
+The credit counts are 4 bits per agent and 3 bits for the walker. Each one
+is lowered by an action sent to its owner and raised by a credit pulse, both
+in one cycle when they meet. The test for the head compares each target's
+count with the request's action count for a first action and with zero for
+the others, which is one level of logic ahead of the 16-input AND that
+drives the send.
+
+Acks and the walker's done number arrive through the stage in ``pt_top``,
+are registered again and then matched against the slot table in the next
+cycle, by slot, ``dseq`` and a pending bit. An ack that
 matches no waiting target, such as one that comes after a timeout, is
 dropped. A request completes when every local target has acked or its timer
 has fired, every remote cluster is resolved, and the walker has passed its
@@ -677,17 +727,21 @@ Each agent holds an 8-entry action FIFO in flops, and the FIFO index is the
 tag of an action toward the arrays. The entry at the send pointer is offered
 to the ITLB, DTLB and L2 together, and the pointer moves on once all three
 have taken it. The offered action is read from the FIFO a cycle ahead into
-a register, with a bypass from the dispatch bus for an action written into
-the entry that comes next, and the full and occupied flags are registered
-from the next pointers. A new entry is written whenever the FIFO has room,
-even for an action that merges while the hart goes offline, because the
-merge waits for the retire of the same cycle and the entry written is not
-live. An entry retires when its three done bits are set,
-and the
-last action of a request also waits until the walker has passed the request's
-``dseq``. The ack pulses in the cycle after the last action retires, so each
-request is acked as soon as it is applied, whatever else the window holds. A
-full FIFO holds off dispatch. The following table lists the window states.
+a register, with a bypass from the dispatch stage for an action written into
+the entry that comes next, and the full flag is registered from the next
+pointers. A new entry is written whenever the FIFO has room, even for an
+action that merges while the hart goes offline, because the merge waits for
+the retire of the same cycle and the entry written is not live. An entry
+retires when its three done bits are set, and the last action of a request
+also waits until the walker has passed the request's ``dseq``. The ack pulses
+in the cycle after the last action retires, so each request is acked as soon
+as it is applied, whatever else the window holds.
+
+The agent never refuses an action. The distributor holds a credit for each
+free entry, so an action always finds room, and an assertion checks it. A
+retire and a merged action can fall in one cycle, so the credits owed are
+counted (at most ``AGENT_FIFO``) and sent back one per cycle. The following
+table lists the window states.
 
 ========  ====================================================================
 State     Work
@@ -719,15 +773,19 @@ GOING     The ``ONLINE`` bit is clear. Actions not yet offered are dropped.
           Wait for no window and no busy array, then pulse ``flush_o``.
           A set ``ONLINE`` bit is seen only in OFF
 OFF       ``offline_o`` is high from the cycle after the flush. Hold is high
-SNAP      The ``ONLINE`` bit is set. ``offline_o`` falls and ``last_dseq_i``
-          is sampled. Hold stays high
+WAIT      The ``ONLINE`` bit is set. ``offline_o`` falls. Hold stays high
+SNAP      ``last_dseq_i`` is sampled. Hold stays high
 COMING    Hold stays high until the walker has passed the sampled ``dseq``,
           then ON
 ========  ====================================================================
 
+``last_dseq_i`` comes through the dispatch stage, so it is sampled two
+cycles after ``offline_o`` falls. By then it counts every request whose
+target mask was taken while ``offline_o`` was high, and such a request is
+either in the sample or includes the hart.
+
 While going offline or offline, actions are taken and dropped, and the later
-actions of a request merge into its entry, so a request that has started is
-never held off. A dropped request is acked as skipped once the walker has
+actions of a request merge into its entry and return their credit at once. A dropped request is acked as skipped once the walker has
 passed it, and during GOING only after the flush. In GOING the hold is
 dropped once no window is open, so that accepted requests can finish their
 lookups, walks and retries. New hart requests are then kept out by
