@@ -449,6 +449,8 @@ module pt_sd_dist
   // skipped entries until the flush, so it cannot free a place for the rest
   // of a request already started. With the credits set aside, the rest of a
   // request never waits on an agent.
+  `PT_STATIC_ASSERT(credits_cover_request, MAX_ACTIONS <= AGENT_FIFO)
+
   always_comb begin
     for (int unsigned hart = 0; hart < NUM_HARTS; hart++) begin
       agent_has_credit[hart] = head.disp.first ?
