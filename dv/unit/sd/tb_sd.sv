@@ -439,6 +439,45 @@ module tb_sd
     end
   end
 
+  // Credits as the distributor must count them. An action needs a credit of
+  // each target, and the first action of a request needs credits for all of
+  // its actions, so that the rest of the request never waits on an agent.
+  int unsigned credit_shadow   [NUM_HARTS];
+  int unsigned credit_at_first [NUM_HARTS];
+  int unsigned request_actions;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int hart = 0; hart < NUM_HARTS; hart++) begin
+        credit_shadow[hart] = AGENT_FIFO;
+      end
+      request_actions = 0;
+    end else begin
+      if (disp_valid) begin
+        if (disp.first) begin
+          credit_at_first = credit_shadow;
+          request_actions = 0;
+        end
+        request_actions++;
+        for (int hart = 0; hart < NUM_HARTS; hart++) begin
+          if (disp_targets[hart]) begin
+            check(credit_shadow[hart] != 0, $sformatf("action to agent %0d without a credit", hart));
+            if (disp.last) begin
+              check(credit_at_first[hart] >= request_actions, $sformatf(
+                    "request of %0d actions started with %0d credits of agent %0d",
+                    request_actions, credit_at_first[hart], hart));
+            end
+          end
+        end
+      end
+      for (int hart = 0; hart < NUM_HARTS; hart++) begin
+        credit_shadow[hart] = credit_shadow[hart] + int'(agent_credit[hart]) -
+                              int'(disp_valid && disp_targets[hart]);
+        check(credit_shadow[hart] <= AGENT_FIFO, $sformatf("agent %0d returned a credit twice", hart));
+      end
+    end
+  end
+
   // Dispatch stage into the FIFOs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
