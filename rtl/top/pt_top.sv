@@ -187,6 +187,7 @@ module pt_top
   logic                         done_valid;
   logic [SLOT_W-1:0]            done_slot;
   logic                         done_wr_err;
+
   // Walker purge queue entry
   typedef struct packed {
     pt_sd_disp_t          disp;
