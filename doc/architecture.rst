@@ -247,16 +247,18 @@ On their way back the acks, the credits and the walker's done number pass
 one register in ``pt_top``, and the purge queue's credit is registered from
 its pop. The agents read the same done register as the distributor, so both
 see the walker's progress in the same cycle. The following table gives the
-delays from the event to the cycle in which the distributor acts on it.
+cycles from the event to the cycle in which its signal reaches the input of
+the other side. The distributor registers acks and the done number once more
+before it matches them.
 
 ========================  ======  ==============================================
 Signal                    Cycles  Path
 ========================  ======  ==============================================
-Action to agent           1       Dispatch stage
-Agent credit              3       Agent flop, stage, credit counter
-Walker credit             2       Stage, credit counter
-Ack                       2       Stage, ack register in ``pt_sd_dist``
-Walker done number        2       Stage, done register in ``pt_sd_dist``
+Action to agents, walker  1       Dispatch stage
+Agent credit              2       Agent flop from the retire, stage
+Walker credit             1       Register from the purge queue's pop
+Ack                       1       Stage (the ack leaves the agent from a flop)
+Walker done number        1       Stage
 ========================  ======  ==============================================
 
 3. Coverage of an action
