@@ -124,6 +124,7 @@ module tb_agent;
   int unsigned       req_count;
   int unsigned       req_actions                                          [MAX_REQ];
   bit                req_targeted                                         [MAX_REQ];
+  bit                req_started                                          [MAX_REQ];
   logic        [4:0] req_slot                                             [MAX_REQ];
   int unsigned       req_applied                                          [MAX_REQ] [3];
   bit                req_acked                                            [MAX_REQ];
@@ -198,6 +199,7 @@ module tb_agent;
       req_sent[cur]     = 1'b0;
       cur_wants         = chance(cfg.target_pct) != 0;
       req_targeted[cur] = 1'b0;
+      req_started[cur]  = 1'b0;
     end
     // The mask is taken from offline_o in the cycle the first action goes out
     if (cur != 0 && cur_action == 0) begin
@@ -356,7 +358,7 @@ module tb_agent;
 
       // Acks in dispatch order
       if (ack_valid) begin
-        while (ack_next <= req_count && !req_targeted[ack_next]) begin
+        while (ack_next <= req_count && req_started[ack_next] && !req_targeted[ack_next]) begin
           ack_next++;
         end
         if (ack_next > req_count) begin
@@ -430,6 +432,7 @@ module tb_agent;
           last_first          = cur;
           req_accept_cyc[cur] = cycle;
           req_targeted[cur]   = send_target;
+          req_started[cur]    = 1'b1;
           req_offline[cur]    = offline;
         end
         if (send_target) begin
@@ -558,7 +561,7 @@ module tb_agent;
            (cur != 0 || ack_next <= req_count || offline || close || hold ||
             credits != AGENT_FIFO)) begin
       @(posedge clk);
-      while (ack_next <= req_count && !req_targeted[ack_next]) begin
+      while (ack_next <= req_count && req_started[ack_next] && !req_targeted[ack_next]) begin
         ack_next++;
       end
     end
