@@ -11,7 +11,8 @@
 const
   HARTS       : 3;
   INITS       : 2;
-  QDEPTH      : 2;
+  QDEPTH      : 2;      -- agent action FIFO, credits of each agent
+  WQDEPTH     : 1;      -- walker purge queue, credits of the walker
   STALE_LIMIT : 1;      -- 2 in the design; 1 lets two requests reach it
   TOGGLES     : 2;      -- online bit changes in one run, all harts
   MISSES      : 1;      -- new misses in one run, all harts
@@ -27,6 +28,8 @@ const
   FIX_SNAPSHOT  : true;   -- last_dseq counts a request once its mask is taken
   FIX_RELEASE   : true;   -- window holds until its requests are acked
   FIX_OFF_HOLD  : true;   -- going offline keeps an open window's hold
+  FIX_CREDIT    : true;   -- dispatch by credits, not by the registered room
+  FIX_SNAP_STAGE: true;   -- snapshot waits for last_dseq to pass the stage
 
 type
   hart_t  : scalarset(HARTS);
@@ -34,11 +37,12 @@ type
   ver_t   : 0 .. INITS;
   dseq_t  : 0 .. INITS;
   count_t : 0 .. QDEPTH;
+  wcount_t: 0 .. WQDEPTH;
   stale_t : 0 .. STALE_LIMIT;
   mask_t  : array [hart_t] of boolean;
 
   req_state_t : enum {R_IDLE, R_BUILD, R_QUEUED, R_SENDING, R_WAIT, R_DONE};
-  mode_t      : enum {M_ON, M_GOING, M_OFF, M_COMING};
+  mode_t      : enum {M_ON, M_GOING, M_OFF, M_WAIT, M_COMING};
   window_t    : enum {W_NONE, W_APPLY};
   entry_t     : enum {E_WAIT, E_APPLIED, E_DISCARD};
   miss_t      : enum {S_IDLE, S_OUT, S_STALE, S_REASK};
@@ -49,6 +53,7 @@ type
     target : mask_t;     -- targets named by the doorbell
     live   : mask_t;     -- targets sent to agents at dispatch
     acked  : mask_t;
+    sent   : mask_t;     -- acks in the ack stage
     ver    : ver_t;      -- PTE version written before the doorbell
     dseq   : dseq_t;
   end;
@@ -66,6 +71,8 @@ type
     window  : window_t;
     count   : count_t;
     queue   : array [0 .. QDEPTH - 1] of slot_t;
+    credit  : count_t;   -- held by the distributor
+    back    : count_t;   -- returned, in the credit stage
   end;
 
   hart_state_t : record
@@ -90,7 +97,18 @@ var
   last_dseq : dseq_t;
   done_dseq : dseq_t;
   wq        : array [0 .. INITS - 1] of req_t;
-  wq_count  : 0 .. INITS;
+  wq_count  : 0 .. WQDEPTH;
+  wcredit   : wcount_t;
+  wback     : wcount_t;
+
+  -- Register stages between the distributor and the agents and walker.
+  -- A stage moves in a step of its own, so its delay is any number of
+  -- steps, and a stage holds every dispatch that has not yet arrived.
+  sq        : array [0 .. INITS - 1] of req_t;
+  sq_count  : 0 .. INITS;
+  last_view : dseq_t;    -- last_dseq as the agents see it
+  done_view : dseq_t;    -- walker's done sequence as every unit sees it
+
   agent     : array [hart_t] of agent_t;
   hart      : array [hart_t] of hart_state_t;
 
@@ -164,6 +182,20 @@ begin
   return false;
 end;
 
+function staged(h : hart_t) : count_t;
+var n : count_t;
+begin
+  n := 0;
+  for i : 0 .. INITS - 1 do
+    if i < sq_count then
+      if req[sq[i]].live[h] & n < QDEPTH then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
 procedure pop(h : hart_t);
 begin
   for i : 0 .. QDEPTH - 2 do
@@ -202,6 +234,12 @@ begin
   done_dseq := 0;
   wq_count  := 0;
   undefine wq;
+  wcredit   := WQDEPTH;
+  wback     := 0;
+  sq_count  := 0;
+  undefine sq;
+  last_view := 0;
+  done_view := 0;
   for r : req_t do
     undefine req[r];
     req[r].state := R_IDLE;
@@ -212,6 +250,8 @@ begin
     agent[h].mode    := M_ON;
     agent[h].window  := W_NONE;
     agent[h].count   := 0;
+    agent[h].credit  := QDEPTH;
+    agent[h].back    := 0;
     undefine hart[h];
     hart[h].valid := false;
     hart[h].miss  := S_IDLE;
@@ -240,6 +280,7 @@ ruleset r : req_t do
     for h : hart_t do
       req[r].target[h] := false;
       req[r].acked[h]  := false;
+      req[r].sent[h]   := false;
     end;
     req[r].state := R_BUILD;
   end;
@@ -288,16 +329,34 @@ begin
   req[r].state := R_SENDING;
 end;
 
+-- The transfer needs a credit of every live target and of the walker. It
+-- puts the action into the dispatch stage, which delivers it to all of them
+-- in one step.
+function room(h : hart_t) : boolean;
+begin
+  if FIX_CREDIT then
+    return agent[h].credit > 0;
+  end;
+  return agent[h].count < QDEPTH;
+end;
+
+function walker_room() : boolean;
+begin
+  if FIX_CREDIT then
+    return wcredit > 0;
+  end;
+  return wq_count < WQDEPTH;
+end;
+
 rule "dispatch transfer"
-  ordered > 0 & req[order[0]].state = R_SENDING &
+  ordered > 0 & req[order[0]].state = R_SENDING & walker_room() &
   forall h : hart_t do
     !req[order[0]].live[h] |
-    (agent[h].count < QDEPTH &
-     (FIX_DISCARD | agent[h].mode = M_ON | agent[h].mode = M_COMING))
+    (room(h) & (FIX_DISCARD | agent[h].mode = M_ON | agent[h].mode = M_WAIT |
+                agent[h].mode = M_COMING))
   end
 ==>
 var r : req_t;
-    n : count_t;
 begin
   r := order[0];
   if !FIX_SNAPSHOT then
@@ -305,21 +364,15 @@ begin
     req[r].dseq := last_dseq;
   end;
   for h : hart_t do
-    if req[r].live[h] then
-      n := agent[h].count;
-      agent[h].queue[n].req := r;
-      if agent[h].mode = M_ON | agent[h].mode = M_COMING then
-        agent[h].queue[n].state := E_WAIT;
-        agent[h].queue[n].inwin := agent[h].window != W_NONE;
-      else
-        agent[h].queue[n].state   := E_DISCARD;
-        agent[h].queue[n].inwin   := false;
-      end;
-      agent[h].count := n + 1;
+    if req[r].live[h] & agent[h].credit > 0 then
+      agent[h].credit := agent[h].credit - 1;
     end;
   end;
-  wq[wq_count] := r;
-  wq_count := wq_count + 1;
+  if wcredit > 0 then
+    wcredit := wcredit - 1;
+  end;
+  sq[sq_count] := r;
+  sq_count := sq_count + 1;
   req[r].state := R_WAIT;
   for i : 0 .. INITS - 2 do
     if i + 1 < ordered then
@@ -330,13 +383,83 @@ begin
   undefine order[ordered];
 end;
 
+rule "dispatch stage"
+  sq_count > 0
+==>
+var r : req_t;
+    n : count_t;
+begin
+  r := sq[0];
+  for h : hart_t do
+    if req[r].live[h] then
+      if agent[h].count = QDEPTH then
+        error "action reaches a full agent FIFO";
+      end;
+      n := agent[h].count;
+      agent[h].queue[n].req := r;
+      if agent[h].mode = M_ON | agent[h].mode = M_WAIT | agent[h].mode = M_COMING then
+        agent[h].queue[n].state := E_WAIT;
+        agent[h].queue[n].inwin := agent[h].window != W_NONE;
+      else
+        agent[h].queue[n].state   := E_DISCARD;
+        agent[h].queue[n].inwin   := false;
+      end;
+      agent[h].count := n + 1;
+    end;
+  end;
+  if wq_count = WQDEPTH then
+    error "action reaches a full walker purge queue";
+  end;
+  wq[wq_count] := r;
+  wq_count := wq_count + 1;
+  for i : 0 .. INITS - 2 do
+    if i + 1 < sq_count then
+      sq[i] := sq[i + 1];
+    end;
+  end;
+  sq_count := sq_count - 1;
+  undefine sq[sq_count];
+end;
+
+rule "last_dseq stage"
+  last_view != last_dseq
+==>
+begin
+  last_view := last_dseq;
+end;
+
+rule "walker done stage"
+  done_view != done_dseq
+==>
+begin
+  done_view := done_dseq;
+end;
+
+rule "walker credit returns"
+  wback > 0
+==>
+begin
+  wback   := wback - 1;
+  wcredit := wcredit + 1;
+end;
+
 ruleset r : req_t do
   rule "complete"
-    req[r].state = R_WAIT & req[r].dseq <= done_dseq &
+    req[r].state = R_WAIT & req[r].dseq <= done_view &
     forall h : hart_t do req[r].acked[h] = req[r].live[h] end
   ==>
   begin
     req[r].state := R_DONE;
+  end;
+
+  ruleset h : hart_t do
+    rule "ack stage"
+      req[r].state = R_WAIT & req[r].sent[h]
+    ==>
+    begin
+      req[r].sent[h]  := false;
+      req[r].acked[h] := true;
+    end;
   end;
 end;
 
@@ -373,6 +496,7 @@ begin
   end;
   wq_count := wq_count - 1;
   undefine wq[wq_count];
+  wback := wback + 1;
 end;
 
 ruleset h : hart_t do
@@ -445,7 +569,7 @@ ruleset h : hart_t do
 -- ---------------------------------------------------------------------------
 
   rule "window opens"
-    (agent[h].mode = M_ON | agent[h].mode = M_COMING) &
+    (agent[h].mode = M_ON | agent[h].mode = M_WAIT | agent[h].mode = M_COMING) &
     agent[h].window = W_NONE & waiting(h) &
     !(FIX_STARVE & starving(h))
   ==>
@@ -502,7 +626,7 @@ ruleset h : hart_t do
 
   rule "ack"
     agent[h].count > 0 &
-    req[agent[h].queue[0].req].dseq <= done_dseq &
+    req[agent[h].queue[0].req].dseq <= done_view &
     (agent[h].queue[0].state = E_APPLIED |
      (agent[h].queue[0].state = E_DISCARD & agent[h].mode != M_GOING))
   ==>
@@ -512,11 +636,20 @@ ruleset h : hart_t do
     if req[r].state != R_WAIT | !req[r].live[h] then
       error "ack for a request that does not expect one";
     end;
-    if req[r].acked[h] then
+    if req[r].acked[h] | req[r].sent[h] then
       error "second ack from one hart";
     end;
-    req[r].acked[h] := true;
+    req[r].sent[h] := true;
     pop(h);
+    agent[h].back := agent[h].back + 1;
+  end;
+
+  rule "agent credit returns"
+    agent[h].back > 0
+  ==>
+  begin
+    agent[h].back   := agent[h].back - 1;
+    agent[h].credit := agent[h].credit + 1;
   end;
 
 -- ---------------------------------------------------------------------------
@@ -527,7 +660,8 @@ ruleset h : hart_t do
   -- always finished when the online bit is seen low. An open window keeps
   -- the hold until the requests it applied are acked.
   rule "going offline"
-    (agent[h].mode = M_ON | agent[h].mode = M_COMING) & !agent[h].online
+    (agent[h].mode = M_ON | agent[h].mode = M_WAIT | agent[h].mode = M_COMING) &
+    !agent[h].online
   ==>
   begin
     agent[h].mode := M_GOING;
@@ -558,16 +692,26 @@ ruleset h : hart_t do
     agent[h].mode := M_OFF;
   end;
 
+  -- offline_o falls here. The snapshot reads last_dseq through the
+  -- stage, so it waits until the stage holds every request whose mask was
+  -- taken before this step.
   rule "coming online"
     agent[h].mode = M_OFF & agent[h].online
   ==>
   begin
-    agent[h].snap := last_dseq;
+    agent[h].mode := M_WAIT;
+  end;
+
+  rule "snapshot"
+    agent[h].mode = M_WAIT & (!FIX_SNAP_STAGE | last_view = last_dseq)
+  ==>
+  begin
+    agent[h].snap := last_view;
     agent[h].mode := M_COMING;
   end;
 
   rule "ports open"
-    agent[h].mode = M_COMING & (!FIX_COMEBACK | agent[h].snap <= done_dseq)
+    agent[h].mode = M_COMING & (!FIX_COMEBACK | agent[h].snap <= done_view)
   ==>
   begin
     agent[h].mode := M_ON;
@@ -581,9 +725,11 @@ end;
 -- Deadlock is checked by stuttering, so a run that has settled starts again.
 
 rule "settled"
-  forall r : req_t do req[r].state = R_DONE end &
+  forall r : req_t do req[r].state = R_DONE end & sq_count = 0 & wq_count = 0 &
+  wback = 0 & last_view = last_dseq & done_view = done_dseq &
   forall h : hart_t do
-    agent[h].count = 0 & agent[h].window = W_NONE & hart[h].walk = K_NONE &
+    agent[h].count = 0 & agent[h].back = 0 &
+    agent[h].window = W_NONE & hart[h].walk = K_NONE &
     ((agent[h].mode = M_ON & hart[h].miss = S_IDLE) |
      (agent[h].mode = M_OFF & !agent[h].online))
   end
@@ -621,3 +767,13 @@ invariant "offline hart holds nothing"
   forall h : hart_t do
     agent[h].mode = M_OFF -> !hart[h].valid & hart[h].walk = K_NONE
   end;
+
+-- The credits hold only where dispatch uses them
+invariant "credits of each agent are conserved"
+  FIX_CREDIT ->
+  forall h : hart_t do
+    agent[h].credit + agent[h].count + agent[h].back + staged(h) = QDEPTH
+  end;
+
+invariant "credits of the walker are conserved"
+  FIX_CREDIT -> wcredit + wq_count + wback + sq_count = WQDEPTH;
