@@ -59,14 +59,14 @@ package pt_cfg_pkg;
   localparam int unsigned PWC_G        = HYP ? 32 : 0;
   localparam int unsigned PWC_NEST     = HYP ? 16 : 0;
   localparam int unsigned PARTITIONS   = 4;
-  localparam int unsigned WALK_SKID    = 2;
-  localparam int unsigned WALK_RSP_BUF = 2;
-  localparam int unsigned WALK_PURGE_Q = 4;
 
   // ---------------------------------------------------------------------------
   // Cluster-wide buses
   // ---------------------------------------------------------------------------
   localparam int unsigned EPOCH_W      = 2;
+  localparam int unsigned WALK_SKID    = 2;
+  localparam int unsigned WALK_RSP_BUF = 2;
+  localparam int unsigned WALK_PURGE_Q = 4;
 
   // ---------------------------------------------------------------------------
   // Shootdown sizes
