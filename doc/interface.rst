@@ -444,7 +444,7 @@ is counted between 4 and 9 cycles after it occurs, so events that occurred
 within 9 cycles before a write of CNT_CTRL may be counted on either side of
 it. Changing CNT_SEL[n] takes effect for events from the same point. The following table lists the events. "Hart"
 marks events counted per hart. The last column gives the most events that
-one hart, or the cluster, can add in one cycle.
+one hart, or the cluster, can add in one cycle, with N the number of harts.
 
 =====  =============  =======  ===============================================  =====
 Event  Name           Counted  Counted when                                     Most
@@ -458,7 +458,7 @@ Event  Name           Counted  Counted when                                     
 7      MERGED_MISS    Hart     an L2 miss joins a miss already waiting for a    1
                                walk of the same page
 8      WALK           Hart     the walker accepts a walk request of the slice   1
-9      WALK_CYCLES    Cluster  each cycle, by the number of walks accepted by   8
+9      WALK_CYCLES    Cluster  each cycle, by the number of walks accepted by   2N+9
                                the walker whose result the slice has not yet
                                taken
 10     WALK_RESTART   Cluster  a walk restarts after a failed A/D update         1

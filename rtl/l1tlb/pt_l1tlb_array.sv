@@ -182,27 +182,33 @@ module pt_l1tlb_array
   // write starts from a flop. The entry written in that cycle is compared with
   // the fill it takes, and an entry cleared since drops out by its valid bit,
   // so the vector equals a compare made at the write.
-  logic [ENTRIES-1:0] overlap_d;
-  logic [ENTRIES-1:0] overlap_q;
-  logic               pair_overlap;
-
-  assign pair_overlap = overlaps(pending_entry_q, write_entry_i);
+  logic [ENTRIES-1:0] compare_d;
+  logic [ENTRIES-1:0] compare_q;
+  logic [ENTRIES-1:0] written_q;
+  logic               pair_q;
+  logic [ENTRIES-1:0] overlap_held;
 
   for (genvar index = 0; index < ENTRIES; index++) begin : g_overlap
-    assign overlap_d[index] = write && write_select[index] ? pair_overlap : overlaps(
-        entry_q[index], write_entry_i
-    );
+    assign compare_d[index] = overlaps(entry_q[index], write_entry_i);
   end
 
+  // The entry written in the arrival cycle is selected after the registers,
+  // so the replacement victim stays off the compare's D inputs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      overlap_q <= '0;
+      compare_q <= '0;
+      written_q <= '0;
+      pair_q    <= 1'b0;
     end else if (write_valid_i) begin
-      overlap_q <= overlap_d;
+      compare_q <= compare_d;
+      written_q <= write ? write_select : '0;
+      pair_q    <= overlaps(pending_entry_q, write_entry_i);
     end
   end
 
-  assign overlap = overlap_q & valid_q;
+  assign overlap_held = (written_q & {ENTRIES{pair_q}}) | (compare_q & ~written_q);
+
+  assign overlap = overlap_held & valid_q;
 
   assign overlap_first = overlap & ~(overlap - 1'b1);
   assign invalid_first = ~valid_q & ~(~valid_q - 1'b1);
@@ -304,7 +310,7 @@ module pt_l1tlb_array
     end
   endfunction
 
-  `PT_ASSERT(array_overlap_exact, pending_q |-> (overlap_q & valid_q) == overlap_now(
+  `PT_ASSERT(array_overlap_exact, pending_q |-> (overlap_held & valid_q) == overlap_now(
                                   entry_q, valid_q, pending_entry_q))
   `PT_ASSERT_ONEHOT0(array_write_onehot, write_select)
   `PT_ASSERT(array_write_target, write |-> write_select != '0)

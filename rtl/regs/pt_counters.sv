@@ -37,7 +37,8 @@ module pt_counters
   localparam int unsigned PAIR_SUM_W = 2 + HART_W;
   localparam int unsigned WIDE_SUM_W = PURGE_CNT_W + HART_W;
   localparam int unsigned INC_W      = WIDE_SUM_W;
-  localparam int unsigned FLIGHT_W   = 6;
+  localparam int unsigned FLIGHT_MAX = WALK_SLOTS + 1 + WALK_SKID * NUM_HARTS;
+  localparam int unsigned FLIGHT_W   = $clog2(FLIGHT_MAX + 1);
   localparam int unsigned LOW_W      = COUNTER_W / 2;
   localparam int unsigned HIGH_W     = COUNTER_W - LOW_W;
   // verilog_format: on
@@ -189,7 +190,8 @@ module pt_counters
   // Cluster events
   // ===========================================================================
   // Walks in flight rise with each walk the walker accepts and fall with each
-  // result a slice takes. Both sums come through the same two stages.
+  // result a slice takes. Both sums come through the same two stages. A walk
+  // is in a skid buffer, a walker slot or the result register.
   logic [FLIGHT_W-1:0] flight_q;
   logic                restart_q;
   logic                request_q;
@@ -299,7 +301,7 @@ module pt_counters
   // ===========================================================================
   `PT_ASSERT(counters_flight_no_underflow,
              flight_q + FLIGHT_W'(bit_sum[6]) >= FLIGHT_W'(bit_sum[7]))
-  `PT_ASSERT(counters_flight_bound, flight_q <= FLIGHT_W'(2 * WALK_SLOTS))
+  `PT_ASSERT(counters_flight_bound, 32'(flight_q) <= FLIGHT_MAX)
   `PT_STATIC_ASSERT(counters_harts_fit, NUM_HARTS <= 16)
   `PT_STATIC_ASSERT(counters_increment_fits, INC_W < LOW_W)
 

@@ -360,8 +360,6 @@ module pt_walker
       s1_pick_q     <= '0;
       s1_key_pick_q <= '0;
       s1_rsp_q      <= 1'b0;
-      s1_data_q     <= '0;
-      s1_err_q      <= 1'b0;
     end else begin
       s1_valid_q <= s1_load;
       if (s1_load) begin
@@ -369,9 +367,20 @@ module pt_walker
         s1_pick_q     <= s1_load_pick;
         s1_key_pick_q <= s1_load_pick;
         s1_rsp_q      <= mem_rsp_valid_i;
-        s1_data_q     <= mem_rsp_i.data;
-        s1_err_q      <= mem_rsp_i.err;
       end
+    end
+  end
+
+  // The read data is used only when S1 holds a memory answer, which always
+  // takes S1, so it loads in every cycle and stays off the late acceptance
+  // that drives s1_load.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_data_q <= '0;
+      s1_err_q  <= 1'b0;
+    end else begin
+      s1_data_q <= mem_rsp_i.data;
+      s1_err_q  <= mem_rsp_i.err;
     end
   end
 
