@@ -14,8 +14,10 @@ the link, and row 33 from the link model of those rules, which was run
 before their RTL. Rows 34 to 37 come from the review of the Sv57x4 change of
 release 1.1. Rows 34 and 35 are faults of release 1.0 that the change would
 have carried over, and rows 36 and 37 are rules of the change itself. Row
-38 was found by reasoning after the release 1.0 translation fixes. The
-following table lists every fault found, its severity, the change made, and
+38 was found by reasoning after the release 1.0 translation fixes. Rows 39
+to 42 come from the review of the register stages on the cluster-wide buses,
+and rows 43 and 44 from the shootdown messages model of those stages, which
+was run before their RTL. The following table lists every fault found, its severity, the change made, and
 the test or run that covers it. Tests are
 named as in the regression lists of the top-level testbench
 (``dv/tests/cases``), unit testbenches as ``unit-NAME``, and protocol model
@@ -384,3 +386,76 @@ runs as ``model-NAME``.
        after completion, where R2 maps the page. Requests accepted one to
        four cycles after the change, and a page that both roots map, were
        answered correctly. The unit case failed there in the same way.
+   * - 39
+     - MSHR 2 walks X (a long two-stage walk W1 of the old PTE). A window
+       marks it stale with a count of one, it asks again, and W2, a warm walk
+       of the new PTE, returns first and is dropped by the count. W1's old
+       translation then arrives with the count at zero and is written, so the
+       hart hits the old page after completion. If the MSHR is reused for
+       page Q meanwhile, W1's result is taken as Q's.
+     - Serious
+     - An MSHR has at most one walk in flight. A stale MSHR whose walk is out
+       (in the walker, a register stage or the slice's result buffer) stays
+       issued until that result returns and is dropped, and only then asks
+       again or retires. The release 1.0 RTL already kept this, and
+       assertions of the slice and the MSHR proof now check it.
+     - review_stale_slow_walk, unit-l2tlb, formal-l2tlb_mshr
+   * - 40
+     - Agent 5 sweeps 256 sets with 3 of its FIFO entries used. Through the
+       registered full flag and the dispatch register the distributor sees
+       room for two more cycles, so one or two actions reach a full FIFO and
+       are lost, or are held for agent 5 alone and break the rule that every
+       target takes an action in the same cycle.
+     - Serious
+     - Dispatch goes by credits, one per entry of each agent's action FIFO
+       and of the walker's purge queue, returned through one register. The
+       first action of a request waits until every target holds credits for
+       the whole request, because the agent testbench found that a hart going
+       offline in the middle of a request could otherwise hold its remaining
+       actions forever.
+     - review_sweep_backlog, review_partial_offline, unit-sd, unit-agent
+   * - 41
+     - Under walker-bound guest traffic every slice's two skid entries are
+       full. At each single-page shootdown to 16 harts the 32 queued requests
+       belong to MSHRs that the window has just marked stale, yet each is
+       walked (about 95 cycles) and dropped, 3,040 of 16,000 slot-cycles in
+       each 2,000-cycle period, far over the 3% throughput figure.
+     - Serious
+     - A walk request carries its slice's epoch count, and the slice's
+       current count reaches the walker through one register. A request of
+       an older epoch, or one buffered when the count moves, is answered at
+       once as stale without a walk, and WALK_STALE (event 21) counts it.
+     - sd_throughput_walker_bound, unit-walker, unit-l2tlb. On the release 1.0
+       RTL, which has no skid buffers, the test measured a cost of 11.49% at
+       16 harts and 4.10% at 4 harts, where stale misses were walked.
+   * - 42
+     - Hart 3 has a walk of the old PTE out and its online bit is cleared. A
+       request for that page is dispatched and, on the plan's wording, marks
+       hart 3 skipped at once and completes. The walk then fills the L2 and
+       answers the load with the old address before the flush.
+     - Serious (wording)
+     - None in the design. The specification (section 8.7) acknowledges such
+       a request as skipped only once the hart's TLBs are clear and the
+       walker has applied it, and the plan's wording now says the same.
+     - review_offline_walk
+   * - 43
+     - The distributor sends a request to one hart while an earlier request
+       is still in the dispatch register, because the walker's purge queue
+       looks empty. The register then delivers the second request into a
+       full queue.
+     - Serious
+     - Credits as in row 40, counted at the distributor, so an action in the
+       register already holds its queue entry.
+     - proto_c11, model-sd_messages (case C11)
+   * - 44
+     - Another hart's walk reads the old PTE and fills the walk cache. The
+       target goes offline, is flushed and has its online bit set again. The
+       request is dispatched without it, and the target takes its snapshot of
+       the last dispatched request before the dispatch register has brought
+       the new number, opens its ports, walks through the old walk-cache
+       entry and keeps the old translation after completion.
+     - Serious
+     - The agent takes its snapshot two cycles after it leaves the offline
+       state, once the dispatch register has delivered every request that
+       was dispatched without it.
+     - proto_c12, model-sd_messages (case C12)
