@@ -116,6 +116,7 @@ module pt_l1tlb
   pt_xlate_req_t               replay_req;
   pt_wctx_t                    replay_ctx;
   logic                        replay_fault;
+  logic                        replay_walk;
   logic                        accept;
   logic                        s1_valid;
   pt_xlate_req_t               s1_req;
@@ -143,6 +144,7 @@ module pt_l1tlb
   logic                        s2_ident_q;
   logic                        s2_va_ok_q;
   logic                        s2_fault_q;
+  logic                        s2_walk_q;
   logic          [ENTRIES-1:0] s2_hit_q;
   logic          [ENTRIES-1:0] entry_kept;
 
@@ -166,6 +168,7 @@ module pt_l1tlb
       s2_ident_q  <= s1_ident && !s1_fault;
       s2_va_ok_q  <= s1_va_ok;
       s2_fault_q  <= s1_fault;
+      s2_walk_q   <= replay_valid && replay_walk;
       s2_hit_q    <= s1_ident || s1_fault ? '0 : s1_hit & entry_kept;
     end
   end
@@ -348,7 +351,7 @@ module pt_l1tlb
       s2_rsp = paddr_rsp(s2_req_q.tag, hit_paddr);
     end
     if (!s2_ident_q && !s2_fault_q) begin
-      s2_must_walk = !s2_va_ok_q || (good_hit && hit_must_walk);
+      s2_must_walk = !s2_va_ok_q || s2_walk_q || (good_hit && hit_must_walk);
       s2_answer    = good_hit && !s2_must_walk;
     end
   end
@@ -591,6 +594,7 @@ module pt_l1tlb
       .answer_req_i    (owner_req),
       .owner_tag_i     (owner_tag),
       .owner_done_i    (direct_answer),
+      .answer_walk_i   (answer_valid && !direct_answer),
       .wake_i          (answer_valid),
       .miss_busy_i     (miss_entry_busy),
       .alloc_replay_i  (s2_replay_q),
@@ -602,6 +606,7 @@ module pt_l1tlb
       .replay_req_o    (replay_req),
       .replay_ctx_o    (replay_ctx),
       .replay_fault_o  (replay_fault),
+      .replay_walk_o   (replay_walk),
       .record_tag_i    (s2_req_q.tag),
       .record_o        (record)
   );

@@ -34,6 +34,7 @@ module pt_l1tlb_wait
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [    TAG_W-1:0] owner_tag_i,
     input logic                           owner_done_i,
+    input logic                           answer_walk_i,
     input logic                           wake_i,
     input logic           [L1_MISSES-1:0] miss_busy_i,
 
@@ -51,6 +52,7 @@ module pt_l1tlb_wait
     output pt_xlate_req_t replay_req_o,
     output pt_wctx_t      replay_ctx_o,
     output logic          replay_fault_o,
+    output logic          replay_walk_o,
 
     // Fault record of the request in stage 2
     input  logic           [TAG_W-1:0] record_tag_i,
@@ -74,6 +76,7 @@ module pt_l1tlb_wait
   pt_fault_info_t [L1_TAGS-1:0]                record_q;
   logic           [L1_TAGS-1:0][  L1_TAGS-1:0] older_q;
 
+  logic           [L1_TAGS-1:0]                walk_q;
   logic           [L1_TAGS-1:0]                entry_wait_q;
   logic           [L1_TAGS-1:0]                entry_wait_d;
   logic           [L1_TAGS-1:0]                older_than_alloc;
@@ -83,6 +86,7 @@ module pt_l1tlb_wait
   logic           [L1_TAGS-1:0]                candidate;
   logic           [L1_TAGS-1:0]                oldest;
   logic           [L1_TAGS-1:0]                takes_fault;
+  logic           [L1_TAGS-1:0]                takes_walk;
   logic           [L1_TAGS-1:0]                waiter;
 
   // ---------------------------------------------------------------------------
@@ -108,19 +112,23 @@ module pt_l1tlb_wait
   pt_xlate_req_t pick_req;
   pt_wctx_t      pick_ctx;
   logic          pick_fault;
+  logic          pick_walk;
   logic          pick_valid_q;
   pt_xlate_req_t pick_req_q;
   pt_wctx_t      pick_ctx_q;
   logic          pick_fault_q;
+  logic          pick_walk_q;
 
   always_comb begin
     pick_req   = '0;
     pick_ctx   = '0;
     pick_fault = 1'b0;
+    pick_walk  = 1'b0;
     for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
       pick_req |= oldest[slot] ? req_q[slot] : '0;
       pick_ctx |= oldest[slot] ? ctx_q[slot] : '0;
       pick_fault |= oldest[slot] && state_q[slot] == SLOT_FAULT;
+      pick_walk |= oldest[slot] && walk_q[slot];
     end
   end
 
@@ -137,6 +145,7 @@ module pt_l1tlb_wait
       pick_req_q   <= pick_req;
       pick_ctx_q   <= pick_ctx;
       pick_fault_q <= pick_fault;
+      pick_walk_q  <= pick_walk;
     end
   end
 
@@ -144,6 +153,7 @@ module pt_l1tlb_wait
   assign replay_req_o   = pick_req_q;
   assign replay_ctx_o   = pick_ctx_q;
   assign replay_fault_o = pick_fault_q;
+  assign replay_walk_o  = pick_walk_q;
   assign record_o       = record_q[record_tag_i];
 
   // ---------------------------------------------------------------------------
@@ -205,6 +215,7 @@ module pt_l1tlb_wait
                   && miss_id_q[slot] == answer_id_i;
       takes_fault[slot] = waiter[slot] && answer_result_i == RES_FAULT
                        && (!answer_fault_i.dep || same_walk);
+      takes_walk[slot]  = waiter[slot] && answer_walk_i && same_walk;
     end
   end
 
@@ -260,6 +271,30 @@ module pt_l1tlb_wait
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Walk marks
+  // ---------------------------------------------------------------------------
+  // A leaf that the owner of its miss entry must walk sends every waiter of
+  // the same walk back as a must-walk miss. The L1 entry cannot carry this,
+  // because the leaf is not written for a miss entry whose context is gone or
+  // while a purge compares, and a plain miss would then take the same leaf
+  // from the L2 for ever. The mark ends when the request waits on a miss
+  // entry again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q <= '0;
+    end else begin
+      if (put_valid_i && put_wait_fill_i) begin
+        walk_q[put_req_i.tag] <= 1'b0;
+      end
+      for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
+        if (takes_walk[slot]) begin
+          walk_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // The fields load with every stage 2 request, so the late put strobe drives
   // only the slot states
   always_ff @(posedge clk_i) begin
@@ -298,6 +333,7 @@ module pt_l1tlb_wait
   `PT_ASSERT(wait_put_one_state, put_valid_i |-> $onehot0({put_wait_fill_i, put_wait_entry_i,
                                                            put_fault_i}))
   `PT_ASSERT(wait_owner_waits, answer_valid_i && owner_done_i |-> waiter[owner_tag_i])
+  `PT_ASSERT(wait_walk_not_done, done_valid_i |-> !walk_q[done_tag_i])
   `PT_ASSERT(wait_linked_to_busy_miss, linked)
   `PT_ASSERT_ONEHOT0(wait_replay_onehot, oldest)
   `PT_ASSERT(wait_pick_taken, candidate != '0 |-> oldest != '0)
