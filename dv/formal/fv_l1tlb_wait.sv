@@ -23,6 +23,7 @@ module fv_l1tlb_wait
   input logic [MISS_ID_W-1:0] answer_id_i,
   input logic [1:0]           answer_result_i,
   input logic                 answer_dep_i,
+  input logic                 answer_walk_i,
   input logic [1:0]           answer_access_i,
   input logic [TAG_W-1:0]     owner_tag_i,
   input logic                 owner_done_i,
@@ -103,6 +104,7 @@ module fv_l1tlb_wait
   pt_xlate_req_t  replay_req;
   pt_wctx_t       replay_ctx;
   logic           replay_fault;
+  logic           replay_walk;
   pt_fault_info_t record;
 
   pt_l1tlb_wait u_wait (
@@ -121,6 +123,7 @@ module fv_l1tlb_wait
     .answer_result_i  (answer_result),
     .answer_fault_i   (answer_fault),
     .answer_req_i     (answer_req),
+    .answer_walk_i    (answer_walk_i && answer_valid && answer_result == RES_LEAF && !owner_done),
     .owner_tag_i      (owner_tag_i),
     .owner_done_i     (owner_done),
     .wake_i           (wake_i),
@@ -134,6 +137,7 @@ module fv_l1tlb_wait
     .replay_req_o     (replay_req),
     .replay_ctx_o     (replay_ctx),
     .replay_fault_o   (replay_fault),
+    .replay_walk_o    (replay_walk),
     .record_tag_i     (record_tag_i),
     .record_o         (record)
   );

@@ -212,6 +212,7 @@ module tb_formal;
   logic [1:0]           wait_answer_id;
   logic [1:0]           wait_answer_result;
   logic                 wait_answer_dep;
+  logic                 wait_answer_walk;
   logic [1:0]           wait_answer_access;
   logic [TAG_W-1:0]     wait_owner_tag;
   logic                 wait_owner_done;
@@ -228,7 +229,8 @@ module tb_formal;
     .put_kind_i (wait_put_kind), .put_miss_id_i (wait_put_miss_id),
     .put_access_i (wait_put_access), .answer_valid_i (wait_answer_valid),
     .answer_id_i (wait_answer_id), .answer_result_i (wait_answer_result),
-    .answer_dep_i (wait_answer_dep), .answer_access_i (wait_answer_access),
+    .answer_dep_i (wait_answer_dep), .answer_walk_i (wait_answer_walk),
+    .answer_access_i (wait_answer_access),
     .owner_tag_i (wait_owner_tag), .owner_done_i (wait_owner_done), .wake_i (wait_wake),
     .miss_busy_i (wait_miss_busy), .alloc_replay_i (wait_alloc_replay),
     .alloc_tag_i (wait_alloc_tag), .done_valid_i (wait_done_valid), .done_tag_i (wait_done_tag),
@@ -396,6 +398,7 @@ module tb_formal;
       wait_answer_id      <= '0;
       wait_answer_result  <= '0;
       wait_answer_dep     <= 1'b0;
+      wait_answer_walk    <= 1'b0;
       wait_answer_access  <= '0;
       wait_owner_tag      <= '0;
       wait_owner_done     <= 1'b0;
@@ -562,6 +565,7 @@ module tb_formal;
       wait_answer_id     <= 2'($urandom);
       wait_answer_result <= 2'($urandom_range(2));
       wait_answer_dep    <= 1'($urandom);
+      wait_answer_walk   <= 1'($urandom);
       wait_answer_access <= 2'($urandom_range(2));
       wait_owner_tag     <= TAG_W'($urandom);
       wait_owner_done    <= 1'($urandom);
