@@ -77,7 +77,13 @@ whose ``id`` holds the miss entry number:
   ``entry`` holds the translation. Unless the miss entry is stale, the L1
   writes it (in place if an entry already holds the page), answers the
   request that made the miss at once, and replays every other waiter. A
-  replayed waiter checks its own access against the entry.
+  replayed waiter checks its own access against the entry. When the
+  requester's own check needs a walk (a store to a clean page, or a guest
+  access whose G-stage permission is missing), the requester and every
+  waiter of the same walk are marked and replayed as must-walk misses,
+  whether or not the entry was written. An entry that is not written (its
+  context is gone, or a purge meets it) would otherwise send a plain miss
+  back to the same leaf in the L2 again and again.
 
 ``RES_FAULT``
   ``fault`` holds the fault kind, the whole 56-bit guest physical address and
