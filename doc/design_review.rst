@@ -17,7 +17,8 @@ have carried over, and rows 36 and 37 are rules of the change itself. Row
 38 was found by reasoning after the release 1.0 translation fixes. Rows 39
 to 42 come from the review of the register stages on the cluster-wide buses,
 and rows 43 and 44 from the shootdown messages model of those stages, which
-was run before their RTL. The following table lists every fault found, its severity, the change made, and
+was run before their RTL. Row 45 was found by the seeded random family
+(random_walker_race) on the release 1.0 RTL. The following table lists every fault found, its severity, the change made, and
 the test or run that covers it. Tests are
 named as in the regression lists of the top-level testbench
 (``dv/tests/cases``), unit testbenches as ``unit-NAME``, and protocol model
@@ -459,3 +460,23 @@ runs as ``model-NAME``.
        state, once the dispatch register has delivered every request that
        was dispatched without it.
      - proto_c12, model-sd_messages (case C12)
+   * - 45
+     - A fetch of V=1 is accepted while its hart goes offline, and the L2
+       holds its two-stage leaf, whose G-stage permission has no X. The
+       hart's vsatp and hgatp change, so its ITLB miss entries are marked
+       and their fills are not written. The fetch misses as a plain miss, the
+       L2 answers the leaf, the L1 check needs a walk to report the guest
+       address, nothing is written, and the fetch replays and misses again,
+       every 9 cycles without end. The ITLB never goes idle, so the hart
+       never finishes going offline and every later request to it times
+       out. A store to a clean page loops in the same way in both builds.
+     - Serious (hang)
+     - A leaf answer that the requester must walk marks the requester and
+       every waiter of the same walk, and a marked request replays as a
+       must-walk miss, which the L2 walks, whether or not the entry was
+       written.
+     - hang_must_walk_gone_context, random_walker_race, unit-l1tlb. Before
+       the fix random_walker_race seed 1 (HYP) never answered the fetch at
+       4 harts and timed out a request at 16 harts, and
+       hang_must_walk_gone_context failed in both builds, its store never
+       answered.
