@@ -83,7 +83,10 @@ module fv_l1tlb_wait
 
   assign owner_done = owner_done_i && slot_state[owner_tag_i] == WAIT_FILL
                       && u_wait.miss_id_q[owner_tag_i] == answer_id_i;
-  assign done_valid = done_valid_i && !(put_valid && put_tag_i == done_tag_i);
+  // A marked request replays as a must-walk miss, which stage 2 never
+  // answers from the array
+  assign done_valid = done_valid_i && !(put_valid && put_tag_i == done_tag_i)
+                      && !u_wait.walk_q[done_tag_i];
 
   always_comb begin
     put_req               = '0;
