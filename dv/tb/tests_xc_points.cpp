@@ -343,13 +343,13 @@ TB_TEST(xc_local_ack_after_timeout) {
 
 namespace {
 
-// Two local requests of eight long ADDR actions fill the agents' FIFOs, so that the second is
-// dispatched one action at a time as the harts make room, for about 2,000 cycles. A REQ of peer
-// 1 arrives once that dispatch has begun, with the peer's HELLO right behind it. Its context is
-// not dispatched when the HELLO arrives, as SD_REQUEST shows. Alone, it is the one context
-// offered for dispatch, so it is dispatched later and its ACK suppressed. With another_ahead a
-// REQ of peer 2 arrives first and holds the offer, so the HELLO drops peer 1's context, and
-// SD_REQUEST and SD_ACTION never count it.
+// Three local requests of eight long ADDR actions. Each waits until every agent's FIFO has room
+// for all of its actions, so the third holds the distributor for about 2,000 cycles after the
+// second has left. A REQ of peer 1 arrives in that wait, with the peer's HELLO right behind it,
+// and SD_ACTION shows that nothing more was dispatched by the HELLO. Alone, the peer's context
+// is the one offered for dispatch, so it is dispatched later and its ACK suppressed. With
+// another_ahead a REQ of peer 2 arrives first and holds the offer, so the HELLO drops peer 1's
+// context, and SD_REQUEST and SD_ACTION never count it.
 void hello_meets_taken_context(Env& env, bool another_ahead) {
   Bench bench = make_bench(env, {{1, PeerConfig()}, {2, PeerConfig()}});
   World& world = bench.world;
@@ -368,8 +368,17 @@ void hello_meets_taken_context(Env& env, bool another_ahead) {
     counters.start();
     const int first = ring_checked(world, 0, world.own_targets(local), long_probes(8));
     const int second = ring_checked(world, 1 % kNumHarts, world.own_targets(local), long_probes(8));
-    env.run_until([&] { return counters.since(1) > 8; }, 3000, "the second request's dispatch");
-    env.run(env.random(0, 100));
+    const int third = ring_checked(world, 2 % kNumHarts, world.own_targets(local), long_probes(8));
+    env.run_until([&] { return counters.since(1) >= 16; }, 4000, "the second request's dispatch");
+    env.run(64 + env.random(0, 100));
+
+    // The third request may be counted when the distributor takes it or when its actions leave,
+    // so its count is read here and must not move until the HELLO
+    const uint64_t local_counted = counters.since(0);
+    if (local_counted != 2 && local_counted != 3) {
+      env.fail(format("round %d: SD_REQUEST counted %llu once the second request had left, expected 2 or 3", round,
+                      (unsigned long long)local_counted));
+    }
 
     const int ahead_count = another_ahead ? 1 + round : 0;
     if (another_ahead) {
@@ -385,19 +394,22 @@ void hello_meets_taken_context(Env& env, bool another_ahead) {
     fabric.reset_peer(1);
     env.run_until([&] { return fabric.hellos_to_dut_from(1, peer.reset_cycle) > 0; }, 200, "the peer's HELLO");
     const uint64_t at_hello = counters.since(0);
-    if (at_hello != 2) {
-      env.fail(format("round %d: SD_REQUEST counted %llu when the HELLO arrived, expected the two local requests",
-                      round, (unsigned long long)at_hello));
+    const uint64_t actions_at_hello = counters.since(1);
+    if (at_hello != local_counted || actions_at_hello != 16) {
+      env.fail(format("round %d: SD_REQUEST %llu and SD_ACTION %llu when the HELLO arrived, expected %llu and 16, as "
+                      "the third local request still waits", round, (unsigned long long)at_hello,
+                      (unsigned long long)actions_at_hello, (unsigned long long)local_counted));
     }
     world.wait_complete(first, 10000);
     world.wait_complete(second, 10000);
+    world.wait_complete(third, 10000);
     env.run_until([&] { return peer.ready(); }, 5000, "HELLO_ACK to the reset peer");
     fabric.wait_quiet(20000);
 
     const uint64_t requests = counters.since(0);
     const uint64_t actions = counters.since(1);
-    const uint64_t kept = 3;
-    const uint64_t kept_actions = 16 + uint64_t(another_ahead ? ahead_count : count);
+    const uint64_t kept = 4;
+    const uint64_t kept_actions = 24 + uint64_t(another_ahead ? ahead_count : count);
     if (requests != kept || actions != kept_actions) {
       env.fail_later(format("round %d, peer reset at cycle %llu: SD_REQUEST %llu and SD_ACTION %llu, expected %llu and "
                             "%llu, as peer 1's context is %s", round, (unsigned long long)peer.reset_cycle,
