@@ -69,9 +69,16 @@ version 0 (interface specification, section 7).
   HELLO_ACK carry a 4-bit link generation that only the cold reset clears,
   so no answer meant for an earlier life of a cluster is taken, and a HELLO
   is handled within 64 cycles however busy the ACK channel is.
+- One register stage on every bus between the harts and the shared units:
+  walk requests through a two-entry skid buffer per hart, with the slice's
+  epoch count so that a request made stale by a window is answered at once
+  without a walk, walk results by credits into a two-entry buffer per slice,
+  shootdown actions by credits to every agent and to a four-entry purge
+  queue of the walker in the same cycle, acks and the walker's progress back
+  to the distributor, and the APB read data (one wait state per read).
 - Parity on every L1 entry and L2 RAM word, a 16-entry error log, and eight
-  48-bit event counters with an event select and a hart filter, overpurges
-  included.
+  48-bit event counters over 21 events with an event select and a hart
+  filter, overpurges and stale walk requests included.
 - Two builds from one source: HYP (two-stage, 14-bit VMIDs) and NATIVE
   (single stage).
 
@@ -188,17 +195,18 @@ each unit of the HYP build at 4 harts, with the units kept apart, from
 
 ## Known issues
 
-The layout misses setup by 1.5 ps and was run on the RTL before the two
-translation fixes, as the first item says. The join of a miss in the first
-cycles after a context change, found by reasoning after the fixes, can
-return a stale translation and is a known data corruption of release 1.0
-until it is fixed. The BUILD register still reads version 1.0.
+No data corruption or hang is known in the RTL. The sign-off of release 1.0
+is not complete: the layout and the equivalence chain were run on the RTL
+before the two translation fixes, the L1 join fix, the register stages and
+the fix of the must-walk replay loop, and the walker-bound shootdown cost
+and the NATIVE whole-design timing report miss their figures, as the items
+below say. The BUILD register reads version 1.0.
 
 - `make pnr` has not run on the final RTL. The reported run started at the
   synthesis of the RTL before the fixes of the guest physical tag width and
-  of fills from requests of an earlier context, because the flow took 127
-  minutes on a loaded machine and a second run did not fit in the time
-  left. It meets hold at both corners but misses setup at WC by 1.5 ps
+  of fills from requests of an earlier context, and before the L1 join fix,
+  the register stages of the cluster-wide buses and the must-walk replay
+  fix. It meets hold at both corners but misses setup at WC by 1.5 ps
   (2 endpoints, from `u_xc/u_send.row_any_q` to `u_xc/u_send.pick_slot_q`),
   so `syn/pnr_check.py` fails. The run started from an empty build folder
   with every hook in place. After detailed routing hold was 158.1 ps short
@@ -254,50 +262,68 @@ until it is fixed. The BUILD register still reads version 1.0.
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
   on pt_top's resets are therefore not looked for.
-- 16-hart synthesis on the final link, distributor, agent and counter RTL,
-  before the merge of the translation fixes: HYP meets 1739 ps by 69 ps by
-  its estimate (4,164,608 cells, 10.5 GB) and NATIVE by 26 ps (2,709,711
-  cells, 16.8 GB), but the whole-design report (`checks.txt`) has late
-  paths in both, worst the walker's result into the L2 slice (-138 ps,
-  HYP) and the L2 MSHR and DTLB array (-285 and -277 ps, NATIVE). Built
-  for the longer wires of the OpenROAD flow (`SYNTH_WIRES=longer`, an
-  option in `tools/tools.mk`), HYP misses by 1,511 ps on paths that cross
-  the die (walker to the L2 slices and the AXI port, the dispatch bus into
-  the walk-cache purge, APB address to register read data). Those need
-  register stages on the interfaces, and the APB path a wait state that
-  the interface specification (section 7.1) does not allow. The 16-hart
-  runs were not repeated on the final RTL.
-- A request accepted in the first one or two cycles after a change of its
-  hart's context can still join an L1 miss entry of the old context for the
-  same page and ASID or VMID, because the L1 merge compare leaves the roots
-  out and the entry's context mark is set from a registered compare. When a
-  shootdown window then sends that miss back, it walks the old tables and
-  can answer the joined request with the old translation after completion.
-  Found by reasoning, and no test reaches it. Marked entries take no joiners
-  from then on, so the window is those cycles only. The fix is a context
-  compare in the join, computed in stage 1 with a bypass from stage 2.
-- No test makes a request of an earlier context hit an L1 or L2 entry that
-  the live context filled, which the interface specification allows
-  (section 4.2). The scoreboard accepts it, but takes the live context as
-  driven in the answer's cycle, while the block sees a change up to 3 cycles
-  late, so a context that changes and changes back within those cycles
-  could fail a correct design.
-- Six cover points of the RTL are not hit by any test of the lists, all in
-  the link unit: `recv_hello_drops_taken`, `recv_read_waits`,
-  `track_res_cancelled`, and `xc_hello_timeout`, `recv_hello_behind_wait`
-  and `track_hello_cancel` of the bounded HELLO wait, whose cases the link
-  unit testbench forces without coverage. `dv/coverage/points` gives the
-  case each needs. Two plan points are measured through a nearby case: a
-  fill after the ack (a walk asked before the doorbell that returns after
-  the completion record) and two initiators in one cycle (the APB port
-  serializes doorbells, so the second doorbell arrives before the first
-  payload read).
-- Continuous integration from a clean clone took 32 minutes on an idle
-  8-core machine, 21 of them in `make test`, and 53 minutes on a loaded
-  one, against the half-hour aim. Since then `make test` runs its parts
-  side by side, most link tests run at 4 harts, the longest runs start
-  first, and the proofs run beside lint and the mutants. A whole run has
-  not been timed since these changes.
+- 16-hart synthesis on the RTL with the register stages (`make synth-hyp`,
+  `make synth-native`, the synthesis tool's own layout figures): HYP meets
+  1739 ps by 62 ps by its estimate (4,328,670 cells) and NATIVE by 98 ps
+  (2,782,331 cells), but the whole-design report (`checks.txt`) still has
+  late endpoints. In HYP there were 45, worst -17.5 ps (the DTLB array's
+  fill overlap compare from its PLRU tree, and the walker's S1 read data
+  from the skid buffers' stale marks); both paths were taken off their late
+  selects afterwards, and SYNTH_HYP2_RESULT. In NATIVE the report lists 1,000
+  late endpoints, worst -117 ps: the DTLB array's entry, valid, parity and
+  overlap registers from its PLRU tree (to -117 ps), the L2 RAM write data
+  from `s4_write_q` (768 macro pins per hart, -115 ps), the L2 purge issue
+  pointer into S2 (-88 ps), the L2 mid-level PLRU from S4 (-51 ps) and the
+  link unit's receive state (-74 ps). The NATIVE run read the DTLB array
+  before its overlap fix. The units synthesized alone meet the clock in
+  both builds (walker NATIVE -4.8 ps, the VS walk cache's victim into its
+  write enables). These are first attempts; the longer-wire figure was not
+  taken on this RTL.
+- Under walker-bound guest traffic (two-stage misses on every hart over
+  8,192 pages) one single-page shootdown to every hart each 2,000 cycles
+  costs 4.58% of the translation throughput at 16 harts, against 3%
+  (-0.28% at 4 harts, 11.49% before the register stages and the stale
+  answer). `sd_throughput_walker_bound` is listed as a known issue in the
+  review list. The walker answers the requests that a window makes stale
+  without walking them (288 in that run), but each window still ends every
+  walk in flight of its targets, because the epoch rule drops their
+  results, and with walks of 466 cycles on average this is the likely
+  cause, reasoned from the figures and not measured apart. The
+  requirements' throughput test (`sd_throughput`, full-rate traffic over 16
+  pages per hart) measures 1.12%.
+- The shootdown messages model with the credits and register stages did
+  not finish at its shipped size of 3 harts: it was stopped after
+  146,780,000 states and 102 minutes without an error, which is not a pass.
+  At 2 harts it passed (14,866,287 states, 852 s), which is over the five
+  minutes a model run should take. The model has not been cut down further.
+- The scoreboard judges an answer of an earlier context against every
+  context that the hart's inputs held in the answer's cycle and the 3 cycles
+  before it. The specification also lets an entry be written by a context
+  up to 3 cycles after the inputs left it, and such an entry could answer a
+  request of that context much later, which the scoreboard would reject. No
+  fill path reaches that here and no test makes it.
+- `recv_read_waits`, a cover point of the link unit, cannot be reached in
+  pt_top: the distributor raises its read of a REQ's actions only when the
+  link unit's port is ready, so the wait behind an action write is taken in
+  the distributor. `dv/coverage/points` gives the reason. The other five
+  link cover points that no test reached are hit by the `xc_cover_*` tests.
+  Two plan points are measured through a nearby case: a fill after the ack
+  (a walk asked before the doorbell that returns after the completion
+  record) and two initiators in one cycle (the APB port serializes
+  doorbells, so the second doorbell arrives before the first payload read).
+- The eight-cluster testbench checks V=1 translations at every recipient
+  after each completion. Its random phase keeps several requests in flight,
+  so a missed purge there can be hidden by a later request's purge before
+  the probe returns; the directed phase waits for each completion.
+- A request of eight actions waits until every target's action FIFO is
+  empty before its first action is sent, because the first action of a
+  request waits for credits for the whole request. Acks and the walker's
+  progress pass two registers on their way into the distributor, the new
+  stage and the distributor's own, where one would do.
+- The L1 miss proof (`formal-l1tlb_miss`) needed a helper property for the
+  root compare of the join and took 482 s on a loaded machine, against
+  130 s before. Its time limit is 40 minutes.
+- CI_TIME_ITEM
 - The bound of 64 cycles on handling a HELLO, plus one cycle for each
   timeout in that time, is derived by reasoning, not proved. The tests
   measure 8 to 11 cycles under a flooded ACK channel.
@@ -319,9 +345,6 @@ until it is fixed. The BUILD register still reads version 1.0.
   and one test at one seed, so unknown values are checked only by
   `make netlist-reset`, which makes no AXI transfer and gives the cluster
   reset with nothing in flight. A netlist-test build needs up to 10 GB.
-- The eight-cluster testbench tracks V=0 translations only. Guest-scope
-  actions over the links are checked for completion, status and REQ
-  contents, not for the removal of V=1 entries.
 - Windows under streams of multi-action requests can hold a hart for
   thousands of cycles, because the dispatch of a request's actions waits
   for every target's action FIFO. The starvation guard bounds each request
@@ -342,6 +365,14 @@ until it is fixed. The BUILD register still reads version 1.0.
   Mutant 39 is waived as equivalent on a proof by Yosys's own equivalence
   passes (`dv/mutants/equiv.sh`), because eqy's partitioning of the link
   unit did not finish in 15 minutes.
-- The top-level tests of the protocol models' cases (proto_c1 to proto_c10)
+- The top-level tests of the protocol models' cases (proto_c1 to proto_c12)
   can only sweep timing from the ports, so they do not prove that each race
-  window was hit. C7 and C8 check completion and status only.
+  window was hit. C7 and C8 check completion and status only, and nothing at
+  the ports shows that proto_c11 sent its second request while the first
+  was still in the dispatch register.
+- A request marked to walk after a leaf answer that was not written walks
+  once more even when it is not the requester, which costs a walk but is
+  never wrong.
+- The mutant rows whose lines the register stages rewrote (23, 24, 34, 47
+  and 65) left the table, and rows 66 to 80 were drawn on the join compare
+  and on the new credit, epoch and wait-state logic.
