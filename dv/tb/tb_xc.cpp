@@ -1181,4 +1181,61 @@ void Scene::remap(int page) {
   world.commit_tables();
 }
 
+// =============================================================================
+// Requests and the error log of the link tests
+// =============================================================================
+
+std::vector<model::Action> actions_of(const Scene& scene, int first, int count) {
+  std::vector<model::Action> actions;
+  for (int action = 0; action < count; ++action) {
+    actions.push_back(World::addr_action(scene.pages[(first + action) % scene.pages.size()], 1));
+  }
+  return actions;
+}
+
+std::vector<model::Action> long_probes(int count) {
+  constexpr uint64_t kIdleRange = 0x6000'0000;
+  std::vector<model::Action> actions;
+  for (int action = 0; action < count; ++action) {
+    actions.push_back(World::addr_action(kIdleRange + (uint64_t(action) << 20), 256));
+  }
+  return actions;
+}
+
+model::TargetMask remote_targets(const World& world, uint32_t local, int cluster, uint32_t harts) {
+  model::TargetMask mask = world.own_targets(local);
+  for (int hart = 0; hart < kClusterHarts; ++hart) {
+    if (harts >> hart & 1) model::set_target(mask, kClusterHarts * cluster + hart);
+  }
+  return mask;
+}
+
+int ring_checked(World& world, int initiator, const model::TargetMask& targets,
+                 const std::vector<model::Action>& actions) {
+  const RingResult ring = world.ring(initiator, targets, actions);
+  if (!ring.accepted) world.env.fail("doorbell refused");
+  return ring.index;
+}
+
+std::vector<uint64_t> drain_log(World& world, bool allow_lost) {
+  std::vector<uint64_t> entries;
+  for (;;) {
+    const ApbResult status = world.env.apb().read(kRegErrStatus);
+    if (!allow_lost && (status.data >> 8 & 0xFF) != 0) {
+      world.env.fail(format("error log lost entries: ERR_STATUS 0x%08x", status.data));
+    }
+    if ((status.data & 0x1F) == 0) break;
+    const ApbResult low = world.env.apb().read(kRegErrLo);
+    const ApbResult high = world.env.apb().read(kRegErrHi);
+    entries.push_back(uint64_t(high.data) << 32 | low.data);
+  }
+  return entries;
+}
+
+int count_kind(const std::vector<uint64_t>& entries, int kind) {
+  int count = 0;
+  for (uint64_t entry : entries) count += int(entry >> 60) == kind;
+  return count;
+}
+
 }  // namespace tb

@@ -373,4 +373,27 @@ struct Scene {
   void remap(int page);
 };
 
+// =============================================================================
+// Requests and the error log of the link tests
+// =============================================================================
+
+// One ADDR action of one page each, from page first of the scene on
+std::vector<model::Action> actions_of(const Scene& scene, int first, int count);
+
+// Actions of 256 pages each in a range that no page of a scene uses, which
+// keep an agent probing for about 256 cycles apiece
+std::vector<model::Action> long_probes(int count);
+
+// The local harts of the mask and the harts of one other cluster
+model::TargetMask remote_targets(const World& world, uint32_t local, int cluster, uint32_t harts);
+
+// A doorbell that must be accepted, and its request's index
+int ring_checked(World& world, int initiator, const model::TargetMask& targets,
+                 const std::vector<model::Action>& actions);
+
+// Every entry of the error log, failing on a lost one unless allowed
+std::vector<uint64_t> drain_log(World& world, bool allow_lost = false);
+
+int count_kind(const std::vector<uint64_t>& entries, int kind);
+
 }  // namespace tb

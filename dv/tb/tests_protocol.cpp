@@ -4,23 +4,26 @@
 
 #include <algorithm>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tb_test.h"
 #include "tb_world.h"
 
 using namespace tb;
+using model::Action;
 using model::Mode;
 
 namespace {
 
-constexpr uint64_t kOldBase  = 0x9000'0000;
-constexpr uint64_t kNewBase  = 0xA000'0000;
-constexpr uint64_t kVaBase   = 0x4000'0000;
-constexpr uint64_t kRegion   = 0x20'0000;
-constexpr uint64_t kOffset   = 0x40;
-constexpr uint64_t kFlushGap = 200;
-constexpr uint64_t kBudget   = 60000;
+constexpr uint64_t kOldBase   = 0x9000'0000;
+constexpr uint64_t kNewBase   = 0xA000'0000;
+constexpr uint64_t kVaBase    = 0x4000'0000;
+constexpr uint64_t kRegion    = 0x20'0000;
+constexpr uint64_t kOffset    = 0x40;
+constexpr uint64_t kFlushGap  = 200;
+constexpr uint64_t kBudget    = 60000;
+constexpr uint64_t kIdleRange = 0x6000'0000;
 
 // =============================================================================
 // Page tables: one page per 2 MiB region, so each region has its own leaf table
@@ -156,6 +159,52 @@ std::vector<Point> sweep_points(int scale) {
 void hold_payload(Env& env, int delay) {
   env.axi().slow.clear();
   if (delay > 0) env.axi().slow.push_back({kPayloadArea, kPayloadArea + 0x10'0000, delay});
+}
+
+
+// Status of one target in the written status vector, against the allowed ones
+void expect_status(World& world, int index, int hart, bool skip_allowed, const std::string& where) {
+  const Shootdown& shootdown = world.shootdowns[index];
+  if (!shootdown.completed) {
+    world.env.fail_later(format("%s: request %u not complete at cycle %llu", where.c_str(), unsigned(shootdown.seq),
+                                (unsigned long long)world.env.cycle()));
+    return;
+  }
+  const unsigned status = model::status_of(shootdown.status_bytes.data(), hart);
+  if (status == 1 || (skip_allowed && status == 2)) return;
+  world.env.fail_later(format("%s: request %u gives hart %d status %u, expected %s", where.c_str(),
+                              unsigned(shootdown.seq), hart, status,
+                              skip_allowed ? "done (1) or skipped (2)" : "done (1)"));
+}
+
+// A command page that holds base and targets, so that the doorbell alone is timed
+void write_command_page(World& world, int initiator, uint64_t base, const model::TargetMask& targets) {
+  ApbDriver& apb = world.env.apb();
+  bool refused = apb.write(cmd_reg(initiator, kCmdPayloadLo), static_cast<uint32_t>(base & 0xFFFFFF00u)).error;
+  refused |= apb.write(cmd_reg(initiator, kCmdPayloadHi), static_cast<uint32_t>(base >> 32)).error;
+  for (int word = 0; word < 4; ++word) {
+    const uint64_t half = targets[word / 2];
+    const uint32_t value = static_cast<uint32_t>(half >> (32 * (word % 2)));
+    refused |= apb.write(cmd_reg(initiator, kCmdTarget0 + 4 * word), value).error;
+  }
+  if (refused) world.env.fail(format("command page write of hart %d refused", initiator));
+}
+
+std::vector<Action> asid_actions(int count) { return std::vector<Action>(count, World::asid_action(1)); }
+
+// Actions of 256 pages each, which keep an agent probing for about 256 cycles apiece
+std::vector<Action> long_probes(int count) {
+  std::vector<Action> actions;
+  for (int action = 0; action < count; ++action) {
+    actions.push_back(World::addr_action(kIdleRange + (uint64_t(action) << 20), 256));
+  }
+  return actions;
+}
+
+int ring_checked(World& world, int initiator, uint32_t harts, const std::vector<Action>& actions) {
+  const RingResult ring = world.ring(initiator, World::local_targets(harts), actions);
+  if (!ring.accepted) world.env.fail("doorbell refused");
+  return ring.index;
 }
 
 }  // namespace
@@ -474,4 +523,182 @@ TB_TEST(proto_c10) {
     expect_done_or_skipped(world, index, hart, where);
     expect_new(world, hart, slot, where);
   }
+}
+
+// =============================================================================
+// C11: second request sent while the first is in the dispatch stage
+// =============================================================================
+
+// Two requests of ASID actions, each to one hart, are rung from two command
+// pages written beforehand, so that the doorbells are a set number of cycles
+// apart. Together they hold more actions than the walker's 4-entry purge
+// queue. Every other step a slow walk of a third hart keeps the walker busy.
+TB_TEST(proto_c11) {
+  World& world = World::create(env);
+  const int first_hart = 1 % kNumHarts;
+  const int second_hart = 2 % kNumHarts;
+  const int holder = 3 % kNumHarts;
+  const std::vector<int> gaps = {0, 1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48};
+  const std::vector<std::pair<int, int>> sizes = {{4, 4}, {8, 8}, {2, 8}};
+  const int steps = static_cast<int>(gaps.size() * sizes.size());
+  Tables tables(world, 3 * steps);
+
+  for (int step = 0; step < steps; ++step) {
+    const int gap = gaps[step % gaps.size()];
+    const std::pair<int, int> size = sizes[step / gaps.size()];
+    const int first_slot = 3 * step;
+    const int second_slot = first_slot + 1;
+    const int spare = first_slot + 2;
+    const std::string where = format("C11 actions %d and %d gap %d", size.first, size.second, gap);
+
+    // Both targets hold the old path
+    warm(world, first_hart, first_slot);
+    warm(world, second_hart, second_slot);
+
+    const uint64_t first_base = world.alloc_payload();
+    const uint64_t second_base = world.alloc_payload();
+    const model::TargetMask first_targets = World::local_targets(1u << first_hart);
+    const model::TargetMask second_targets = World::local_targets(1u << second_hart);
+    write_command_page(world, first_hart, first_base, first_targets);
+    write_command_page(world, second_hart, second_base, second_targets);
+
+    if (step % 2) hold_read(world, holder, spare, tables.leaf(spare), 300);
+
+    // The doorbells, gap cycles apart
+    tables.relink(first_slot);
+    tables.relink(second_slot);
+    const RingResult first = world.ring_bell(first_hart, first_targets, asid_actions(size.first), first_base);
+    env.run(gap);
+    const RingResult second = world.ring_bell(second_hart, second_targets, asid_actions(size.second), second_base);
+    if (!first.accepted || !second.accepted) env.fail(format("%s: doorbell refused", where.c_str()));
+
+    world.wait_complete(first.index, 20000);
+    world.wait_complete(second.index, 20000);
+    world.drain(20000);
+    expect_status(world, first.index, first_hart, false, where);
+    expect_status(world, second.index, second_hart, false, where);
+    expect_new(world, first_hart, first_slot, where);
+    expect_new(world, second_hart, second_slot, where);
+    expect_new(world, holder, first_slot, where);
+    expect_new(world, holder, second_slot, where);
+  }
+}
+
+// =============================================================================
+// C12: hart back online before the stage brings the last dispatch number
+// =============================================================================
+
+// Another hart fills the walk cache with the old pointer, the target goes
+// offline and is flushed, and its online bit is set again around the
+// dispatch of an ASID request, which is swept one cycle at a time: first with
+// a fast payload read, then around the end of a payload read held for
+// kPayloadDelay cycles.
+TB_TEST(proto_c12) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int target = 3 % kNumHarts;
+  const int filler = 6 % kNumHarts;
+  constexpr int kPayloadDelay = 200;
+
+  struct Point {
+    int delay;
+    int offset;
+  };
+  std::vector<Point> points;
+  for (int offset = 0; offset <= 40; ++offset) points.push_back({0, offset});
+  for (int offset = kPayloadDelay - 12; offset <= kPayloadDelay + 12; ++offset) points.push_back({kPayloadDelay, offset});
+  Tables tables(world, static_cast<int>(points.size()));
+  int included = 0;
+  int skipped = 0;
+
+  for (size_t step = 0; step < points.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    const std::string where = format("C12 payload delay %d offset %d", points[step].delay, points[step].offset);
+
+    // The walk cache holds the old pointer, the target's TLBs nothing
+    warm(world, filler, slot);
+    world.set_online(harts & ~(1u << target));
+    env.run(kFlushGap);
+
+    tables.relink(slot);
+    hold_payload(env, points[step].delay);
+    const RingResult ring = world.ring(0, World::local_targets(harts), {World::asid_action(1)});
+    if (!ring.accepted) env.fail("doorbell refused");
+    env.run(points[step].offset);
+    world.set_online(harts);
+    push_load(env, target, slot);
+
+    world.wait_complete(ring.index, 20000);
+    world.drain(20000);
+    hold_payload(env, 0);
+    note_race(world, target, where);
+    expect_status(world, ring.index, target, true, where);
+    expect_status(world, ring.index, filler, false, where);
+    const unsigned status = model::status_of(world.shootdowns[ring.index].status_bytes.data(), target);
+    included += status == 1;
+    skipped += status == 2;
+    expect_new(world, target, slot, where);
+    expect_new(world, filler, slot, where);
+  }
+
+  // The sweep must put the online write on both sides of the dispatch
+  env.note(format("target done in %d steps and skipped in %d", included, skipped));
+  if (included == 0 || skipped == 0) env.fail("the online write never fell on both sides of the dispatch");
+}
+
+// =============================================================================
+// An 8-action request to a hart that goes offline behind a full FIFO
+// =============================================================================
+
+// A request of eight long ADDR actions fills the hart's agent FIFO, and a
+// second of seven long actions and an ASID action follows it, to that hart
+// alone in even steps and with another hart in odd ones. The hart's online
+// bit is cleared at a swept time from the second doorbell, while the second
+// request waits for credits or is being applied. Both requests must
+// complete, and the hart must give the new address once back online.
+TB_TEST(review_partial_offline) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int hart = 1 % kNumHarts;
+  const int other = 2 % kNumHarts;
+  constexpr int kSteps = 20;
+  constexpr int kStride = 200;
+  Tables tables(world, kSteps);
+  int skipped = 0;
+
+  for (int step = 0; step < kSteps; ++step) {
+    const int slot = step;
+    const uint32_t targets = step % 2 ? (1u << hart) | (1u << other) : 1u << hart;
+    const int offset = kStride * step + static_cast<int>(env.random(0, kStride - 1));
+    const std::string where = format("offline %d cycles after the second doorbell, targets 0x%x", offset, targets);
+    warm(world, hart, slot);
+    if (targets >> other & 1) warm(world, other, slot);
+
+    // A full FIFO, then the request that waits on it
+    tables.relink(slot);
+    const int first = ring_checked(world, 0, 1u << hart, long_probes(8));
+    std::vector<Action> actions = long_probes(7);
+    actions.push_back(World::asid_action(1));
+    const int second = ring_checked(world, 0, targets, actions);
+    const uint64_t rung = env.cycle();
+    env.run(offset);
+    world.set_online(harts & ~(1u << hart));
+
+    world.wait_complete(first, 20000);
+    world.wait_complete(second, 20000);
+    expect_status(world, first, hart, true, where);
+    expect_status(world, second, hart, true, where);
+    if (targets >> other & 1) expect_status(world, second, other, false, where);
+    const unsigned status = model::status_of(world.shootdowns[second].status_bytes.data(), hart);
+    skipped += status == 2;
+    env.note(format("%s: second request status %u, complete %llu cycles after its doorbell", where.c_str(), status,
+                    (unsigned long long)(world.shootdowns[second].completion_cycle - rung)));
+
+    world.set_online(harts);
+    world.drain(20000);
+    expect_new(world, hart, slot, where);
+    expect_new(world, other, slot, where);
+  }
+
+  if (skipped == 0) env.fail("the hart was never skipped by the second request, so the case was not reached");
 }

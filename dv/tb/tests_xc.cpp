@@ -70,35 +70,8 @@ void add_cluster(model::TargetMask& mask, int cluster, uint32_t harts) {
   }
 }
 
-int ring_checked(World& world, int initiator, const model::TargetMask& targets, const std::vector<Action>& actions) {
-  const RingResult ring = world.ring(initiator, targets, actions);
-  if (!ring.accepted) world.env.fail("doorbell refused");
-  return ring.index;
-}
-
 uint64_t doorbell_to_completion(const Shootdown& shootdown) {
   return shootdown.completion_aw_cycle - shootdown.doorbell_cycle;
-}
-
-std::vector<uint64_t> drain_log(World& world, bool allow_lost = false) {
-  std::vector<uint64_t> entries;
-  for (;;) {
-    const ApbResult status = world.env.apb().read(kRegErrStatus);
-    if (!allow_lost && (status.data >> 8 & 0xFF) != 0) {
-      world.env.fail(format("error log lost entries: ERR_STATUS 0x%08x", status.data));
-    }
-    if ((status.data & 0x1F) == 0) break;
-    const ApbResult low = world.env.apb().read(kRegErrLo);
-    const ApbResult high = world.env.apb().read(kRegErrHi);
-    entries.push_back(uint64_t(high.data) << 32 | low.data);
-  }
-  return entries;
-}
-
-int count_kind(const std::vector<uint64_t>& entries, int kind) {
-  int count = 0;
-  for (uint64_t entry : entries) count += int(entry >> 60) == kind;
-  return count;
 }
 
 // The timeout entry of a request, naming the clusters whose targets timed out
@@ -192,14 +165,6 @@ class LateAcks {
   int late_ = 0;
   int unsure_ = 0;
 };
-
-std::vector<Action> actions_of(const Scene& scene, int first, int count) {
-  std::vector<Action> actions;
-  for (int action = 0; action < count; ++action) {
-    actions.push_back(World::addr_action(scene.pages[(first + action) % scene.pages.size()], 1));
-  }
-  return actions;
-}
 
 void reset_block(World& world, int cycles) {
   world.env.assert_reset(true);

@@ -18,43 +18,9 @@ constexpr int      kLogBadAck    = 8;
 constexpr int      kSlots        = 32;
 constexpr uint32_t kQuietTimeout = 0x10000;
 
-// A range that no page of the scene uses: its ADDR actions only cost their probes
-constexpr uint64_t kIdleRange = 0x6000'0000;
-
 // =============================================================================
-// Actions, targets and the error log
+// Statuses
 // =============================================================================
-
-std::vector<Action> actions_of(const Scene& scene, int first, int count) {
-  std::vector<Action> actions;
-  for (int action = 0; action < count; ++action) {
-    actions.push_back(World::addr_action(scene.pages[(first + action) % scene.pages.size()], 1));
-  }
-  return actions;
-}
-
-// Actions of 256 pages each, which keep an agent probing for about 256 cycles apiece
-std::vector<Action> long_probes(int count) {
-  std::vector<Action> actions;
-  for (int action = 0; action < count; ++action) {
-    actions.push_back(World::addr_action(kIdleRange + (uint64_t(action) << 20), 256));
-  }
-  return actions;
-}
-
-model::TargetMask remote_targets(const World& world, uint32_t local, int cluster, uint32_t harts) {
-  model::TargetMask mask = world.own_targets(local);
-  for (int hart = 0; hart < kClusterHarts; ++hart) {
-    if (harts >> hart & 1) model::set_target(mask, kClusterHarts * cluster + hart);
-  }
-  return mask;
-}
-
-int ring_checked(World& world, int initiator, const model::TargetMask& targets, const std::vector<Action>& actions) {
-  const RingResult ring = world.ring(initiator, targets, actions);
-  if (!ring.accepted) world.env.fail("doorbell refused");
-  return ring.index;
-}
 
 // Status of every target of one cluster
 uint8_t cluster_status(World& world, const Shootdown& shootdown, int cluster, uint32_t harts) {
@@ -69,26 +35,6 @@ uint8_t cluster_status(World& world, const Shootdown& shootdown, int cluster, ui
     seen = status;
   }
   return seen;
-}
-
-// Every entry of the log, failing on a lost one
-std::vector<uint64_t> drain_log(World& world) {
-  std::vector<uint64_t> entries;
-  for (;;) {
-    const ApbResult status = world.env.apb().read(kRegErrStatus);
-    if ((status.data >> 8 & 0xFF) != 0) world.env.fail(format("error log lost entries: ERR_STATUS 0x%08x", status.data));
-    if ((status.data & 0x1F) == 0) break;
-    const ApbResult low = world.env.apb().read(kRegErrLo);
-    const ApbResult high = world.env.apb().read(kRegErrHi);
-    entries.push_back(uint64_t(high.data) << 32 | low.data);
-  }
-  return entries;
-}
-
-int count_kind(const std::vector<uint64_t>& entries, int kind) {
-  int count = 0;
-  for (uint64_t entry : entries) count += int(entry >> 60) == kind;
-  return count;
 }
 
 }  // namespace

@@ -49,20 +49,6 @@ struct Pages {
   Action action(int page) const { return World::addr_action(list[page % list.size()], 1); }
 };
 
-model::TargetMask remote_targets(const World& world, uint32_t local, int cluster, uint32_t harts) {
-  model::TargetMask mask = world.own_targets(local);
-  for (int hart = 0; hart < kClusterHarts; ++hart) {
-    if (harts >> hart & 1) model::set_target(mask, kClusterHarts * cluster + hart);
-  }
-  return mask;
-}
-
-int ring_checked(World& world, int initiator, const model::TargetMask& targets, const std::vector<Action>& actions) {
-  const RingResult ring = world.ring(initiator, targets, actions);
-  if (!ring.accepted) world.env.fail("doorbell refused");
-  return ring.index;
-}
-
 void expect_done(World& world, int index, int cluster, uint32_t harts) {
   const Shootdown& shootdown = world.shootdowns[index];
   for (int hart = 0; hart < kClusterHarts; ++hart) {

@@ -21,30 +21,6 @@ constexpr int      kLogTimeout   = 4;
 constexpr int      kLogBadAck    = 8;
 constexpr uint32_t kResetTimeout = 0x10000;
 
-// A range that no page of the scene uses: its ADDR actions only cost their probes
-constexpr uint64_t kIdleRange = 0x6000'0000;
-
-// =============================================================================
-// Actions
-// =============================================================================
-
-std::vector<Action> actions_of(const Scene& scene, int first, int count) {
-  std::vector<Action> actions;
-  for (int action = 0; action < count; ++action) {
-    actions.push_back(World::addr_action(scene.pages[(first + action) % scene.pages.size()], 1));
-  }
-  return actions;
-}
-
-// Actions of 256 pages each, which keep an agent probing for about 256 cycles apiece
-std::vector<Action> long_probes(int count) {
-  std::vector<Action> actions;
-  for (int action = 0; action < count; ++action) {
-    actions.push_back(World::addr_action(kIdleRange + (uint64_t(action) << 20), 256));
-  }
-  return actions;
-}
-
 // =============================================================================
 // Requests, statuses and the error log
 // =============================================================================
@@ -60,29 +36,10 @@ model::TargetMask targets_of(const World& world, uint32_t local,
   return mask;
 }
 
-int ring_checked(World& world, int initiator, const model::TargetMask& targets, const std::vector<Action>& actions) {
-  const RingResult ring = world.ring(initiator, targets, actions);
-  if (!ring.accepted) world.env.fail("doorbell refused");
-  return ring.index;
-}
-
 uint32_t random_harts(Env& env, uint32_t allowed) {
   uint32_t harts = 0;
   while (harts == 0) harts = static_cast<uint32_t>(env.random(0, 0xFFFF)) & allowed;
   return harts;
-}
-
-std::vector<uint64_t> drain_log(World& world) {
-  std::vector<uint64_t> entries;
-  for (;;) {
-    const ApbResult status = world.env.apb().read(kRegErrStatus);
-    if ((status.data >> 8 & 0xFF) != 0) world.env.fail(format("error log lost entries: ERR_STATUS 0x%08x", status.data));
-    if ((status.data & 0x1F) == 0) break;
-    const ApbResult low = world.env.apb().read(kRegErrLo);
-    const ApbResult high = world.env.apb().read(kRegErrHi);
-    entries.push_back(uint64_t(high.data) << 32 | low.data);
-  }
-  return entries;
 }
 
 // Every entry of the log, and the entries it lost, whose count is then cleared
@@ -98,12 +55,6 @@ std::vector<uint64_t> drain_log_lost(World& world, int& lost) {
   }
   if (world.env.apb().write(kRegErrClear, 1).error) world.env.fail("ERR_CLEAR write refused");
   return entries;
-}
-
-int count_kind(const std::vector<uint64_t>& entries, int kind) {
-  int count = 0;
-  for (uint64_t entry : entries) count += int(entry >> 60) == kind;
-  return count;
 }
 
 // The timeout entry of a request, naming the clusters whose targets timed out
