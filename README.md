@@ -140,32 +140,33 @@ runs outside CI named in the last column.
 | --- | --- | --- | --- |
 | L1 hit latency, ITLB and DTLB | 2 cycles, 1 per cycle | 2 cycles, 1 per cycle | `make test` (l1_hit_latency) |
 | L2 hit latency after the L1 slot | 6 cycles, 1 per cycle | 6 cycles | `make test` (l2_hit_latency) |
-| Warm two-stage walk, walk request leaving the L2 slice to result at it | 96 cycles | 89 cycles | `make test` (guest_walk_latency) |
-| Warm two-stage miss at the hart port | none set | 102 cycles | `make test` (guest_walk_latency) |
-| Single-page shootdown to 16 harts, last payload beat to completion write | 40 cycles | 22 cycles | `make test` (sd_all_harts) |
-| ASID-wide shootdown to 16 harts | 400 cycles | 276 cycles | `make test` (sd_asid_latency) |
-| Single-page GPA shootdown to 16 harts | 40 cycles | 18 cycles | `make test` (review_gpa_single_page) |
-| Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.11% | `make test` (sd_throughput) |
-| Worst load latency under a stream of shootdowns from 8 harts | bounded | 481 cycles | `make test` (review_starvation) |
+| Warm two-stage walk, walk request leaving the L2 slice to result at it | 96 cycles | 91 cycles | `make test` (guest_walk_latency) |
+| Warm two-stage miss at the hart port | none set | 104 cycles | `make test` (guest_walk_latency) |
+| Single-page shootdown to 16 harts, last payload beat to completion write | 40 cycles | 24 cycles | `make test` (sd_all_harts) |
+| ASID-wide shootdown to 16 harts | 400 cycles | 278 cycles | `make test` (sd_asid_latency) |
+| Single-page GPA shootdown to 16 harts | 40 cycles | 20 cycles | `make test` (review_gpa_single_page) |
+| Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.12% | `make test` (sd_throughput) |
+| The same under walker-bound two-stage traffic | 3% | 4.58%, missed (known issue) | `make test` (sd_throughput_walker_bound) |
+| Worst load latency under a stream of shootdowns from 8 harts | bounded | 482 cycles | `make test` (review_starvation) |
 | Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 150 and 192 cycles | `make chip` (chip_eight_clusters) |
 | Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 90 cycles | `make test` (xc_silent_peer) |
 | HELLO behind a flooded ACK channel, from its arrival at the block to its answer | 64 cycles to handle it | 8 to 11 cycles | `make test` (xc_hello_flood, xc_hello_flood_again, xc_hello_flood_timeout) |
 | Top-level runs, both builds | all pass | 297 runs, 110 of them link tests (69 on 4-hart models): 294 passed and 3 were stopped by the former 600 s wall limit on a loaded machine, in a clean clone of the tree before the final test-side commits; none failed a check | `make test` (top) |
 | Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once | all pass | 58 of 59 in the same clone; chip_reset_together 2 rang 8 of the 10 requests it checks for, its stream is now topped up to ten, and the 11 reset-stream runs then passed | `make chip` |
 | Reference model against Spike, Sv39, Sv48 and Sv57 probes | all match | 6,805 of 6,805 | `make spike` |
-| Mutants | 30, half on control lines, at most 2 waived | 56 rows, 32 on control lines; 54 killed, 2 waived as equivalent | `make mutants` |
-| Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13) | `make formal` |
-| Protocol models, as one command | no error, each link run decided in 5 minutes | no error in 9 runs: shootdown messages (7,200,087 states, 371 s), window, and 7 link runs (largest 707,860 states in 52 s, longest 118 s) | `make model` |
-| Line and branch coverage, HYP, 4 harts, RTL before the two translation fixes (not measured since) | 90% of lines and of branches | 97.9% lines, 97.6% branches, every plan point hit, 6 RTL cover points unhit (listed below) | `make coverage` (hyp half) |
-| Line and branch coverage, NATIVE, 4 harts, RTL before the two translation fixes (not measured since) | 90% of lines and of branches | 94.7% lines, 95.3% branches, every plan point hit, the same 6 RTL cover points unhit | `make coverage` (native half) |
+| Mutants | 30, half on control lines, at most 2 waived | 73 rows, 39 on control lines; 71 killed, 2 waived as equivalent | `make mutants` |
+| Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 767 s beside lint and the mutants in the CI run | `make formal` |
+| Protocol models, as one command | no error, each run decided in 5 minutes | shootdown messages with the register stages: not decided at 3 harts (stopped after 146,780,000 states and 102 minutes, no error), no error at 2 harts (14,866,287 states, 852 s); window model no error (300 states); the 7 link runs (no error, largest 707,860 states in 52 s) predate the stages and were not run again | `make model` |
+| Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | not taken on the final RTL; 97.9% lines and 97.6% branches on the RTL before the two translation fixes | `make coverage` (hyp half) |
+| Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | not taken on the final RTL; 94.7% lines and 95.3% branches on the RTL before the two translation fixes | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
-| Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), RTL before the two translation fixes | 1739 ps | missed by 251 ps (estimate), 1,172,836 cells | `make pnr` (its synthesis step) |
-| Synthesis, HYP, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 42 ps (estimate), 4.17 M cells | `make synth-hyp` |
-| Synthesis, NATIVE, 16 harts, slow corner, RTL before the final timing and link changes | 1739 ps | met by 47 ps (estimate), 2.71 M cells | `make synth-native` |
-| Layout, HYP, 4 harts, whole cluster, WC and BC corners, RTL before the two translation fixes | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,634,095), 0 DRC; setup -1.5 ps (WC, total -2.7 ps, 2 endpoints), +412.3 ps (BC); hold +62.8 ps (WC), +4.9 ps (BC), no endpoint failing | `make pnr` |
-| Layout size and run time, HYP, 4 harts, RTL before the two translation fixes | none set | 1,619,129 cells with 115 RAM macros, 260,766 um2, 46.7% of a 751.4 x 751.4 um die; 4.5 minutes of synthesis and 127 minutes of flow steps on 6 threads, 15.9 GB peak | `make pnr` |
+| Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), RTL before the two translation fixes, the join fix and the register stages | 1739 ps | missed by 251 ps (estimate), 1,172,836 cells | `make pnr` (its synthesis step) |
+| Synthesis, HYP, 16 harts, slow corner, RTL with the register stages | 1739 ps | met by 62 ps (estimate), 4.33 M cells; whole-design report 45 late endpoints, worst -17.5 ps | `make synth-hyp` |
+| Synthesis, NATIVE, 16 harts, slow corner, RTL with the register stages | 1739 ps | met by 98 ps (estimate), 2.78 M cells; whole-design report over 1,000 late endpoints, worst -117 ps | `make synth-native` |
+| Layout, HYP, 4 harts, whole cluster, WC and BC corners, RTL before the two translation fixes, the join fix and the register stages | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,634,095), 0 DRC; setup -1.5 ps (WC, total -2.7 ps, 2 endpoints), +412.3 ps (BC); hold +62.8 ps (WC), +4.9 ps (BC), no endpoint failing | `make pnr` |
+| Layout size and run time, HYP, 4 harts, RTL before the two translation fixes, the join fix and the register stages | none set | 1,619,129 cells with 115 RAM macros, 260,766 um2, 46.7% of a 751.4 x 751.4 um die; 4.5 minutes of synthesis and 127 minutes of flow steps on 6 threads, 15.9 GB peak | `make pnr` |
 | Routed netlist against the synthesized netlist it was laid out from, the reported layout | proved | proved register by register, 197 s, 2.9 GB | `make eqcheck-layout` |
-| Layout's synthesized netlist with the units kept in place, HYP, 4 harts, RTL before the two translation fixes: 16 unit modules, each against its RTL module with its parameters, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 17 proved: 4 ITLB variants, the DTLB, 4 agent variants, the walker, AXI manager, initiator, distributor, link unit and registers (longest the walker, 175 s and 1.8 GB) and pt_top's own logic (5 s); the L2 slice is undecided (3,591 s, 2.9 GB, 3,571 points open); 68 minutes in all | `make eqcheck` (its proofs run one by one) |
+| Layout's synthesized netlist with the units kept in place, HYP, 4 harts, RTL before the two translation fixes, the join fix and the register stages: 16 unit modules, each against its RTL module with its parameters, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 17 proved: 4 ITLB variants, the DTLB, 4 agent variants, the walker, AXI manager, initiator, distributor, link unit and registers (longest the walker, 175 s and 1.8 GB) and pt_top's own logic (5 s); the L2 slice is undecided (3,591 s, 2.9 GB, 3,571 points open); 68 minutes in all | `make eqcheck` (its proofs run one by one) |
 | Netlists from X, 4 harts, synthesized HYP and NATIVE and routed HYP: handshake, interrupt, APB and link outputs known through the cold reset and a cluster reset alone, registers restored, HELLOs of generation 1 then 2 | all known | all known on all three | `make netlist-reset`, `make netlist-reset-routed` |
 | One top-level test on the 4-hart netlists, synthesized HYP and NATIVE and routed HYP | passes | passes (page_sizes) on all three | `make netlist-test`, `make netlist-test-routed` |
 
