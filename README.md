@@ -161,7 +161,7 @@ runs outside CI named in the last column.
 | Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | not taken on the final RTL; 94.7% lines and 95.3% branches on the RTL before the two translation fixes | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
 | Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), RTL before the two translation fixes, the join fix and the register stages | 1739 ps | missed by 251 ps (estimate), 1,172,836 cells | `make pnr` (its synthesis step) |
-| Synthesis, HYP, 16 harts, slow corner, RTL with the register stages | 1739 ps | met by 62 ps (estimate), 4.33 M cells; whole-design report 45 late endpoints, worst -17.5 ps | `make synth-hyp` |
+| Synthesis, HYP, 16 harts, slow corner, final RTL | 1739 ps | met by 91 ps (estimate), 4.33 M cells; whole-design report 78 late endpoints, worst -70.5 ps (a first run on the RTL before the last two timing fixes met by 62 ps, with 45 late endpoints, worst -17.5 ps) | `make synth-hyp` |
 | Synthesis, NATIVE, 16 harts, slow corner, RTL with the register stages | 1739 ps | met by 98 ps (estimate), 2.78 M cells; whole-design report over 1,000 late endpoints, worst -117 ps | `make synth-native` |
 | Layout, HYP, 4 harts, whole cluster, WC and BC corners, RTL before the two translation fixes, the join fix and the register stages | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,634,095), 0 DRC; setup -1.5 ps (WC, total -2.7 ps, 2 endpoints), +412.3 ps (BC); hold +62.8 ps (WC), +4.9 ps (BC), no endpoint failing | `make pnr` |
 | Layout size and run time, HYP, 4 harts, RTL before the two translation fixes, the join fix and the register stages | none set | 1,619,129 cells with 115 RAM macros, 260,766 um2, 46.7% of a 751.4 x 751.4 um die; 4.5 minutes of synthesis and 127 minutes of flow steps on 6 threads, 15.9 GB peak | `make pnr` |
@@ -263,23 +263,28 @@ below say. The BUILD register reads version 1.0.
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
   on pt_top's resets are therefore not looked for.
-- 16-hart synthesis on the RTL with the register stages (`make synth-hyp`,
-  `make synth-native`, the synthesis tool's own layout figures): HYP meets
-  1739 ps by 62 ps by its estimate (4,328,670 cells) and NATIVE by 98 ps
-  (2,782,331 cells), but the whole-design report (`checks.txt`) still has
-  late endpoints. In HYP there were 45, worst -17.5 ps (the DTLB array's
+- 16-hart synthesis with the register stages (`make synth-hyp`,
+  `make synth-native`, the synthesis tool's own layout figures) meets the
+  clock by its estimate, but the whole-design report (`checks.txt`) still
+  has late endpoints. HYP was run twice. The first run (estimate +62 ps,
+  4,328,670 cells) had 45 late endpoints, worst -17.5 ps: the DTLB array's
   fill overlap compare from its PLRU tree, and the walker's S1 read data
-  from the skid buffers' stale marks); both paths were taken off their late
-  selects afterwards, and SYNTH_HYP2_RESULT. In NATIVE the report lists 1,000
-  late endpoints, worst -117 ps: the DTLB array's entry, valid, parity and
-  overlap registers from its PLRU tree (to -117 ps), the L2 RAM write data
-  from `s4_write_q` (768 macro pins per hart, -115 ps), the L2 purge issue
-  pointer into S2 (-88 ps), the L2 mid-level PLRU from S4 (-51 ps) and the
-  link unit's receive state (-74 ps). The NATIVE run read the DTLB array
-  before its overlap fix. The units synthesized alone meet the clock in
-  both builds (walker NATIVE -4.8 ps, the VS walk cache's victim into its
-  write enables). These are first attempts; the longer-wire figure was not
-  taken on this RTL.
+  from the skid buffers' stale marks. Both paths were then taken off their
+  late selects, and the second run, on the final RTL (estimate +91 ps,
+  4,334,798 cells), has neither, but has 78 other late endpoints: the
+  command page write from the register block's registered request
+  (`u_regs.cmd_q`) into the initiator's payload base and target registers
+  (-70.5 ps, a path that the registered APB decode brought in) and the L2
+  slice's S3 kind into its S2 data (-2.8 ps). NATIVE was run once, on the
+  RTL before those two fixes (estimate +98 ps, 2,782,331 cells), and its
+  report lists 1,000 late endpoints, worst -117 ps: the DTLB array's entry,
+  valid, parity and overlap registers from its PLRU tree, the L2 RAM write
+  data from `s4_write_q` (768 macro pins per hart, -115 ps), the L2 purge
+  issue pointer into S2 (-88 ps), the L2 mid-level PLRU from S4 (-51 ps)
+  and the link unit's receive state (-74 ps). The units synthesized alone
+  meet the clock in both builds except the NATIVE walker (-4.8 ps, the VS
+  walk cache's victim into its write enables). The longer-wire figure was
+  not taken on this RTL.
 - Under walker-bound guest traffic (two-stage misses on every hart over
   8,192 pages) one single-page shootdown to every hart each 2,000 cycles
   costs 4.58% of the translation throughput at 16 harts, against 3%
