@@ -200,8 +200,8 @@ No data corruption or hang is known in the RTL. The sign-off of release 1.0
 is not complete: the layout and the equivalence chain were run on the RTL
 before the two translation fixes, the L1 join fix, the register stages and
 the fix of the must-walk replay loop, and the walker-bound shootdown cost
-and the NATIVE whole-design timing report miss their figures, as the items
-below say. The BUILD register reads version 1.0.
+and the 16-hart whole-design timing reports of both builds miss their
+figures, as the items below say. The BUILD register reads version 1.0.
 
 - `make pnr` has not run on the final RTL. The reported run started at the
   synthesis of the RTL before the fixes of the guest physical tag width and
