@@ -132,9 +132,12 @@ check are in `syn/`.
 
 ## Measured results
 
-Figures at 16 harts and 40-cycle memory latency unless stated, from the last
-continuous integration run on a clean clone of the release tree and from the
-runs outside CI named in the last column.
+Figures at 16 harts and 40-cycle memory latency unless stated. The latency
+and throughput figures come from runs of the regression's 16-hart HYP model
+with seed 1 on the RTL with the register stages, the counts of runs, mutants
+and proofs from a run of `.ci/run` on a clean clone of the tree before the
+last test-side commits, and the other figures from the runs outside CI named
+in the last column.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
