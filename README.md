@@ -151,11 +151,11 @@ in the last column.
 | Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.12% | `make test` (sd_throughput) |
 | The same under walker-bound two-stage traffic | 3% | 4.58%, missed (known issue) | `make test` (sd_throughput_walker_bound) |
 | Worst load latency under a stream of shootdowns from 8 harts | bounded | 482 cycles | `make test` (review_starvation) |
-| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 150 and 192 cycles | `make chip` (chip_eight_clusters) |
+| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 163 and 187 cycles | `make chip` (chip_eight_clusters) |
 | Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 90 cycles | `make test` (xc_silent_peer) |
 | HELLO behind a flooded ACK channel, from its arrival at the block to its answer | 64 cycles to handle it | 8 to 11 cycles | `make test` (xc_hello_flood, xc_hello_flood_again, xc_hello_flood_timeout) |
 | Top-level runs, both builds | all pass | 297 runs, 110 of them link tests (69 on 4-hart models): 294 passed and 3 were stopped by the former 600 s wall limit on a loaded machine, in a clean clone of the tree before the final test-side commits; none failed a check | `make test` (top) |
-| Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once | all pass | 58 of 59 in the same clone; chip_reset_together 2 rang 8 of the 10 requests it checks for, its stream is now topped up to ten, and the 11 reset-stream runs then passed | `make chip` |
+| Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once, and guest-scope actions checked for the removal of V=1 entries | all pass | 65 of 65 in the run of `.ci/run` | `make chip` |
 | Reference model against Spike, Sv39, Sv48 and Sv57 probes | all match | 6,805 of 6,805 | `make spike` |
 | Mutants | 30, half on control lines, at most 2 waived | 73 rows, 39 on control lines; 71 killed, 2 waived as equivalent | `make mutants` |
 | Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 767 s beside lint and the mutants in the CI run | `make formal` |
