@@ -29,8 +29,9 @@ run_one() {
   local start=$SECONDS TIMEFORMAT=%1U
   [ "$expect" = xfail ] && mark=" (known issue)"
   # The wall limit leaves room for the eight-cluster runs, which share the
-  # cores with this list in make test
-  cpu=$({ time timeout 900 "$build/tb_$variant/Vpt_top" "+test=$test" "+seed=$seed" > "$log" 2>&1; } 2>&1)
+  # cores with this list in make test, so a run of 400 s of CPU can take
+  # three times as long. The cycle watchdog is the test's own limit.
+  cpu=$({ time timeout 1800 "$build/tb_$variant/Vpt_top" "+test=$test" "+seed=$seed" > "$log" 2>&1; } 2>&1)
   status=$?
   times="$((SECONDS - start)) s, $cpu s CPU"
   if [ "$status" = 0 ]; then
