@@ -154,7 +154,7 @@ in the last column.
 | Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 163 and 187 cycles | `make chip` (chip_eight_clusters) |
 | Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 90 cycles | `make test` (xc_silent_peer) |
 | HELLO behind a flooded ACK channel, from its arrival at the block to its answer | 64 cycles to handle it | 8 to 11 cycles | `make test` (xc_hello_flood, xc_hello_flood_again, xc_hello_flood_timeout) |
-| Top-level runs, both builds | all pass | 297 runs, 110 of them link tests (69 on 4-hart models): 294 passed and 3 were stopped by the former 600 s wall limit on a loaded machine, in a clean clone of the tree before the final test-side commits; none failed a check | `make test` (top) |
+| Top-level runs, both builds | all pass | 388 runs in the run of `.ci/run`: 384 passed, the known issue sd_throughput_walker_bound failed as listed, and 3 long runs (random_walker_race 1 HYP, sd_asid_stream 1 HYP and NATIVE, about 350 s of CPU each) were stopped by the former 900 s wall limit while a synthesis and other runs shared the machine; none failed a check. The limit is now 1,800 s | `make test` (top) |
 | Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once, and guest-scope actions checked for the removal of V=1 entries | all pass | 65 of 65 in the run of `.ci/run` | `make chip` |
 | Reference model against Spike, Sv39, Sv48 and Sv57 probes | all match | 6,805 of 6,805 | `make spike` |
 | Mutants | 30, half on control lines, at most 2 waived | 73 rows, 39 on control lines; 71 killed, 2 waived as equivalent | `make mutants` |
@@ -332,7 +332,17 @@ figures, as the items below say. The BUILD register reads version 1.0.
 - The L1 miss proof (`formal-l1tlb_miss`) needed a helper property for the
   root compare of the join and took 482 s on a loaded machine, against
   130 s before. Its time limit is 40 minutes.
-- CI_TIME_ITEM
+- The run of `.ci/run` before landing, on a clean clone of the tree before
+  the last test-side commits (the shared link test helpers, the move of the
+  dispatch-stage cases into `tests_protocol.cpp`, the wall limit and
+  documents), shared the machine with a 16-hart synthesis and other runs
+  for its first half. Lint and elaboration took 230 s, the mutants 178 s,
+  the coverage model builds 265 s and the proofs 767 s beside them, and
+  `make test` 2,745 s. `make test` failed only on the three wall-limit
+  stops named in the results table, so the run stopped there, and the
+  coverage stage was then run alone on the same clone (COV_RESULT). The
+  whole of `.ci/run` has not passed in one run on the final tree, and its
+  time (about 80 minutes here) is over the half-hour aim.
 - The bound of 64 cycles on handling a HELLO, plus one cycle for each
   timeout in that time, is derived by reasoning, not proved. The tests
   measure 8 to 11 cycles under a flooded ACK channel.
