@@ -187,8 +187,8 @@ TB_TEST(xc_cover_hello_timeout_other) { hello_meets_timeout(env, 1, 2); }
 namespace {
 
 // Two local requests of eight long ADDR actions fill the agents' FIFOs, so
-// that the second is dispatched one action at a time for about 2,000 cycles.
-// A REQ of peer 1 arrives in that dispatch, is offered, and its HELLO marks
+// that the second waits for room in every agent's FIFO for about 2,000
+// cycles before its actions leave. A REQ of peer 1 arrives in that wait, is offered, and its HELLO marks
 // it for a suppressed ACK. The peer is reset again, so a second HELLO arrives
 // while that context is still applied and the first HELLO_ACK still waits
 // for it: right behind the first HELLO, or after a pause. One HELLO_ACK with
