@@ -18,7 +18,8 @@ have carried over, and rows 36 and 37 are rules of the change itself. Row
 to 42 come from the review of the register stages on the cluster-wide buses,
 and rows 43 and 44 from the shootdown messages model of those stages, which
 was run before their RTL. Row 45 was found by the seeded random family
-(random_walker_race) on the release 1.0 RTL. The following table lists every fault found, its severity, the change made, and
+(random_walker_race) on the release 1.0 RTL, and row 46 by reasoning while
+the specification of release 1.1 was written. The following table lists every fault found, its severity, the change made, and
 the test or run that covers it. Tests are
 named as in the regression lists of the top-level testbench
 (``dv/tests/cases``), unit testbenches as ``unit-NAME``, and protocol model
@@ -480,3 +481,13 @@ runs as ``model-NAME``.
        4 harts and timed out a request at 16 harts, and
        hang_must_walk_gone_context failed in both builds, its store never
        answered.
+   * - 46
+     - V=1 with vsatp Bare and hgatp Sv48x4: a load at VA
+       0x0100_0000_0000_0000 is a guest-page fault, since the guest physical
+       address is the whole VA. The fault record held the guest physical
+       address in 56 bits, so ``tval2`` read 0 instead of
+       0x0040_0000_0000_0000.
+     - Serious (wrong fault value)
+     - The fault record carries the guest physical address in 64 bits, and
+       the walker's range check under vsatp Bare puts the whole VA in it.
+     - guest_bare_range, which failed at bit 56 on the release 1.0 RTL.

@@ -241,3 +241,63 @@ TB_TEST(guest_vsatp_mode) {
     }
   }
 }
+
+// =============================================================================
+// Guest physical addresses beyond the G-stage width under vsatp Bare
+// =============================================================================
+
+// Under vsatp Bare the guest physical address is the whole virtual address,
+// so a guest-page fault reports every bit of it, those above the physical
+// address width included.
+TB_TEST(guest_bare_range) {
+  World& world = World::create(env);
+  need_hyp(env);
+  model::PtBuilder& builder = world.builder;
+
+  struct Stage {
+    Mode mode;
+    int width;
+  };
+  for (const Stage stage : {Stage{Mode::Sv39x4, 41}, Stage{Mode::Sv48x4, 50}}) {
+    const int g_space = builder.new_space(stage.mode);
+    const uint64_t top_page = (uint64_t(1) << (stage.width - 1)) + 0x5000;
+    builder.map(g_space, top_page, 0x7000'0000, 0, model::PTE_LEAF_RWX | model::PTE_U);
+    builder.take_journal();
+    env.csr[0].vsatp = 0;
+    env.csr[0].hgatp = builder.hgatp(g_space, 3);
+    env.run(8);
+
+    // The highest valid guest page translates
+    for (int port = 0; port < 2; ++port) {
+      XlateReq req;
+      req.va = top_page + 0x48;
+      req.virt = true;
+      req.access = port == kItlb ? kFetch : kLoad;
+      const XlateRsp rsp = world.translate(0, port, req);
+      if (rsp.fault || rsp.pa != 0x7000'0048) {
+        env.fail(format("guest page 0x%llx under vsatp Bare: fault %d, address 0x%llx",
+                        (unsigned long long)req.va, rsp.fault, (unsigned long long)rsp.pa));
+      }
+    }
+
+    // Each address bit above the width faults with the whole address in tval2
+    const std::vector<int> bits = {stage.width, 55, 56, 57, 59, 62, 63};
+    for (int bit : bits) {
+      for (int access : {kFetch, kLoad, kStore}) {
+        XlateReq req;
+        req.va = (uint64_t(1) << bit) | 0x3000 | (uint64_t(bit) << 3);
+        req.virt = true;
+        req.access = access;
+        const int port = access == kFetch ? kItlb : kDtlb;
+        const XlateRsp rsp = world.translate(0, port, req);
+        const int cause = access == kFetch ? 20 : access == kLoad ? 21 : 23;
+        if (!rsp.fault || rsp.cause != cause || rsp.tval != req.va || rsp.tval2 != req.va >> 2 || rsp.implicit) {
+          env.fail(format("guest address 0x%016llx (bit %d) under vsatp Bare: fault %d cause %d tval 0x%llx "
+                          "tval2 0x%llx implicit %d, expected cause %d with tval2 0x%llx",
+                          (unsigned long long)req.va, bit, rsp.fault, rsp.cause, (unsigned long long)rsp.tval,
+                          (unsigned long long)rsp.tval2, rsp.implicit, cause, (unsigned long long)(req.va >> 2)));
+        }
+      }
+    }
+  }
+}

@@ -84,10 +84,8 @@ module pt_l1tlb
   // Fault answer; tval2 holds the guest physical address shifted right by 2
   function automatic pt_xlate_rsp_t fault_rsp(
       input logic [TAG_W-1:0] tag, input logic [XLEN-1:0] va, input pt_access_e access,
-      input pt_fault_e kind, input logic implicit, input logic [PA_W-1:0] gpa);
+      input pt_fault_e kind, input logic implicit, input logic [XLEN-1:0] gpa);
     pt_xlate_rsp_t rsp;
-    logic [XLEN-1:0] gpa_full;
-    gpa_full     = XLEN'(gpa);
     rsp          = '0;
     rsp.tag      = tag;
     rsp.fault    = 1'b1;
@@ -95,7 +93,7 @@ module pt_l1tlb
     rsp.tval     = va;
     rsp.implicit = implicit;
     if (kind == FLT_GUEST) begin
-      rsp.tval2 = implicit ? gpa_full >> 2 : {gpa_full[XLEN-1:12], va[11:0]} >> 2;
+      rsp.tval2 = implicit ? gpa >> 2 : {gpa[XLEN-1:12], va[11:0]} >> 2;
     end
     return rsp;
   endfunction

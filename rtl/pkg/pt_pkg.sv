@@ -179,12 +179,13 @@ package pt_pkg;
   } pt_walk_req_t;
 
   // A guest-page fault reports the whole guest physical address, which a VS
-  // leaf can set above the G-stage width
+  // leaf can set above the G-stage width, and which is the whole virtual
+  // address under vsatp Bare
   typedef struct packed {
     pt_fault_e       kind;
     logic            dep;
     logic            implicit;
-    logic [PA_W-1:0] gpa;
+    logic [XLEN-1:0] gpa;
     pt_access_e      access;
     logic            priv_u;
     logic            hlvx;

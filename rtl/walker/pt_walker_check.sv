@@ -146,7 +146,7 @@ module pt_walker_check
     chk_o.leaf = leaf;
     chk_o.implicit = slot_i.phase == PH_GLOOK || slot_i.phase == PH_G_PTE || slot_i.phase == PH_G_AD
         ? slot_i.gpur != GP_LEAF : 1'b0;
-    chk_o.gpa = slot_i.g_gpa;
+    chk_o.gpa = XLEN'(slot_i.g_gpa);
     chk_o.cmp_ok = slot_i.phase == PH_VS_AD ? data_i == slot_i.vs_pte : data_i == slot_i.g_pte;
 
     if (rsp_i && err_i) begin
@@ -163,7 +163,7 @@ module pt_walker_check
           chk_o.gpa      = '0;
           if (ctx.virt && ctx.s_mode == MODE_BARE) begin
             chk_o.kind = ctx.g_mode == MODE_BARE ? FLT_ACCESS : FLT_GUEST;
-            chk_o.gpa  = PA_W'({req.vpn, 12'h000});
+            chk_o.gpa  = {req.vpn, 12'h000};
           end
         end
         PH_GLOOK: begin

@@ -70,7 +70,7 @@ package pt_walker_pkg;
     pt_fault_e       kind;
     logic            dep;
     logic            implicit;
-    logic [PA_W-1:0] gpa;
+    logic [XLEN-1:0] gpa;
     logic            leaf;
     logic            need_ad;
     logic            cmp_ok;

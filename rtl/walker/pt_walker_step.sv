@@ -390,7 +390,7 @@ module pt_walker_step
           result_o.fault.kind     = FLT_GUEST;
           result_o.fault.dep      = nxt.gpur != GP_TABLE;
           result_o.fault.implicit = nxt.gpur != GP_LEAF;
-          result_o.fault.gpa      = nxt.g_gpa;
+          result_o.fault.gpa      = XLEN'(nxt.g_gpa);
         end else if (ctx.g_mode == MODE_BARE) begin
           nxt.g_level = '0;
           host        = PPN_W'(nxt.g_gpa[PA_W-1:12]);
