@@ -55,11 +55,13 @@ module pt_sd_init
 );
 
   // verilog_format: off
-  localparam int unsigned HART_IX_W = NUM_HARTS > 1 ? $clog2(NUM_HARTS) : 1;
-  localparam int unsigned BASE_W    = PA_W - 8;
-  localparam int unsigned PL_ADDR_W = SLOT_W + ACT_IX_W;
-  localparam int unsigned COUNT_W   = ACT_IX_W + 1;
-  localparam int unsigned ERR_DEPTH = 2;
+  localparam int unsigned HART_IX_W    = NUM_HARTS > 1 ? $clog2(NUM_HARTS) : 1;
+  localparam int unsigned BASE_W       = PA_W - 8;
+  localparam int unsigned PL_ADDR_W    = SLOT_W + ACT_IX_W;
+  localparam int unsigned COUNT_W      = ACT_IX_W + 1;
+  localparam int unsigned ERR_DEPTH    = 2;
+  localparam int unsigned LO_BASE_W    = 24;
+  localparam int unsigned TARGET_WORDS = TARGETS / 32;
 
   // Command page words
   localparam logic [3:0] WORD_PAYLOAD_LO = 4'd0;
@@ -107,7 +109,11 @@ module pt_sd_init
   logic                    werr_read;
   logic [HART_IX_W-1:0]    done_origin;
   logic [1:0]              target_word;
-  logic [31:0]             write_word;
+  logic                    page_write;
+  logic [NUM_HARTS-1:0]    hart_write;
+  logic [3:0]              base_lo_strb;
+  logic [3:0]              base_hi_strb;
+  logic [TARGET_WORDS-1:0][3:0] target_strb;
   logic [31:0]             cmd_rdata;
   logic                    cmd_err;
 
@@ -211,11 +217,6 @@ module pt_sd_init
     endcase
   end
 
-  // Byte lanes without a strobe keep the register's value
-  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
-    assign write_word[8*lane+:8] = cmd_i.strb[lane] ? cmd_i.wdata[8*lane+:8] : cmd_rdata[8*lane+:8];
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
@@ -237,6 +238,21 @@ module pt_sd_init
   // ---------------------------------------------------------------------------
   // Page registers
   // ---------------------------------------------------------------------------
+  // Every byte lane loads under its own strobe, so a write never passes
+  // through the read mux of the same registers.
+  assign page_write = cmd_take && cmd_hart_ok && cmd_i.write;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_HARTS; index++) begin
+      hart_write[index] = page_write && cmd_i.hart == 4'(index);
+    end
+    base_lo_strb = cmd_i.word == WORD_PAYLOAD_LO ? cmd_i.strb : '0;
+    base_hi_strb = cmd_i.word == WORD_PAYLOAD_HI ? cmd_i.strb : '0;
+    for (int unsigned word = 0; word < TARGET_WORDS; word++) begin
+      target_strb[word] = cmd_i.word == (WORD_TARGET0 + 4'(word)) ? cmd_i.strb : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       page_base_q     <= '0;
@@ -246,15 +262,29 @@ module pt_sd_init
       page_werr_q     <= '0;
       page_werr_seq_q <= '0;
     end else begin
-      if (cmd_take && cmd_hart_ok && cmd_i.write) begin
-        unique case (cmd_i.word)
-          WORD_PAYLOAD_LO: page_base_q[hart][23:0] <= write_word[31:8];
-          WORD_PAYLOAD_HI: page_base_q[hart][BASE_W-1:24] <= write_word[BASE_W-25:0];
-          WORD_TARGET0, WORD_TARGET1, WORD_TARGET2, WORD_TARGET3: begin
-            page_targets_q[hart][{target_word, 5'b00000}+:32] <= write_word;
+      for (int unsigned index = 0; index < NUM_HARTS; index++) begin
+        if (hart_write[index]) begin
+          // Base bits 23:0 come from bytes 3:1 of the low word
+          for (int unsigned bit_ix = 0; bit_ix < LO_BASE_W; bit_ix++) begin
+            if (base_lo_strb[(bit_ix+8)>>3]) begin
+              page_base_q[index][bit_ix] <= cmd_i.wdata[bit_ix+8];
+            end
           end
-          default: ;
-        endcase
+          // and the bits above from byte 0 up of the high word
+          for (int unsigned bit_ix = LO_BASE_W; bit_ix < BASE_W; bit_ix++) begin
+            if (base_hi_strb[(bit_ix-LO_BASE_W)>>3]) begin
+              page_base_q[index][bit_ix] <= cmd_i.wdata[bit_ix-LO_BASE_W];
+            end
+          end
+
+          for (int unsigned word = 0; word < TARGET_WORDS; word++) begin
+            for (int unsigned lane = 0; lane < 4; lane++) begin
+              if (target_strb[word][lane]) begin
+                page_targets_q[index][32*word+8*lane+:8] <= cmd_i.wdata[8*lane+:8];
+              end
+            end
+          end
+        end
       end
 
       if (bell_accept) begin
