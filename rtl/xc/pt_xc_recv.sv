@@ -99,7 +99,9 @@ module pt_xc_recv
   logic                 flit_head_q;
   logic                 flit_tail_q;
   logic [CTX_W-1:0]     flit_ctx_q;
+  logic [CTX_ROWS-1:0]  flit_row_q;
   pt_xc_req_head_t      arriving;
+  logic [CTX_W-1:0]     arriving_ctx;
 
   // Incoming flit
   pt_xc_req_head_t      head;
@@ -114,6 +116,7 @@ module pt_xc_recv
   logic [PEER_W-1:0]    src_peer;
   logic [CTX_W-1:0]     head_ctx;
   logic                 req_ok;
+  logic [CTX_ROWS-1:0]  row_free;
   logic                 ctx_free;
   logic                 in_message_q;
   logic                 discard_q;
@@ -174,11 +177,12 @@ module pt_xc_recv
   // Head register
   // ===========================================================================
   // The flit at the head of the buffer is registered with its context number,
-  // so the context check below starts from flops. The buffer returns the
-  // credit when the flit moves here, which leaves one flit of room beyond the
-  // credits.
-  assign arriving   = pt_xc_req_head_t'(rx_flit_i);
-  assign rx_ready_o = !flit_valid_q || pop;
+  // in binary and one-hot, so the context check below starts from flops. The
+  // buffer returns the credit when the flit moves here, which leaves one flit
+  // of room beyond the credits.
+  assign arriving     = pt_xc_req_head_t'(rx_flit_i);
+  assign arriving_ctx = CTX_W'({peer_of(arriving.src, cluster_id_i), arriving.tracker});
+  assign rx_ready_o   = !flit_valid_q || pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,7 +197,8 @@ module pt_xc_recv
       flit_q      <= rx_flit_i;
       flit_head_q <= rx_head_i;
       flit_tail_q <= rx_tail_i;
-      flit_ctx_q  <= CTX_W'({peer_of(arriving.src, cluster_id_i), arriving.tracker});
+      flit_ctx_q  <= arriving_ctx;
+      flit_row_q  <= CTX_ROWS'(1) << arriving_ctx;
     end
   end
 
@@ -211,10 +216,16 @@ module pt_xc_recv
   assign is_req     = flit_head_q && head_ok && head.msg == XC_MSG_REQ;
   assign is_hello   = flit_head_q && head_ok && head.msg == XC_MSG_HELLO && flit_tail_q;
   assign req_form   = is_req && !flit_tail_q && head.count != '0 && head.count <= 4'(MAX_ACTIONS);
-  assign ctx_free   = state_q[head_ctx] == CTX_FREE ||
+  assign ctx_free   = (flit_row_q & row_free) != '0 ||
                       (in_message_q && !discard_q && msg_ctx_q == head_ctx);
   assign req_ok     = req_form && ctx_free;
   assign req_wait   = flit_valid_q && req_form && !ctx_free;
+
+  always_comb begin
+    for (int unsigned row = 0; row < CTX_ROWS; row++) begin
+      row_free[row] = state_q[row] == CTX_FREE;
+    end
+  end
 
   assign hello_wait      = flit_valid_q && is_hello;
   assign hello_wait_o    = hello_wait;
@@ -229,7 +240,8 @@ module pt_xc_recv
   assign complete  = body && body_last && flit_tail_q;
   assign abandon   = in_message_q && !discard_q &&
                      ((pop && flit_head_q) || (body && (body_last != flit_tail_q)));
-  assign start     = pop && req_ok;
+  // A REQ that may start is neither waiting nor a HELLO, so it needs no pop
+  assign start     = flit_valid_q && req_ok;
   assign hello      = hello_i;
   assign hello_peer = src_peer;
 
@@ -324,9 +336,11 @@ module pt_xc_recv
       if (abandon) begin
         state_q[msg_ctx_q] <= CTX_FREE;
       end
-      if (start) begin
-        state_q[head_ctx] <= CTX_RECV;
-        drop_q[head_ctx]  <= 1'b0;
+      for (int unsigned row = 0; row < CTX_ROWS; row++) begin
+        if (start && flit_row_q[row]) begin
+          state_q[row] <= CTX_RECV;
+          drop_q[row]  <= 1'b0;
+        end
       end
       if (complete) begin
         state_q[msg_ctx_q] <= CTX_READY;
@@ -546,6 +560,8 @@ module pt_xc_recv
   `PT_ASSERT(recv_ctx_one, start |-> state_q[head_ctx] == CTX_FREE ||
                                      (in_message_q && !discard_q && msg_ctx_q == head_ctx))
   `PT_ASSERT(recv_req_waits, req_wait |-> !pop)
+  `PT_ASSERT(recv_start_pops, start |-> pop)
+  `PT_ASSERT(recv_row_onehot, flit_valid_q |-> flit_row_q == CTX_ROWS'(1) << flit_ctx_q)
 
   `PT_COVER(recv_start, start)
   `PT_COVER(recv_complete, complete)
