@@ -13,10 +13,11 @@ set output_min    20
 # -----------------------------------------------------------------------------
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
-# The port delays are given against a virtual clock of the same period. The
-# neighbours of the cluster sit on the same balanced tree as its registers, so
-# the layout gives this clock the insertion delay of the cluster's own tree.
-# Before the tree both clocks are ideal and time the ports alike.
+# The neighbours of the cluster sit on the same balanced tree as its
+# registers, so the port budgets count from the clock at the registers.
+# Synthesis takes them on a virtual clock of the same period, which it times
+# from that edge. The layout gives them again against a register's clock pin
+# (pnr_ports.sdc), so that each corner follows its own tree.
 create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty -setup 50 [all_clocks]
 
