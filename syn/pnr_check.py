@@ -3,6 +3,7 @@
 # pnr_check.py : pass or fail of a layout run
 # =============================================================================
 
+import json
 import re
 import sys
 from pathlib import Path
@@ -43,6 +44,26 @@ FINISH_LINES = {
     "setup_worst": re.compile(rf"worst slack max {NUMBER}$"),
     "setup_total": re.compile(rf"tns max {NUMBER}$"),
 }
+# Cells at each stage from the flow's metrics (standard cells and macros, fill
+# cells aside), the synthesized netlist's from the floorplan hook
+STAGE_CELLS = [
+    ("netlist", "2_1_floorplan", "synth"),
+    ("floorplan", "2_1_floorplan", "floorplan"),
+    ("global place", "3_3_place_gp", "globalplace"),
+    ("resize", "3_4_place_resized", "placeopt"),
+    ("detailed place", "3_5_place_dp", "detailedplace"),
+    ("clock tree", "4_1_cts", "cts"),
+    ("global route", "5_1_grt", "globalroute"),
+    ("routed", "6_report", "finish"),
+]
+# Hold buffers of each repair step, the last from the routed repair hook
+HOLD_BUFFERS = [
+    ("clock tree", "4_1_cts", "cts__design__instance__count__hold_buffer"),
+    ("global route", "5_1_grt", "globalroute__design__instance__count__hold_buffer"),
+    ("detailed route", "5_2_route", "detailedroute__timing__repair__hold_buffer"),
+]
+ROUTED_ROUNDS = ("5_2_route", "detailedroute__timing__repair__rounds")
+
 DRC_ENTRY = re.compile(r"\s*violation type: .+")
 DRC_DETAIL = re.compile(r"\s*(srcs:|congestion information:|bbox = |comment:).*")
 
@@ -81,6 +102,64 @@ def stage_times(log_dir):
             continue
         rows.append((stage, *found))
     return rows
+
+
+# -----------------------------------------------------------------------------
+# Cell counts and hold buffers from the metrics of each stage
+# -----------------------------------------------------------------------------
+# A stage may write a metric more than once, so every value is kept
+def all_values(pairs):
+    metrics = {}
+    for key, value in pairs:
+        metrics.setdefault(key, []).append(value)
+    return metrics
+
+
+def stage_metrics(log_dir, stage, cache):
+    if stage not in cache:
+        path = log_dir / f"{stage}.json"
+        cache[stage] = None
+        if not path.is_file():
+            fail(f"missing metrics {path}")
+        else:
+            try:
+                cache[stage] = json.loads(path.read_text(), object_pairs_hook=all_values)
+            except ValueError as error:
+                fail(f"unreadable metrics {path.name}: {error}")
+    return cache[stage]
+
+
+def metric_count(log_dir, stage, key, cache):
+    metrics = stage_metrics(log_dir, stage, cache)
+    if metrics is None:
+        return None
+    values = metrics.get(key, [])
+    if not values:
+        fail(f"missing metric {key} in {stage}.json")
+        return None
+    if any(not isinstance(value, int) or isinstance(value, bool) or value < 0 for value in values):
+        fail(f"malformed metric {key} in {stage}.json: {values}")
+        return None
+    if len(set(values)) > 1:
+        fail(f"metric {key} in {stage}.json has differing values {values}")
+        return None
+    return values[0]
+
+
+def stage_cells(log_dir):
+    cache = {}
+    rows = []
+    for label, stage, prefix in STAGE_CELLS:
+        if prefix == "synth":
+            cells = metric_count(log_dir, stage, "synth__design__instance__count", cache)
+        else:
+            counts = [metric_count(log_dir, stage, f"{prefix}__design__instance__count__{kind}", cache)
+                      for kind in ("stdcell", "macros")]
+            cells = None if None in counts else sum(counts)
+        rows.append((label, cells))
+    buffers = [(label, metric_count(log_dir, stage, key, cache)) for label, stage, key in HOLD_BUFFERS]
+    rounds = metric_count(log_dir, *ROUTED_ROUNDS, cache)
+    return rows, buffers, rounds
 
 
 # -----------------------------------------------------------------------------
@@ -174,6 +253,7 @@ def main():
     figures = summary(report_dir / "6_summary.rpt")
     flow = finish(report_dir / "6_finish.rpt")
     violations = drc_count(report_dir / "5_route_drc.rpt")
+    cells, buffers, rounds = stage_cells(log_dir)
 
     print(f"{'stage':<24}{'seconds':>10}{'peak GB':>10}")
     for stage, seconds, memory in times:
@@ -215,6 +295,18 @@ def main():
         print(f"router DRC violations {violations}")
     if violations:
         fail(f"{violations} DRC violations")
+    print()
+
+    print(f"{'stage':<24}{'cells':>12}")
+    for label, count in cells:
+        print(f"{label:<24}{'missing' if count is None else f'{count:,}':>12}")
+    print()
+    print(f"{'hold repair':<24}{'buffers':>12}")
+    for label, count in buffers:
+        print(f"{label:<24}{'missing' if count is None else f'{count:,}':>12}")
+    print(f"rounds of the routed repair: {'missing' if rounds is None else rounds}")
+    print()
+
     if "cells" in figures:
         print(f"cells {figures['cells']} ({figures['macros']} macros), area {figures['area']:.0f} um2")
     if "die" in figures:

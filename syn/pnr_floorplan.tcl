@@ -9,3 +9,8 @@ source [file join [file dirname [info script]] pnr_data_pins.tcl]
 # margin is lowered in this step alone, so its repair finds no endpoint to
 # mend and the repairs after placement do the work.
 set ::env(SETUP_SLACK_MARGIN) -1000000
+
+# Cells of the synthesized netlist as read, for the report of each stage
+utl::push_metrics_stage "synth__{}"
+utl::metric_int "design__instance__count" [llength [[ord::get_db_block] getInsts]]
+utl::pop_metrics_stage

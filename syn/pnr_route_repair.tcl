@@ -80,15 +80,20 @@ set block [ord::get_db_block]
 routed_extract $routed_spef
 routed_report routed
 
+set hold_buffers 0
+set rounds 0
 for {set round 1} {$round <= $routed_rounds} {incr round} {
   if {[routed_worst -min] >= 0 && [routed_worst -max] >= 0} {
     break
   }
+  set rounds $round
 
   set placed [routed_placements $block]
 
   global_route -start_incremental
   repair_timing -setup_margin $routed_setup_margin -hold_margin $routed_hold_margin -verbose
+  set round_buffers [rsz::hold_buffer_count]
+  incr hold_buffers $round_buffers
   detailed_placement
   global_route -end_incremental
 
@@ -101,7 +106,7 @@ for {set round 1} {$round <= $routed_rounds} {incr round} {
       odb::dbWire_destroy $wire
     }
   }
-  puts "routed round $round: [llength $touched] nets routed again"
+  puts "routed round $round: [llength $touched] nets routed again, $round_buffers hold buffers"
 
   detailed_route {*}$::all_args
 
@@ -110,3 +115,7 @@ for {set round 1} {$round <= $routed_rounds} {incr round} {
 }
 
 file delete $routed_spef
+
+# Figures for the layout check, written also when no round ran
+utl::metric_int "timing__repair__rounds" $rounds
+utl::metric_int "timing__repair__hold_buffer" $hold_buffers
