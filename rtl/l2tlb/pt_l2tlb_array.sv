@@ -301,6 +301,29 @@ module pt_l2tlb_array
   // ---------------------------------------------------------------------------
   // PLRU
   // ---------------------------------------------------------------------------
+  // Each set updates from its own tree, with no read of the set through a mux,
+  // and the touch's valid comes last because it waits on the MSHR's state.
+  logic                  touch_small;
+  logic                  touch_mid;
+  logic [     WAY_W-1:0] touch_small_way;
+  logic [           1:0] touch_mid_way;
+  logic [   L2_SETS-1:0] small_touch;
+  logic [L2_SP_SETS-1:0] mid_touch;
+
+  assign touch_small     = touch_way_i < ALL_WAY_W'(SP_BASE);
+  assign touch_mid       = !touch_small && touch_way_i < ALL_WAY_W'(BIG_INDEX);
+  assign touch_small_way = WAY_W'(touch_way_i);
+  assign touch_mid_way   = 2'(touch_way_i - ALL_WAY_W'(SP_BASE));
+
+  always_comb begin
+    for (int unsigned set = 0; set < L2_SETS; set++) begin
+      small_touch[set] = touch_small && set == int'(s4_set_i);
+    end
+    for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+      mid_touch[set] = touch_mid && set == int'(s4_mid_set_i);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned set = 0; set < L2_SETS; set++) begin
@@ -309,12 +332,16 @@ module pt_l2tlb_array
       for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
         mid_plru_q[set] <= '0;
       end
-    end else if (touch_valid_i) begin
-      if (touch_way_i < ALL_WAY_W'(SP_BASE)) begin
-        plru_q[s4_set_i] <= plru8_touch(plru_q[s4_set_i], WAY_W'(touch_way_i));
-      end else if (touch_way_i < ALL_WAY_W'(BIG_INDEX)) begin
-        mid_plru_q[s4_mid_set_i] <=
-            plru3_touch(mid_plru_q[s4_mid_set_i], 2'(touch_way_i - ALL_WAY_W'(SP_BASE)));
+    end else begin
+      for (int unsigned set = 0; set < L2_SETS; set++) begin
+        if (touch_valid_i && small_touch[set]) begin
+          plru_q[set] <= plru8_touch(plru_q[set], touch_small_way);
+        end
+      end
+      for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+        if (touch_valid_i && mid_touch[set]) begin
+          mid_plru_q[set] <= plru3_touch(mid_plru_q[set], touch_mid_way);
+        end
       end
     end
   end
