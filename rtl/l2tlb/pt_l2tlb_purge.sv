@@ -144,11 +144,14 @@ module pt_l2tlb_purge
   // The cycle after acceptance prepares the tags and the last frames. Steps
   // then issue one set per grant, back to back across actions, and an action
   // is done when its last step leaves S4. Actions issue and retire in order.
+  logic         [    PROBE_CTX-1:0] addr_ready_d;
   logic         [    PROBE_CTX-1:0] addr_ready_q;
-  logic         [       PTAG_W-1:0] addr_tag_q     [PROBE_CTX];
-  pt_action_t                       addr_action_q  [PROBE_CTX];
+  logic         [       PTAG_W-1:0] addr_tag_q        [PROBE_CTX];
+  pt_action_t                       addr_action_q     [PROBE_CTX];
   pt_l2_probe_t [    PROBE_CTX-1:0] probe_q;
+  logic                             issue_ptr_d;
   logic                             issue_ptr_q;
+  logic                             addr_issue_q;
   logic                             prep_valid_q;
   logic                             prep_ptr_q;
   logic                             addr_issue;
@@ -162,7 +165,13 @@ module pt_l2tlb_purge
   logic         [        BIG_LSB:0] prep_big_sum;
   logic         [VPN_W-MID_LSB-1:0] prep_mid_last;
   logic         [VPN_W-BIG_LSB-1:0] prep_big_last;
-  logic         [      PAGES_W-1:0] issue_pages;
+  logic         [        SET_W-1:0] issue_base_q;
+  logic         [       STEP_W-1:0] issue_last_q;
+  logic         [      PAGES_W-1:0] issue_pages_q;
+  logic         [     SP_SET_W-1:0] issue_mid_first_q;
+  logic         [     SP_SET_W-1:0] issue_mid_last_q;
+  logic         [     SP_SET_W-1:0] issue_big_first_q;
+  logic         [     SP_SET_W-1:0] issue_big_last_q;
 
   assign prep_vpn = addr_action_q[prep_ptr_q].vpn[VPN_W-1:0];
   assign prep_pages_m1 = addr_action_q[prep_ptr_q].pages - 1'b1;
@@ -174,21 +183,46 @@ module pt_l2tlb_purge
                                                : prep_vpn[VPN_W-1:MID_LSB];
   assign prep_big_last = prep_big_sum[BIG_LSB] ? prep_vpn[VPN_W-1:BIG_LSB] + 1'b1
                                                : prep_vpn[VPN_W-1:BIG_LSB];
-  assign issue_pages = addr_action_q[issue_ptr_q].pages;
-  assign addr_issue = addr_ready_q[issue_ptr_q];
-  assign addr_pos      = (STEP_W + 1)'(addr_action_q[issue_ptr_q].vpn[SET_W-1:0])
-                         + (STEP_W + 1)'(addr_step_q);
+  assign addr_issue = addr_issue_q;
+  assign addr_pos = (STEP_W + 1)'(issue_base_q) + (STEP_W + 1)'(addr_step_q);
+
+  // Index of the last step, min(pages, 256) - 1
+  function automatic logic [STEP_W-1:0] last_step(input logic [PAGES_W-1:0] pages_m1);
+    return pages_m1 >= PAGES_W'(L2_SETS - 1) ? '1 : STEP_W'(pages_m1);
+  endfunction
+
+  // The ready bit and the fields of the issuing action are kept in registers
+  // of their own, which keeps the pointer's muxes off the S1 grant and the step
+  always_comb begin
+    addr_ready_d = addr_ready_q;
+    issue_ptr_d  = issue_ptr_q;
+    if (prep_valid_q) begin
+      addr_ready_d[prep_ptr_q] = 1'b1;
+    end
+    if (addr_grant && addr_step_last) begin
+      addr_ready_d[issue_ptr_q] = 1'b0;
+      issue_ptr_d               = !issue_ptr_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      addr_busy_q  <= '0;
-      addr_ready_q <= '0;
-      accept_ptr_q <= 1'b0;
-      issue_ptr_q  <= 1'b0;
-      prep_valid_q <= 1'b0;
-      prep_ptr_q   <= 1'b0;
-      addr_step_q  <= '0;
-      probe_q      <= '0;
+      addr_busy_q       <= '0;
+      addr_ready_q      <= '0;
+      accept_ptr_q      <= 1'b0;
+      issue_ptr_q       <= 1'b0;
+      addr_issue_q      <= 1'b0;
+      issue_base_q      <= '0;
+      issue_last_q      <= '0;
+      issue_pages_q     <= '0;
+      issue_mid_first_q <= '0;
+      issue_mid_last_q  <= '0;
+      issue_big_first_q <= '0;
+      issue_big_last_q  <= '0;
+      prep_valid_q      <= 1'b0;
+      prep_ptr_q        <= 1'b0;
+      addr_step_q       <= '0;
+      probe_q           <= '0;
       for (int unsigned i = 0; i < PROBE_CTX; i++) begin
         addr_tag_q[i]    <= '0;
         addr_action_q[i] <= '0;
@@ -203,8 +237,32 @@ module pt_l2tlb_purge
         accept_ptr_q                <= !accept_ptr_q;
       end
 
+      addr_ready_q <= addr_ready_d;
+      issue_ptr_q  <= issue_ptr_d;
+      addr_issue_q <= addr_ready_d[issue_ptr_d];
+
+      // Issuing fields: the action being prepared if it issues next, else the
+      // other action when the pointer moves. An action not yet prepared then
+      // loads again when it is.
+      if (prep_valid_q && prep_ptr_q == issue_ptr_d) begin
+        issue_base_q      <= prep_vpn[SET_W-1:0];
+        issue_last_q      <= last_step(prep_pages_m1);
+        issue_pages_q     <= addr_action_q[prep_ptr_q].pages;
+        issue_mid_first_q <= prep_vpn[MID_LSB+:SP_SET_W];
+        issue_mid_last_q  <= prep_mid_last[SP_SET_W-1:0];
+        issue_big_first_q <= prep_vpn[BIG_LSB+:SP_SET_W];
+        issue_big_last_q  <= prep_big_last[SP_SET_W-1:0];
+      end else if (addr_grant && addr_step_last) begin
+        issue_base_q      <= addr_action_q[!issue_ptr_q].vpn[SET_W-1:0];
+        issue_last_q      <= last_step(addr_action_q[!issue_ptr_q].pages - 1'b1);
+        issue_pages_q     <= addr_action_q[!issue_ptr_q].pages;
+        issue_mid_first_q <= probe_q[!issue_ptr_q].mid_first[SP_SET_W-1:0];
+        issue_mid_last_q  <= probe_q[!issue_ptr_q].mid_last[SP_SET_W-1:0];
+        issue_big_first_q <= probe_q[!issue_ptr_q].big_first[SP_SET_W-1:0];
+        issue_big_last_q  <= probe_q[!issue_ptr_q].big_last[SP_SET_W-1:0];
+      end
+
       if (prep_valid_q) begin
-        addr_ready_q[prep_ptr_q]      <= 1'b1;
         probe_q[prep_ptr_q].scope_vs  <= addr_action_q[prep_ptr_q].scope_vs;
         probe_q[prep_ptr_q].use_asid  <= addr_action_q[prep_ptr_q].use_asid;
         probe_q[prep_ptr_q].asid      <= addr_action_q[prep_ptr_q].asid;
@@ -221,9 +279,7 @@ module pt_l2tlb_purge
       if (addr_grant) begin
         addr_step_q <= addr_step_q + 1'b1;
         if (addr_step_last) begin
-          addr_step_q               <= '0;
-          addr_ready_q[issue_ptr_q] <= 1'b0;
-          issue_ptr_q               <= !issue_ptr_q;
+          addr_step_q <= '0;
         end
       end
 
@@ -234,7 +290,7 @@ module pt_l2tlb_purge
   end
 
   // min(pages, 256) steps; a step also covers the page 256 above when in range
-  assign addr_step_last = addr_step_q == '1 || PAGES_W'(addr_step_q) == issue_pages - 1'b1;
+  assign addr_step_last = addr_step_q == issue_last_q;
 
   // ---------------------------------------------------------------------------
   // Sweep slots
@@ -341,12 +397,10 @@ module pt_l2tlb_purge
       op_o.kind = OP_PROBE;
       op_o.set = addr_pos[SET_W-1:0];
       op_o.probe_carry = addr_pos[SET_W];
-      op_o.probe_second = PAGES_W'(addr_step_q) + PAGES_W'(L2_SETS) < issue_pages;
+      op_o.probe_second = PAGES_W'(addr_step_q) + PAGES_W'(L2_SETS) < issue_pages_q;
       op_o.probe_ctx = issue_ptr_q;
-      op_o.mid_set      = addr_step_q != '0 ? probe_q[issue_ptr_q].mid_last[SP_SET_W-1:0]
-                                            : probe_q[issue_ptr_q].mid_first[SP_SET_W-1:0];
-      op_o.big_set      = addr_step_q != '0 ? probe_q[issue_ptr_q].big_last[SP_SET_W-1:0]
-                                            : probe_q[issue_ptr_q].big_first[SP_SET_W-1:0];
+      op_o.mid_set = addr_step_q != '0 ? issue_mid_last_q : issue_mid_first_q;
+      op_o.big_set = addr_step_q != '0 ? issue_big_last_q : issue_big_first_q;
       op_o.sp_enable = 1'b1;
       op_o.last = addr_step_last;
     end
@@ -386,6 +440,17 @@ module pt_l2tlb_purge
   // Assertions
   // ---------------------------------------------------------------------------
   `PT_ASSERT(purge_grant_valid, op_grant_i |-> op_valid_o)
+  `PT_ASSERT(purge_issue_ready, addr_issue_q == addr_ready_q[issue_ptr_q])
+  `PT_ASSERT(purge_prep_idle, prep_valid_q |-> !addr_ready_q[prep_ptr_q])
+  logic issue_fields_ok;
+  assign issue_fields_ok = issue_base_q == addr_action_q[issue_ptr_q].vpn[SET_W-1:0]
+                           && issue_pages_q == addr_action_q[issue_ptr_q].pages
+                           && issue_mid_first_q == probe_q[issue_ptr_q].mid_first[SP_SET_W-1:0]
+                           && issue_mid_last_q == probe_q[issue_ptr_q].mid_last[SP_SET_W-1:0]
+                           && issue_big_first_q == probe_q[issue_ptr_q].big_first[SP_SET_W-1:0]
+                           && issue_big_last_q == probe_q[issue_ptr_q].big_last[SP_SET_W-1:0];
+
+  `PT_ASSERT(purge_issue_fields, addr_issue_q |-> issue_fields_ok)
   `PT_ASSERT(purge_probe_last_busy,
              probe_last_i |-> addr_busy_q[probe_ctx_i] && !addr_ready_q[probe_ctx_i])
   `PT_ASSERT(purge_sweep_last_held, (sweep_last_i & ~slot_valid) == '0)
