@@ -93,6 +93,8 @@ module pt_l2tlb
   pt_l2_op_t                        s1_op;
   logic                             live_q;
   logic                             s1_block;
+  logic                             s2_writes_q;
+  logic                             s3_writes_q;
   logic                             purge_go;
   logic                             fill_room;
   logic                             s2_writes;
@@ -231,14 +233,15 @@ module pt_l2tlb
   // A writing fill in S2 has read its set but not written it yet. A lookup
   // that would read the same set now would miss the fill, so it waits a cycle.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic waits_for_fill(input pt_l2_op_t op, input pt_l2_op_t fill);
+  function automatic logic waits_for_fill(input pt_l2_op_t op, input pt_l2_op_t fill,
+                                          input logic fill_writes);
     logic same_set;
     unique case (fill.target)
       ARR_4K:  same_set = op.set == fill.set;
       ARR_MID: same_set = op.mid_set == fill.mid_set;
       default: same_set = op.big_set == fill.big_set;
     endcase
-    return fill.kind == OP_FILL && fill.writes && same_set;
+    return fill_writes && same_set;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -253,7 +256,10 @@ module pt_l2tlb
     end
   end
 
-  assign s1_block  = !live_q || (s3_op.kind == OP_FILL && s3_op.writes);
+  assign s1_block  = !live_q || s3_writes_q;
+
+  // Writing fills are flagged as they enter S2, which keeps the op decode of
+  // S2 and S3 off the S1 grant
 
   // ---------------------------------------------------------------------------
   // Walk results
@@ -276,7 +282,7 @@ module pt_l2tlb
   // A purge step or a fill behind a writing fill in S2 waits a cycle whatever
   // its set. The probe's set comes from an adder, and comparing it would put
   // the adder on the purge engine's own step count.
-  assign s2_writes      = s2_op.kind == OP_FILL && s2_op.writes;
+  assign s2_writes      = s2_writes_q;
   assign purge_go       = purge_op_valid && !s2_writes;
   assign fill_room      = !s1_block && !purge_op_valid && !s2_writes;
   // A result held in the buffer goes ahead of the lookups. One arriving now
@@ -287,8 +293,10 @@ module pt_l2tlb
   // A stale MSHR's result needs no pipeline slot and leaves at once
   assign walk_drop      = rsp_valid && !grant_fill && live_q && rsp_stale;
   assign rsp_take       = grant_fill || walk_drop;
-  assign imiss_go       = imiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(iop, s2_op);
-  assign dmiss_go       = dmiss_valid_i && !hold_i && !mshr_full && !waits_for_fill(dop, s2_op);
+  assign imiss_go       = imiss_valid_i && !hold_i && !mshr_full
+                          && !waits_for_fill(iop, s2_op, s2_writes);
+  assign dmiss_go       = dmiss_valid_i && !hold_i && !mshr_full
+                          && !waits_for_fill(dop, s2_op, s2_writes);
 
   always_comb begin
     grant_purge  = 1'b0;
@@ -345,13 +353,17 @@ module pt_l2tlb
   // ===========================================================================
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_kind_q <= OP_NONE;
-      s3_kind_q <= OP_NONE;
-      s4_kind_q <= OP_NONE;
+      s2_kind_q   <= OP_NONE;
+      s3_kind_q   <= OP_NONE;
+      s4_kind_q   <= OP_NONE;
+      s2_writes_q <= 1'b0;
+      s3_writes_q <= 1'b0;
     end else begin
-      s2_kind_q <= s1_op.kind;
-      s3_kind_q <= s2_op.kind;
-      s4_kind_q <= s3_op.kind;
+      s2_kind_q   <= s1_op.kind;
+      s3_kind_q   <= s2_op.kind;
+      s4_kind_q   <= s3_op.kind;
+      s2_writes_q <= s1_op.kind == OP_FILL && s1_op.writes;
+      s3_writes_q <= s2_writes_q;
     end
   end
 
@@ -404,7 +416,7 @@ module pt_l2tlb
       .wr_entry_i        (s4_write_q),
       .clear_i           (s4_clear),
       .touch_valid_i     (s4_answer_hit || s4_write),
-      .touch_way_i       (s4_write ? s4_write_way_q : s4_hit_way_q),
+      .touch_way_i       (s4_fill ? s4_write_way_q : s4_hit_way_q),
       .flush_i           (flush_i),
       .all_clear_i       (all_clear),
       .s_clear_i         (s_clear),
@@ -459,7 +471,9 @@ module pt_l2tlb
     end
   end
 
-  // Built from the leaf alone, which keeps the RAM read out of its path
+  // Built from the leaf alone, which keeps the RAM read out of its path. The
+  // NATIVE build has no G stage and stores its G permissions as constants, so
+  // the four equal bits never merge into one register that drives every RAM.
   always_comb begin
     s3_write         = '0;
     s3_write.tag     = s3_op.miss.vpn[VPN_W-1:SET_W];
@@ -470,7 +484,7 @@ module pt_l2tlb
     s3_write.vs_bare = s3_leaf.vs_bare;
     s3_write.ppn     = s3_leaf.ppn;
     s3_write.perm    = s3_leaf.perm;
-    s3_write.gperm   = s3_leaf.gperm;
+    s3_write.gperm   = HYP ? s3_leaf.gperm : '1;
     s3_write.frag    = s3_leaf.frag;
     s3_write.gbig    = s3_leaf.gbig;
     s3_write.ghash   = s3_leaf.ghash;
@@ -489,7 +503,7 @@ module pt_l2tlb
       s3_answer.vs_bare = s3_hit_entry.vs_bare;
       s3_answer.ppn = s3_hit_entry.ppn;
       s3_answer.perm = s3_hit_entry.perm;
-      s3_answer.gperm = s3_hit_entry.gperm;
+      s3_answer.gperm = HYP ? s3_hit_entry.gperm : '1;
       s3_answer.frag = s3_hit_entry.frag;
       s3_answer.gbig = s3_hit_entry.gbig;
       s3_answer.ghash = s3_hit_entry.ghash;
@@ -839,6 +853,13 @@ module pt_l2tlb
   `PT_ASSERT(l2_write_leaf, s4_write |-> s4_result_q == RES_LEAF)
   `PT_ASSERT(l2_lost_not_written, s4_fill && s4_lost |-> !s4_write)
   `PT_ASSERT(l2_bubble_before_write, s4_write |-> s2_op.kind == OP_NONE)
+  `PT_ASSERT(l2_writes_flagged,
+             s2_writes_q == (s2_op.kind == OP_FILL && s2_op.writes)
+             && s3_writes_q == (s3_op.kind == OP_FILL && s3_op.writes))
+
+  if (!HYP) begin : g_native_gperm
+    `PT_ASSERT(l2_native_gperm, s3_op.kind == OP_FILL && s3_op.writes |-> s3_leaf.gperm == '1)
+  end
   `PT_ASSERT(l2_must_walk_not_answered, s4_answer_hit |-> !s4_op.miss.must_walk)
   `PT_ASSERT_STABLE(l2_imiss_stable, imiss_valid_i, imiss_ready_o, imiss_i)
   `PT_ASSERT_STABLE(l2_dmiss_stable, dmiss_valid_i, dmiss_ready_o, dmiss_i)
