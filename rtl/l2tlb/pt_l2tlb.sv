@@ -258,9 +258,6 @@ module pt_l2tlb
 
   assign s1_block  = !live_q || s3_writes_q;
 
-  // Writing fills are flagged as they enter S2, which keeps the op decode of
-  // S2 and S3 off the S1 grant
-
   // ---------------------------------------------------------------------------
   // Walk results
   // ---------------------------------------------------------------------------
@@ -351,6 +348,8 @@ module pt_l2tlb
   // ===========================================================================
   // Pipeline registers
   // ===========================================================================
+  // Writing fills are flagged as they enter S2, which keeps the op decode of
+  // S2 and S3 off the S1 grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_kind_q   <= OP_NONE;
@@ -860,6 +859,7 @@ module pt_l2tlb
   if (!HYP) begin : g_native_gperm
     `PT_ASSERT(l2_native_gperm, s3_op.kind == OP_FILL && s3_op.writes |-> s3_leaf.gperm == '1)
   end
+
   `PT_ASSERT(l2_must_walk_not_answered, s4_answer_hit |-> !s4_op.miss.must_walk)
   `PT_ASSERT_STABLE(l2_imiss_stable, imiss_valid_i, imiss_ready_o, imiss_i)
   `PT_ASSERT_STABLE(l2_dmiss_stable, dmiss_valid_i, dmiss_ready_o, dmiss_i)
