@@ -5,6 +5,7 @@ ${PT_ROOT}/rtl/common/pt_fifo.sv
 ${PT_ROOT}/rtl/common/pt_rr_arb.sv
 ${PT_ROOT}/rtl/common/pt_rr_pick.sv
 ${PT_ROOT}/rtl/common/pt_plru_tree.sv
+${PT_ROOT}/rtl/common/pt_plru_tree_reg.sv
 ${PT_ROOT}/rtl/common/pt_ram_1rw.sv
 ${PT_ROOT}/rtl/common/pt_reset_sync.sv
 ${PT_ROOT}/rtl/common/pt_err_merge.sv

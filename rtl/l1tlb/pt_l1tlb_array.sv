@@ -87,6 +87,7 @@ module pt_l1tlb_array
   logic [ENTRIES-1:0] replaced;
   logic [ENTRIES-1:0] victim_select;
   logic [INDEX_W-1:0] plru_victim;
+  logic [ENTRIES-1:0] plru_onehot;
   logic               pending_match;
   logic [ENTRIES-1:0] overlap;
   logic [ENTRIES-1:0] overlap_first;
@@ -112,15 +113,9 @@ module pt_l1tlb_array
 
   // Entries the fill replaces or clears: every overlapping one, else the
   // victim when no entry is free
-  always_comb begin
-    victim_select = '0;
-    if (overlap == '0 && valid_q == '1) begin
-      victim_select[plru_victim] = 1'b1;
-    end
-  end
-
-  assign replaced     = write ? overlap | victim_select : '0;
-  assign lookup_hit_o = held_match & ~replaced;
+  assign victim_select = overlap == '0 && valid_q == '1 ? plru_onehot : '0;
+  assign replaced      = write ? overlap | victim_select : '0;
+  assign lookup_hit_o  = held_match & ~replaced;
 
   // ---------------------------------------------------------------------------
   // Stage 2 read and parity
@@ -210,8 +205,18 @@ module pt_l1tlb_array
 
   assign overlap = overlap_held & valid_q;
 
-  assign overlap_first = overlap & ~(overlap - 1'b1);
-  assign invalid_first = ~valid_q & ~(~valid_q - 1'b1);
+  // Lowest set bit by prefix ORs in log2(ENTRIES) steps, with no carry chain
+  function automatic logic [ENTRIES-1:0] any_below(input logic [ENTRIES-1:0] bits);
+    logic [ENTRIES-1:0] acc;
+    acc = bits << 1;
+    for (int unsigned step = 1; step < ENTRIES; step *= 2) begin
+      acc |= acc << step;
+    end
+    return acc;
+  endfunction
+
+  assign overlap_first = overlap & ~any_below(overlap);
+  assign invalid_first = ~valid_q & ~any_below(~valid_q);
 
   always_comb begin
     if (overlap != '0) begin
@@ -219,8 +224,7 @@ module pt_l1tlb_array
     end else if (valid_q != '1) begin
       write_select = invalid_first;
     end else begin
-      write_select = '0;
-      write_select[plru_victim] = 1'b1;
+      write_select = plru_onehot;
     end
   end
 
@@ -234,13 +238,9 @@ module pt_l1tlb_array
   always_comb begin
     overlap_index = '0;
     invalid_index = '0;
-    for (int index = ENTRIES - 1; index >= 0; index--) begin
-      if (overlap[index]) begin
-        overlap_index = INDEX_W'(index);
-      end
-      if (!valid_q[index]) begin
-        invalid_index = INDEX_W'(index);
-      end
+    for (int unsigned index = 0; index < ENTRIES; index++) begin
+      overlap_index |= overlap_first[index] ? INDEX_W'(index) : '0;
+      invalid_index |= invalid_first[index] ? INDEX_W'(index) : '0;
     end
   end
 
@@ -292,14 +292,17 @@ module pt_l1tlb_array
   // ---------------------------------------------------------------------------
   // Pseudo-LRU; a fill touches ahead of a hit
   // ---------------------------------------------------------------------------
-  pt_plru_tree #(
+  // The victim is registered from the tree's next state, so the write enables
+  // start from flops and a fill sees every touch up to the cycle before it
+  pt_plru_tree_reg #(
       .N(ENTRIES)
   ) u_plru (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .touch_valid_i(write || touch_valid_i),
-      .touch_index_i(write ? write_index : touch_index_i),
-      .victim_o     (plru_victim)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .touch_valid_i  (write || touch_valid_i),
+      .touch_index_i  (write ? write_index : touch_index_i),
+      .victim_o       (plru_victim),
+      .victim_onehot_o(plru_onehot)
   );
 
   function automatic logic [ENTRIES-1:0] overlap_now(input pt_tlb_entry_t [ENTRIES-1:0] held,
