@@ -93,6 +93,93 @@ module tb_l1tlb
   );
 
   // ===========================================================================
+  // Replacement reference: the flat tree, touched as the array's tree
+  // ===========================================================================
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+
+  logic        [INDEX_W-1:0] ref_victim;
+  int unsigned               victim_checks = 0;
+  int unsigned               victim_fills = 0;
+
+  pt_plru_tree #(
+      .N(ENTRIES)
+  ) u_ref_plru (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .touch_valid_i(dut.u_array.u_plru.touch_valid_i),
+      .touch_index_i(dut.u_array.u_plru.touch_index_i),
+      .victim_o     (ref_victim)
+  );
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      victim_checks++;
+      if (dut.u_array.plru_victim != ref_victim
+          || dut.u_array.plru_onehot != ENTRIES'(1) << ref_victim) begin
+        fail($sformatf(
+             "victim %0d, one-hot %h, the flat tree gives %0d",
+             dut.u_array.plru_victim,
+             dut.u_array.plru_onehot,
+             ref_victim
+             ));
+      end
+      if (dut.u_array.write && dut.u_array.write_select == ENTRIES'(1) << ref_victim
+          && dut.u_array.overlap == '0 && dut.u_array.valid_q == '1) begin
+        victim_fills++;
+      end
+    end
+  end
+
+  // Random touches in every cycle on a second pair, the victim often among them
+  logic                          side_touch = 1'b0;
+  logic            [INDEX_W-1:0] side_index = '0;
+  logic            [INDEX_W-1:0] side_victim;
+  logic            [ENTRIES-1:0] side_onehot;
+  logic            [INDEX_W-1:0] side_ref;
+  longint unsigned               side_state = 64'h2545_F491_4F6C_DD1D;
+  int unsigned                   side_checks = 0;
+
+  pt_plru_tree_reg #(
+      .N(ENTRIES)
+  ) u_side_plru (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .touch_valid_i  (side_touch),
+      .touch_index_i  (side_index),
+      .victim_o       (side_victim),
+      .victim_onehot_o(side_onehot)
+  );
+
+  pt_plru_tree #(
+      .N(ENTRIES)
+  ) u_side_ref (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .touch_valid_i(side_touch),
+      .touch_index_i(side_index),
+      .victim_o     (side_ref)
+  );
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      side_checks++;
+      if (side_victim != side_ref || side_onehot != ENTRIES'(1) << side_ref) begin
+        fail($sformatf(
+             "random touches: victim %0d, one-hot %h, the flat tree gives %0d",
+             side_victim,
+             side_onehot,
+             side_ref
+             ));
+      end
+    end
+    side_state ^= side_state << 13;
+    side_state ^= side_state >> 7;
+    side_state ^= side_state << 17;
+    side_touch = side_state[1:0] != 2'd0;
+    side_index = side_state[3:2] == 2'd0 ? side_ref : INDEX_W'(side_state[31:8] % ENTRIES);
+  end
+
+  // ===========================================================================
   // Results
   // ===========================================================================
   int unsigned cycle = 0;
@@ -1998,6 +2085,14 @@ module tb_l1tlb
     end
     $display("note: %0d answers, %0d in two cycles, %0d fill answers checked, %0d misses",
              answered, hits_on_time, owner_checks, miss_count);
+    test_end();
+
+    test_begin("replacement victim as the flat tree");
+    $display("note: victim checked in %0d cycles, %0d fills on the victim, %0d random cycles",
+             victim_checks, victim_fills, side_checks);
+    if (victim_fills == 0) begin
+      fail("no fill replaced a victim");
+    end
     test_end();
 
     if (failed != 0) begin
