@@ -33,16 +33,11 @@ module pt_plru_tree_reg #(
   logic [   HALF-1:0] left_onehot;
   logic [  RIGHT-1:0] right_onehot;
 
-  // Victim of the next state, without and with a touch
-  logic [INDEX_W-1:0] stay_d;
-  logic [INDEX_W-1:0] stay_q;
-  logic [INDEX_W-1:0] moved_d;
-  logic [INDEX_W-1:0] moved_q;
-  logic [      N-1:0] stay_onehot_d;
-  logic [      N-1:0] stay_onehot_q;
-  logic [      N-1:0] moved_onehot_d;
-  logic [      N-1:0] moved_onehot_q;
-  logic               touched_q;
+  // Victim of each half as it was in the last cycle
+  logic [INDEX_W-1:0] left_full_q;
+  logic [INDEX_W-1:0] right_full_q;
+  logic [   HALF-1:0] left_onehot_q;
+  logic [  RIGHT-1:0] right_onehot_q;
 
   // ---------------------------------------------------------------------------
   // Halves, each a tree of its own below the root
@@ -80,12 +75,12 @@ module pt_plru_tree_reg #(
   end
 
   // ---------------------------------------------------------------------------
-  // Next victim
+  // Victim
   // ---------------------------------------------------------------------------
   // A touch turns the root away from the touched half and leaves the other
-  // half's tree as it is, so the next victim is the current victim of one
-  // half either way. Both are registered and the touch valid, which comes
-  // late from the hit check, selects between them after the registers.
+  // half as it was, so the half that the root selects has the victim it had
+  // in the last cycle. The halves' victims are registered from their trees
+  // alone, and no touch reaches these registers.
   always_comb begin
     left_onehot                = '0;
     right_onehot               = '0;
@@ -93,31 +88,25 @@ module pt_plru_tree_reg #(
     right_onehot[right_victim] = 1'b1;
   end
 
-  assign left_full      = INDEX_W'(left_victim);
-  assign right_full     = INDEX_W'(HALF) | INDEX_W'(right_victim);
-  assign stay_d         = root_q ? right_full : left_full;
-  assign moved_d        = touch_right ? left_full : right_full;
-  assign stay_onehot_d  = root_q ? {right_onehot, HALF'(0)} : {RIGHT'(0), left_onehot};
-  assign moved_onehot_d = touch_right ? {RIGHT'(0), left_onehot} : {right_onehot, HALF'(0)};
+  assign left_full  = INDEX_W'(left_victim);
+  assign right_full = INDEX_W'(HALF) | INDEX_W'(right_victim);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      touched_q      <= 1'b0;
-      stay_q         <= '0;
-      moved_q        <= '0;
-      stay_onehot_q  <= N'(1);
-      moved_onehot_q <= N'(1);
+      left_full_q    <= '0;
+      right_full_q   <= INDEX_W'(HALF);
+      left_onehot_q  <= HALF'(1);
+      right_onehot_q <= RIGHT'(1);
     end else begin
-      touched_q      <= touch_valid_i;
-      stay_q         <= stay_d;
-      moved_q        <= moved_d;
-      stay_onehot_q  <= stay_onehot_d;
-      moved_onehot_q <= moved_onehot_d;
+      left_full_q    <= left_full;
+      right_full_q   <= right_full;
+      left_onehot_q  <= left_onehot;
+      right_onehot_q <= right_onehot;
     end
   end
 
-  assign victim_o        = touched_q ? moved_q : stay_q;
-  assign victim_onehot_o = touched_q ? moved_onehot_q : stay_onehot_q;
+  assign victim_o        = root_q ? right_full_q : left_full_q;
+  assign victim_onehot_o = root_q ? {right_onehot_q, HALF'(0)} : {RIGHT'(0), left_onehot_q};
 
   `PT_STATIC_ASSERT(plru_reg_size, N > 1)
   `PT_ASSERT(plru_reg_victim_now, victim_o == (root_q ? right_full : left_full))

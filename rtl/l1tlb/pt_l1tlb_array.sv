@@ -292,8 +292,8 @@ module pt_l1tlb_array
   // ---------------------------------------------------------------------------
   // Pseudo-LRU; a fill touches ahead of a hit
   // ---------------------------------------------------------------------------
-  // The victim is registered from the tree's next state, so the write enables
-  // start from flops and a fill sees every touch up to the cycle before it
+  // The victim comes from registers and is that of the tree's current state,
+  // so the write enables start from flops
   pt_plru_tree_reg #(
       .N(ENTRIES)
   ) u_plru (
