@@ -482,7 +482,12 @@ registered beside the pending fill, so the write in the next cycle starts
 from flops. The entry written in the arrival cycle is compared with the fill
 written there instead, and an entry cleared in between drops out through its
 valid bit. The PLRU touch index is encoded from the overlap, the first
-invalid entry and the victim apart and selected last.
+invalid entry and the victim apart and selected last. The tree is kept as a
+root bit over two halves. The victim of each half is registered from its own
+tree and the root selects between them after the registers, so the fill
+write enables start from flops while the victim is still that of the tree's
+current state. The first overlapping and the first free entry are found by
+prefix ORs.
 The last page is formed from a 9-bit sum and the next-frame step, with no
 full-width add, and the removal counts are taken a cycle after the clear
 from registered clear vectors, so they reach a counter 6 cycles after the
@@ -502,10 +507,10 @@ report of the netlist and from the layout estimate.
 =========  =======  ==============  ==================  ==========================
 Build      Entries  Report slack    Estimate slack      Worst report endpoint
 =========  =======  ==============  ==================  ==========================
-HYP        32       +57 ps          +18 ps              Wait-buffer slot state
-HYP        48       +86 ps          +6 ps               Wait-buffer slot state
-NATIVE     32       +57 ps          +5 ps               Wait-buffer slot state
-NATIVE     48       +53 ps          +33 ps              Wait-buffer slot state
+HYP        32       +38 ps          +45 ps              Wait-buffer slot state
+HYP        48       +110 ps         +77 ps              Wait-buffer slot state
+NATIVE     32       +101 ps         +11 ps              Purge compare register
+NATIVE     48       +64 ps          +20 ps              Purge compare register
 =========  =======  ==============  ==================  ==========================
 
 5. L2 TLB slice
@@ -757,9 +762,9 @@ AXI AR outputs in the same cycle, and the memory port holds a granted request
 in a lock register, so no arbiter feeds a ready combinationally.
 
 The walker alone at 16 harts meets 1739 ps at the slow corner in both builds
-by the synthesis estimate. In the netlist report without layout buffers the
-HYP build meets it, and the NATIVE build misses it by 5 ps on the VS walk
-cache's victim select into its entry write enables. Its memory request
+by the synthesis estimate (NATIVE by 4.8 ps, on the S1 compare into the
+deepest level register), and in the netlist report without layout buffers
+(NATIVE worst +23.6 ps, HYP +80.8 ps). Its memory request
 reaches the port with the last 20 % of the clock left for the wires to the
 AXI manager, so the walker to AXI manager path has no register stage, and a
 warm two-stage walk pays no extra cycle for its two PTE reads.
