@@ -53,7 +53,6 @@ type
     target : mask_t;     -- targets named by the doorbell
     live   : mask_t;     -- targets sent to agents at dispatch
     acked  : mask_t;
-    sent   : mask_t;     -- acks in the ack stage
     ver    : ver_t;      -- PTE version written before the doorbell
     dseq   : dseq_t;
   end;
@@ -72,7 +71,6 @@ type
     count   : count_t;
     queue   : array [0 .. QDEPTH - 1] of slot_t;
     credit  : count_t;   -- held by the distributor
-    back    : count_t;   -- returned, in the credit stage
   end;
 
   hart_state_t : record
@@ -99,15 +97,18 @@ var
   wq        : array [0 .. INITS - 1] of req_t;
   wq_count  : 0 .. WQDEPTH;
   wcredit   : wcount_t;
-  wback     : wcount_t;
 
   -- Register stages between the distributor and the agents and walker.
   -- A stage moves in a step of its own, so its delay is any number of
   -- steps, and a stage holds every dispatch that has not yet arrived.
+  --
+  -- The returning stages (acks, credits and the walker's done number) are
+  -- not kept apart. Each is read only by guards that its value can only
+  -- enable (acked, credit > 0, dseq <= done), and each reader moves in a
+  -- step of its own, so a late arrival is the same as a reader that waits.
   sq        : array [0 .. INITS - 1] of req_t;
   sq_count  : 0 .. INITS;
   last_view : dseq_t;    -- last_dseq as the agents see it
-  done_view : dseq_t;    -- walker's done sequence as every unit sees it
 
   agent     : array [hart_t] of agent_t;
   hart      : array [hart_t] of hart_state_t;
@@ -207,6 +208,108 @@ begin
   undefine agent[h].queue[agent[h].count];
 end;
 
+procedure go_offline(h : hart_t);
+begin
+  agent[h].mode := M_GOING;
+  undefine agent[h].snap;
+  if !FIX_OFF_HOLD then
+    agent[h].window := W_NONE;
+  end;
+  for i : 0 .. QDEPTH - 1 do
+    if i < agent[h].count then
+      if agent[h].queue[i].state = E_WAIT then
+        agent[h].queue[i].state := E_DISCARD;
+        agent[h].queue[i].inwin := false;
+      end;
+    end;
+  end;
+end;
+
+-- With the snapshot waiting for the stage, it is taken as offline_o falls.
+-- A later snapshot holds a number no smaller, so it only delays the ports,
+-- and WAIT and COMING are alike to every other rule.
+procedure come_online(h : hart_t);
+begin
+  agent[h].mode := M_WAIT;
+  if FIX_SNAP_STAGE then
+    agent[h].snap := last_view;
+    agent[h].mode := M_COMING;
+  end;
+end;
+
+-- Once dispatch reads offline_o, only the agent reads the online bit, so
+-- the agent follows a change of the bit in the same step. A step between
+-- the change and the agent's reaction reads nothing the change writes.
+-- Where the last request completes in between, the queues are empty and
+-- no request is left to dispatch, so from there no rule tells a hart going
+-- offline from one that is on, nor an offline hart from one coming back.
+procedure follow_online(h : hart_t);
+begin
+  if !agent[h].online &
+     (agent[h].mode = M_ON | agent[h].mode = M_WAIT | agent[h].mode = M_COMING) then
+    go_offline(h);
+  elsif agent[h].online & agent[h].mode = M_OFF then
+    come_online(h);
+  end;
+end;
+
+-- ---------------------------------------------------------------------------
+-- Steps taken at once
+-- ---------------------------------------------------------------------------
+-- An ack and the opening of the ports are taken in the step that enables
+-- them. Neither disables any other rule, and no invariant tells an early
+-- ack from a late one or COMING from ON, so taking them early only lets
+-- their readers (completion, the window's close, dispatch credits, the
+-- hart's misses) move earlier, which those can decline. The rules stay
+-- for any other enabling step. Without credits, dispatch and the stage
+-- read the room in the FIFO, so acks keep a step of their own there.
+
+function ackable(h : hart_t) : boolean;
+begin
+  return agent[h].count > 0 &
+         req[agent[h].queue[0].req].dseq <= done_dseq &
+         (agent[h].queue[0].state = E_APPLIED |
+          (agent[h].queue[0].state = E_DISCARD & agent[h].mode != M_GOING));
+end;
+
+function openable(h : hart_t) : boolean;
+begin
+  return agent[h].mode = M_COMING & (!FIX_COMEBACK | agent[h].snap <= done_dseq);
+end;
+
+procedure ack(h : hart_t);
+var r : req_t;
+begin
+  r := agent[h].queue[0].req;
+  if req[r].state != R_WAIT then
+    error "ack for a request that does not expect one";
+  end;
+  if !req[r].live[h] then
+    error "ack for a request that does not expect one";
+  end;
+  if req[r].acked[h] then
+    error "second ack from one hart";
+  end;
+  req[r].acked[h] := true;
+  pop(h);
+  agent[h].credit := agent[h].credit + 1;
+end;
+
+procedure settle();
+begin
+  for h : hart_t do
+    for i : 0 .. QDEPTH - 1 do
+      if FIX_CREDIT & ackable(h) then
+        ack(h);
+      end;
+    end;
+    if openable(h) then
+      agent[h].mode := M_ON;
+      undefine agent[h].snap;
+    end;
+  end;
+end;
+
 procedure end_walk(h : hart_t);
 begin
   hart[h].walk := K_NONE;
@@ -219,6 +322,16 @@ begin
   hart[h].miss   := S_OUT;
   hart[h].walk   := K_RUN;
   hart[h].wright := true;
+end;
+
+-- With the snapshot waiting for the stage, the stage is read only when it
+-- equals last_dseq, so it moves in the same step. Without that rule the
+-- stage lags by a step of its own.
+procedure snap_view();
+begin
+  if FIX_SNAP_STAGE then
+    last_view := last_dseq;
+  end;
 end;
 
 procedure reset_all();
@@ -235,11 +348,9 @@ begin
   wq_count  := 0;
   undefine wq;
   wcredit   := WQDEPTH;
-  wback     := 0;
   sq_count  := 0;
   undefine sq;
   last_view := 0;
-  done_view := 0;
   for r : req_t do
     undefine req[r];
     req[r].state := R_IDLE;
@@ -251,7 +362,6 @@ begin
     agent[h].window  := W_NONE;
     agent[h].count   := 0;
     agent[h].credit  := QDEPTH;
-    agent[h].back    := 0;
     undefine hart[h];
     hart[h].valid := false;
     hart[h].miss  := S_IDLE;
@@ -269,10 +379,18 @@ end;
 -- -----------------------------------------------------------------------------
 
 -- The doorbell is built one target at a time, so the harts stay symmetric.
+-- Nothing else moves while it is built. A step taken between the PTE write
+-- and the doorbell reads nothing that the doorbell writes, so it can as
+-- well be taken after the doorbell, and only the new PTE matters to it.
+
+function quiet() : boolean;
+begin
+  return forall q : req_t do req[q].state != R_BUILD end;
+end;
 
 ruleset r : req_t do
   rule "write PTE"
-    req[r].state = R_IDLE & forall q : req_t do req[q].state != R_BUILD end
+    req[r].state = R_IDLE & quiet()
   ==>
   begin
     pte := pte + 1;
@@ -280,7 +398,6 @@ ruleset r : req_t do
     for h : hart_t do
       req[r].target[h] := false;
       req[r].acked[h]  := false;
-      req[r].sent[h]   := false;
     end;
     req[r].state := R_BUILD;
   end;
@@ -309,6 +426,7 @@ end;
 -- -----------------------------------------------------------------------------
 
 rule "dispatch select"
+  quiet() &
   ordered > 0 & req[order[0]].state = R_QUEUED &
   forall r : req_t do req[r].state != R_SENDING end
 ==>
@@ -326,6 +444,7 @@ begin
     last_dseq := last_dseq + 1;
     req[r].dseq := last_dseq;
   end;
+  snap_view();
   req[r].state := R_SENDING;
 end;
 
@@ -349,6 +468,7 @@ begin
 end;
 
 rule "dispatch transfer"
+  quiet() &
   ordered > 0 & req[order[0]].state = R_SENDING & walker_room() &
   forall h : hart_t do
     !req[order[0]].live[h] |
@@ -363,6 +483,7 @@ begin
     last_dseq := last_dseq + 1;
     req[r].dseq := last_dseq;
   end;
+  snap_view();
   for h : hart_t do
     if req[r].live[h] & agent[h].credit > 0 then
       agent[h].credit := agent[h].credit - 1;
@@ -384,6 +505,7 @@ begin
 end;
 
 rule "dispatch stage"
+  quiet() &
   sq_count > 0
 ==>
 var r : req_t;
@@ -422,44 +544,25 @@ begin
 end;
 
 rule "last_dseq stage"
+  quiet() &
   last_view != last_dseq
 ==>
 begin
   last_view := last_dseq;
 end;
 
-rule "walker done stage"
-  done_view != done_dseq
-==>
-begin
-  done_view := done_dseq;
-end;
-
-rule "walker credit returns"
-  wback > 0
-==>
-begin
-  wback   := wback - 1;
-  wcredit := wcredit + 1;
-end;
-
 ruleset r : req_t do
   rule "complete"
-    req[r].state = R_WAIT & req[r].dseq <= done_view &
+    quiet() &
+    req[r].state = R_WAIT & req[r].dseq <= done_dseq &
     forall h : hart_t do req[r].acked[h] = req[r].live[h] end
   ==>
   begin
     req[r].state := R_DONE;
-  end;
-
-  ruleset h : hart_t do
-    rule "ack stage"
-      req[r].state = R_WAIT & req[r].sent[h]
-    ==>
-    begin
-      req[r].sent[h]  := false;
-      req[r].acked[h] := true;
-    end;
+    -- Only the targets and the version are checked after completion
+    undefine req[r].live;
+    undefine req[r].acked;
+    undefine req[r].dseq;
   end;
 end;
 
@@ -468,6 +571,7 @@ end;
 -- -----------------------------------------------------------------------------
 
 rule "walker purge"
+  quiet() &
   wq_count > 0
 ==>
 var r : req_t;
@@ -496,11 +600,13 @@ begin
   end;
   wq_count := wq_count - 1;
   undefine wq[wq_count];
-  wback := wback + 1;
+  wcredit := wcredit + 1;
+  settle();
 end;
 
 ruleset h : hart_t do
   rule "walk reads PTE"
+    quiet() &
     hart[h].walk = K_RUN
   ==>
   begin
@@ -515,6 +621,7 @@ ruleset h : hart_t do
   -- The walk result returns to the slice in one step, tested against the
   -- miss's stale bit where it would be written.
   rule "walk answers"
+    quiet() &
     hart[h].walk = K_READ
   ==>
   begin
@@ -541,6 +648,7 @@ ruleset h : hart_t do
 -- ---------------------------------------------------------------------------
 
   rule "hart misses"
+    quiet() &
     running() & !closed(h) & !hart[h].valid & hart[h].miss = S_IDLE &
     misses < MISSES
   ==>
@@ -550,6 +658,7 @@ ruleset h : hart_t do
   end;
 
   rule "stale miss asks again"
+    quiet() &
     hart[h].miss = S_REASK & !hold(h)
   ==>
   begin
@@ -557,11 +666,16 @@ ruleset h : hart_t do
   end;
 
   rule "online bit toggles"
+    quiet() &
     running() & toggles < TOGGLES
   ==>
   begin
     agent[h].online := !agent[h].online;
     toggles := toggles + 1;
+    if FIX_EFFECTIVE then
+      follow_online(h);
+    end;
+    settle();
   end;
 
 -- ---------------------------------------------------------------------------
@@ -569,6 +683,7 @@ ruleset h : hart_t do
 -- ---------------------------------------------------------------------------
 
   rule "window opens"
+    quiet() &
     (agent[h].mode = M_ON | agent[h].mode = M_WAIT | agent[h].mode = M_COMING) &
     agent[h].window = W_NONE & waiting(h) &
     !(FIX_STARVE & starving(h))
@@ -592,6 +707,7 @@ ruleset h : hart_t do
   end;
 
   rule "action applied"
+    quiet() &
     agent[h].window = W_APPLY & waiting_in_window(h)
   ==>
   var done : boolean;
@@ -610,9 +726,11 @@ ruleset h : hart_t do
     end;
     hart[h].valid := false;
     undefine hart[h].ver;
+    settle();
   end;
 
   rule "window closes"
+    quiet() &
     agent[h].window = W_APPLY &
     (FIX_RELEASE -> !admitted(h)) & !waiting_in_window(h)
   ==>
@@ -625,31 +743,12 @@ ruleset h : hart_t do
 -- ---------------------------------------------------------------------------
 
   rule "ack"
-    agent[h].count > 0 &
-    req[agent[h].queue[0].req].dseq <= done_view &
-    (agent[h].queue[0].state = E_APPLIED |
-     (agent[h].queue[0].state = E_DISCARD & agent[h].mode != M_GOING))
-  ==>
-  var r : req_t;
-  begin
-    r := agent[h].queue[0].req;
-    if req[r].state != R_WAIT | !req[r].live[h] then
-      error "ack for a request that does not expect one";
-    end;
-    if req[r].acked[h] | req[r].sent[h] then
-      error "second ack from one hart";
-    end;
-    req[r].sent[h] := true;
-    pop(h);
-    agent[h].back := agent[h].back + 1;
-  end;
-
-  rule "agent credit returns"
-    agent[h].back > 0
+    quiet() &
+    ackable(h)
   ==>
   begin
-    agent[h].back   := agent[h].back - 1;
-    agent[h].credit := agent[h].credit + 1;
+    ack(h);
+    settle();
   end;
 
 -- ---------------------------------------------------------------------------
@@ -660,26 +759,16 @@ ruleset h : hart_t do
   -- always finished when the online bit is seen low. An open window keeps
   -- the hold until the requests it applied are acked.
   rule "going offline"
+    quiet() &
     (agent[h].mode = M_ON | agent[h].mode = M_WAIT | agent[h].mode = M_COMING) &
     !agent[h].online
   ==>
   begin
-    agent[h].mode := M_GOING;
-    undefine agent[h].snap;
-    if !FIX_OFF_HOLD then
-      agent[h].window := W_NONE;
-    end;
-    for i : 0 .. QDEPTH - 1 do
-      if i < agent[h].count then
-        if agent[h].queue[i].state = E_WAIT then
-          agent[h].queue[i].state   := E_DISCARD;
-          agent[h].queue[i].inwin   := false;
-        end;
-      end;
-    end;
+    go_offline(h);
   end;
 
   rule "flush"
+    quiet() &
     agent[h].mode = M_GOING & !busy(h)
   ==>
   begin
@@ -690,28 +779,34 @@ ruleset h : hart_t do
     undefine hart[h].ver;
     hart[h].marks := 0;
     agent[h].mode := M_OFF;
+    settle();
   end;
 
   -- offline_o falls here. The snapshot reads last_dseq through the
   -- stage, so it waits until the stage holds every request whose mask was
   -- taken before this step.
   rule "coming online"
+    quiet() &
     agent[h].mode = M_OFF & agent[h].online
   ==>
   begin
-    agent[h].mode := M_WAIT;
+    come_online(h);
+    settle();
   end;
 
   rule "snapshot"
+    quiet() &
     agent[h].mode = M_WAIT & (!FIX_SNAP_STAGE | last_view = last_dseq)
   ==>
   begin
     agent[h].snap := last_view;
     agent[h].mode := M_COMING;
+    settle();
   end;
 
   rule "ports open"
-    agent[h].mode = M_COMING & (!FIX_COMEBACK | agent[h].snap <= done_view)
+    quiet() &
+    openable(h)
   ==>
   begin
     agent[h].mode := M_ON;
@@ -726,9 +821,9 @@ end;
 
 rule "settled"
   forall r : req_t do req[r].state = R_DONE end & sq_count = 0 & wq_count = 0 &
-  wback = 0 & last_view = last_dseq & done_view = done_dseq &
+  last_view = last_dseq &
   forall h : hart_t do
-    agent[h].count = 0 & agent[h].back = 0 &
+    agent[h].count = 0 &
     agent[h].window = W_NONE & hart[h].walk = K_NONE &
     ((agent[h].mode = M_ON & hart[h].miss = S_IDLE) |
      (agent[h].mode = M_OFF & !agent[h].online))
@@ -755,9 +850,10 @@ invariant "no stale walk-cache entry after completion"
     req[r].state = R_DONE & wc_valid -> wc_ver >= req[r].ver
   end;
 
+-- Completion needs acked = live, so the rule is checked while waiting
 invariant "skipped only when offline at dispatch or discarded"
   forall r : req_t do
-    req[r].state = R_WAIT | req[r].state = R_DONE ->
+    req[r].state = R_WAIT ->
     forall h : hart_t do
       req[r].acked[h] -> req[r].live[h]
     end
@@ -772,8 +868,8 @@ invariant "offline hart holds nothing"
 invariant "credits of each agent are conserved"
   FIX_CREDIT ->
   forall h : hart_t do
-    agent[h].credit + agent[h].count + agent[h].back + staged(h) = QDEPTH
+    agent[h].credit + agent[h].count + staged(h) = QDEPTH
   end;
 
 invariant "credits of the walker are conserved"
-  FIX_CREDIT -> wcredit + wq_count + wback + sq_count = WQDEPTH;
+  FIX_CREDIT -> wcredit + wq_count + sq_count = WQDEPTH;
