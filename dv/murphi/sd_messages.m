@@ -241,8 +241,9 @@ end;
 -- the agent follows a change of the bit in the same step. A step between
 -- the change and the agent's reaction reads nothing the change writes.
 -- Where the last request completes in between, the queues are empty and
--- no request is left to dispatch, so from there no rule tells a hart going
--- offline from one that is on, nor an offline hart from one coming back.
+-- no request is left to dispatch. With the hold kept apart from the mode,
+-- no rule from there tells a hart going offline from one that is on, nor
+-- an offline hart from one coming back.
 procedure follow_online(h : hart_t);
 begin
   if !agent[h].online &
@@ -672,7 +673,7 @@ ruleset h : hart_t do
   begin
     agent[h].online := !agent[h].online;
     toggles := toggles + 1;
-    if FIX_EFFECTIVE then
+    if FIX_EFFECTIVE & FIX_CLOSE then
       follow_online(h);
     end;
     settle();
