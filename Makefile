@@ -315,7 +315,7 @@ model-%:
 	mkdir -p $(BUILD)/model
 	rumur --threads 2 $(PT_ROOT)/dv/murphi/$*.m --output $(BUILD)/model/$*.c
 	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
-	$(BUILD)/model/$*
+	timeout $(MODEL_TIME) $(BUILD)/model/$*
 
 # One run of the link model, its constants set from the run list and XC_SET
 model-xc_link-%:
