@@ -93,6 +93,24 @@ void need_hyp(Env& env) {
   if (env.native()) env.fail("two-stage tests need the HYP build");
 }
 
+// Random loads and fetches on every port, count of each, then a drain
+void random_traffic(World& world, const Pages& pages, uint64_t count) {
+  for (int hart = 0; hart < kNumHarts; ++hart) {
+    for (int port = 0; port < 2; ++port) {
+      CorePort& core = world.env.core(hart, port);
+      core.rate = 0.8;
+      auto issued = std::make_shared<uint64_t>(0);
+      core.source = [&env = world.env, &va = pages.va, issued, count, port](XlateReq& req) {
+        if (++*issued > count) return false;
+        req.va = va[env.random(0, va.size() - 1)] + (env.random(0, 511) << 3);
+        req.access = port == kItlb ? kFetch : kLoad;
+        return true;
+      };
+    }
+  }
+  world.drain(200000);
+}
+
 }  // namespace
 
 // =============================================================================
@@ -785,21 +803,7 @@ TB_TEST(cnt_identities) {
   bank.clear();
 
   // More pages than an L1 holds, so that hits and misses mix
-  const uint64_t per_port = 1500;
-  for (int hart = 0; hart < kNumHarts; ++hart) {
-    for (int port = 0; port < 2; ++port) {
-      CorePort& core = env.core(hart, port);
-      core.rate = 0.8;
-      auto issued = std::make_shared<uint64_t>(0);
-      core.source = [&env, &pages, issued, per_port, port](XlateReq& req) {
-        if (++*issued > per_port) return false;
-        req.va = pages.va[env.random(0, pages.va.size() - 1)] + (env.random(0, 511) << 3);
-        req.access = port == kItlb ? kFetch : kLoad;
-        return true;
-      };
-    }
-  }
-  world.drain(200000);
+  random_traffic(world, pages, 1500);
   uint64_t accepted[2] = {};
   for (int hart = 0; hart < kNumHarts; ++hart) {
     for (int port = 0; port < 2; ++port) accepted[port] += env.core(hart, port).accepted;
@@ -866,21 +870,7 @@ TB_TEST(cnt_walk_stale_quiet) {
   });
 
   // Loads and fetches on every hart over more pages than an L1 holds
-  const uint64_t per_port = 400;
-  for (int hart = 0; hart < kNumHarts; ++hart) {
-    for (int port = 0; port < 2; ++port) {
-      CorePort& core = env.core(hart, port);
-      core.rate = 0.8;
-      auto issued = std::make_shared<uint64_t>(0);
-      core.source = [&env, &pages, issued, per_port, port](XlateReq& req) {
-        if (++*issued > per_port) return false;
-        req.va = pages.va[env.random(0, pages.va.size() - 1)] + (env.random(0, 511) << 3);
-        req.access = port == kItlb ? kFetch : kLoad;
-        return true;
-      };
-    }
-  }
-  world.drain(200000);
+  random_traffic(world, pages, 400);
   env.monitors.pop_back();
 
   uint64_t total = 0;
