@@ -66,16 +66,24 @@ World::World(Env& environment, int reset_cycles)
   };
   env.event_stamp = [this] { return model ? model->stamp() : 0; };
 
-  // Context history, sampled with the inputs of each cycle
+  // Context history, one entry for each change of a hart's inputs
   held_ = std::make_shared<std::vector<std::deque<HeldContext>>>(kNumHarts);
   std::weak_ptr<std::vector<std::deque<HeldContext>>> held = held_;
   env.samplers.push_back([this, held] {
     const auto history = held.lock();
     if (!history) return;
+    const uint64_t now = this->env.cycle();
     for (int hart = 0; hart < kNumHarts; ++hart) {
       std::deque<HeldContext>& past = (*history)[hart];
-      past.push_back(HeldContext{this->env.cycle(), this->env.csr[hart]});
-      while (past.size() > static_cast<size_t>(kContextDelay)) past.pop_front();
+      if (past.empty() || !same_csr(past.back().csr, this->env.csr[hart])) {
+        past.push_back(HeldContext{now, this->env.csr[hart]});
+      }
+
+      // Values that no request in flight can meet
+      const uint64_t oldest = std::min({now, this->env.core(hart, kItlb).oldest_accept(),
+                                        this->env.core(hart, kDtlb).oldest_accept()});
+      const uint64_t keep = oldest > uint64_t(kContextDelay) ? oldest - kContextDelay : 0;
+      while (past.size() > 1 && past[1].cycle <= keep) past.pop_front();
     }
   });
 
@@ -130,21 +138,30 @@ model::XlateReq World::to_model(const XlateReq& req, int tag) {
   return out;
 }
 
+// Distinct values of the hart's inputs in the cycles first to last
+std::vector<HartCsr> World::held_between(int hart, uint64_t first, uint64_t last) const {
+  std::vector<HartCsr> held;
+  const std::deque<HeldContext>& past = (*held_)[hart];
+  for (size_t index = 0; index < past.size(); ++index) {
+    const bool before = index + 1 < past.size() && past[index + 1].cycle <= first;
+    if (before || past[index].cycle > last) continue;
+    bool known = false;
+    for (const HartCsr& csr : held) known = known || same_csr(csr, past[index].csr);
+    if (!known) held.push_back(past[index].csr);
+  }
+  return held;
+}
+
 std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
   if (!check_responses) return "";
   const model::HartCtx ctx = to_ctx(record.csr);
 
-  // Live contexts: this cycle's inputs, then those of the previous cycles within the delay
-  std::vector<HartCsr> held{env.csr[record.hart]};
-  const std::deque<HeldContext>& past = (*held_)[record.hart];
-  for (auto it = past.rbegin(); it != past.rend(); ++it) {
-    if (it->cycle + kContextDelay < cycle) break;
-    bool known = false;
-    for (const HartCsr& csr : held) known = known || same_csr(csr, it->csr);
-    if (!known) held.push_back(it->csr);
-  }
+  // Live contexts. A fill from the acceptance on may still compare against
+  // inputs up to kContextDelay cycles old, and an entry must be written before
+  // the cycle of the answer that reads it.
+  const uint64_t first = record.accept_cycle > uint64_t(kContextDelay) ? record.accept_cycle - kContextDelay : 0;
   std::vector<model::HartCtx> live;
-  for (const HartCsr& csr : held) live.push_back(to_ctx(csr));
+  for (const HartCsr& csr : held_between(record.hart, first, cycle - 1)) live.push_back(to_ctx(csr));
   model::XlateRsp seen;
   seen.tag = static_cast<uint8_t>(record.tag);
   seen.fault = rsp.fault;

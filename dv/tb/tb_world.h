@@ -149,8 +149,11 @@ class World {
   // Target mask of the own cluster's harts, at the cluster's place in the mask
   model::TargetMask own_targets(uint32_t harts) const;
 
-  // Translation checks. An answer takes as live every context that the hart's
-  // inputs held in its cycle and the kContextDelay cycles before it.
+  // Translation checks. Beside its own context, an answer takes as live every
+  // context that the hart's inputs held from kContextDelay cycles before its
+  // request was accepted to the cycle before the answer. An entry of another
+  // context under the same tag written before that is a reuse, which the model
+  // is told of.
   bool check_responses = true;
   uint64_t responses_checked = 0;
   std::string check(const Accepted& record, const XlateRsp& rsp, uint64_t cycle);
@@ -225,12 +228,15 @@ class World {
   void apply_to_shadow(const Shootdown& shootdown);
   void on_read_done(const ReadEvent& event);
 
-  // Context inputs of each hart in the last kContextDelay cycles, oldest first
+  // Context inputs of each hart from the cycle that each held value was
+  // first driven, oldest first, back to kContextDelay cycles before the
+  // oldest request in flight
   struct HeldContext {
     uint64_t cycle = 0;
     HartCsr  csr;
   };
   std::shared_ptr<std::vector<std::deque<HeldContext>>> held_;
+  std::vector<HartCsr> held_between(int hart, uint64_t first, uint64_t last) const;
 
   // Harts set online again that have not accepted a request since, with their counts at that write
   uint32_t returning_ = 0;
