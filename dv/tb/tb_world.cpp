@@ -67,23 +67,33 @@ World::World(Env& environment, int reset_cycles)
   env.event_stamp = [this] { return model ? model->stamp() : 0; };
 
   // Context history, one entry for each change of a hart's inputs
-  held_ = std::make_shared<std::vector<std::deque<HeldContext>>>(kNumHarts);
-  std::weak_ptr<std::vector<std::deque<HeldContext>>> held = held_;
-  env.samplers.push_back([this, held] {
-    const auto history = held.lock();
+  contexts_ = std::make_shared<std::vector<HartContexts>>(kNumHarts);
+  std::weak_ptr<std::vector<HartContexts>> contexts = contexts_;
+  env.samplers.push_back([this, contexts] {
+    const auto history = contexts.lock();
     if (!history) return;
     const uint64_t now = this->env.cycle();
     for (int hart = 0; hart < kNumHarts; ++hart) {
-      std::deque<HeldContext>& past = (*history)[hart];
-      if (past.empty() || !same_csr(past.back().csr, this->env.csr[hart])) {
-        past.push_back(HeldContext{now, this->env.csr[hart]});
+      HartContexts& own = (*history)[hart];
+      const HartCsr& inputs = this->env.csr[hart];
+      if (own.held.empty() || !same_csr(own.held.back().csr, inputs)) own.held.push_back(HeldContext{now, inputs});
+
+      // Contexts that a request was accepted with, which alone can fill an entry
+      const uint64_t accepted = accepted_by(hart);
+      if (this->env.in_reset()) {
+        own.sampled.clear();
+      } else if (accepted != own.accepted) {
+        bool known = false;
+        for (const HartCsr& csr : own.sampled) known = known || same_csr(csr, inputs);
+        if (!known) own.sampled.push_back(inputs);
       }
+      own.accepted = accepted;
 
       // Values that no request in flight can meet
       const uint64_t oldest = std::min({now, this->env.core(hart, kItlb).oldest_accept(),
                                         this->env.core(hart, kDtlb).oldest_accept()});
       const uint64_t keep = oldest > uint64_t(kContextDelay) ? oldest - kContextDelay : 0;
-      while (past.size() > 1 && past[1].cycle <= keep) past.pop_front();
+      while (own.held.size() > 1 && own.held[1].cycle <= keep) own.held.pop_front();
     }
   });
 
@@ -138,18 +148,25 @@ model::XlateReq World::to_model(const XlateReq& req, int tag) {
   return out;
 }
 
-// Distinct values of the hart's inputs in the cycles first to last
-std::vector<HartCsr> World::held_between(int hart, uint64_t first, uint64_t last) const {
-  std::vector<HartCsr> held;
-  const std::deque<HeldContext>& past = (*held_)[hart];
-  for (size_t index = 0; index < past.size(); ++index) {
-    const bool before = index + 1 < past.size() && past[index + 1].cycle <= first;
-    if (before || past[index].cycle > last) continue;
+// Distinct values of the hart's inputs in the cycles first to last whose
+// translation registers for V=virt a request of the hart was accepted with
+std::vector<HartCsr> World::live_between(int hart, bool virt, uint64_t first, uint64_t last) const {
+  auto same_tables = [virt](const HartCsr& a, const HartCsr& b) {
+    return virt ? a.vsatp == b.vsatp && a.hgatp == b.hgatp : a.satp == b.satp;
+  };
+  std::vector<HartCsr> live;
+  const HartContexts& own = (*contexts_)[hart];
+  for (size_t index = 0; index < own.held.size(); ++index) {
+    const HartCsr& inputs = own.held[index].csr;
+    const bool before = index + 1 < own.held.size() && own.held[index + 1].cycle <= first;
+    if (before || own.held[index].cycle > last) continue;
+    bool sampled = false;
     bool known = false;
-    for (const HartCsr& csr : held) known = known || same_csr(csr, past[index].csr);
-    if (!known) held.push_back(past[index].csr);
+    for (const HartCsr& csr : own.sampled) sampled = sampled || same_tables(csr, inputs);
+    for (const HartCsr& csr : live) known = known || same_csr(csr, inputs);
+    if (sampled && !known) live.push_back(inputs);
   }
-  return held;
+  return live;
 }
 
 std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
@@ -161,7 +178,7 @@ std::string World::check(const Accepted& record, const XlateRsp& rsp, uint64_t c
   // the cycle of the answer that reads it.
   const uint64_t first = record.accept_cycle > uint64_t(kContextDelay) ? record.accept_cycle - kContextDelay : 0;
   std::vector<model::HartCtx> live;
-  for (const HartCsr& csr : held_between(record.hart, first, cycle - 1)) live.push_back(to_ctx(csr));
+  for (const HartCsr& csr : live_between(record.hart, record.req.virt && !env.native(), first, cycle - 1)) live.push_back(to_ctx(csr));
   model::XlateRsp seen;
   seen.tag = static_cast<uint8_t>(record.tag);
   seen.fault = rsp.fault;

@@ -151,9 +151,10 @@ class World {
 
   // Translation checks. Beside its own context, an answer takes as live every
   // context that the hart's inputs held from kContextDelay cycles before its
-  // request was accepted to the cycle before the answer. An entry of another
-  // context under the same tag written before that is a reuse, which the model
-  // is told of.
+  // request was accepted to the cycle before the answer, and that a request of
+  // the hart was accepted with before the answer. An entry of another context
+  // under the same tag written before that is a reuse, which the model is told
+  // of.
   bool check_responses = true;
   uint64_t responses_checked = 0;
   std::string check(const Accepted& record, const XlateRsp& rsp, uint64_t cycle);
@@ -228,15 +229,20 @@ class World {
   void apply_to_shadow(const Shootdown& shootdown);
   void on_read_done(const ReadEvent& event);
 
-  // Context inputs of each hart from the cycle that each held value was
-  // first driven, oldest first, back to kContextDelay cycles before the
-  // oldest request in flight
+  // Context inputs of each hart: every change, oldest first, back to
+  // kContextDelay cycles before the oldest request in flight, and the
+  // distinct contexts that its requests were accepted with since reset
   struct HeldContext {
     uint64_t cycle = 0;
     HartCsr  csr;
   };
-  std::shared_ptr<std::vector<std::deque<HeldContext>>> held_;
-  std::vector<HartCsr> held_between(int hart, uint64_t first, uint64_t last) const;
+  struct HartContexts {
+    std::deque<HeldContext> held;
+    std::vector<HartCsr>    sampled;
+    uint64_t                accepted = 0;
+  };
+  std::shared_ptr<std::vector<HartContexts>> contexts_;
+  std::vector<HartCsr> live_between(int hart, bool virt, uint64_t first, uint64_t last) const;
 
   // Harts set online again that have not accepted a request since, with their counts at that write
   uint32_t returning_ = 0;
