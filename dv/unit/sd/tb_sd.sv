@@ -758,16 +758,27 @@ module tb_sd
   // ===========================================================================
   // Command page access
   // ===========================================================================
-  task automatic cmd_access(input bit write, input int unsigned hart, input int unsigned word,
-                            input logic [31:0] wdata, output logic [31:0] rdata,
-                            output logic error);
+  // Random fields while the valid is low, which the initiator must ignore
+  function automatic pt_cmd_req_t cmd_noise();
+    pt_cmd_req_t noise;
+    noise.write = 1'($urandom);
+    noise.hart  = 4'($urandom);
+    noise.word  = 4'($urandom);
+    noise.wdata = $urandom;
+    noise.strb  = 4'($urandom);
+    return noise;
+  endfunction
+
+  task automatic cmd_strobed(input bit write, input int unsigned hart, input int unsigned word,
+                             input logic [31:0] wdata, input logic [3:0] strb,
+                             output logic [31:0] rdata, output logic error);
     @(negedge clk);
     cmd_valid = 1'b1;
     cmd.write = write;
     cmd.hart  = 4'(hart);
     cmd.word  = 4'(word);
     cmd.wdata = wdata;
-    cmd.strb  = write ? 4'hf : 4'h0;
+    cmd.strb  = strb;
     do begin
       @(posedge clk);
     end while (!cmd_ready);
@@ -775,6 +786,13 @@ module tb_sd
     error = cmd_err;
     @(negedge clk);
     cmd_valid = 1'b0;
+    cmd       = cmd_noise();
+  endtask
+
+  task automatic cmd_access(input bit write, input int unsigned hart, input int unsigned word,
+                            input logic [31:0] wdata, output logic [31:0] rdata,
+                            output logic error);
+    cmd_strobed(write, hart, word, wdata, write ? 4'hf : 4'h0, rdata, error);
   endtask
 
   task automatic cmd_write(input int unsigned hart, input int unsigned word,
@@ -1335,31 +1353,11 @@ module tb_sd
     drain();
 
     // Lanes without a strobe keep their byte
-    @(negedge clk);
-    cmd_valid = 1'b1;
-    cmd.write = 1'b1;
-    cmd.hart  = 4'd0;
-    cmd.word  = 4'(WORD_TARGET0);
-    cmd.wdata = 32'h1122_3344;
-    cmd.strb  = 4'b0101;
-    do begin
-      @(posedge clk);
-    end while (!cmd_ready);
-    @(negedge clk);
-    cmd_valid = 1'b0;
+    cmd_strobed(1'b1, 0, WORD_TARGET0, 32'h1122_3344, 4'b0101, rdata, error);
     cmd_write(0, WORD_TARGET0, 32'h0000_0000, error);
     cmd_read(0, WORD_TARGET0, rdata);
     check(rdata == 32'h0, "full write of TARGET0");
-    @(negedge clk);
-    cmd_valid = 1'b1;
-    cmd.write = 1'b1;
-    cmd.wdata = 32'haabb_ccdd;
-    cmd.strb  = 4'b1010;
-    do begin
-      @(posedge clk);
-    end while (!cmd_ready);
-    @(negedge clk);
-    cmd_valid = 1'b0;
+    cmd_strobed(1'b1, 0, WORD_TARGET0, 32'haabb_ccdd, 4'b1010, rdata, error);
     cmd_read(0, WORD_TARGET0, rdata);
     check(rdata == 32'haa00_cc00, $sformatf("strobed write of TARGET0 reads %h", rdata));
     finish_test("walker_late", start_errors);
@@ -1390,6 +1388,82 @@ module tb_sd
     end
     drain();
     finish_test("seq_wrap", start_errors);
+  endtask
+
+  // Page registers under strobed writes, reads and idle command fields. Every
+  // word is checked against the bench's own copy of the page.
+  localparam int unsigned PAGE_WORDS = 6;
+
+  function automatic logic [31:0] page_mask(input int unsigned word);
+    unique case (word)
+      WORD_PAYLOAD_LO: return 32'hffff_ff00;
+      WORD_PAYLOAD_HI: return (32'(1) << (PA_W - 32)) - 1;
+      default:         return '1;
+    endcase
+  endfunction
+
+  task automatic test_page_noise(input int unsigned steps);
+    int unsigned              start_errors;
+    logic                     error;
+    logic        [      31:0] rdata;
+    logic        [      31:0] wdata;
+    logic        [       3:0] strb;
+    logic        [      31:0] page_copy[NUM_HARTS][PAGE_WORDS];
+    int unsigned              hart;
+    int unsigned              word;
+
+    start_errors = checks_failed;
+    for (hart = 0; hart < NUM_HARTS; hart++) begin
+      for (word = 0; word < PAGE_WORDS; word++) begin
+        wdata = $urandom;
+        cmd_write(hart, word, wdata, error);
+        check(!error, "page write answered without error");
+        page_copy[hart][word] = wdata & page_mask(word);
+      end
+    end
+
+    repeat (steps) begin
+      hart = $urandom_range(NUM_HARTS - 1);
+      word = $urandom_range(PAGE_WORDS - 1);
+      unique case ($urandom_range(2))
+        0: begin
+          wdata = $urandom;
+          strb  = 4'($urandom);
+          cmd_strobed(1'b1, hart, word, wdata, strb, rdata, error);
+          check(!error, "strobed page write answered without error");
+          for (int lane = 0; lane < 4; lane++) begin
+            if (strb[lane]) begin
+              page_copy[hart][word][8*lane+:8] = wdata[8*lane+:8];
+            end
+          end
+          page_copy[hart][word] &= page_mask(word);
+        end
+        1: begin
+          cmd_read(hart, word, rdata);
+          check(rdata == page_copy[hart][word], $sformatf(
+                "hart %0d word %0d reads %h, expected %h", hart, word, rdata,
+                page_copy[hart][word]));
+        end
+        default: begin
+          repeat ($urandom_range(8, 1)) begin
+            @(negedge clk);
+            cmd = cmd_noise();
+            @(posedge clk);
+            check(!cmd_ready, "no answer without a command");
+          end
+        end
+      endcase
+    end
+
+    for (hart = 0; hart < NUM_HARTS; hart++) begin
+      for (word = 0; word < PAGE_WORDS; word++) begin
+        cmd_read(hart, word, rdata);
+        check(rdata == page_copy[hart][word], $sformatf(
+              "hart %0d word %0d reads %h at the end, expected %h", hart, word, rdata,
+              page_copy[hart][word]));
+      end
+    end
+    finish_test("page_noise", start_errors);
   endtask
 
   // Random requests while harts go offline and agents stall past the timeout.
@@ -1779,6 +1853,7 @@ module tb_sd
     test_held_walker();
     test_stream(24);
     test_chaos(80);
+    test_page_noise(400);
 
     check(expected_bus.size() == 0, "every expected request reached the bus");
     $display("%0d passed, %0d failed", passed, failed);
