@@ -345,6 +345,7 @@ module tb_l2tlb;
   int          release_index;
   bit          rsp_driving;
   longint      rsp_taken_cycle;
+  longint      rsp_prev_cycle;
   int unsigned rsp_count;
   int unsigned rsp_credits;
   bit          rsp_credit_q;
@@ -485,6 +486,7 @@ module tb_l2tlb;
         if (debug) begin
           $display("[%0d] walk answer id %0d result %0d", cycle, walk_rsp.id, walk_rsp.result);
         end
+        rsp_prev_cycle  = rsp_taken_cycle;
         rsp_taken_cycle = cycle;
         rsp_count++;
       end
@@ -1033,6 +1035,158 @@ module tb_l2tlb;
         fail("neighbour in the filled set missed");
       end
     end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Two walk results for one set in back-to-back cycles
+  // ===========================================================================
+  // The second fill must choose its way after the first has written, so both
+  // pages stay in the set.
+  task automatic test_fill_pair();
+    vpn_t first;
+    vpn_t second;
+    begin_test("fill_pair");
+    pulse_flush();
+    settle();
+    for (int unsigned round = 0; round < 2; round++) begin
+      first       = page(REG_4K, 'h9_0037 + 'h200 * round);
+      second      = first + 'h100;
+      walker_auto = 1'b0;
+      send(make_req(1, 0, first, ACC_LOAD, 1'b0, ctx_a));
+      send(make_req(1, 1, second, ACC_LOAD, 1'b0, ctx_a));
+      wait_walks(2);
+      foreach (walk_q[i]) begin
+        walk_q[i].due = 0;
+      end
+      walker_auto = 1'b1;
+      wait_answer(1, 0);
+      wait_answer(1, 1);
+      if (answer[1][0].result != RES_LEAF || answer[1][1].result != RES_LEAF) begin
+        fail("a fill of the pair not answered with its leaf");
+      end
+      if (rsp_taken_cycle != rsp_prev_cycle + 1) begin
+        fail($sformatf("walk results %0d cycles apart", rsp_taken_cycle - rsp_prev_cycle));
+      end
+      expect_lookup(first, ctx_a, 1'b1, "first page of a back-to-back pair");
+      expect_lookup(second, ctx_a, 1'b1, "second page of a back-to-back pair");
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Replacement order against a reference PLRU
+  // ===========================================================================
+  // One 4 KiB set and one 2 MiB set take random hits and fills from a pool of
+  // pages larger than the set. The bench keeps each set's ways and tree, so
+  // every lookup is known to hit or to walk. The trees start unknown, as a
+  // flush leaves them, and are fixed by the fills into the empty ways.
+  typedef struct {
+    int unsigned ways;
+    vpn_t        held [L2_WAYS];
+    bit          valid[L2_WAYS];
+    bit          node [L2_WAYS];
+  } ref_set_t;
+
+  // Node bit set: the victim lies to the right. Three ways use nodes 0 and 1,
+  // with way 2 alone to the right of node 0.
+  function automatic int unsigned ref_victim(input ref_set_t set);
+    int unsigned node;
+    int unsigned way;
+    for (way = 0; way < set.ways; way++) begin
+      if (!set.valid[way]) begin
+        return way;
+      end
+    end
+    if (set.ways == 3) begin
+      return set.node[0] ? 2 : int'(set.node[1]);
+    end
+    node = 0;
+    way  = 0;
+    for (int unsigned level = 0; level < $clog2(L2_WAYS); level++) begin
+      way  = 2 * way + int'(set.node[node]);
+      node = 2 * node + 1 + int'(set.node[node]);
+    end
+    return way;
+  endfunction
+
+  function automatic void ref_touch(inout ref_set_t set, input int unsigned way);
+    int unsigned node;
+    if (set.ways == 3) begin
+      set.node[0] = way != 2;
+      if (way != 2) begin
+        set.node[1] = way == 0;
+      end
+      return;
+    end
+    node = 0;
+    for (int level = $clog2(L2_WAYS) - 1; level >= 0; level--) begin
+      bit right;
+      right          = (way >> level) & 1;
+      set.node[node] = !right;
+      node           = 2 * node + 1 + int'(right);
+    end
+  endfunction
+
+  // One lookup of a pool page, checked against the reference and applied to it
+  task automatic ref_lookup(inout ref_set_t set, input vpn_t vpn, input string what);
+    int          found;
+    int unsigned victim;
+    found = -1;
+    for (int unsigned way = 0; way < set.ways; way++) begin
+      if (set.valid[way] && set.held[way] == vpn) begin
+        found = way;
+      end
+    end
+    if (found >= 0) begin
+      expect_lookup(vpn, ctx_a, 1'b1, $sformatf("%s page %h in way %0d", what, vpn, found));
+      ref_touch(set, found);
+    end else begin
+      expect_lookup(vpn, ctx_a, 1'b0, $sformatf("%s page %h evicted", what, vpn));
+      victim            = ref_victim(set);
+      set.held[victim]  = vpn;
+      set.valid[victim] = 1'b1;
+      ref_touch(set, victim);
+    end
+  endtask
+
+  task automatic test_replacement(input int unsigned steps);
+    ref_set_t    small_set;
+    ref_set_t    mid_set;
+    vpn_t        small_pool[12];
+    vpn_t        mid_pool  [6];
+    int unsigned walks_before;
+    begin_test("replacement");
+    pulse_flush();
+    small_set      = '{default: 0};
+    mid_set        = '{default: 0};
+    small_set.ways = L2_WAYS;
+    mid_set.ways   = L2_SP_WAYS - 1;
+    walks_before   = walks;
+    foreach (small_pool[i]) begin
+      small_pool[i] = page(REG_4K, 'hb_0000 + 'h100 * i + 'h6d);
+    end
+    foreach (mid_pool[i]) begin
+      mid_pool[i] = page(REG_2M, longint'('h40 * (i + 1) + 'h2b) << 9);
+    end
+
+    // Fills into the empty ways fix both trees
+    for (int unsigned i = 0; i < small_set.ways; i++) begin
+      ref_lookup(small_set, small_pool[i], "4K");
+    end
+    for (int unsigned i = 0; i < mid_set.ways; i++) begin
+      ref_lookup(mid_set, mid_pool[i], "2M");
+    end
+
+    repeat (steps) begin
+      if ($urandom_range(1) == 0) begin
+        ref_lookup(small_set, small_pool[$urandom_range(11)], "4K");
+      end else begin
+        ref_lookup(mid_set, mid_pool[$urandom_range(5)], "2M");
+      end
+    end
+    $display("replacement: %0d lookups, %0d walked", steps + small_set.ways + mid_set.ways,
+             walks - walks_before);
     end_test();
   endtask
 
@@ -1709,6 +1863,63 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // Address actions based in the upper sets
+  // ===========================================================================
+  task automatic test_addr_high_sets();
+    vpn_t x;
+    vpn_t y;
+    vpn_t z;
+    int   latency;
+    begin_test("addr_high_sets");
+    pulse_flush();
+
+    // One page in set 0xc5
+    x = page(REG_4K, 'h5_00c5);
+    fill_page(x - 1, ctx_a);
+    fill_page(x, ctx_a);
+    fill_page(x + 1, ctx_a);
+    do_purge(make_action(SD_ADDR, x, 1, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
+    expect_lookup(x - 1, ctx_a, 1'b1, "page below a one-page action in set 0xc5");
+    expect_lookup(x + 1, ctx_a, 1'b1, "page above a one-page action in set 0xc5");
+    expect_lookup(x, ctx_a, 1'b0, "page of a one-page action in set 0xc5");
+
+    // 32 pages from set 0xf0, across the last set into the next tag
+    y = page(REG_4K, 'h6_01f0);
+    fill_page(y - 1, ctx_a);
+    fill_page(y, ctx_a);
+    fill_page(y + 15, ctx_a);
+    fill_page(y + 16, ctx_a);
+    fill_page(y + 31, ctx_a);
+    fill_page(y + 32, ctx_a);
+    do_purge(make_action(SD_ADDR, y, 32, 1'b0, 1'b0, 0, 0, 1'b0), 2, latency);
+    expect_lookup(y - 1, ctx_a, 1'b1, "page below a range from set 0xf0");
+    expect_lookup(y + 32, ctx_a, 1'b1, "page above a range from set 0xf0");
+    expect_lookup(y, ctx_a, 1'b0, "first page of a range from set 0xf0");
+    expect_lookup(y + 15, ctx_a, 1'b0, "page in set 0xff of a range");
+    expect_lookup(y + 16, ctx_a, 1'b0, "page past the wrap of a range");
+    expect_lookup(y + 31, ctx_a, 1'b0, "last page of a range across the wrap");
+
+    // 300 pages from set 0x80, two pages in some sets
+    z = page(REG_4K, 'h8_0080);
+    fill_page(z - 1, ctx_a);
+    fill_page(z, ctx_a);
+    fill_page(z + 127, ctx_a);
+    fill_page(z + 128, ctx_a);
+    fill_page(z + 256, ctx_a);
+    fill_page(z + 299, ctx_a);
+    fill_page(z + 300, ctx_a);
+    do_purge(make_action(SD_ADDR, z, 300, 1'b0, 1'b0, 0, 0, 1'b0), 3, latency);
+    expect_lookup(z - 1, ctx_a, 1'b1, "page below a long range from set 0x80");
+    expect_lookup(z + 300, ctx_a, 1'b1, "page above a long range from set 0x80");
+    expect_lookup(z, ctx_a, 1'b0, "first page of a long range from set 0x80");
+    expect_lookup(z + 127, ctx_a, 1'b0, "page in set 0xff of a long range");
+    expect_lookup(z + 128, ctx_a, 1'b0, "page past the wrap of a long range");
+    expect_lookup(z + 256, ctx_a, 1'b0, "second page of set 0x80 in a long range");
+    expect_lookup(z + 299, ctx_a, 1'b0, "last page of a long range from set 0x80");
+    end_test();
+  endtask
+
+  // ===========================================================================
   // GPA hash clear
   // ===========================================================================
   task automatic test_gpa();
@@ -2309,6 +2520,8 @@ module tb_l2tlb;
     test_must_walk();
     test_full_mshrs();
     test_fill_then_lookup();
+    test_fill_pair();
+    test_replacement(200);
     test_dirty_upgrade();
     test_stale();
     test_rsp_buffer();
@@ -2317,6 +2530,7 @@ module tb_l2tlb;
     test_addr_probe();
     test_sweep();
     test_addr_burst();
+    test_addr_high_sets();
     if (HYP) begin
       test_gpa();
       test_vs_bare();
