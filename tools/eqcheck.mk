@@ -105,3 +105,37 @@ cp $(3) $(4)/in/routed.v
 $(EQ_JOB) --top $(1) --golden in/synthesized.v --candidate in/routed.v --paired > $(4)/job.yaml
 $(call eq_run,$(4))
 endef
+
+# -----------------------------------------------------------------------------
+# A unit synthesized alone, against the reference of its RTL module, with the
+# inner stages of that synthesis as hints. The stages of the whole cluster
+# are too large to guide the checker through one unit, while those of the
+# unit alone are not. Arguments: top, reference folder, synthesis folder,
+# run folder
+# -----------------------------------------------------------------------------
+define eq_prove_alone
+rm -rf $(4)
+mkdir -p $(4)/in
+cp $(2)/ref.v $(2)/ref.v.boxes $(4)/in/
+cp $(3)/$(1).v $(4)/in/netlist.v
+cp -r $(3)/stages $(4)/in/stages
+$(EQ_JOB) --top $(1) --golden in/ref.v --golden in/ref.v.boxes --candidate in/netlist.v \
+  --candidate in/ref.v.boxes --hints in/stages > $(4)/job.yaml
+$(call eq_run,$(4))
+endef
+
+# -----------------------------------------------------------------------------
+# A unit module of the layout's netlist against the same unit synthesized
+# alone, register by register. Both keep the ports and registers of the RTL
+# module, so only the gates between the registers differ.
+# Arguments: top, unit netlist, module file, module name, run folder
+# -----------------------------------------------------------------------------
+define eq_prove_kept
+rm -rf $(5)
+mkdir -p $(5)/in
+cp $(2) $(5)/in/alone.v
+cp $(3) $(5)/in/kept.v
+$(EQ_JOB) --top $(1) --candidate-top '$(strip $(4))' --golden in/alone.v --candidate in/kept.v \
+  --paired > $(5)/job.yaml
+$(call eq_run,$(5))
+endef

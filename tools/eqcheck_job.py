@@ -18,6 +18,7 @@ def main():
     parser.add_argument("--candidate", action="append", required=True)
     parser.add_argument("--paired", action="store_true")
     parser.add_argument("--no-control-rule", action="store_true")
+    parser.add_argument("--hints", action="append", default=[])
     parser.add_argument("--clock", action="append", required=True)
     parser.add_argument("--lib", action="append", required=True)
     parser.add_argument("--threads", type=int, required=True)
@@ -46,6 +47,8 @@ def main():
 
     if args.no_control_rule:
         lines.append("control_rule: off")
+    if args.hints:
+        lines.append(f"hints: {quoted(args.hints)}")
     lines += [
         "report_json: 'report.json'",
         "log_file: 'eqcheck.log'",
