@@ -170,6 +170,15 @@ eq_unit    = $(word $(2),$(subst :, ,$(filter $(1):%,$(EQ_UNITS))))
 EQ_REFS   := $(foreach unit,$(EQ_UNITS),$(EQ_DIR)/ref-$(firstword $(subst :, ,$(unit)))/ref.v)
 EQ_SPLIT  := $(EQ_DIR)/split
 
+# Units proved in two links, as the proof of the layout's module against its
+# RTL stays open: the unit synthesized alone against its RTL module, guided by
+# its own synthesis (<unit>-alone), then the layout's module against that
+# netlist register by register (<unit>)
+EQ_CHAIN  := l2tlb
+EQ_LINKS  := $(addsuffix -alone,$(EQ_CHAIN))
+
+.PHONY: eqcheck-alone
+
 # Every proof is run, and the summary fails on any that is not proved or has
 # no result
 eqcheck:
@@ -178,7 +187,7 @@ eqcheck:
 	-$(MAKE) eqcheck-synth
 	-$(MAKE) eqcheck-layout
 	@{ test -f $(EQ_SPLIT)/proofs.txt || echo "units: no list of proofs"; \
-	  for proof in $$(cut -d' ' -f1 $(EQ_SPLIT)/proofs.txt 2> /dev/null) top layout; do \
+	  for proof in $(EQ_LINKS) $$(cut -d' ' -f1 $(EQ_SPLIT)/proofs.txt 2> /dev/null) top layout; do \
 	    cat $(EQ_DIR)/$$proof/result.txt 2> /dev/null || echo "$$proof: no result"; \
 	  done; } > $(EQ_DIR)/summary.txt
 	@cat $(EQ_DIR)/summary.txt
@@ -186,15 +195,34 @@ eqcheck:
 
 eqcheck-synth: $(EQ_SYNTH)/pt_top.v $(EQ_DIR)/ref-top/ref.v $(EQ_REFS)
 	$(call eq_split,$(EQ_SYNTH)/pt_top.v,pt_top,$(EQ_DIR)/ref-top/ref.v.boxes,$(EQ_SPLIT),$(EQ_UNITS))
-	@status=0; for proof in $$(tr ' ' ':' < $(EQ_SPLIT)/proofs.txt); do \
+	@status=0; for unit in $(EQ_CHAIN); do \
+	  $(MAKE) -s eqcheck-alone EQ_UNIT=$$unit < /dev/null || status=1; \
+	done; \
+	for proof in $$(tr ' ' ':' < $(EQ_SPLIT)/proofs.txt); do \
 	  set -- $$(echo $$proof | tr ':' ' '); \
 	  $(MAKE) -s eqcheck-unit EQ_PROOF=$$1 EQ_UNIT=$$2 EQ_MODULE=$$3 < /dev/null || status=1; \
 	done; \
 	$(MAKE) -s eqcheck-top < /dev/null || status=1; exit $$status
 
+ifeq ($(filter $(EQ_UNIT),$(EQ_CHAIN)),)
 eqcheck-unit: $(EQ_DIR)/ref-$(EQ_UNIT)/ref.v
 	$(call eq_prove,$(call eq_unit,$(EQ_UNIT),2),$(EQ_DIR)/ref-$(EQ_UNIT),$(EQ_SPLIT)/$(EQ_MODULE).v, \
 	  $(EQ_MODULE),$(EQ_DIR)/$(EQ_PROOF))
+else
+eqcheck-unit: $(EQ_DIR)/synth-$(EQ_UNIT)/netlist.v
+	$(call eq_prove_kept,$(call eq_unit,$(EQ_UNIT),2),$<,$(EQ_SPLIT)/$(EQ_MODULE).v,$(EQ_MODULE), \
+	  $(EQ_DIR)/$(EQ_PROOF))
+endif
+
+# The chained unit synthesized alone, with the parameters that pt_top gives it
+eqcheck-alone: $(EQ_DIR)/ref-$(EQ_UNIT)/ref.v $(EQ_DIR)/synth-$(EQ_UNIT)/netlist.v
+	$(call eq_prove_alone,$(call eq_unit,$(EQ_UNIT),2),$(EQ_DIR)/ref-$(EQ_UNIT),$(EQ_DIR)/synth-$(EQ_UNIT), \
+	  $(EQ_DIR)/$(EQ_UNIT)-alone)
+
+$(EQ_DIR)/synth-%/netlist.v: SYNTH_THREADS := $(EQ_THREADS)
+$(EQ_DIR)/synth-%/netlist.v: $(RTL_SOURCES) $(PT_ROOT)/syn/pt_top.sdc
+	$(call synth,$(call eq_unit,$*,2),$(PT_ROOT)/syn/pt_top.sdc,$(call eq_unit,$*,3),$(FLIST_hyp),$(@D))
+	cp $(@D)/$(call eq_unit,$*,2).v $@
 
 eqcheck-top: $(EQ_DIR)/ref-top/ref.v
 	$(call eq_prove_top,$(EQ_DIR)/ref-top,$(EQ_SPLIT)/top.v,$(EQ_DIR)/top)
