@@ -171,10 +171,10 @@ EQ_REFS   := $(foreach unit,$(EQ_UNITS),$(EQ_DIR)/ref-$(firstword $(subst :, ,$(
 EQ_SPLIT  := $(EQ_DIR)/split
 
 # Units proved in two links, as the proof of the layout's module against its
-# RTL stays open: the unit synthesized alone against its RTL module, guided by
-# its own synthesis (<unit>-alone), then the layout's module against that
-# netlist register by register (<unit>)
-EQ_CHAIN  := l2tlb
+# RTL stays open (L2 slice) or is slow (DTLB): the unit synthesized alone
+# against its RTL module, guided by its own synthesis (<unit>-alone), then the
+# layout's module against that netlist register by register (<unit>)
+EQ_CHAIN  := dtlb l2tlb
 EQ_LINKS  := $(addsuffix -alone,$(EQ_CHAIN))
 
 .PHONY: eqcheck-alone
