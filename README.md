@@ -159,7 +159,7 @@ in the last column.
 | Reference model against Spike, Sv39, Sv48 and Sv57 probes | all match | 6,805 of 6,805 | `make spike` |
 | Mutants | 30, half on control lines, at most 2 waived | 73 rows, 39 on control lines; 71 killed, 2 waived as equivalent | `make mutants` |
 | Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 767 s beside lint and the mutants in the CI run | `make formal` |
-| Protocol models, as one command | no error, each run decided in 5 minutes | shootdown messages with the register stages: not decided at 3 harts (stopped after 146,780,000 states and 102 minutes, no error), no error at 2 harts (14,866,287 states, 852 s); window model no error (300 states); the 7 link runs (no error, largest 707,860 states in 52 s) predate the stages and were not run again | `make model` |
+| Protocol models, as one command | no error, each run decided in 5 minutes | every run decided with no error: shootdown messages at 3 harts 2,034,466 states in 70 s, window model 300 states, the 7 link runs up to 707,860 states in 74 s | `make model` |
 | Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 98.3% lines, 98.3% branches, every plan point hit, 2 RTL cover points unhit with their reasons (listed below) | `make coverage` (hyp half) |
 | Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 95.2% lines, 95.7% branches, every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
@@ -219,18 +219,15 @@ figures, as the items below say. The BUILD register reads version 1.0.
   buffers and 6,150 nets routed again, and took setup at WC from +26.9 ps
   to -1.4 ps. The repair now mends setup in the same rounds, which has run
   only on a small test design, not on the cluster.
-- The virtual port clock takes one latency for both corners, from the
-  earliest arrival of the tree, which is at BC (414 ps after global route),
-  to the last, which is at WC. A port path is then timed against the other
-  corner's tree: WC input paths and BC output paths read up to about 400 ps
-  short of hold after the clock tree. By the same reasoning, not measured,
-  WC output paths lose setup. Hold repair pads these paths, which with the
-  40 ps hold margin took 267,527 hold buffers after the clock tree (the
-  repair's limit of a fifth of the cells) and 63,315 after global route. A
-  timing mode for each corner would give each corner its own port latency.
-  On a small test design the flow's corners stayed timed beside the new
-  modes, so the flow's corner setup would have to change, which was not
-  done.
+- The layout gives the port delays against the clock at the last register
+  of the reset synchronizer (`syn/pnr_ports.sdc`), so each corner times its
+  ports against its own clock tree. Synthesis keeps them on a virtual
+  clock, because it would read the reference pin as the clock at its
+  source. The ports are then timed against one register's clock, so the
+  tree's skew to that register shows in port slack. The layout before this
+  change, made with one virtual-clock latency for both corners, added
+  267,527 hold buffers after the clock tree (the repair's limit) and 63,315
+  after global route.
 - Synthesis with the unit boundaries kept misses the clock by 251 ps by
   its estimate, where the flat netlist met it by 39 ps. The worst paths are
   the walker's result into the L2 slice's fill data (`u_walker/done_q` to
@@ -300,17 +297,17 @@ figures, as the items below say. The BUILD register reads version 1.0.
   cause, reasoned from the figures and not measured apart. The
   requirements' throughput test (`sd_throughput`, full-rate traffic over 16
   pages per hart) measures 1.12%.
-- The shootdown messages model with the credits and register stages did
-  not finish at its shipped size of 3 harts: it was stopped after
-  146,780,000 states and 102 minutes without an error, which is not a pass.
-  At 2 harts it passed (14,866,287 states, 852 s), which is over the five
-  minutes a model run should take. The model has not been cut down further.
-- The scoreboard judges an answer of an earlier context against every
-  context that the hart's inputs held in the answer's cycle and the 3 cycles
-  before it. The specification also lets an entry be written by a context
-  up to 3 cycles after the inputs left it, and such an entry could answer a
-  request of that context much later, which the scoreboard would reject. No
-  fill path reaches that here and no test makes it.
+- The scoreboard takes as live, for an answer, every context that the
+  hart's inputs held from 3 cycles before the request's acceptance to the
+  cycle before the answer and that a request of the hart was accepted with.
+  An entry of another context under the same ASID or VMID written before
+  that is a reuse, which the tests tell the model of, so a test that
+  switches tables under one tag without telling it is checked strictly
+  there. A request accepted up to 2 cycles after a change that joins a walk
+  of the earlier context, which the specification forbids, gets the
+  translation that a permitted hit on an entry filled within the delay would
+  give, so the scoreboard cannot tell them apart. The review join tests
+  check the answers after the shootdown instead.
 - `recv_read_waits`, a cover point of the link unit, cannot be reached in
   pt_top: the distributor raises its read of a REQ's actions only when the
   link unit's port is ready, so the wait behind an action write is taken in
