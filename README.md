@@ -163,13 +163,15 @@ in the last column.
 | Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 98.3% lines, 98.3% branches, every plan point hit, 2 RTL cover points unhit with their reasons (listed below) | `make coverage` (hyp half) |
 | Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 95.2% lines, 95.7% branches, every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
-| Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), RTL before the two translation fixes, the join fix and the register stages | 1739 ps | missed by 251 ps (estimate), 1,172,836 cells | `make pnr` (its synthesis step) |
+| Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist) | 1739 ps | missed by 15 ps (estimate; the layout's repair closes it), 1,227,987 cells | `make pnr` (its synthesis step) |
 | Synthesis, HYP, 16 harts, slow corner, final RTL | 1739 ps | met by 91 ps (estimate), 4.33 M cells; whole-design report 78 late endpoints, worst -70.5 ps (a first run on the RTL before the last two timing fixes met by 62 ps, with 45 late endpoints, worst -17.5 ps) | `make synth-hyp` |
 | Synthesis, NATIVE, 16 harts, slow corner, RTL with the register stages | 1739 ps | met by 98 ps (estimate), 2.78 M cells; whole-design report over 1,000 late endpoints, worst -117 ps | `make synth-native` |
-| Layout, HYP, 4 harts, whole cluster, WC and BC corners, RTL before the two translation fixes, the join fix and the register stages | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,634,095), 0 DRC; setup -1.5 ps (WC, total -2.7 ps, 2 endpoints), +412.3 ps (BC); hold +62.8 ps (WC), +4.9 ps (BC), no endpoint failing | `make pnr` |
-| Layout size and run time, HYP, 4 harts, RTL before the two translation fixes, the join fix and the register stages | none set | 1,619,129 cells with 115 RAM macros, 260,766 um2, 46.7% of a 751.4 x 751.4 um die; 4.5 minutes of synthesis and 127 minutes of flow steps on 6 threads, 15.9 GB peak | `make pnr` |
-| Routed netlist against the synthesized netlist it was laid out from, the reported layout | proved | proved register by register, 197 s, 2.9 GB | `make eqcheck-layout` |
-| Layout's synthesized netlist with the units kept in place, HYP, 4 harts, RTL before the two translation fixes, the join fix and the register stages: 16 unit modules, each against its RTL module with its parameters, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 17 proved: 4 ITLB variants, the DTLB, 4 agent variants, the walker, AXI manager, initiator, distributor, link unit and registers (longest the walker, 175 s and 1.8 GB) and pt_top's own logic (5 s); the L2 slice is undecided (3,591 s, 2.9 GB, 3,571 points open); 68 minutes in all | `make eqcheck` (its proofs run one by one) |
+| Layout, HYP, 4 harts, whole cluster, WC and BC corners, each corner's ports timed against its own clock tree | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,610,844 signal nets), 0 DRC; setup +184.3 ps (WC), +708.7 ps (BC); hold +37.6 ps (WC), +21.5 ps (BC); no endpoint failing, no total negative slack | `make pnr` |
+| Layout size and run time, HYP, 4 harts | none set | 1,595,607 cells with 115 RAM macros, 261,748 um2, 45.3% of a 764.0 x 764.0 um die; 81 minutes of flow steps on 6 threads (4,884 s), 16.3 GB peak, and 95 minutes for the whole target from an empty build folder, synthesis included, while other runs shared the machine | `make pnr` |
+| Cells from synthesis to the routed layout, HYP, 4 harts | none set | netlist 1,227,987; floorplan 1,273,077; global placement 1,426,035; resize 1,387,856; detailed placement 1,387,856; clock tree 1,638,558; global route 1,640,845; routed 1,640,845 | `make pnr` (`syn/pnr_check.py`) |
+| Hold buffers at each repair step, HYP, 4 harts | none set | after the clock tree 249,453 (205,664 endpoints under the 40 ps repair margin); after global route 2,231; after detailed route 0 (no round of the routed repair was needed) | `make pnr` (`syn/pnr_check.py`) |
+| Routed netlist against the synthesized netlist it was laid out from | proved | proved register by register, 326 s, 3.0 GB | `make eqcheck-layout` |
+| Layout's synthesized netlist with the units kept in place, HYP, 4 harts: 13 unit modules against their RTL modules with their parameters, the DTLB and the L2 slice each in two links through a synthesis of the unit alone, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 16 proved: the L2 slice alone against its RTL 156 s, 2.4 GB, and the layout's slice against it 33 s; the DTLB alone 66 s, 1.2 GB, and the layout's DTLB 37 s; the ITLB 52 s, the walker 202 s, the others under 41 s, pt_top's own logic 6 s; 826 s in all, the references and the two unit syntheses included | `make eqcheck` (its proofs run one by one) |
 | Netlists from X, 4 harts, synthesized HYP and NATIVE and routed HYP: handshake, interrupt, APB and link outputs known through the cold reset and a cluster reset alone, registers restored, HELLOs of generation 1 then 2 | all known | all known on all three | `make netlist-reset`, `make netlist-reset-routed` |
 | One top-level test on the 4-hart netlists, synthesized HYP and NATIVE and routed HYP | passes | passes (page_sizes) on all three | `make netlist-test`, `make netlist-test-routed` |
 
@@ -206,19 +208,6 @@ the fix of the must-walk replay loop, and the walker-bound shootdown cost
 and the 16-hart whole-design timing reports of both builds miss their
 figures, as the items below say. The BUILD register reads version 1.0.
 
-- `make pnr` has not run on the final RTL. The reported run started at the
-  synthesis of the RTL before the fixes of the guest physical tag width and
-  of fills from requests of an earlier context, and before the L1 join fix,
-  the register stages of the cluster-wide buses and the must-walk replay
-  fix. It meets hold at both corners but misses setup at WC by 1.5 ps
-  (2 endpoints, from `u_xc/u_send.row_any_q` to `u_xc/u_send.pick_slot_q`),
-  so `syn/pnr_check.py` fails. The run started from an empty build folder
-  with every hook in place. After detailed routing hold was 158.1 ps short
-  at WC and 152.3 ps short at BC (162 endpoints under the repair's 5 ps
-  margin). The repair on the routed layout mended them with 2,618 hold
-  buffers and 6,150 nets routed again, and took setup at WC from +26.9 ps
-  to -1.4 ps. The repair now mends setup in the same rounds, which has run
-  only on a small test design, not on the cluster.
 - The layout gives the port delays against the clock at the last register
   of the reset synchronizer (`syn/pnr_ports.sdc`), so each corner times its
   ports against its own clock tree. Synthesis keeps them on a virtual
@@ -227,38 +216,26 @@ figures, as the items below say. The BUILD register reads version 1.0.
   tree's skew to that register shows in port slack. The layout before this
   change, made with one virtual-clock latency for both corners, added
   267,527 hold buffers after the clock tree (the repair's limit) and 63,315
-  after global route.
-- Synthesis with the unit boundaries kept misses the clock by 251 ps by
-  its estimate, where the flat netlist met it by 39 ps. The worst paths are
-  the walker's result into the L2 slice's fill data (`u_walker/done_q` to
-  `u_l2tlb/s2_data_q`, 310 ps short) and the walk cache's S1 compare
-  (`u_walker/s1_slot_q` to `u_pwc.g_hyp.u_g.deepest_q`, 286 ps short). The
-  layout's repairs won this back (setup +55 ps at WC after the clock tree's
-  setup repair).
+  after global route. The layout on the final RTL still adds 249,453 after
+  the clock tree, for 205,664 endpoints under the repair's 40 ps margin, and
+  2,231 after global route. The count after the clock tree therefore comes
+  mostly from short paths between registers under that margin rather than
+  from the ports, which was reasoned from the counts and not measured apart.
+- Synthesis with the unit boundaries kept misses the clock by 15 ps by its
+  estimate, on the path from the link unit's send information
+  (`u_xc/u_send.info_q`) to the completion picker's mask in the distributor
+  (`u_sd_dist/u_cpl.u_pick_arb.mask_q`). The layout's repairs win this
+  back (setup +184.3 ps at WC after routing).
 - The RAM macros have one Liberty file, used at both corners.
-- The routed netlist is not proved against its RTL. `make eqcheck` takes
-  the layout's synthesized netlist, in which synthesis keeps each unit in
-  place with the ports of its RTL, and proves each unit module against its
-  RTL module with the parameters that pt_top gives it, then pt_top's own
-  logic with the units as boxes, then the routed netlist against the
-  synthesized one. On a netlist synthesized from the RTL before the two
-  translation fixes, 16 of the 17 proofs of the synthesized netlist are
-  proved and the L2 slice's is undecided. At 2 harts, where the slice is
-  the same module, 54 points were left open after 1,200 s, and the eight
-  that the checker names are the census's group sums. The census
-  synthesized alone proves in 14 s with the stages of its own synthesis as
-  hints and is undecided after 600 s without them, and the checker leaves
-  out the stages of the whole cluster for one unit under every memory
-  budget that was tried (up to 16 GB). The routed netlist of the reported
-  layout is proved equal to the synthesized netlist it was laid out from
-  (197 s), but that netlist was synthesized before synthesis kept the units
-  in place. In it constants were folded into the units and some ports were
-  added or dropped, so its units cannot be proved alone (its DTLB taken
-  alone came out not equivalent on a partial witness), and the unit proofs
-  above are of a second netlist of the same RTL made with the units in
-  place, which misses the clock by 239 ps in the synthesis estimate. The
-  next layout must be made from such a netlist. The chain has not run on the final RTL. `make eqcheck` fails, and CI
-  does not run it.
+- The routed netlist is proved against its RTL through the synthesized
+  netlist it was laid out from: each unit module of that netlist against
+  its RTL module and pt_top's own logic with the units as boxes, then the
+  routed netlist against the synthesized one. The L2 slice and the DTLB go
+  through a synthesis of the unit alone (`tools/README.rst`): the L2
+  slice's direct proof did not decide (stopped after 3,591 s), and the
+  DTLB's took 835 s on the RTL before the timing fixes. The two parts
+  of `make eqcheck` were run as `make eqcheck-synth` and
+  `make eqcheck-layout` on the reported layout, and CI does not run them.
 - The proof of pt_top's own logic runs with the checker's control rule off,
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
