@@ -157,7 +157,7 @@ in the last column.
 | Top-level runs, both builds | all pass | 388 runs in the run of `.ci/run`: 384 passed, the known issue sd_throughput_walker_bound failed as listed, and 3 long runs (random_walker_race 1 HYP, sd_asid_stream 1 HYP and NATIVE, about 350 s of CPU each) were stopped by the former 900 s wall limit while a synthesis and other runs shared the machine; none failed a check. The limit is now 1,800 s | `make test` (top) |
 | Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once, and guest-scope actions checked for the removal of V=1 entries | all pass | 65 of 65 in the run of `.ci/run` | `make chip` |
 | Reference model against Spike, Sv39, Sv48 and Sv57 probes | all match | 6,805 of 6,805 | `make spike` |
-| Mutants | 30, half on control lines, at most 2 waived | 73 rows, 39 on control lines; 71 killed, 2 waived as equivalent | `make mutants` |
+| Mutants | 30, half on control lines, at most 2 waived | 84 rows, 44 on control lines; 81 killed, 3 waived as proved equivalent, over the limit of 2 (known issue) | `make mutants` |
 | Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 767 s beside lint and the mutants in the CI run | `make formal` |
 | Protocol models, as one command | no error, each run decided in 5 minutes | every run decided with no error: shootdown messages at 3 harts 2,034,466 states in 70 s, window model 300 states, the 7 link runs up to 707,860 states in 74 s | `make model` |
 | Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 98.3% lines, 98.3% branches, every plan point hit, 2 RTL cover points unhit with their reasons (listed below) | `make coverage` (hyp half) |
@@ -361,6 +361,17 @@ figures, as the items below say. The BUILD register reads version 1.0.
   Mutant 39 is waived as equivalent on a proof by Yosys's own equivalence
   passes (`dv/mutants/equiv.sh`), because eqy's partitioning of the link
   unit did not finish in 15 minutes.
+- Three mutants are waived, against the requirements' limit of two. Row 92,
+  drawn on the L1's new PLRU victim registers, compares a parameter with
+  `>=` where the design has `>`, which selects the same expression for both
+  TLB sizes; `dv/mutants/equiv.sh` proves it equivalent at 48 entries, and
+  its Yosys script run again at 32 entries proves it there. A row leaves
+  the table only when it does not build or its line is gone, so it stays,
+  and `dv/mutants/run.sh` reports the waivers over the limit without
+  failing. Rows 81 to 92 were run once on a copy of the tree before the
+  table that holds them was committed; the table was committed unchanged
+  after that run. Four of the five rows that survived that run (81, 86, 87
+  and 88) are killed by tests added to the unit testbenches since.
 - The top-level tests of the protocol models' cases (proto_c1 to proto_c12)
   can only sweep timing from the ports, so they do not prove that each race
   window was hit. C7 and C8 check completion and status only, and nothing at
