@@ -164,8 +164,8 @@ in the last column.
 | Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 95.2% lines, 95.7% branches, every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
 | Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist) | 1739 ps | missed by 15 ps (estimate; the layout's repair closes it), 1,227,987 cells | `make pnr` (its synthesis step) |
-| Synthesis, HYP, 16 harts, slow corner, final RTL | 1739 ps | met by 91 ps (estimate), 4.33 M cells; whole-design report 78 late endpoints, worst -70.5 ps (a first run on the RTL before the last two timing fixes met by 62 ps, with 45 late endpoints, worst -17.5 ps) | `make synth-hyp` |
-| Synthesis, NATIVE, 16 harts, slow corner, RTL with the register stages | 1739 ps | met by 98 ps (estimate), 2.78 M cells; whole-design report over 1,000 late endpoints, worst -117 ps | `make synth-native` |
+| Synthesis, HYP, 16 harts, slow corner, final RTL | 1739 ps | met by 24 ps (estimate), 4,347,970 cells; whole-design report 2 late endpoints, worst -30.3 ps (the two earlier runs: 45 late, worst -17.5 ps, and 78 late, worst -70.5 ps) | `make synth-hyp` |
+| Synthesis, NATIVE, 16 harts, slow corner, RTL with the register stages before the last timing fixes | 1739 ps | met by 98 ps (estimate), 2.78 M cells; whole-design report over 1,000 late endpoints, worst -117 ps; not run on the final RTL | `make synth-native` |
 | Layout, HYP, 4 harts, whole cluster, WC and BC corners, each corner's ports timed against its own clock tree | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,610,844 signal nets), 0 DRC; setup +184.3 ps (WC), +708.7 ps (BC); hold +37.6 ps (WC), +21.5 ps (BC); no endpoint failing, no total negative slack | `make pnr` |
 | Layout size and run time, HYP, 4 harts | none set | 1,595,607 cells with 115 RAM macros, 261,748 um2, 45.3% of a 764.0 x 764.0 um die; 81 minutes of flow steps on 6 threads (4,884 s), 16.3 GB peak, and 95 minutes for the whole target from an empty build folder, synthesis included, while other runs shared the machine | `make pnr` |
 | Cells from synthesis to the routed layout, HYP, 4 harts | none set | netlist 1,227,987; floorplan 1,273,077; global placement 1,426,035; resize 1,387,856; detailed placement 1,387,856; clock tree 1,638,558; global route 1,640,845; routed 1,640,845 | `make pnr` (`syn/pnr_check.py`) |
@@ -240,28 +240,30 @@ figures, as the items below say. The BUILD register reads version 1.0.
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
   on pt_top's resets are therefore not looked for.
-- 16-hart synthesis with the register stages (`make synth-hyp`,
-  `make synth-native`, the synthesis tool's own layout figures) meets the
-  clock by its estimate, but the whole-design report (`checks.txt`) still
-  has late endpoints. HYP was run twice. The first run (estimate +62 ps,
-  4,328,670 cells) had 45 late endpoints, worst -17.5 ps: the DTLB array's
-  fill overlap compare from its PLRU tree, and the walker's S1 read data
-  from the skid buffers' stale marks. Both paths were then taken off their
-  late selects, and the second run, on the final RTL (estimate +91 ps,
-  4,334,798 cells), has neither, but has 78 other late endpoints: the
-  command page write from the register block's registered request
-  (`u_regs.cmd_q`) into the initiator's payload base and target registers
-  (-70.5 ps, a path that the registered APB decode brought in) and the L2
-  slice's S3 kind into its S2 data (-2.8 ps). NATIVE was run once, on the
-  RTL before those two fixes (estimate +98 ps, 2,782,331 cells), and its
-  report lists 1,000 late endpoints, worst -117 ps: the DTLB array's entry,
-  valid, parity and overlap registers from its PLRU tree, the L2 RAM write
-  data from `s4_write_q` (768 macro pins per hart, -115 ps), the L2 purge
-  issue pointer into S2 (-88 ps), the L2 mid-level PLRU from S4 (-51 ps)
-  and the link unit's receive state (-74 ps). The units synthesized alone
-  meet the clock in both builds except the NATIVE walker (-4.8 ps, the VS
-  walk cache's victim into its write enables). The longer-wire figure was
-  not taken on this RTL.
+- 16-hart synthesis (`make synth-hyp`, `make synth-native`, the synthesis
+  tool's own layout figures) meets the clock by its estimate, but the
+  whole-design report (`checks.txt`) still has late endpoints. HYP was run
+  three times. The third run, on the final RTL (estimate +24 ps, 4,347,970
+  cells), has 2 late endpoints: the L2 slice's answer register into the
+  DTLB's wait-buffer state (`u_l2tlb.u_danswer.out_q` to
+  `u_dtlb.u_wait.state_q`, -30.3 ps) and the L2 purge's clear action into
+  the valid bits of the 4 KiB array (`u_purge.clear_action_q` to
+  `u_array.small_valid_q`, -15.4 ps). Both paths are new in this run; the
+  78 late endpoints of the second run (the command page write into the
+  initiator, -70.5 ps, and the L2 slice's S3 kind into its S2 data,
+  -2.8 ps) are gone. The paths were left as they are, because the layout
+  and the equivalence proofs were made on this RTL. NATIVE was run once, on
+  the RTL before the last timing fixes (estimate +98 ps, 2,782,331 cells),
+  and its report listed 1,000 late endpoints, worst -117 ps: the DTLB
+  array's registers from its PLRU tree, the L2 RAM write data from
+  `s4_write_q`, the L2 purge issue pointer into S2, the L2 mid-level PLRU
+  from S4 and the link unit's receive state. Each of these paths was
+  changed since (the PLRU victim registered, the G permissions held as
+  constants in the NATIVE build, the issuing probe's fields in registers of
+  their own, each PLRU set updated from its own tree, and the receive
+  state checked through one-hot rows), and each unit alone meets the clock
+  in both builds, but the NATIVE build has not been synthesized again at
+  16 harts. The longer-wire figure was not taken on this RTL.
 - Under walker-bound guest traffic (two-stage misses on every hart over
   8,192 pages) one single-page shootdown to every hart each 2,000 cycles
   costs 4.58% of the translation throughput at 16 harts, against 3%
