@@ -261,9 +261,9 @@ figures, as the items below say. The BUILD register reads version 1.0.
   changed since (the PLRU victim registered, the G permissions held as
   constants in the NATIVE build, the issuing probe's fields in registers of
   their own, each PLRU set updated from its own tree, and the receive
-  state checked through one-hot rows), and each unit alone meets the clock
-  in both builds, but the NATIVE build has not been synthesized again at
-  16 harts. The longer-wire figure was not taken on this RTL.
+  state checked through one-hot rows), and in the changed units
+  synthesized alone these paths now have positive slack in both builds,
+  but the NATIVE build has not been synthesized again at 16 harts. The longer-wire figure was not taken on this RTL.
 - Under walker-bound guest traffic (two-stage misses on every hart over
   8,192 pages) one single-page shootdown to every hart each 2,000 cycles
   costs 4.58% of the translation throughput at 16 harts, against 3%
