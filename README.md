@@ -201,12 +201,13 @@ each unit of the HYP build at 4 harts, with the units kept apart, from
 
 ## Known issues
 
-No data corruption or hang is known in the RTL. The sign-off of release 1.0
-is not complete: the layout and the equivalence chain were run on the RTL
-before the two translation fixes, the L1 join fix, the register stages and
-the fix of the must-walk replay loop, and the walker-bound shootdown cost
-and the 16-hart whole-design timing reports of both builds miss their
-figures, as the items below say. The BUILD register reads version 1.0.
+No data corruption or hang is known in the RTL. The layout of the 4-hart
+HYP cluster passes at both corners on the final RTL, and its routed netlist
+is proved against the RTL through the synthesized netlist. Release 1.0
+still misses three figures, as the items below say: the shootdown cost
+under walker-bound traffic, the 16-hart whole-design timing reports (two
+late endpoints in HYP, and NATIVE not synthesized again on the final RTL),
+and the limit of two waived mutants. The BUILD register reads version 1.0.
 
 - The layout gives the port delays against the clock at the last register
   of the reset synchronizer (`syn/pnr_ports.sdc`), so each corner times its
