@@ -133,11 +133,11 @@ check are in `syn/`.
 ## Measured results
 
 Figures at 16 harts and 40-cycle memory latency unless stated. The latency
-and throughput figures come from runs of the regression's 16-hart HYP model
-with seed 1 on the RTL with the register stages, the counts of runs, mutants
-and proofs from a run of `.ci/run` on a clean clone of the tree before the
-last test-side commits, and the other figures from the runs outside CI named
-in the last column.
+and throughput figures, and the counts of runs, mutants and proofs, come
+from a run of `.ci/run` on a clean clone of the final RTL and tests (before
+the last documentation commits), which shared the machine with the layout
+for its first half, and the other figures from the runs outside CI named in
+the last column, all on the final RTL unless the row says otherwise.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -151,14 +151,14 @@ in the last column.
 | Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.12% | `make test` (sd_throughput) |
 | The same under walker-bound two-stage traffic | 3% | 4.58%, missed (known issue) | `make test` (sd_throughput_walker_bound) |
 | Worst load latency under a stream of shootdowns from 8 harts | bounded | 482 cycles | `make test` (review_starvation) |
-| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 163 and 187 cycles | `make chip` (chip_eight_clusters) |
-| Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 90 cycles | `make test` (xc_silent_peer) |
+| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 163 and 197 cycles (163 and 187 on the RTL before the timing fixes) | `make chip` (chip_eight_clusters) |
+| Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 91 cycles (90 on the RTL before the timing fixes) | `make test` (xc_silent_peer) |
 | HELLO behind a flooded ACK channel, from its arrival at the block to its answer | 64 cycles to handle it | 8 to 11 cycles | `make test` (xc_hello_flood, xc_hello_flood_again, xc_hello_flood_timeout) |
-| Top-level runs, both builds | all pass | 388 runs in the run of `.ci/run`: 384 passed, the known issue sd_throughput_walker_bound failed as listed, and 3 long runs (random_walker_race 1 HYP, sd_asid_stream 1 HYP and NATIVE, about 350 s of CPU each) were stopped by the former 900 s wall limit while a synthesis and other runs shared the machine; none failed a check. The limit is now 1,800 s | `make test` (top) |
+| Top-level runs, both builds | all pass | 389 runs in the run of `.ci/run`: 388 passed, and the known issue sd_throughput_walker_bound failed as listed | `make test` (top) |
 | Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once, and guest-scope actions checked for the removal of V=1 entries | all pass | 65 of 65 in the run of `.ci/run` | `make chip` |
 | Reference model against Spike, Sv39, Sv48 and Sv57 probes | all match | 6,805 of 6,805 | `make spike` |
 | Mutants | 30, half on control lines, at most 2 waived | 84 rows, 44 on control lines; 81 killed, 3 waived as proved equivalent, over the limit of 2 (known issue) | `make mutants` |
-| Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 767 s beside lint and the mutants in the CI run | `make formal` |
+| Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 952 s beside lint and the mutants in the CI run | `make formal` |
 | Protocol models, as one command | no error, each run decided in 5 minutes | every run decided with no error: shootdown messages at 3 harts 2,034,466 states in 70 s, window model 300 states, the 7 link runs up to 707,860 states in 74 s | `make model` |
 | Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 98.3% lines, 98.3% branches, every plan point hit, 2 RTL cover points unhit with their reasons (listed below) | `make coverage` (hyp half) |
 | Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 95.2% lines, 95.7% branches, every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
