@@ -160,8 +160,8 @@ the last column, all on the final RTL unless the row says otherwise.
 | Mutants | 30, half on control lines, at most 2 waived | 84 rows, 44 on control lines; 81 killed, 3 waived as proved equivalent, over the limit of 2 (known issue) | `make mutants` |
 | Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 952 s beside lint and the mutants in the CI run | `make formal` |
 | Protocol models, as one command | no error, each run decided in 5 minutes | every run decided with no error: shootdown messages at 3 harts 2,034,466 states in 70 s, window model 300 states, the 7 link runs up to 707,860 states in 74 s | `make model` |
-| Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 98.3% lines, 98.3% branches, every plan point hit, 2 RTL cover points unhit with their reasons (listed below) | `make coverage` (hyp half) |
-| Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 95.2% lines, 95.7% branches, every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
+| Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 98.3% lines, 98.2% branches, every plan point hit, 2 RTL cover points unhit with their reasons (listed below) | `make coverage` (hyp half) |
+| Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 95.4% lines, 95.7% branches, every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
 | Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist) | 1739 ps | missed by 15 ps (estimate; the layout's repair closes it), 1,227,987 cells | `make pnr` (its synthesis step) |
 | Synthesis, HYP, 16 harts, slow corner, final RTL | 1739 ps | met by 24 ps (estimate), 4,347,970 cells; whole-design report 2 late endpoints, worst -30.3 ps (the two earlier runs: 45 late, worst -17.5 ps, and 78 late, worst -70.5 ps) | `make synth-hyp` |
@@ -312,17 +312,11 @@ and the limit of two waived mutants. The BUILD register reads version 1.0.
 - The L1 miss proof (`formal-l1tlb_miss`) needed a helper property for the
   root compare of the join and took 482 s on a loaded machine, against
   130 s before. Its time limit is 40 minutes.
-- The run of `.ci/run` before landing, on a clean clone of the tree before
-  the last test-side commits (the shared link test helpers, the move of the
-  dispatch-stage cases into `tests_protocol.cpp`, the wall limit and
-  documents), shared the machine with a 16-hart synthesis and other runs
-  for its first half. Lint and elaboration took 230 s, the mutants 178 s,
-  the coverage model builds 265 s and the proofs 767 s beside them, and
-  `make test` 2,745 s. `make test` failed only on the three wall-limit
-  stops named in the results table, so the run stopped there, and the
-  coverage stage was then run alone on the same clone: its 390 runs passed, and it failed only on the HYP cover point `cover_credit_backlog`, which `dv/coverage/points` now lists with its reason, after which its summary passes for both builds. The
-  whole of `.ci/run` has not passed in one run on the final tree, and its
-  time (about 80 minutes here) is over the half-hour aim.
+- The run of `.ci/run` before landing, on a clean clone of the final RTL
+  and tests, passed in 82 minutes, over the half-hour aim. It shared the
+  machine with the layout for its first half. Lint and elaboration took
+  401 s, the mutants 226 s, the coverage model builds 294 s and the proofs
+  952 s beside them, `make test` 3,398 s and `make coverage` 541 s.
 - The bound of 64 cycles on handling a HELLO, plus one cycle for each
   timeout in that time, is derived by reasoning, not proved. The tests
   measure 8 to 11 cycles under a flooded ACK channel.
