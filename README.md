@@ -165,7 +165,7 @@ the last column, all on the final RTL unless the row says otherwise.
 | Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
 | Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist) | 1739 ps | missed by 15 ps (estimate; the layout's repair closes it), 1,227,987 cells | `make pnr` (its synthesis step) |
 | Synthesis, HYP, 16 harts, slow corner, final RTL | 1739 ps | met by 24 ps (estimate), 4,347,970 cells; whole-design report 2 late endpoints, worst -30.3 ps (the two earlier runs: 45 late, worst -17.5 ps, and 78 late, worst -70.5 ps) | `make synth-hyp` |
-| Synthesis, NATIVE, 16 harts, slow corner, RTL with the register stages before the last timing fixes | 1739 ps | met by 98 ps (estimate), 2.78 M cells; whole-design report over 1,000 late endpoints, worst -117 ps; not run on the final RTL | `make synth-native` |
+| Synthesis, NATIVE, 16 harts, slow corner, final RTL | 1739 ps | met by 101 ps (estimate), 2,771,251 cells; whole-design report with no late endpoint, worst +10.9 ps (the run before the last timing fixes had over 1,000 late endpoints, worst -117 ps) | `make synth-native` |
 | Layout, HYP, 4 harts, whole cluster, WC and BC corners, each corner's ports timed against its own clock tree | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,610,844 signal nets), 0 DRC; setup +184.3 ps (WC), +708.7 ps (BC); hold +37.6 ps (WC), +21.5 ps (BC); no endpoint failing, no total negative slack | `make pnr` |
 | Layout size and run time, HYP, 4 harts | none set | 1,595,607 cells with 115 RAM macros, 261,748 um2, 45.3% of a 764.0 x 764.0 um die; 81 minutes of flow steps on 6 threads (4,884 s), 16.3 GB peak, and 95 minutes for the whole target from an empty build folder, synthesis included, while other runs shared the machine | `make pnr` |
 | Cells from synthesis to the routed layout, HYP, 4 harts | none set | netlist 1,227,987; floorplan 1,273,077; global placement 1,426,035; resize 1,387,856; detailed placement 1,387,856; clock tree 1,638,558; global route 1,640,845; routed 1,640,845 | `make pnr` (`syn/pnr_check.py`) |
@@ -205,8 +205,8 @@ No data corruption or hang is known in the RTL. The layout of the 4-hart
 HYP cluster passes at both corners on the final RTL, and its routed netlist
 is proved against the RTL through the synthesized netlist. Release 1.0
 still misses three figures, as the items below say: the shootdown cost
-under walker-bound traffic, the 16-hart whole-design timing reports (two
-late endpoints in HYP, and NATIVE not synthesized again on the final RTL),
+under walker-bound traffic, the 16-hart whole-design timing report of the
+HYP build (two late endpoints),
 and the limit of two waived mutants. The BUILD register reads version 1.0.
 
 - The layout gives the port delays against the clock at the last register
@@ -241,7 +241,7 @@ and the limit of two waived mutants. The BUILD register reads version 1.0.
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
   on pt_top's resets are therefore not looked for.
-- 16-hart synthesis (`make synth-hyp`, `make synth-native`, the synthesis
+- 16-hart synthesis of the HYP build (`make synth-hyp`, the synthesis
   tool's own layout figures) meets the clock by its estimate, but the
   whole-design report (`checks.txt`) still has late endpoints. HYP was run
   three times. The third run, on the final RTL (estimate +24 ps, 4,347,970
@@ -253,18 +253,9 @@ and the limit of two waived mutants. The BUILD register reads version 1.0.
   78 late endpoints of the second run (the command page write into the
   initiator, -70.5 ps, and the L2 slice's S3 kind into its S2 data,
   -2.8 ps) are gone. The paths were left as they are, because the layout
-  and the equivalence proofs were made on this RTL. NATIVE was run once, on
-  the RTL before the last timing fixes (estimate +98 ps, 2,782,331 cells),
-  and its report listed 1,000 late endpoints, worst -117 ps: the DTLB
-  array's registers from its PLRU tree, the L2 RAM write data from
-  `s4_write_q`, the L2 purge issue pointer into S2, the L2 mid-level PLRU
-  from S4 and the link unit's receive state. Each of these paths was
-  changed since (the PLRU victim registered, the G permissions held as
-  constants in the NATIVE build, the issuing probe's fields in registers of
-  their own, each PLRU set updated from its own tree, and the receive
-  state checked through one-hot rows), and in the changed units
-  synthesized alone these paths now have positive slack in both builds,
-  but the NATIVE build has not been synthesized again at 16 harts. The longer-wire figure was not taken on this RTL.
+  and the equivalence proofs were made on this RTL. The NATIVE build on the
+  final RTL meets the clock in both (`make synth-native`, estimate +101 ps,
+  no late endpoint). The longer-wire figure was not taken on this RTL.
 - Under walker-bound guest traffic (two-stage misses on every hart over
   8,192 pages) one single-page shootdown to every hart each 2,000 cycles
   costs 4.58% of the translation throughput at 16 harts, against 3%
