@@ -162,10 +162,11 @@ the last column, all on the final RTL unless the row says otherwise.
 | Protocol models, as one command | no error, each run decided in 5 minutes | every run decided with no error: shootdown messages at 3 harts 2,034,466 states in 70 s, window model 300 states, the 7 link runs up to 707,860 states in 74 s | `make model` |
 | Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 98.3% lines, 98.2% branches, every plan point hit, 2 RTL cover points unhit with their reasons (listed below) | `make coverage` (hyp half) |
 | Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 95.4% lines, 95.7% branches, every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
-| Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 39 ps (estimate), 1,165,326 cells | `make synth-hyp SYNTH_HARTS=4` |
+| Synthesis, HYP, 4 harts, slow corner, flat | 1739 ps | met by 83 ps (estimate), 1,213,435 cells | `make synth-hyp SYNTH_HARTS=4` |
 | Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist) | 1739 ps | missed by 15 ps (estimate; the layout's repair closes it), 1,227,987 cells | `make pnr` (its synthesis step) |
 | Synthesis, HYP, 16 harts, slow corner, final RTL | 1739 ps | met by 24 ps (estimate), 4,347,970 cells; whole-design report 2 late endpoints, worst -30.3 ps (the two earlier runs: 45 late, worst -17.5 ps, and 78 late, worst -70.5 ps) | `make synth-hyp` |
 | Synthesis, NATIVE, 16 harts, slow corner, final RTL | 1739 ps | met by 101 ps (estimate), 2,771,251 cells; whole-design report with no late endpoint, worst +10.9 ps (the run before the last timing fixes had over 1,000 late endpoints, worst -117 ps) | `make synth-native` |
+| Synthesis, HYP, 16 harts, slow corner, with the longer wires and deeper clock tree of OpenROAD | reported beside the default | missed by 495 ps (estimate), 4,377,585 cells; whole-design report 200 late endpoints, worst -159.9 ps (the ITLB's S2 hit into its wait-buffer state) | `make synth-hyp SYNTH_WIRES=longer` |
 | Layout, HYP, 4 harts, whole cluster, WC and BC corners, each corner's ports timed against its own clock tree | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,610,844 signal nets), 0 DRC; setup +184.3 ps (WC), +708.7 ps (BC); hold +37.6 ps (WC), +21.5 ps (BC); no endpoint failing, no total negative slack | `make pnr` |
 | Layout size and run time, HYP, 4 harts | none set | 1,595,607 cells with 115 RAM macros, 261,748 um2, 45.3% of a 764.0 x 764.0 um die; 81 minutes of flow steps on 6 threads (4,884 s), 16.3 GB peak, and 95 minutes for the whole target from an empty build folder, synthesis included, while other runs shared the machine | `make pnr` |
 | Cells from synthesis to the routed layout, HYP, 4 harts | none set | netlist 1,227,987; floorplan 1,273,077; global placement 1,426,035; resize 1,387,856; detailed placement 1,387,856; clock tree 1,638,558; global route 1,640,845; routed 1,640,845 | `make pnr` (`syn/pnr_check.py`) |
@@ -255,7 +256,13 @@ and the limit of two waived mutants. The BUILD register reads version 1.0.
   -2.8 ps) are gone. The paths were left as they are, because the layout
   and the equivalence proofs were made on this RTL. The NATIVE build on the
   final RTL meets the clock in both (`make synth-native`, estimate +101 ps,
-  no late endpoint). The longer-wire figure was not taken on this RTL.
+  no late endpoint). With the longer wires and deeper clock tree of
+  OpenROAD (`SYNTH_WIRES=longer`) the HYP estimate misses by 495 ps and the
+  report has 200 late endpoints, worst -159.9 ps, most of them from the
+  ITLB's S2 hit into its wait-buffer and miss states, then the agent's read
+  pointer into its owed count (-54.8 ps) and the walker's skid buffer stale
+  mark into its slots (-41.3 ps). The 4-hart layout meets the clock with
+  +184.3 ps at WC, and no 16-hart layout was made.
 - Under walker-bound guest traffic (two-stage misses on every hart over
   8,192 pages) one single-page shootdown to every hart each 2,000 cycles
   costs 4.58% of the translation throughput at 16 harts, against 3%
