@@ -167,6 +167,7 @@ the last column, all on the final RTL unless the row says otherwise.
 | Synthesis, HYP, 16 harts, slow corner, final RTL | 1739 ps | met by 24 ps (estimate), 4,347,970 cells; whole-design report 2 late endpoints, worst -30.3 ps (the two earlier runs: 45 late, worst -17.5 ps, and 78 late, worst -70.5 ps) | `make synth-hyp` |
 | Synthesis, NATIVE, 16 harts, slow corner, final RTL | 1739 ps | met by 101 ps (estimate), 2,771,251 cells; whole-design report with no late endpoint, worst +10.9 ps (the run before the last timing fixes had over 1,000 late endpoints, worst -117 ps) | `make synth-native` |
 | Synthesis, HYP, 16 harts, slow corner, with the longer wires and deeper clock tree of OpenROAD | reported beside the default | missed by 495 ps (estimate), 4,377,585 cells; whole-design report 200 late endpoints, worst -159.9 ps (the ITLB's S2 hit into its wait-buffer state) | `make synth-hyp SYNTH_WIRES=longer` |
+| Synthesis, NATIVE, 16 harts, slow corner, with the longer wires and deeper clock tree of OpenROAD | reported beside the default | met by 20 ps (estimate), 2,787,617 cells; whole-design report 7 late endpoints, worst -14.9 ps (the agent's offer into the DTLB purge's hash register) | `make synth-native SYNTH_WIRES=longer` |
 | Layout, HYP, 4 harts, whole cluster, WC and BC corners, each corner's ports timed against its own clock tree | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,610,844 signal nets), 0 DRC; setup +184.3 ps (WC), +708.7 ps (BC); hold +37.6 ps (WC), +21.5 ps (BC); no endpoint failing, no total negative slack | `make pnr` |
 | Layout size and run time, HYP, 4 harts | none set | 1,595,607 cells with 115 RAM macros, 261,748 um2, 45.3% of a 764.0 x 764.0 um die; 81 minutes of flow steps on 6 threads (4,884 s), 16.3 GB peak, and 95 minutes for the whole target from an empty build folder, synthesis included, while other runs shared the machine | `make pnr` |
 | Cells from synthesis to the routed layout, HYP, 4 harts | none set | netlist 1,227,987; floorplan 1,273,077; global placement 1,426,035; resize 1,387,856; detailed placement 1,387,856; clock tree 1,638,558; global route 1,640,845; routed 1,640,845 | `make pnr` (`syn/pnr_check.py`) |
@@ -261,7 +262,10 @@ and the limit of two waived mutants. The BUILD register reads version 1.0.
   report has 200 late endpoints, worst -159.9 ps, most of them from the
   ITLB's S2 hit into its wait-buffer and miss states, then the agent's read
   pointer into its owed count (-54.8 ps) and the walker's skid buffer stale
-  mark into its slots (-41.3 ps). The 4-hart layout meets the clock with
+  mark into its slots (-41.3 ps). NATIVE with the longer wires meets the
+  estimate by 20 ps, and its report has 7 late endpoints, worst -14.9 ps
+  (the agent's offer into the DTLB purge's hash register, and the L2's S4
+  data into the superpage RAMs' enables). The 4-hart layout meets the clock with
   +184.3 ps at WC, and no 16-hart layout was made.
 - Under walker-bound guest traffic (two-stage misses on every hart over
   8,192 pages) one single-page shootdown to every hart each 2,000 cycles
