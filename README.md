@@ -265,8 +265,8 @@ and the limit of two waived mutants. The BUILD register reads version 1.0.
   mark into its slots (-41.3 ps). NATIVE with the longer wires meets the
   estimate by 20 ps, and its report has 7 late endpoints, worst -14.9 ps
   (the agent's offer into the DTLB purge's hash register, and the L2's S4
-  data into the superpage RAMs' enables). The 4-hart layout meets the clock with
-  +184.3 ps at WC, and no 16-hart layout was made.
+  data into the superpage RAMs' enables). The 4-hart layout meets the
+  clock with +184.3 ps at WC, and no 16-hart layout was made.
 - Under walker-bound guest traffic (two-stage misses on every hart over
   8,192 pages) one single-page shootdown to every hart each 2,000 cycles
   costs 4.58% of the translation throughput at 16 harts, against 3%
