@@ -208,8 +208,8 @@ HYP cluster passes at both corners on the final RTL, and its routed netlist
 is proved against the RTL through the synthesized netlist. Release 1.0
 still misses three figures, as the items below say: the shootdown cost
 under walker-bound traffic, the 16-hart whole-design timing report of the
-HYP build (two late endpoints),
-and the limit of two waived mutants. The BUILD register reads version 1.0.
+HYP build (two late endpoints) and the limit of two waived mutants. The
+BUILD register reads version 1.0.
 
 - The layout gives the port delays against the clock at the last register
   of the reset synchronizer (`syn/pnr_ports.sdc`), so each corner times its
@@ -314,6 +314,13 @@ and the limit of two waived mutants. The BUILD register reads version 1.0.
 - The L1 miss proof (`formal-l1tlb_miss`) needed a helper property for the
   root compare of the join and took 482 s on a loaded machine, against
   130 s before. Its time limit is 40 minutes.
+- Two figures without a target moved by one cycle and by ten since the
+  RTL before the timing fixes (`xc_silent_peer` from 90 to 91 cycles, and
+  `chip_eight_clusters` at 4 harts per cluster from 187 to 197). The
+  changes were meant to keep every cycle, and the cause was not looked for.
+- The lowest-set-bit function of the L1 array (`any_below`) is written out
+  again beside the same function of the walk caches, where one shared
+  function would do. It was left because the RTL was frozen for the layout.
 - The run of `.ci/run` before landing, on a clean clone of the final RTL
   and tests, passed in 82 minutes, over the half-hour aim. It shared the
   machine with the layout for its first half. Lint and elaboration took
