@@ -174,8 +174,8 @@ the last column, all on the final RTL unless the row says otherwise.
 | Hold buffers at each repair step, HYP, 4 harts | none set | after the clock tree 249,453 (205,664 endpoints under the 40 ps repair margin); after global route 2,231; after detailed route 0 (no round of the routed repair was needed) | `make pnr` (`syn/pnr_check.py`) |
 | Routed netlist against the synthesized netlist it was laid out from | proved | proved register by register, 326 s, 3.0 GB | `make eqcheck-layout` |
 | Layout's synthesized netlist with the units kept in place, HYP, 4 harts: 13 unit modules against their RTL modules with their parameters, the DTLB and the L2 slice each in two links through a synthesis of the unit alone, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 16 proved: the L2 slice alone against its RTL 156 s, 2.4 GB, and the layout's slice against it 33 s; the DTLB alone 66 s, 1.2 GB, and the layout's DTLB 37 s; the ITLB 52 s, the walker 202 s, the others under 41 s, pt_top's own logic 6 s; 826 s in all, the references and the two unit syntheses included | `make eqcheck` (its proofs run one by one) |
-| Netlists from X, 4 harts, the layout's synthesized HYP netlist and its routed netlist: handshake, interrupt, APB and link outputs known through the cold reset and a cluster reset alone, registers restored, HELLOs of generation 1 then 2 | all known | all known on both (the routed one in 54 s, 2.2 GB) | `make netlist-reset-hyp NETLIST_hyp=...`, `make netlist-reset-routed` |
-| One top-level test on the 4-hart netlists, the layout's synthesized HYP netlist and its routed netlist | passes | passes (page_sizes) on both; the routed one built and ran in 160 s, 10.8 GB | `make netlist-test-hyp NETLIST_hyp=...`, `make netlist-test-routed` |
+| Netlists from X, 4 harts, the layout's synthesized HYP netlist, its routed netlist and the NATIVE netlist (783,797 cells): handshake, interrupt, APB and link outputs known through the cold reset and a cluster reset alone, registers restored, HELLOs of generation 1 then 2 | all known | all known on all three (the routed one in 54 s, 2.2 GB) | `make netlist-reset-hyp NETLIST_hyp=...`, `make netlist-reset-native`, `make netlist-reset-routed` |
+| One top-level test on the 4-hart netlists, the layout's synthesized HYP netlist, its routed netlist and the NATIVE netlist | passes | passes (page_sizes) on all three; the routed one built and ran in 160 s, 10.8 GB | `make netlist-test-hyp NETLIST_hyp=...`, `make netlist-test-native`, `make netlist-test-routed` |
 
 The synthesis figures are the synthesis tool's own estimate of the layout,
 and the layout figures are those of the flow's final reports, checked by
@@ -348,8 +348,8 @@ BUILD register reads version 1.0.
   `make netlist-reset`, which makes no AXI transfer and gives the cluster
   reset with nothing in flight. A netlist-test build needs up to 10 GB.
   On the final RTL both runs were made on the layout's synthesized HYP
-  netlist (with the units kept) and on its routed netlist; the NATIVE
-  build's 4-hart netlist was not synthesized and run again.
+  netlist (with the units kept), on its routed netlist and on the flat
+  NATIVE netlist.
 - Windows under streams of multi-action requests can hold a hart for
   thousands of cycles, because the dispatch of a request's actions waits
   for every target's action FIFO. The starvation guard bounds each request
