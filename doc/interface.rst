@@ -17,9 +17,9 @@ The block is built in two variants selected at compile time.
 ========  ================================================================
 Build     Translation
 ========  ================================================================
-HYP       Sv39 and Sv48 for V=0. For V=1, Sv39 or Sv48 VS-stage over
-          Sv39x4 or Sv48x4 G-stage, Bare allowed in either stage.
-          14-bit VMIDs.
+HYP       Sv39, Sv48 and Sv57 for V=0. For V=1, Bare, Sv39, Sv48 or
+          Sv57 VS-stage over Bare, Sv39x4, Sv48x4 or Sv57x4 G-stage, in
+          every combination. 14-bit VMIDs.
 NATIVE    Sv39, Sv48 and Sv57, single stage. V=1 requests are treated as
           V=0, HLVX requests as plain loads, and the hypervisor context
           inputs are ignored.
@@ -133,14 +133,37 @@ accepted, and the sampled values apply to that request until it is answered.
 A change of ``satp``, ``vsatp`` or ``hgatp`` therefore never affects a request
 that was already accepted. Software must make a context change visible in
 the usual way of the privileged architecture: a new ASID or VMID needs no
-fence, a reused one needs a shootdown of that ASID or VMID.
+fence, a reused one needs a shootdown of that ASID or VMID, and a change of
+MODE needs one where section 4.5 says so.
 
 The fields used are MODE, ASID (or VMID) and PPN of the three address
-translation registers. MODE values other than Bare, Sv39 and Sv48 (and Sv57
-in the NATIVE build) are taken as Bare. For V=0 the block uses ``satp``,
-mstatus.SUM, mstatus.MXR and menvcfg.ADUE. For V=1 it uses ``vsatp`` with
-vsstatus.SUM, the OR of vsstatus.MXR and mstatus.MXR, and henvcfg.ADUE for
-the VS-stage, and ``hgatp`` with mstatus.MXR and menvcfg.ADUE for the G-stage.
+translation registers. The following table gives the MODE values that the
+block decodes and the addresses that each mode translates. Every other MODE
+value is taken as Bare. Both builds decode ``satp`` alike, and the NATIVE
+build ignores ``vsatp`` and ``hgatp``.
+
+============  ====  ======  ======  ========  ================================
+Register      MODE  Mode    Levels  Largest   Address in range when
+                                    leaf
+============  ====  ======  ======  ========  ================================
+satp, vsatp   0     Bare    0       none      always
+satp, vsatp   8     Sv39    3       1 GiB     VA[63:39] all equal VA[38]
+satp, vsatp   9     Sv48    4       512 GiB   VA[63:48] all equal VA[47]
+satp, vsatp   10    Sv57    5       256 TiB   VA[63:57] all equal VA[56]
+hgatp         0     Bare    0       none      always
+hgatp         8     Sv39x4  3       1 GiB     GPA[63:41] all zero
+hgatp         9     Sv48x4  4       512 GiB   GPA[63:50] all zero
+hgatp         10    Sv57x4  5       256 TiB   GPA[63:59] all zero
+============  ====  ======  ======  ========  ================================
+
+Every leaf size up to the largest of its mode is supported in both stages.
+The root table of an x4 mode is 16 KiB, and bits 1:0 of the ``hgatp`` PPN
+are ignored.
+
+For V=0 the block uses ``satp``, mstatus.SUM, mstatus.MXR and menvcfg.ADUE.
+For V=1 it uses ``vsatp`` with vsstatus.SUM, the OR of vsstatus.MXR and
+mstatus.MXR, and henvcfg.ADUE for the VS-stage, and ``hgatp`` with
+mstatus.MXR and menvcfg.ADUE for the G-stage.
 
 A request keeps its sampled context until it is answered, also when its
 miss is asked again after a shootdown window (section 8.5). No L1 TLB, L2
@@ -180,9 +203,7 @@ each giving a page fault (or a guest-page fault in the G-stage):
 * V clear, or W set without R (invalid PTE)
 * a leaf above the last level whose PPN is misaligned for its size
 * no leaf found at the last level
-* a virtual address that is not sign extended from the top bit of the mode,
-  and, for the G-stage, a guest physical address with bits set above bit 40
-  (Sv39x4) or bit 49 (Sv48x4)
+* an address out of range for its mode (section 4.2)
 * U page accessed in S mode without SUM, every fetch from a U page in S mode,
   or a page without U accessed in U mode (G-stage leaves must have U set)
 * missing permission: fetch needs X, load needs R or (X and MXR), an HLVX
@@ -198,6 +219,16 @@ updated before the G-stage translation of the final guest physical address,
 so a fault in that update is reported ahead of a fault of the final
 address.
 
+The VS-stage (or single-stage) mode checks the virtual address before any
+PTE is read. The G-stage mode checks every guest physical address before it
+is translated: the virtual address itself when ``vsatp`` is Bare, the
+address of each VS-stage PTE, and the guest physical address of the access.
+A guest physical address formed by the VS-stage is below 2^56, because
+``vsatp`` and every PTE hold a 44-bit PPN, so only an address with ``vsatp``
+Bare can fail the Sv57x4 check. A failed G-stage check is a guest-page
+fault with the whole 64-bit address in ``tval2`` as stated below, also for
+bits 63:59 under Sv57x4.
+
 A PTE read or AtomicCompare that receives SLVERR or DECERR gives an access
 fault. Faults are reported with these codes.
 
@@ -211,12 +242,13 @@ Guest      20      21      23
 
 ``tval`` is the virtual address of the request, all 64 bits. ``tval2`` is
 zero except for guest-page faults. For a guest-page fault on the access
-itself, ``tval2`` is the guest physical address of the access (with the
-request's page offset) shifted right by 2, and ``implicit`` is 0. For a
-guest-page fault raised while translating the address of a VS-stage PTE
-(reading it or updating its A and D bits), ``tval2`` is the guest physical
-address of that PTE shifted right by 2, and ``implicit`` is 1. ``paddr`` is
-zero when ``fault`` is set.
+itself, ``tval2`` is the whole 64-bit guest physical address of the access
+(with the request's page offset) shifted right by 2, and ``implicit`` is 0.
+With ``vsatp`` Bare that address is the virtual address of the request.
+For a guest-page fault raised while translating the address of a VS-stage
+PTE (reading it or updating its A and D bits), ``tval2`` is the guest
+physical address of that PTE shifted right by 2, and ``implicit`` is 1.
+``paddr`` is zero when ``fault`` is set.
 
 4.4 Caching
 -----------
@@ -234,22 +266,76 @@ saw. A store that hits an entry with D clear, and a guest access whose
 G-stage permission is missing in a cached entry, are walked again, so that
 the fault or the A/D update is made against the current page tables.
 
-A V=1 translation cached while vsatp is Bare is not used once vsatp holds
-Sv39 or Sv48, and the reverse holds too, so a guest can change vsatp.MODE
-between Bare and a paged mode without a fence.
+The L1 and L2 TLBs hold leaves of every size of section 4.2, 256 TiB
+included, in both builds. An entry of a two-stage translation has the size
+of the smaller of its two pages. The TLB tag holds VA[58:12] in the HYP
+build and VA[56:12] in the NATIVE build. With V=1 and ``vsatp`` Bare the
+address is a guest physical address of up to 59 bits under Sv57x4, so two
+guest pages that differ only in one bit from 12 to 58 have entries of their
+own. Address bits above the tag are never compared. A lookup whose address
+is out of range for its modes (section 4.2) never hits and is walked, and
+the walk reports the fault.
 
-The TLB tag holds VA[49:12] in the HYP build and VA[56:12] in the NATIVE
-build. With V=1 and vsatp Bare the address is a guest physical address of up
-to 50 bits under Sv48x4, so two guest pages that differ only in bit 48 or 49
-have entries of their own. Address bits above the tag are never compared.
-A lookup whose address is out of range for its modes (section 4.3) never
-hits and is walked, and the walk reports the fault.
+4.5 Mode changes
+----------------
+
+A TLB entry records the page, V, the VMID (V=1), the ASID or G, and for V=1
+whether ``vsatp`` was Bare, but not the paged mode that filled it. A V=1
+entry filled with ``vsatp`` Bare is used only while ``vsatp`` is Bare, and an
+entry filled with ``vsatp`` paged only while it is paged. Translations with
+``satp`` Bare, or with ``vsatp`` and ``hgatp`` both Bare, are never cached.
+Walk-cache entries do record the mode of their stage, and a nested entry
+both modes, so a walk never uses a walk-cache entry of another mode.
+
+After each change of MODE in the following table, software must request a
+shootdown that targets the hart and wait for its completion. The rule holds
+for each ASID (or VMID) on its own. A shootdown is needed when an ASID is
+used under another paged mode than the one it was used under since its last
+shootdown, whatever was written to the register in between, so Sv39, then
+Bare, then Sv57 under one ASID needs one. ALL with ``every`` serves for
+every row.
+
+====================================  ======================================
+Change of MODE, for one ASID or VMID  Action of the shootdown
+====================================  ======================================
+satp, between paged modes             ASID or ALL, in scope S
+vsatp, between paged modes            ASID, VMID or ALL, in scope VS
+hgatp, any change, Bare included      VMID, or ALL in scope VS
+satp or vsatp, to or from Bare        none needed
+====================================  ======================================
+
+Until the required shootdown has completed on a hart, a request of that hart
+under the new mode, whose address is in range for its new modes, may be
+answered from an L1 or L2 entry that a walk under the earlier mode filled
+and no action has removed since, when the entry has the request's V, VMID,
+``vsatp`` Bare state and ASID (or is global), and its page, at its cached
+size, holds the request's address. Such an answer is the entry's physical
+address, or the page fault that the entry's cached permissions give. A
+store to a clean page and a missing G-stage permission are walked again
+(section 4.4), so they give the outcome of the new mode. Every other request
+gets the translation or fault of the new mode and the current page tables.
+Global entries survive an ASID action, so a global entry of the earlier mode
+stays usable until an action without an ASID removes it.
 
 5. Walks
 ========
 
-One walker serves every hart and keeps up to 8 walks in flight. A two-stage
-walk reads at most 24 PTEs. Misses of one hart to the same 4 KiB page with
+One walker serves every hart and keeps up to 8 walks in flight. The
+following table gives the most PTEs that one walk reads from the root to
+the leaf, for each pair of modes. V=0 walks read as many as the G Bare
+column. AtomicCompares are not counted, and a walk that restarts after a
+failed AtomicCompare reads again from the root.
+
+=========  ======  ======  ======  ======
+VS-stage   G Bare  Sv39x4  Sv48x4  Sv57x4
+=========  ======  ======  ======  ======
+Bare       0       3       4       5
+Sv39       3       15      19      23
+Sv48       4       19      24      29
+Sv57       5       23      29      35
+=========  ======  ======  ======  ======
+
+Misses of one hart to the same 4 KiB page with
 the same context are merged into one walk, in the L1 TLB and in the L2 TLB.
 Two misses have the same context when their sampled contexts (section 4.2)
 agree in V and in MODE, ASID or VMID and PPN of every address translation
@@ -258,7 +344,9 @@ change never waits for a walk of the earlier context, whatever the cycle of
 the change. With every non-leaf level of both
 stages in the walk caches and A and D already set, a two-stage miss finishes
 within 96 cycles at 40-cycle memory latency, measured from the walk request
-leaving the hart's L2 TLB to the walk result returning to it.
+leaving the hart's L2 TLB to the walk result returning to it. The figure
+holds for every pair of modes, Sv57 over Sv57x4 included, because such a
+walk reads two PTEs whatever the number of levels.
 
 The walk caches are partitioned by VMID as set in the partition registers
 (section 7). A partition limits only where a new walk-cache entry is
@@ -341,10 +429,10 @@ by byte on writes. The following table lists the global registers.
 Offset         Name                 Access  Fields
 =============  ===================  ======  ====================================
 0x000          ID                   RO      0x50544C42
-0x004          BUILD                RO      [0] HYP build, [15:8] NUM_HARTS,
-                                            [18:16] cluster number, [27:24]
-                                            minor version, [31:28] major
-                                            version (1.0 reads 0x1, 0x0)
+0x004          BUILD                RO      [0] HYP build, [1] Sv57, [2]
+                                            Sv57x4, [15:8] NUM_HARTS, [18:16]
+                                            cluster number, [27:24] minor
+                                            version, [31:28] major version
 0x008          ONLINE               RW      bit h: hart h online. Reset: every
                                             hart present is online
 0x00C          SD_TIMEOUT           RW      shootdown timeout in cycles, 0
@@ -372,6 +460,10 @@ Offset         Name                 Access  Fields
                                             every counter (reads 0). Reset 0
 0x1000 + 64*h  command page of h    RW      Section 7.2
 =============  ===================  ======  ====================================
+
+Release 1.1 reads major version 1 and minor version 1. BUILD[2:0] reads
+3'b111 in the HYP build and 3'b010 in the NATIVE build. Release 1.0 read
+minor version 0 and zero in bits 2:1 of both builds.
 
 There are four partitions (i = 0 to 3). A walk of a VMID that matches a
 valid partition places new walk-cache entries only in the entries that the
@@ -575,9 +667,21 @@ page, at the size of the leaf PTE that created it, overlaps the action's
 range and the entry matches the action's context. A 4 KiB action therefore
 removes a 2 MiB or 1 GiB entry that contains it, and a range that straddles
 two superpages removes both. The page numbers compared are those of the TLB
-tag (section 4.4): bits 49:12 of the action's address in the HYP build and
+tag (section 4.4): bits 58:12 of the action's address in the HYP build and
 bits 56:12 in the NATIVE build, for ADDR and GPA actions alike. Higher
-address bits are ignored. The following table gives the context rules.
+address bits are ignored, and a range that passes the highest page number
+goes on at page 0.
+
+An action carries no mode, and one hart can hold entries of several modes,
+so every entry is compared on the same bits whatever its mode. An entry
+holds the address bits of the request that filled it, sign extended from
+the top bit of its VS-stage or single-stage mode, or zero above the guest
+physical address when ``vsatp`` is Bare. Software passes an address that is
+valid in the mode of the entries to be removed, as the privileged
+architecture requires of the operands of SFENCE.VMA, HFENCE.VVMA and
+HFENCE.GVMA. An address that is not, such as an Sv39 address whose bits
+63:39 are not all equal, names other pages and can leave those entries in
+place. The following table gives the context rules.
 
 =====  ========================================================================
 Kind   Covered entries
@@ -1013,13 +1117,25 @@ AtomicCompare and another PTE writer      The compare fails and the walk
 ONLINE changed during a request           The hart is done or skipped
                                           (section 8.7)
 Partition changed during walks            Affects later walk-cache fills only
-Context changed with misses in flight     Misses keep their sampled context
-                                          and are answered with it. They
-                                          fill nothing once the context is no
-                                          longer live (section 4.2)
+Context changed with misses in flight     Misses keep their sampled context,
+                                          MODE included, and are answered
+                                          with it. They fill nothing once the
+                                          context is no longer live (section
+                                          4.2)
 Context changed, then a shootdown of the  Misses of the old context are
 reused ASID or VMID, misses of the old    answered with its translation or
 context in flight                         fault. After completion no entry of
                                           the old tables is hit or written
+satp or vsatp changed to or from Bare     Requests accepted after the change
+                                          use the new mode. No shootdown is
+                                          needed
+Paged mode of satp or vsatp changed       Until the shootdown of section 4.5
+                                          completes, a request may be
+                                          answered from an entry of the
+                                          earlier mode with the same tags
+hgatp MODE changed                        As for a paged mode of satp
+One action, entries of several modes      Every entry is compared on the tag
+                                          bits, whatever its mode (section
+                                          8.2)
 Error log full                            The entry is dropped and counted
 ========================================  ======================================
