@@ -45,14 +45,15 @@ across the width. Otherwise it is a behavioral model.
 Array               Instances   Words x     Macros per instance
                                 bits
 ==================  ==========  ==========  ====================================
-L2 4 KiB way        8 per hart  256 x 124   One 256 x 128
-L2 superpage way    4 per hart  64 x 124    Five 64 x 28
+L2 4 KiB way        8 per hart  256 x 125   One 256 x 128
+L2 superpage way    4 per hart  64 x 125    Five 64 x 28
 Payload RAM         1           256 x 128   One 256 x 128
 Status RAM          1           256 x 32    One 256 x 32
 Remote action RAM   1           256 x 98    One 256 x 128
 ==================  ==========  ==========  ====================================
 
-The L2 entry is 115 bits wide in the NATIVE build and uses the same macros.
+The L2 RAM word is 110 bits wide in the NATIVE build and uses the same
+macros, so both builds place 28 L2 macros per hart.
 The remote action RAM holds decoded actions, 85 bits wide in the NATIVE
 build, and uses only its lower 128 words.
 
@@ -86,13 +87,13 @@ whose ``id`` holds the miss entry number:
   back to the same leaf in the L2 again and again.
 
 ``RES_FAULT``
-  ``fault`` holds the fault kind, the whole 56-bit guest physical address and
+  ``fault`` holds the fault kind, the whole 64-bit guest physical address and
   the implicit flag. When ``fault.dep`` is clear every waiter takes the
   fault. When it is set only waiters with the same access type, privilege,
   HLVX and permission context take it, and the others are replayed. Each
   waiter builds its own cause from the fault kind and its access type,
   ``tval`` from its own VA, and ``tval2`` from ``fault.gpa``
-  (``{gpa[PA_W-1:12], va[11:0]} >> 2`` unless the fault is implicit, in
+  (``{gpa[63:12], va[11:0]} >> 2`` unless the fault is implicit, in
   which case ``gpa >> 2``, and zero for non-guest faults).
 
 ``RES_RETRY``
@@ -161,12 +162,13 @@ A leaf entry from the walker holds the translation at the size that the
 slice and the L1 will cache:
 
 * ``size`` is the smaller of the VS-stage (or single-stage) leaf and the
-  G-stage leaf.
+  G-stage leaf, from 4 KiB to 256 TiB in both builds.
 * ``frag`` is set when the single-stage or VS-stage leaf is larger than
   ``size``. The L2 additionally sets it for a leaf larger than 1 GiB that it
   stores as a 1 GiB fragment.
 * ``ghash`` is ``pt_ghash`` of the guest physical page number of the entry,
-  which depends only on its 2 MiB frame. ``gbig`` is set when the G-stage
+  the XOR of its 4-bit groups from GPA bit 21 upward, so it depends only on
+  the entry's 2 MiB guest frame. ``gbig`` is set when the G-stage
   leaf is larger than ``size``, when it is larger than 2 MiB, or when the
   G-stage is Bare. Both are zero for V=0.
 * ``perm`` holds the VS-stage (or single-stage) R, W, X, U and D bits and
@@ -314,9 +316,12 @@ under a 2 MiB G-stage leaf whatever its range, as the interface specification
 requires of every entry whose G-stage page is larger than the entry. A 1 GiB
 entry is removed by every GPA action too, because its hash names only one
 2 MiB frame of it. Only 4 KiB and 2 MiB entries of their own G-stage size are
-matched by hash. The address bits of an action above the tag take no part in
-the page compares or in the hashes. The following table gives the rules for
-the L1 and for the L2 probes and sweeps.
+matched by hash. Every page compare uses the whole tag, VA[58:12] in the
+HYP build and VA[56:12] in the NATIVE build, whatever the mode that filled
+the entry, because an action carries no mode. The address bits of an action
+above the tag take no part in the page compares or in the hashes, and page
+arithmetic wraps at the width of the tag. The following table gives the
+rules for the L1 and for the L2 probes and sweeps.
 
 =======  ====================================================================
 Kind     Covered entries
@@ -376,13 +381,18 @@ G-stage page with D clear on a store, a store to a VS page with D clear
 and a VA out of range are must-walk misses, so the walker makes the fault or
 the A/D update against the current page tables.
 
-The tag holds VA[49:12] in the HYP build and VA[56:12] in the NATIVE build.
-With V=1 and vsatp Bare the VA is a guest physical address of up to 50 bits
-under Sv48x4, so the HYP tag reaches bit 49 and its fifth chunk is the two
-bits VA[49:48], compared by every HYP entry. Address bits above the tag are
-not compared. A VA out of range for its modes (interface specification,
-section 4.3) never hits in the L1 or in the L2, which make the same check
-with ``pt_vpn_in_range``.
+The tag holds VA[58:12] (``VPN_W`` 47) in the HYP build and VA[56:12] (45)
+in the NATIVE build. With V=1 and vsatp Bare the VA is a guest physical
+address of up to 59 bits under Sv57x4, so the HYP tag reaches bit 58. The
+tag is compared in 9-bit chunks, chunk n holding VA[20+9n:12+9n], and the
+HYP tag has a sixth chunk of the two bits VA[58:57]. An entry whose page is
+of level n (0 for 4 KiB up to 4 for 256 TiB) compares chunk n and every
+chunk above it, so every HYP entry compares VA[58:57]. Address bits above
+the tag are not compared. A VA out of range for its modes (interface
+specification, section 4.2) never hits in the L1 or in the L2, which make
+the same check with ``pt_vpn_in_range``. It decodes Sv57 for the VS-stage
+and V=0, and for vsatp Bare the widths of Sv39x4, Sv48x4 and Sv57x4
+(GPA[63:41], GPA[63:50] or GPA[63:59] zero).
 
 4.2 Storage, misses and replay
 ------------------------------
@@ -497,7 +507,11 @@ request is in the pipeline. None of them is read while it is not valid.
 
 The following table gives the worst slack of ``pt_l1tlb`` synthesized alone
 at 1739 ps (ASAP7 slow corner, default layout estimate), from the timing
-report of the netlist and from the layout estimate.
+report of the netlist and from the layout estimate. The HYP rows were
+measured with the 38-bit tag (VA[49:12]) that the HYP build had before
+Sv57x4, and have not been measured with the 47-bit tag, which adds 9 bits
+to every entry's compare in S1 and to the purge compare. The NATIVE tag is
+unchanged.
 
 =========  =======  ==============  ==================  ==========================
 Build      Entries  Report slack    Estimate slack      Worst report endpoint
@@ -523,7 +537,8 @@ Stage    Work
 S1       Arbitrate in the order purge step, buffered walk result,
          stale-MSHR retry, the DTLB and ITLB alternately, then a walk result
          arriving in this cycle. Form the set of each array.
-S2       Read all 12 way RAMs, each at its own array's set.
+S2       Read all 12 way RAMs, each at its own array's set, and select
+         the flop fields of every way at the same set.
 S3       Compare tag, V, ``vs_bare``, VMID, ASID and G in all 12 ways,
          check parity and check the VA range of the request's modes.
          Select the hit, pick the fill's way and build the answer and the
@@ -535,21 +550,46 @@ Out      One answer register per L1 port, one answer per cycle.
 
 The 4 KiB array is indexed by VA[19:12]. Superpage ways 0 to 2 hold 2 MiB
 entries indexed by VA[26:21], and way 3 holds 1 GiB entries indexed by
-VA[35:30]. A leaf larger than 1 GiB is stored as the 1 GiB piece that holds
-the VA, with ``frag`` set.
+VA[35:30]. A 512 GiB or 256 TiB entry, of either stage, is stored in way 3
+as the 1 GiB piece that holds the VA, with ``frag`` set.
 
 5.2 Storage and MSHRs
 ---------------------
 
-Each of the 12 ways is its own RAM (section 1). A RAM entry holds the tag
-bits above the set index (VA[49:20] in the HYP build, VA[56:20] in the
-NATIVE build), ASID, VMID, G, V, ``vs_bare``, PPN, ``perm``,
-``gperm``, ``frag``, ``gbig``, ``ghash`` and two parity bits (one over the
-tag and context, one over the data). Beside every entry, flops hold its
-valid, V, ``frag`` and G bits and, in the HYP build, ``gbig`` and ``ghash``,
-so an invalidation never writes a RAM. PLRU state (7 bits per 4 KiB set,
-2 bits per 2 MiB set), 8 MSHRs, 4 answer slots per L1 port and the purge
-engine are flops too.
+Each of the 12 ways is its own RAM (section 1). An entry is split between
+its RAM word and flops beside the RAM, so that an invalidation never writes
+a RAM and the wider tag still fits one 128-bit macro. The following table
+lists the fields of an entry.
+
+==============  ====  ======  =====  ==========================================
+Field           HYP   NATIVE  Place  Contents
+==============  ====  ======  =====  ==========================================
+``tag``         39    37      RAM    VA[58:20] (HYP) or VA[56:20] (NATIVE)
+``asid``        16    16      RAM    ASID
+``vmid``        14    1       RAM    VMID, unused in the NATIVE build
+``vs_bare``     1     1       RAM    Filled with vsatp Bare
+``ppn``         44    44      RAM    Host PPN
+``perm``        5     5       RAM    R, W, X, U, D of the VS or single stage
+``gperm``       4     4       RAM    R, W, X, D of the G-stage
+``parity``      2     2       RAM    Parity bits
+valid           1     1       flop   Entry valid
+V               1     1       flop   Guest entry
+G               1     1       flop   Global
+``frag``        1     1       flop   Fragment
+``gbig``        1     0       flop   Larger G-stage page
+``ghash``       4     0       flop   Guest 2 MiB frame hash
+==============  ====  ======  =====  ==========================================
+
+The RAM word is 125 bits in the HYP build and 110 bits in the NATIVE build.
+Parity bit 0 covers the tag, ASID, VMID, G, V and ``vs_bare``, and bit 1
+covers the PPN, ``perm``, ``gperm``, ``frag``, ``gbig`` and ``ghash``. A
+fill computes both from its whole entry. S2 selects the flop fields of each
+way at its set beside the RAM read, and S3 checks parity over the RAM word
+and these flop fields together, so a flipped flop is found like a flipped
+RAM bit. Superpage ways store the same word, and a 2 MiB entry compares
+VA[58:27] of its tag and a 1 GiB entry VA[58:36] (bit 56 at the top in the
+NATIVE build). PLRU state (7 bits per 4 KiB set, 2 bits per 2 MiB set),
+8 MSHRs, 4 answer slots per L1 port and the purge engine are flops too.
 
 A lookup that misses, or a must-walk miss, joins a valid, fresh MSHR with the
 same page, the same whole walk context and the same must-walk flag (and the
@@ -629,20 +669,39 @@ First cycle after reset            S1 issues nothing, purge port not ready
 ---------------------------------
 
 ``pt_l2tlb_purge`` routes each action as described in section 2.4. An ADDR
-action is prepared in the cycle after acceptance (tags of its first 256-page
-block and the next two, and its first and last 2 MiB and 1 GiB frames), then
-issues one probe per grant. Two ADDR actions are held, so one is prepared
-while the other issues, and they retire in order. The sweep counter steps
-through the 256 sets. The superpage sets are read in the steps where the
-counter is below 64. A sweep slot counts 256 steps from the first step after its
-acceptance and is done when its last step leaves S4. Probes and sweep steps
+action is prepared in the cycle after acceptance, then issues one probe per
+grant. The preparation works on the 47-bit page number of the action (45
+bits in the NATIVE build), and every sum wraps at that width. The following
+table lists what it forms.
+
+====================  ======  ======  =========================================
+Value                 HYP     NATIVE  Formed as
+====================  ======  ======  =========================================
+Last page             47      45      first page + pages - 1
+Block tags            3 x 39  3 x 37  VA[58:20] of the first page, plus 1,
+                                      plus 2
+2 MiB frames          2 x 38  2 x 36  VA[58:21] of the first and last pages
+1 GiB frames          2 x 29  2 x 27  VA[58:30] of the first and last pages
+====================  ======  ======  =========================================
+
+Probe i reads the 4 KiB set of page first + i and compares the tag of
+every way with the block tags of the pages of the range in that set, which
+are page first + i and, when it is in range, page first + i + 256. The
+superpage probes read the sets of the first and last 2 MiB and 1 GiB
+frames and compare with those frames. Two ADDR actions are held, so one is
+prepared while the other issues, and they retire in order.
+
+The sweep counter steps through the 256 sets. The superpage sets are read in
+the steps where the counter is below 64. A sweep slot counts 256 steps from
+the first step after its acceptance and is done when its last step leaves
+S4. Probes and sweep steps
 alternate when both wait, so an ADDR action never waits behind a whole sweep.
 Every action's done bit pulses one cycle after its last step leaves S4, or two
 cycles after acceptance for a one-cycle clear.
 
 The path to watch is S3, from the RAM outputs through the 12-way compare and
-parity of 124-bit entries to the hit select, the victim pick and the S4
-registers. The RAM word of a fill is built from the walker's leaf alone,
+parity of 125-bit words and their flop fields to the hit select, the victim
+pick and the S4 registers. The RAM word of a fill is built from the walker's leaf alone,
 which keeps the RAM read out of that path. In S1 the same-set check against a
 fill in S2 drives the RAM address for lookups only. A purge step waits for
 any writing fill in S2, because its set comes from an adder that would
@@ -700,6 +759,57 @@ table), which is taken from the read data, and S2 checks that address
 against the G-stage width. A non-leaf PTE under a Bare G stage, and a leaf
 that needs an A/D update, still take the pass.
 
+Levels are numbered from 0, the table of 4 KiB leaves, to 4, the root of
+Sv57 and Sv57x4 (``LVL_W`` is 3). A VS-stage or single-stage table of level
+n is indexed by VA[20+9n:12+9n], and a G-stage table by GPA[20+9n:12+9n].
+The 16 KiB root of an x4 mode takes two more index bits (GPA[40:30],
+GPA[49:39] or GPA[58:48]), and its PTE address is the root PPN, with bits
+1:0 cleared, with the 11-bit index times 8 ORed in. A slot holds the guest
+physical address that it translates in ``GPA_W`` (59) bits. A guest-page
+fault reports 64 bits, taken from the request's VA when vsatp is Bare,
+because only that address can have bits above 58.
+
+The longest walk is Sv57 over Sv57x4 with nothing in the walk caches. Each
+of the five VS-stage tables is found by a G-stage walk of five reads and
+then read itself, 30 reads, and the final guest physical address takes five
+more, 35 in all. Each read is one memory request of the slot, answered by
+one pass of the step pipeline.
+
+A walk makes its checks in the order of the following table, and the first
+check that fails gives the fault. Each level runs from the root of its mode
+down to the leaf, five levels for Sv57 and Sv57x4. Within one PTE the order
+is a read error, then an invalid or reserved PTE (V clear, W without R, bits
+63:54 set, a non-leaf PTE with D, A or U set or at level 0), then for a leaf
+a misaligned PPN, U clear (G-stage only), the permission and last A and D.
+
+====  =================================================  ====================
+Step  Check                                              Fault
+====  =================================================  ====================
+1     VA range of the VS-stage or single-stage mode, or  Page, or guest-page
+      with vsatp Bare the VA against the G-stage width
+2     For each VS-stage level: the guest physical        Guest-page, implicit
+      address of its PTE against the G-stage width
+3     Its G-stage walk, with R (or X with mstatus.MXR)   Access, or
+      and A needed at the G-stage leaf                   guest-page, implicit
+4     The VS-stage PTE                                   Access, or page
+5     At the VS-stage leaf: U with SUM, the access's     Page
+      permission, A, and D for a store
+6     The A/D update of the VS-stage leaf: G-stage walk  Access, or
+      of its address with W and D needed, then the       guest-page, implicit
+      AtomicCompare
+7     The final guest physical address against the       Guest-page
+      G-stage width
+8     Its G-stage walk, with the access's permission,    Access, or
+      A, and D for a store                               guest-page
+====  =================================================  ====================
+
+Where the stage's ADUE bit is set, a clear A, or D for a store, is set by
+an AtomicCompare instead of faulting, and for a VS-stage leaf that update is
+step 6. A single-stage walk makes steps 1, 4 and 5, and its A/D update is a
+plain AtomicCompare. A walk with vsatp Bare makes steps 1 and 8. Steps 2
+and 7 cannot fail under Sv57x4, because a guest physical address formed by
+the VS-stage is below 2^56.
+
 6.2 Walk caches
 ---------------
 
@@ -721,6 +831,27 @@ partition register changes keeps the old mask. S2 takes the hit levels from
 S1's registers rather than decoding each entry's level. An entry written
 since the compare does not count as a hit. A fill race can leave two equal
 entries, and the lowest index then wins.
+
+The following table lists the key and data of an entry of each bank. An
+entry of level n (1 to 4) holds a non-leaf PTE of a level-n table and
+compares its prefix from bit 12+9n upward, so no prefix needs bits below
+21. The VS and nested prefixes end at VA bit 56, because every VS-stage and
+single-stage mode takes only addresses sign extended from bit 56 or below.
+The G prefix ends at GPA bit 58, the top of Sv57x4. The mode field holds
+the mode of the bank's stage, both modes in the nested bank, so a walk never
+hits an entry of another mode.
+
+=======  =======  ==========================================  ===========  ===============
+Bank     Entries  Key                                         Prefix       Data
+=======  =======  ==========================================  ===========  ===============
+VS       32       V, VS-stage mode, VMID, ASID, G, level      VA[56:21]    next table PPN
+G        32       G-stage mode, VMID, level                   GPA[58:21]   host PPN
+Nested   16       both modes, VMID, ASID, G, level            VA[56:21]    guest and host
+                                                                           PPN
+=======  =======  ==========================================  ===========  ===============
+
+The NATIVE build has the VS bank only, with the same prefix. The deepest-hit
+select of each bank covers the four non-leaf levels of a five-level mode.
 
 6.3 Purge port and timing paths
 -------------------------------
@@ -762,7 +893,13 @@ HYP build meets it, and the NATIVE build misses it by 5 ps on the VS walk
 cache's victim select into its entry write enables. Its memory request
 reaches the port with the last 20 % of the clock left for the wires to the
 AXI manager, so the walker to AXI manager path has no register stage, and a
-warm two-stage walk pays no extra cycle for its two PTE reads.
+warm two-stage walk pays no extra cycle for its two PTE reads. These figures
+were taken with four levels in each HYP stage and 38-bit walk-cache
+prefixes. The fifth level adds one level to the deepest-hit select and two
+bits to the G-stage root index, the VS and nested prefixes narrow to 36
+bits, and the HYP walker has not been synthesized in this form. The NATIVE
+VS prefix drops VA[20:12], which no entry compares, and the NATIVE walker is
+otherwise unchanged.
 
 6.4 Skid buffers, stale requests and credits
 --------------------------------------------
@@ -1082,7 +1219,7 @@ V=1 other fragment, by hash and G          32
 A wide clear removes the sum of the classes it hits and zeroes them. Probe,
 sweep, parity and multiple-hit clears, and the way a fill overwrites, lower
 the class of each way they remove, and a fill raises the class of its new
-entry. The marks of the ways come from the entries read in S3. They are
+entry. The marks of the ways are the flop fields that S2 selects. They are
 brought up to date with the S4 clear, the S4 write and the wide clear of the
 same cycle when the op moves to S4, so that an entry cleared by two
 consecutive ops is counted once. A fill in the cycle of a wide clear is
@@ -1117,8 +1254,10 @@ the freeze on the counter adders. The counters read
 as zero in the cycle between, and a read that follows the clearing write
 sees zero.
 
-A parity error in the mark bits of an entry read from RAM can make the
-counts of two classes differ from the flops by one until the next flush.
+The marks come from the same flops as the valid bits, so a parity error in
+a RAM word cannot put the class counts out of step with the flops. The
+classes use none of the tag, so the census is the same whatever the tag
+width.
 
 The following table gives the flops declared in the RTL for the counters
 at 16 harts, counted from the source and not from a netlist. Synthesis
@@ -1296,9 +1435,12 @@ Cycle  Step
 13.2 Two-stage walk
 -------------------
 
-The following table gives a Sv48 over Sv48x4 walk whose nested and G-stage
+The following table gives a two-stage walk whose nested and G-stage
 non-leaf levels hit the walk caches, with A and D already set and 40 cycles
 of memory latency. Cycle 0 is the cycle the walker accepts the walk request.
+The nested hit is at VS level 1 and the G-cache hit at G level 1 whatever
+the modes, so the cycles are the same for every pair, from Sv39 over Sv39x4
+to Sv57 over Sv57x4.
 
 =====  ========================================================================
 Cycle  Step
@@ -1359,14 +1501,18 @@ following table lists the differences.
 ====================  =======================  ===============================
 Item                  HYP                      NATIVE
 ====================  =======================  ===============================
-Modes                 Sv39, Sv48, x4 G-stage   Sv39, Sv48, Sv57
-VPN bits in a tag     38, VA[49:12]            45, VA[56:12]
-Deepest table walk    4 levels                 5 levels
+Modes                 Sv39, Sv48, Sv57, and    Sv39, Sv48, Sv57
+                      Sv39x4, Sv48x4, Sv57x4
+VPN bits in a tag     47, VA[58:12]            45, VA[56:12]
+Guest physical bits   59                       none
+Deepest table walk    5 levels each stage      5 levels
+Most PTE reads        35                       5
 VMID bits             14                       1, unused
 Guest hash bits       4                        1, unused
-L2 entry              124 bits                 115 bits
+L2 RAM word           125 bits                 110 bits
 L2 guest marks        Flops beside each entry  Not built
 Walk caches           VS 32, G 32, nested 16   VS 32
+Walk-cache prefixes   VA[56:21], GPA[58:21]    VA[56:21]
 Walker G-stage state  Built                    Tied to zero
 Registered context    satp, vsatp, hgatp       satp
 Actions               Five kinds, two scopes   GPA, VMID and scope VS
