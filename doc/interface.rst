@@ -312,8 +312,8 @@ and no action has removed since, when the entry has the request's V, VMID,
 size, holds the request's address. Such an answer is the entry's physical
 address, or the page fault that the entry's cached permissions give. A
 store to a clean page and a missing G-stage permission are walked again
-(section 4.4), so they give the outcome of the new mode. Every other request
-gets the translation or fault of the new mode and the current page tables.
+(section 4.4), so they give the outcome of the new mode. Every other
+request is answered under the new mode as section 4.4 states.
 Global entries survive an ASID action, so a global entry of the earlier mode
 stays usable until an action without an ASID removes it.
 
