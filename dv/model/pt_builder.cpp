@@ -22,13 +22,14 @@ unsigned mode_levels(Mode mode) {
     case Mode::Sv48x4:
       return 4;
     case Mode::Sv57:
+    case Mode::Sv57x4:
       return 5;
     default:
       return 0;
   }
 }
 
-bool mode_is_guest(Mode mode) { return mode == Mode::Sv39x4 || mode == Mode::Sv48x4; }
+bool mode_is_guest(Mode mode) { return mode == Mode::Sv39x4 || mode == Mode::Sv48x4 || mode == Mode::Sv57x4; }
 
 unsigned mode_addr_bits(Mode mode) {
   switch (mode) {
@@ -37,6 +38,7 @@ unsigned mode_addr_bits(Mode mode) {
     case Mode::Sv57:   return 57;
     case Mode::Sv39x4: return 41;
     case Mode::Sv48x4: return 50;
+    case Mode::Sv57x4: return 59;
     default:           return 64;
   }
 }
@@ -50,6 +52,7 @@ uint64_t mode_field(Mode mode) {
     case Mode::Sv48x4:
       return 9;
     case Mode::Sv57:
+    case Mode::Sv57x4:
       return 10;
     default:
       return 0;

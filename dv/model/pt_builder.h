@@ -44,7 +44,7 @@ constexpr uint64_t pte_phys(uint64_t pte) { return (pte & PTE_PPN_MASK) >> PTE_P
 // Translation modes
 // =============================================================================
 
-enum class Mode : uint8_t { Bare, Sv39, Sv48, Sv57, Sv39x4, Sv48x4 };
+enum class Mode : uint8_t { Bare, Sv39, Sv48, Sv57, Sv39x4, Sv48x4, Sv57x4 };
 
 unsigned mode_levels(Mode mode);
 bool mode_is_guest(Mode mode);

@@ -26,23 +26,6 @@ uint8_t cause_of(FaultKind kind, Access access) {
   return kCodes[row][static_cast<int>(access)];
 }
 
-Mode first_stage_mode(uint64_t field, Build build) {
-  switch (field) {
-    case 8:  return Mode::Sv39;
-    case 9:  return Mode::Sv48;
-    case 10: return build == Build::Native ? Mode::Sv57 : Mode::Bare;
-    default: return Mode::Bare;
-  }
-}
-
-Mode g_stage_mode(uint64_t field) {
-  switch (field) {
-    case 8:  return Mode::Sv39x4;
-    case 9:  return Mode::Sv48x4;
-    default: return Mode::Bare;
-  }
-}
-
 bool pte_is_pointer(uint64_t pte) { return (pte & PTE_V) && !(pte & (PTE_R | PTE_W | PTE_X)); }
 
 // Encoding checks shared by both stages: reserved bits, V, W without R,
@@ -195,6 +178,28 @@ class Walker {
 }  // namespace
 
 // =============================================================================
+// Modes
+// =============================================================================
+
+Mode first_stage_mode(uint64_t satp, Build build, bool hyp_sv57) {
+  switch (satp >> 60) {
+    case 8:  return Mode::Sv39;
+    case 9:  return Mode::Sv48;
+    case 10: return build == Build::Native || hyp_sv57 ? Mode::Sv57 : Mode::Bare;
+    default: return Mode::Bare;
+  }
+}
+
+Mode g_stage_mode(uint64_t hgatp, bool hyp_sv57) {
+  switch (hgatp >> 60) {
+    case 8:  return Mode::Sv39x4;
+    case 9:  return Mode::Sv48x4;
+    case 10: return hyp_sv57 ? Mode::Sv57x4 : Mode::Bare;
+    default: return Mode::Bare;
+  }
+}
+
+// =============================================================================
 // Printing and comparison
 // =============================================================================
 
@@ -267,7 +272,7 @@ WalkResult PtModel::walk_with(const HartCtx& ctx, const XlateReq& req, const Ove
   const bool hlvx = build_ == Build::Hyp && req.hlvx;
   const Access access = req.access;
   const uint64_t satp = virt ? ctx.vsatp : ctx.satp;
-  const Mode s_mode = first_stage_mode(satp >> 60, build_);
+  const Mode s_mode = first_stage_mode(satp, build_, hyp_sv57);
   const uint64_t s_root = (satp & ((uint64_t{1} << 44) - 1)) << 12;
   const bool sum = virt ? ctx.vsum : ctx.sum;
   const bool mxr = virt ? (ctx.vmxr || ctx.mxr) : ctx.mxr;
@@ -277,7 +282,7 @@ WalkResult PtModel::walk_with(const HartCtx& ctx, const XlateReq& req, const Ove
   result.virt = virt;
   result.asid = static_cast<uint16_t>(satp >> 44);
   if (virt) {
-    walker.g_mode = g_stage_mode(ctx.hgatp >> 60);
+    walker.g_mode = g_stage_mode(ctx.hgatp, hyp_sv57);
     walker.g_root = (ctx.hgatp & ((uint64_t{1} << 44) - 4)) << 12;
     walker.g_mxr = ctx.mxr;
     walker.g_adue = ctx.adue;

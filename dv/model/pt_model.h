@@ -48,6 +48,12 @@ struct HartCtx {
   bool     hadue = false;
 };
 
+// MODE field of satp or vsatp, and of hgatp, as the block decodes it. Values
+// that the build does not translate are Bare. The HYP build translates Sv57
+// and Sv57x4 only with hyp_sv57 (release 1.1), and takes them as Bare without.
+Mode first_stage_mode(uint64_t satp, Build build, bool hyp_sv57);
+Mode g_stage_mode(uint64_t hgatp, bool hyp_sv57);
+
 struct XlateReq {
   uint8_t  tag = 0;
   uint64_t vaddr = 0;
@@ -292,6 +298,10 @@ class PtModel {
   // Local targets may also time out (a short SD_TIMEOUT)
   bool allow_local_timeout = false;
 
+  // Sv57 (V=0 and VS-stage) and Sv57x4 (G-stage) in the HYP build, as in
+  // release 1.1. Clear for release 1.0, where both are taken as Bare.
+  bool hyp_sv57 = false;
+
   // ---------------------------------------------------------------------------
   // Inter-cluster requests
   // ---------------------------------------------------------------------------
@@ -360,10 +370,15 @@ class PtModel {
   bool tlb_cleared_by(const Request& request, unsigned hart, const WalkResult& stale) const;
   bool reuse_applies(const Reuse& reuse, const HartCtx& ctx, const XlateReq& req, HartCtx& older) const;
   bool reuse_covered(unsigned hart, const Reuse& reuse, const WalkResult& stale, uint64_t accept_stamp) const;
+  bool earlier_mode_answer(const std::vector<size_t>& reuses, const XlateReq& req, const WalkResult& old) const;
   bool cache_and_tlb_cleared(unsigned hart, const WalkResult& stale, uint64_t accept_stamp,
                              const std::function<bool(const Request&)>& late_enough,
                              const std::function<bool(const Action&)>& removes_cache_entry) const;
   bool live_tables(const HartCtx& ctx, const HartCtx& live, const XlateReq& req, HartCtx& shared) const;
+  bool first_stage_translates(uint64_t satp) const {
+    return first_stage_mode(satp, build_, hyp_sv57) != Mode::Bare;
+  }
+  bool g_stage_translates(uint64_t hgatp) const { return g_stage_mode(hgatp, hyp_sv57) != Mode::Bare; }
   bool local_target(const Request& request, unsigned hart) const;
   bool any_local_target(const Request& request) const;
 

@@ -40,17 +40,6 @@ void put_bits(uint8_t* bytes, unsigned low, unsigned width, uint64_t value) {
   }
 }
 
-// MODE of satp or vsatp, and of hgatp, gives a translating stage
-bool first_stage_translates(uint64_t satp, Build build) {
-  const uint64_t mode = satp >> 60;
-  return mode == 8 || mode == 9 || (mode == 10 && build == Build::Native);
-}
-
-bool g_stage_translates(uint64_t hgatp) {
-  const uint64_t mode = hgatp >> 60;
-  return mode == 8 || mode == 9;
-}
-
 uint16_t asid_of(uint64_t satp) { return static_cast<uint16_t>(satp >> 44); }
 uint16_t vmid_of(uint64_t hgatp) { return static_cast<uint16_t>(hgatp >> 44 & 0x3FFF); }
 
@@ -235,6 +224,24 @@ bool cacheable(const WalkStep& step) {
     return false;
   }
   return step.stage == Stage::First || (pte & PTE_U);
+}
+
+// A TLB entry can give the answer: a translation of a paged stage, or the
+// page fault of a cacheable first-stage leaf's permissions. A store to a
+// clean page is walked again, so an entry never gives its fault.
+bool entry_answer(const XlateReq& req, const WalkResult& walk) {
+  if (!walk.rsp.fault) {
+    return walk.page_shift < 64;
+  }
+  const uint8_t cause = walk.rsp.cause;
+  if ((cause != EXC_INST_PAGE && cause != EXC_LOAD_PAGE && cause != EXC_STORE_PAGE) || walk.steps.empty()) {
+    return false;
+  }
+  const WalkStep& last = walk.steps.back();
+  if (last.stage != Stage::First || !(last.value & (PTE_R | PTE_W | PTE_X)) || !cacheable(last)) {
+    return false;
+  }
+  return req.access != Access::Store || (last.value & PTE_D);
 }
 
 // The walk-cache entry that holds the old value is covered by the action
@@ -466,6 +473,34 @@ bool PtModel::reuse_covered(unsigned hart, const Reuse& reuse, const WalkResult&
       [&](const Action& action) { return walk_cache_covered(action, role, stale); });
 }
 
+// Walk caches record the mode of their stage, so across a reuse that changes
+// the paged mode only TLB entries of the earlier mode answer. An entry filled
+// with satp or vsatp Bare is never used under a paged mode, nor the reverse.
+bool PtModel::earlier_mode_answer(const std::vector<size_t>& reuses, const XlateReq& req,
+                                  const WalkResult& old) const {
+  for (size_t k : reuses) {
+    const Reuse& reuse = reuses_[k];
+    if (reuse.reg == Register::Hgatp) {
+      if (g_stage_mode(reuse.old_value, hyp_sv57) == g_stage_mode(reuse.new_value, hyp_sv57)) {
+        continue;
+      }
+    } else {
+      const Mode before = first_stage_mode(reuse.old_value, build_, hyp_sv57);
+      const Mode after = first_stage_mode(reuse.new_value, build_, hyp_sv57);
+      if (before == after) {
+        continue;
+      }
+      if (before == Mode::Bare || after == Mode::Bare) {
+        return false;
+      }
+    }
+    if (!entry_answer(req, old)) {
+      return false;
+    }
+  }
+  return true;
+}
+
 // =============================================================================
 // Requests of an earlier context
 // =============================================================================
@@ -477,8 +512,8 @@ bool PtModel::live_tables(const HartCtx& ctx, const HartCtx& live, const XlateRe
   const bool virt = build_ == Build::Hyp && req.virt;
   shared = ctx;
   if (!virt) {
-    if (live.satp == ctx.satp || !first_stage_translates(ctx.satp, build_) ||
-        !first_stage_translates(live.satp, build_) || asid_of(live.satp) != asid_of(ctx.satp)) {
+    if (live.satp == ctx.satp || !first_stage_translates(ctx.satp) || !first_stage_translates(live.satp) ||
+        asid_of(live.satp) != asid_of(ctx.satp)) {
       return false;
     }
     shared.satp = live.satp;
@@ -488,9 +523,9 @@ bool PtModel::live_tables(const HartCtx& ctx, const HartCtx& live, const XlateRe
   if (live.vsatp == ctx.vsatp && live.hgatp == ctx.hgatp) {
     return false;
   }
-  const bool vs_stage = first_stage_translates(ctx.vsatp, build_);
+  const bool vs_stage = first_stage_translates(ctx.vsatp);
   const bool g_stage = g_stage_translates(ctx.hgatp);
-  if (vs_stage != first_stage_translates(live.vsatp, build_) || g_stage != g_stage_translates(live.hgatp) ||
+  if (vs_stage != first_stage_translates(live.vsatp) || g_stage != g_stage_translates(live.hgatp) ||
       !(vs_stage || g_stage) || vmid_of(live.hgatp) != vmid_of(ctx.hgatp) ||
       (vs_stage && asid_of(live.vsatp) != asid_of(ctx.vsatp))) {
     return false;
@@ -569,7 +604,7 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
   // An older answer that matches and that no completed request has covered
   auto stale_accepted = [&](const Candidate& candidate, const Overlay& overlay) {
     const WalkResult stale = walk_with(candidate.ctx, req, &overlay);
-    if (!same_answer(stale.rsp, rsp)) {
+    if (!same_answer(stale.rsp, rsp) || !earlier_mode_answer(candidate.reuses, req, stale)) {
       return false;
     }
 
@@ -594,7 +629,7 @@ CheckResult PtModel::check_response(unsigned hart, const HartCtx& ctx, const Xla
     }
     if (!candidate.reuses.empty()) {
       const WalkResult old = walk(candidate.ctx, req);
-      if (same_answer(old.rsp, rsp)) {
+      if (same_answer(old.rsp, rsp) && earlier_mode_answer(candidate.reuses, req, old)) {
         ++candidates;
         ++reused;
         if (!reuse_gone(candidate, old)) {
