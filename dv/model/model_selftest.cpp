@@ -1134,6 +1134,668 @@ void earlier_context() {
   expect_true(!accepted(old_ctx, other_vmid, va, true, pa_rsp(0xB000'1000)), "earlier: another VMID refused");
 }
 
+// =============================================================================
+// Sv57 and Sv57x4 in the HYP build
+// =============================================================================
+
+constexpr uint64_t kGuestLeaf = PTE_LEAF_RWX | PTE_U;
+constexpr uint64_t kOffset = 0x9A8;
+
+// PTE reads of a walk that completes: every VS-stage table address and the
+// final guest physical address go through the G-stage
+size_t full_walk_reads(unsigned vs_levels, unsigned g_levels) { return vs_levels * (g_levels + 1) + g_levels; }
+
+// VPN[level] of an address
+uint64_t vpn(uint64_t va, int level) { return va >> (12 + 9 * level) & 0x1FF; }
+
+void expect_reads(const WalkResult& walk, size_t reads, const std::string& name) {
+  expect_true(walk.steps.size() == reads, name + ", PTE reads",
+              std::to_string(walk.steps.size()) + " read, " + std::to_string(reads) + " expected");
+}
+
+HartCtx guest_ctx(const PtBuilder& builder, int vs_space, int g_space) {
+  HartCtx ctx;
+  ctx.vsatp = vs_space >= 0 ? builder.satp(vs_space, 6) : 0;
+  ctx.hgatp = g_space >= 0 ? builder.hgatp(g_space, 12) : 0;
+  return ctx;
+}
+
+std::string mode_name(Mode mode) {
+  static const char* kNames[] = {"Bare", "Sv39", "Sv48", "Sv57", "Sv39x4", "Sv48x4", "Sv57x4"};
+  return kNames[static_cast<int>(mode)];
+}
+
+// Every VS-stage mode over every G-stage mode, one 4 KiB page each
+void sv57_combinations() {
+  const Mode vs_modes[] = {Mode::Bare, Mode::Sv39, Mode::Sv48, Mode::Sv57};
+  const Mode g_modes[] = {Mode::Bare, Mode::Sv39x4, Mode::Sv48x4, Mode::Sv57x4};
+
+  // Page of each VS-stage mode, the top VPN bits in use
+  const uint64_t vs_page[] = {0, 0x0000'0034'5678'9000, 0xFFFF'8765'4321'0000, 0x00AB'CDEF'1234'5000};
+
+  // Guest page of each G-stage mode under a paged VS-stage, and the address of
+  // a Bare VS-stage (bit 58 set under Sv57x4)
+  const uint64_t g_page[] = {0x0000'00C0'1234'5000, 0x0000'01AB'CDE0'3000, 0x0003'2100'4567'8000,
+                             0x00F5'4321'0987'6000};
+  const uint64_t bare_page[] = {0xFF12'3456'789A'B000, 0x0000'01AB'CDE0'3000, 0x0003'2100'4567'8000,
+                                0x04AB'CDEF'1234'5000};
+  const uint64_t host_page = 0x0000'0ABC'DEF0'1000;
+
+  for (int v = 0; v < 4; ++v) {
+    for (int g = 0; g < 4; ++g) {
+      const std::string name = mode_name(vs_modes[v]) + " over " + mode_name(g_modes[g]);
+      SparseMem mem;
+      PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+      PtModel model(mem, Build::Hyp, 4, 0);
+      model.hyp_sv57 = true;
+
+      const int g_space = g > 0 ? builder.new_space(g_modes[g]) : -1;
+      int vs_space = -1;
+      if (v > 0) {
+        vs_space = g_space >= 0 ? builder.new_space(vs_modes[v], g_space, 0x2'0000'0000)
+                                : builder.new_space(vs_modes[v]);
+      }
+      const uint64_t va = v > 0 ? vs_page[v] : bare_page[g];
+      const uint64_t gpa = v > 0 ? g_page[g] : bare_page[g];
+      if (v > 0) {
+        builder.map(vs_space, va, gpa, 0, PTE_LEAF_RWX);
+      }
+      if (g > 0) {
+        builder.map(g_space, gpa, host_page, 0, kGuestLeaf);
+      }
+      const HartCtx ctx = guest_ctx(builder, vs_space, g_space);
+
+      // Expected answer by hand
+      uint64_t pa = host_page | kOffset;
+      if (g == 0) {
+        pa = (gpa | kOffset) & 0x00FF'FFFF'FFFF'FFFF;
+      }
+      const unsigned vs_levels = v > 0 ? static_cast<unsigned>(v) + 2 : 0;
+      const unsigned g_levels = g > 0 ? static_cast<unsigned>(g) + 2 : 0;
+      const WalkResult walk = model.walk(ctx, request(va | kOffset, Access::Load, false, true));
+      expect_true(!walk.rsp.fault && walk.rsp.paddr == pa, name, to_string(walk.rsp));
+      expect_reads(walk, full_walk_reads(vs_levels, g_levels), name);
+
+      // The next page is mapped in neither stage
+      const uint64_t next = (va | kOffset) + 0x1000;
+      if (v > 0) {
+        const WalkResult miss = model.walk(ctx, request(next, Access::Store, false, true));
+        expect_fault(model, ctx, request(next, Access::Store, false, true), EXC_STORE_PAGE, 0, false,
+                     name + ", VS-stage leaf missing");
+        expect_reads(miss, full_walk_reads(vs_levels, g_levels) - g_levels, name + ", VS-stage leaf missing");
+      } else if (g > 0) {
+        expect_fault(model, ctx, request(next, Access::Fetch, false, true), EXC_INST_GUEST, next >> 2, false,
+                     name + ", G-stage leaf missing");
+      } else {
+        expect_pa(model, ctx, request(next, Access::Fetch, false, true), next & 0x00FF'FFFF'FFFF'FFFF,
+                  name + ", next page");
+      }
+    }
+  }
+}
+
+// Range checks of Sv57, of the 59-bit guest physical address and its root
+void sv57_ranges() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  model.hyp_sv57 = true;
+
+  const int g_space = builder.new_space(Mode::Sv57x4);
+  const int vs_space = builder.new_space(Mode::Sv57, g_space, 0x2'0000'0000);
+  const int plain = builder.new_space(Mode::Sv57);
+  HartCtx ctx = guest_ctx(builder, vs_space, g_space);
+  ctx.satp = builder.satp(plain, 2);
+  HartCtx vs_bare = ctx;
+  vs_bare.vsatp = 0;
+
+  // Highest and lowest pages of Sv57, at V=0 and V=1
+  builder.map(plain, 0x00FF'FFFF'FFFF'F000, 0x9000'1000, 0, PTE_LEAF_RW);
+  builder.map(plain, 0xFF00'0000'0000'0000, 0x9000'2000, 0, PTE_LEAF_RW);
+  builder.map(vs_space, 0x00FF'FFFF'FFFF'F000, 0x1000'0000, 0, PTE_LEAF_RW);
+  builder.map(vs_space, 0xFF00'0000'0000'0000, 0x1000'1000, 0, PTE_LEAF_RW);
+  builder.map(g_space, 0x1000'0000, 0xA000'0000, 0, kGuestLeaf);
+  builder.map(g_space, 0x1000'1000, 0xA000'1000, 0, kGuestLeaf);
+  expect_pa(model, ctx, request(0x00FF'FFFF'FFFF'FFF8, Access::Load), 0x9000'1FF8, "sv57 V=0 top of the low half");
+  expect_pa(model, ctx, request(0xFF00'0000'0000'0010, Access::Store), 0x9000'2010,
+            "sv57 V=0 bottom of the high half");
+  expect_pa(model, ctx, request(0x00FF'FFFF'FFFF'FFF8, Access::Load, false, true), 0xA000'0FF8,
+            "sv57 V=1 top of the low half");
+  expect_pa(model, ctx, request(0xFF00'0000'0000'0010, Access::Store, false, true), 0xA000'1010,
+            "sv57 V=1 bottom of the high half");
+
+  // Not sign extended from bit 56: a page fault before any PTE read
+  const uint64_t bad_va[] = {0x0100'0000'0000'0000, 0xFE00'0000'0000'0000, 0x8000'0000'0000'1000,
+                             0x7FFF'FFFF'FFFF'F000, 0x00FF'FFFF'FFFF'F000 | uint64_t{1} << 63};
+  for (uint64_t va : bad_va) {
+    expect_fault(model, ctx, request(va, Access::Load), EXC_LOAD_PAGE, 0, false, "sv57 V=0 VA not sign extended");
+    expect_fault(model, ctx, request(va, Access::Fetch, true, true), EXC_INST_PAGE, 0, false,
+                 "sv57 V=1 VA not sign extended");
+    expect_reads(model.walk(ctx, request(va, Access::Load, false, true)), 0, "sv57 VA not sign extended");
+  }
+
+  // Guest physical address bits 63:59 with a Bare VS-stage
+  for (unsigned bit = 59; bit < 64; ++bit) {
+    const uint64_t gpa = uint64_t{1} << bit | 0x1000'0010;
+    expect_fault(model, vs_bare, request(gpa, Access::Load, false, true), EXC_LOAD_GUEST, gpa >> 2, false,
+                 "GPA bit " + std::to_string(bit) + " set under Sv57x4");
+    expect_reads(model.walk(vs_bare, request(gpa, Access::Store, false, true)), 0,
+                 "GPA bit " + std::to_string(bit) + " set under Sv57x4");
+  }
+  expect_pa(model, vs_bare, request(0x1000'0010, Access::Load, false, true), 0xA000'0010, "GPA below bit 59");
+
+  // Pages that differ only in bit 57 or 58 of the guest physical address
+  const uint64_t low = 0x0000'1234'5678'9000;
+  const uint64_t bits[] = {0, uint64_t{1} << 57, uint64_t{1} << 58, uint64_t{3} << 57};
+  for (int i = 0; i < 4; ++i) {
+    builder.map(g_space, low | bits[i], 0xB000'0000 + 0x1000 * static_cast<uint64_t>(i), 0, kGuestLeaf);
+  }
+  for (int i = 0; i < 4; ++i) {
+    const uint64_t gpa = low | bits[i] | 0x128;
+    const WalkResult walk = model.walk(vs_bare, request(gpa, Access::Load, false, true));
+    expect_true(!walk.rsp.fault && walk.rsp.paddr == 0xB000'0128 + 0x1000 * static_cast<uint64_t>(i),
+                "VS Bare over Sv57x4, GPA bits 58:57 = " + std::to_string(i), to_string(walk.rsp));
+
+    // Root index is GPA[58:48]
+    const uint64_t root_index = (low | bits[i]) >> 48 & 0x7FF;
+    expect_true(walk.steps.size() == 5 && walk.steps[0].addr == builder.root(g_space) + 8 * root_index,
+                "Sv57x4 root index from GPA[58:48], bits 58:57 = " + std::to_string(i));
+  }
+
+  // The 16 KiB root: index 0x7FF is in its fourth page
+  builder.map(g_space, 0x07FF'0000'0000'0000, 0xB100'0000, 0, kGuestLeaf);
+  const WalkResult top = model.walk(vs_bare, request(0x07FF'0000'0000'0040, Access::Load, false, true));
+  expect_true(!top.rsp.fault && top.rsp.paddr == 0xB100'0040 && !top.steps.empty() &&
+                  top.steps[0].addr == builder.root(g_space) + 0x3FF8,
+              "Sv57x4 last root entry", to_string(top.rsp));
+  expect_true(builder.root(g_space) % 0x4000 == 0 && builder.hgatp(g_space, 12) >> 60 == 10 &&
+                  (builder.hgatp(g_space, 12) & 0xFFF'FFFF'FFFF) == builder.root(g_space) >> 12,
+              "Sv57x4 root aligned to 16 KiB in hgatp");
+
+  // Narrower G-stage modes keep their own widths
+  HartCtx narrow = vs_bare;
+  const int g48 = builder.new_space(Mode::Sv48x4);
+  narrow.hgatp = builder.hgatp(g48, 12);
+  expect_fault(model, narrow, request(uint64_t{1} << 50, Access::Load, false, true), EXC_LOAD_GUEST,
+               uint64_t{1} << 48, false, "GPA bit 50 set under Sv48x4");
+
+  // An Sv57 VS-stage whose root lies above the Sv39x4 range: the builder's
+  // G-stage mapping of it wraps, and the walk faults on the root's address
+  const int g39 = builder.new_space(Mode::Sv39x4);
+  const int vs_high = builder.new_space(Mode::Sv57, g39, uint64_t{1} << 41);
+  HartCtx high = guest_ctx(builder, vs_high, g39);
+  const uint64_t va = 0x00AB'CDEF'1234'5000;
+  const uint64_t root_pte = (uint64_t{1} << 41) + 8 * vpn(va, 4);
+  expect_fault(model, high, request(va, Access::Store, false, true), EXC_STORE_GUEST, root_pte >> 2, true,
+               "Sv57 root above the Sv39x4 range");
+  expect_reads(model.walk(high, request(va, Access::Store, false, true)), 0, "Sv57 root above the Sv39x4 range");
+}
+
+// Faults at every level of both stages of Sv57 over Sv57x4. The VS-stage
+// tables of one page take guest pages in order from the table base, root
+// first, so the guest physical address of each VS-stage PTE is known.
+void sv57_levels() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  model.hyp_sv57 = true;
+
+  const uint64_t table_base = 0x2'0000'0000;
+  const int g_space = builder.new_space(Mode::Sv57x4);
+  const int vs_space = builder.new_space(Mode::Sv57, g_space, table_base);
+  const uint64_t va = 0x00AB'CDEF'1234'5000;
+  const uint64_t gpa = 0x00F5'4321'0987'6000;
+  builder.map(vs_space, va, gpa, 0, PTE_LEAF_RWX);
+  builder.map(g_space, gpa, 0x0ABC'DEF0'1000, 0, kGuestLeaf);
+  const HartCtx ctx = guest_ctx(builder, vs_space, g_space);
+  const uint64_t address = va | kOffset;
+  const uint64_t final_gpa = gpa | kOffset;
+  const Access accesses[] = {Access::Load, Access::Store, Access::Fetch};
+  const uint8_t page_cause[] = {EXC_LOAD_PAGE, EXC_STORE_PAGE, EXC_INST_PAGE};
+  const uint8_t guest_cause[] = {EXC_LOAD_GUEST, EXC_STORE_GUEST, EXC_INST_GUEST};
+
+  uint64_t table_gpa[5];
+  uint64_t pte_gpa[5];
+  for (int level = 4; level >= 0; --level) {
+    table_gpa[level] = table_base + 0x1000 * static_cast<uint64_t>(4 - level);
+    pte_gpa[level] = table_gpa[level] + 8 * vpn(va, level);
+    expect_true(builder.pte_guest_addr(vs_space, va, level) == pte_gpa[level],
+                "builder places VS level " + std::to_string(level) + " table in order");
+  }
+  expect_pa(model, ctx, request(address, Access::Load, false, true), 0x0ABC'DEF0'19A8, "Sv57 over Sv57x4");
+  expect_reads(model.walk(ctx, request(address, Access::Load, false, true)), 35, "Sv57 over Sv57x4");
+
+  // VS-stage: a faulting PTE at each level, page fault after (5 - level) tables
+  for (int level = 4; level >= 0; --level) {
+    const uint64_t saved = builder.read_pte(vs_space, va, level);
+    uint64_t bad = 0;
+    std::string kind;
+    switch (level) {
+      case 4: bad = saved & ~PTE_V; kind = "V clear"; break;
+      case 3: bad = saved | PTE_A; kind = "pointer with A"; break;
+      case 2: bad = pte_make(gpa & ~uint64_t{0x3FFF'FFFF}, PTE_V | PTE_W | PTE_A | PTE_D); kind = "W without R"; break;
+      case 1: bad = pte_make((gpa & ~uint64_t{0x1F'FFFF}) | 0x1000, PTE_LEAF_RWX); kind = "misaligned 2 MiB leaf"; break;
+      default: bad = saved | uint64_t{1} << 54; kind = "reserved bit 54"; break;
+    }
+    builder.set_pte(vs_space, va, level, bad);
+    const int pick = level % 3;
+    const std::string name = "VS level " + std::to_string(level) + " " + kind;
+    expect_fault(model, ctx, request(address, accesses[pick], false, true), page_cause[pick], 0, false, name);
+    expect_reads(model.walk(ctx, request(address, accesses[pick], false, true)), 6 * static_cast<size_t>(5 - level),
+                 name);
+    builder.set_pte(vs_space, va, level, saved);
+  }
+
+  // Leaf checks of the last level
+  const uint64_t leaf = builder.read_pte(vs_space, va, 0);
+  builder.set_pte(vs_space, va, 0, pte_make(gpa, PTE_V));
+  expect_fault(model, ctx, request(address, Access::Load, false, true), EXC_LOAD_PAGE, 0, false,
+               "VS pointer at level 0");
+  builder.set_pte(vs_space, va, 0, leaf);
+  expect_fault(model, ctx, request(address, Access::Load, true, true), EXC_LOAD_PAGE, 0, false,
+               "VU load of a VS page without U");
+  builder.set_pte(vs_space, va, 0, (leaf | PTE_U) & ~PTE_A);
+  expect_fault(model, ctx, request(address, Access::Fetch, true, true), EXC_INST_PAGE, 0, false,
+               "VS leaf A clear, henvcfg.ADUE clear");
+  builder.set_pte(vs_space, va, 0, leaf);
+
+  // G-stage of the final address: a faulting PTE at each level
+  for (int level = 4; level >= 0; --level) {
+    const uint64_t saved = builder.read_pte(g_space, gpa, level);
+    uint64_t bad = 0;
+    std::string kind;
+    switch (level) {
+      case 4: bad = 0; kind = "invalid"; break;
+      case 3: bad = saved | PTE_U; kind = "pointer with U"; break;
+      case 2: bad = pte_make(0x4000'0000, PTE_V | PTE_W | PTE_U | PTE_A | PTE_D); kind = "W without R"; break;
+      case 1: bad = pte_make(0x0ABC'DEE0'1000, kGuestLeaf); kind = "misaligned 2 MiB leaf"; break;
+      default: bad = saved & ~PTE_U; kind = "leaf without U"; break;
+    }
+    builder.set_pte(g_space, gpa, level, bad);
+    const int pick = level % 3;
+    const std::string name = "G level " + std::to_string(level) + " " + kind + " for the final address";
+    expect_fault(model, ctx, request(address, accesses[pick], false, true), guest_cause[pick], final_gpa >> 2,
+                 false, name);
+    expect_reads(model.walk(ctx, request(address, accesses[pick], false, true)), 30 + static_cast<size_t>(5 - level),
+                 name);
+    builder.set_pte(g_space, gpa, level, saved);
+  }
+  const uint64_t g_leaf = builder.read_pte(g_space, gpa, 0);
+  builder.set_pte(g_space, gpa, 0, g_leaf & ~PTE_W);
+  expect_fault(model, ctx, request(address, Access::Store, false, true), EXC_STORE_GUEST, final_gpa >> 2, false,
+               "G leaf without W");
+  builder.set_pte(g_space, gpa, 0, g_leaf & ~PTE_A);
+  expect_fault(model, ctx, request(address, Access::Load, false, true), EXC_LOAD_GUEST, final_gpa >> 2, false,
+               "G leaf A clear, menvcfg.ADUE clear");
+  builder.set_pte(g_space, gpa, 0, g_leaf);
+
+  // G-stage of each VS-stage table: implicit guest-page faults
+  for (int level = 4; level >= 0; --level) {
+    const uint64_t saved = builder.read_pte(g_space, table_gpa[level], 0);
+    builder.set_pte(g_space, table_gpa[level], 0, saved & ~PTE_V);
+    const int pick = level % 3;
+    const std::string name = "G leaf of the VS level " + std::to_string(level) + " table";
+    expect_fault(model, ctx, request(address, accesses[pick], false, true), guest_cause[pick],
+                 pte_gpa[level] >> 2, true, name);
+    expect_reads(model.walk(ctx, request(address, accesses[pick], false, true)),
+                 6 * static_cast<size_t>(4 - level) + 5, name);
+    builder.set_pte(g_space, table_gpa[level], 0, saved);
+  }
+  for (int g_level = 4; g_level >= 1; --g_level) {
+    const uint64_t saved = builder.read_pte(g_space, table_gpa[4], g_level);
+    builder.set_pte(g_space, table_gpa[4], g_level, 0);
+    const std::string name = "G level " + std::to_string(g_level) + " of the VS root";
+    expect_fault(model, ctx, request(address, Access::Load, false, true), EXC_LOAD_GUEST, pte_gpa[4] >> 2, true,
+                 name);
+    expect_reads(model.walk(ctx, request(address, Access::Load, false, true)), static_cast<size_t>(5 - g_level),
+                 name);
+    builder.set_pte(g_space, table_gpa[4], g_level, saved);
+  }
+
+  // VS-stage permission fault ahead of a G-stage fault of the final address
+  builder.set_pte(g_space, gpa, 0, 0);
+  builder.set_pte(vs_space, va, 0, leaf & ~PTE_W);
+  expect_fault(model, ctx, request(address, Access::Store, false, true), EXC_STORE_PAGE, 0, false,
+               "VS permission before the G-stage of the final address");
+
+  // The VS-stage A update is a guest store, checked before the final address
+  HartCtx updating = ctx;
+  updating.hadue = true;
+  builder.set_pte(vs_space, va, 0, leaf & ~PTE_A);
+  const uint64_t leaf_table = builder.read_pte(g_space, table_gpa[0], 0);
+  builder.set_pte(g_space, table_gpa[0], 0, leaf_table & ~PTE_W);
+  expect_fault(model, updating, request(address, Access::Load, false, true), EXC_LOAD_GUEST, pte_gpa[0] >> 2, true,
+               "VS A update through a read-only G page before the final address");
+  builder.set_pte(g_space, table_gpa[0], 0, leaf_table & ~PTE_D);
+  expect_fault(model, updating, request(address, Access::Load, false, true), EXC_LOAD_GUEST, pte_gpa[0] >> 2, true,
+               "VS A update through a clean G page, menvcfg.ADUE clear");
+  builder.set_pte(g_space, table_gpa[0], 0, leaf_table);
+  expect_fault(model, updating, request(address, Access::Fetch, false, true), EXC_INST_GUEST, final_gpa >> 2, false,
+               "VS leaf updated, then the final address faults");
+  builder.set_pte(g_space, gpa, 0, g_leaf);
+
+  // A and D in both stages: the VS leaf, then the G leaf of the final address
+  updating.adue = true;
+  const uint64_t vs_clean = leaf & ~(PTE_A | PTE_D);
+  const uint64_t g_clean = g_leaf & ~(PTE_A | PTE_D);
+  builder.set_pte(vs_space, va, 0, vs_clean);
+  builder.set_pte(g_space, gpa, 0, g_clean);
+  const WalkResult store = model.walk(updating, request(address, Access::Store, false, true));
+  const uint64_t vs_leaf_pa = builder.pte_addr(vs_space, va, 0);
+  const uint64_t g_leaf_pa = builder.pte_addr(g_space, gpa, 0);
+  expect_true(!store.rsp.fault && store.rsp.paddr == 0x0ABC'DEF0'19A8 && store.updates.size() == 2 &&
+                  store.updates[0].addr == vs_leaf_pa && store.updates[0].compare == vs_clean &&
+                  store.updates[0].swap == (vs_clean | PTE_A | PTE_D) && store.updates[1].addr == g_leaf_pa &&
+                  store.updates[1].compare == g_clean && store.updates[1].swap == (g_clean | PTE_A | PTE_D),
+              "store sets A and D in both stages", to_string(store.rsp));
+  const WalkResult load = model.walk(updating, request(address, Access::Load, false, true));
+  expect_true(!load.rsp.fault && load.updates.size() == 2 && load.updates[0].swap == (vs_clean | PTE_A) &&
+                  load.updates[1].swap == (g_clean | PTE_A),
+              "load sets A in both stages");
+  HartCtx vs_only = updating;
+  vs_only.adue = false;
+  expect_fault(model, vs_only, request(address, Access::Load, false, true), EXC_LOAD_GUEST, final_gpa >> 2, false,
+               "VS A set, G A clear without menvcfg.ADUE");
+
+  // The G leaf of a VS table page set by an implicit access: D too when the
+  // walk writes the VS PTE through it
+  builder.set_pte(vs_space, va, 0, leaf & ~PTE_A);
+  builder.set_pte(g_space, gpa, 0, g_leaf);
+  builder.set_pte(g_space, table_gpa[0], 0, leaf_table & ~(PTE_A | PTE_D));
+  const WalkResult implicit = model.walk(updating, request(address, Access::Load, false, true));
+  const uint64_t table_leaf_pa = builder.pte_addr(g_space, table_gpa[0], 0);
+  const uint64_t table_clean = leaf_table & ~(PTE_A | PTE_D);
+  expect_true(!implicit.rsp.fault && implicit.updates.size() == 3 && implicit.updates[0].addr == table_leaf_pa &&
+                  implicit.updates[0].swap == (table_clean | PTE_A) && implicit.updates[1].addr == table_leaf_pa &&
+                  implicit.updates[1].compare == (table_clean | PTE_A) &&
+                  implicit.updates[1].swap == (table_clean | PTE_A | PTE_D) && implicit.updates[2].addr == vs_leaf_pa &&
+                  implicit.updates[2].swap == (leaf | PTE_A),
+              "G A on the table read, G D and VS A on the update", std::to_string(implicit.updates.size()));
+}
+
+// 256 TiB leaves in each stage and in both, and the entries they give
+void sv57_largest_pages() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  model.hyp_sv57 = true;
+
+  const int g_space = builder.new_space(Mode::Sv57x4);
+  const int vs_space = builder.new_space(Mode::Sv57, g_space, 0x2'0000'0000);
+  const int plain = builder.new_space(Mode::Sv57);
+  HartCtx ctx = guest_ctx(builder, vs_space, g_space);
+  ctx.satp = builder.satp(plain, 2);
+  HartCtx vs_bare = ctx;
+  vs_bare.vsatp = 0;
+
+  // V=0
+  builder.map(plain, 0xFFFF'0000'0000'0000, 0x0003'0000'0000'0000, 4, PTE_LEAF_RW);
+  expect_pa(model, ctx, request(0xFFFF'8765'4321'0FF0, Access::Load), 0x0003'8765'4321'0FF0, "V=0 256 TiB leaf");
+
+  // VS-stage 256 TiB leaf over a 4 KiB G-stage page: a fragment
+  builder.map(vs_space, 0x0012'0000'0000'0000, 0x0034'0000'0000'0000, 4, PTE_LEAF_RWX);
+  builder.map(g_space, 0x0034'3456'789A'B000, 0x9100'0000, 0, kGuestLeaf);
+  const WalkResult vs_big = model.walk(ctx, request(0x0012'3456'789A'BCD0, Access::Load, false, true));
+  expect_true(!vs_big.rsp.fault && vs_big.rsp.paddr == 0x9100'0CD0 && vs_big.page_shift == 48 &&
+                  vs_big.g_page_shift == 12 && vs_big.gpa == 0x0034'3456'789A'BCD0,
+              "VS 256 TiB leaf over a 4 KiB G page", to_string(vs_big.rsp));
+  expect_reads(vs_big, 6 + 5, "VS 256 TiB leaf over a 4 KiB G page");
+  const ShadowEntry fragment = shadow_entry(vs_big, false, false);
+  expect_true(fragment.frag && fragment.shift == 12 && fragment.base == 0x0012'3456'789A'B000,
+              "VS 256 TiB leaf over a 4 KiB G page is a 4 KiB fragment");
+  expect_fault(model, ctx, request(0x0012'3456'789A'C000, Access::Load, false, true), EXC_LOAD_GUEST,
+               0x0034'3456'789A'C000 >> 2, false, "next 4 KiB of the VS 256 TiB leaf unmapped in the G-stage");
+
+  // G-stage 256 TiB leaf under a 4 KiB VS page
+  builder.map(g_space, 0x0005'0000'0000'0000, 0x0007'0000'0000'0000, 4, kGuestLeaf);
+  builder.map(vs_space, 0x00AB'CDEF'1234'5000, 0x0005'1234'5678'9000, 0, PTE_LEAF_RWX);
+  const WalkResult g_big = model.walk(ctx, request(0x00AB'CDEF'1234'5008, Access::Store, false, true));
+  expect_true(!g_big.rsp.fault && g_big.rsp.paddr == 0x0007'1234'5678'9008 && g_big.page_shift == 12 &&
+                  g_big.g_page_shift == 48,
+              "4 KiB VS page over a G 256 TiB leaf", to_string(g_big.rsp));
+  const ShadowEntry small = shadow_entry(g_big, false, false);
+  expect_true(!small.frag && small.gbig && small.shift == 12, "4 KiB VS page over a G 256 TiB leaf is whole");
+
+  // Both stages 256 TiB, a VA of the upper half
+  builder.map(vs_space, 0xFF80'0000'0000'0000, 0x0005'0000'0000'0000, 4, PTE_LEAF_RWX);
+  const WalkResult both = model.walk(ctx, request(0xFF80'1234'5678'9ABC & ~uint64_t{7}, Access::Fetch, false, true));
+  expect_true(!both.rsp.fault && both.rsp.paddr == 0x0007'1234'5678'9AB8 && both.page_shift == 48 &&
+                  both.g_page_shift == 48,
+              "256 TiB in both stages", to_string(both.rsp));
+  const ShadowEntry l1 = shadow_entry(both, false, false);
+  const ShadowEntry l2 = shadow_entry(both, false, true);
+  expect_true(!l1.frag && l1.shift == 48 && l2.frag && l2.shift == 30,
+              "256 TiB in both stages: whole in the L1, 1 GiB fragments in the L2");
+
+  // VS-stage 256 TiB leaf over a 1 GiB G-stage page
+  builder.map(vs_space, 0x0013'0000'0000'0000, 0x0036'0000'0000'0000, 4, PTE_LEAF_RWX);
+  builder.map(g_space, 0x0036'0000'4000'0000, 0x0002'0000'0000'0000 + 0xC000'0000, 2, kGuestLeaf);
+  const WalkResult giga = model.walk(ctx, request(0x0013'0000'5555'5550, Access::Load, false, true));
+  expect_true(!giga.rsp.fault && giga.rsp.paddr == 0x0002'0000'D555'5550 && giga.g_page_shift == 30 &&
+                  shadow_entry(giga, false, false).frag && shadow_entry(giga, false, false).shift == 30,
+              "VS 256 TiB leaf over a G 1 GiB page", to_string(giga.rsp));
+
+  // G-stage 256 TiB leaf with bit 58 of the guest physical address set
+  builder.map(g_space, 0x0400'0000'0000'0000, 0x0009'0000'0000'0000, 4, kGuestLeaf);
+  const WalkResult high = model.walk(vs_bare, request(0x0400'ABCD'1234'5678, Access::Load, false, true));
+  expect_true(!high.rsp.fault && high.rsp.paddr == 0x0009'ABCD'1234'5678 && high.page_shift == 48 &&
+                  high.steps.size() == 1 && high.steps[0].addr == builder.root(g_space) + 8 * 0x400,
+              "VS Bare over a G 256 TiB leaf at GPA bit 58", to_string(high.rsp));
+
+  // Misaligned 256 TiB leaves
+  builder.map(vs_space, 0x0014'0000'0000'0000, 0x0034'0000'0000'1000, 4, PTE_LEAF_RWX);
+  expect_fault(model, ctx, request(0x0014'0000'0000'0000, Access::Load, false, true), EXC_LOAD_PAGE, 0, false,
+               "misaligned VS 256 TiB leaf");
+  builder.map(plain, 0x0014'0000'0000'0000, 0x0003'0080'0000'0000, 4, PTE_LEAF_RW);
+  expect_fault(model, ctx, request(0x0014'0000'0000'0000, Access::Store), EXC_STORE_PAGE, 0, false,
+               "misaligned V=0 256 TiB leaf");
+  builder.map(g_space, 0x0006'0000'0000'0000, 0x0008'0000'0020'0000, 4, kGuestLeaf);
+  builder.map(vs_space, 0x00AB'CDEF'1234'6000, 0x0006'0000'0000'0000, 0, PTE_LEAF_RWX);
+  expect_fault(model, ctx, request(0x00AB'CDEF'1234'6010, Access::Store, false, true), EXC_STORE_GUEST,
+               0x0006'0000'0000'0010 >> 2, false, "misaligned G 256 TiB leaf");
+}
+
+// Release 1.0: Sv57 and Sv57x4 are Bare in the HYP build
+void sv57_release_1_0() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  expect_true(!model.hyp_sv57, "Sv57 guests off by default");
+
+  const int g_space = builder.new_space(Mode::Sv57x4);
+  const int vs_space = builder.new_space(Mode::Sv57, g_space, 0x2'0000'0000);
+  const int g48 = builder.new_space(Mode::Sv48x4);
+  const int vs48 = builder.new_space(Mode::Sv48, g48, 0x3'0000'0000);
+  builder.map(vs_space, 0x1000, 0x5000, 0, PTE_LEAF_RW);
+  builder.map(g_space, 0x5000, 0x9000'5000, 0, kGuestLeaf);
+  builder.map(vs48, 0x1000, 0x6000, 0, PTE_LEAF_RW);
+  builder.map(g48, 0x1000, 0x9000'1000, 0, kGuestLeaf);
+  builder.map(g48, 0x6000, 0x9000'6000, 0, kGuestLeaf);
+
+  HartCtx both = guest_ctx(builder, vs_space, g_space);
+  both.satp = both.vsatp;
+  expect_pa(model, both, request(0x1008, Access::Load), 0x1008, "release 1.0: satp Sv57 is Bare");
+  expect_pa(model, both, request(0x1008, Access::Load, false, true), 0x1008, "release 1.0: Sv57 over Sv57x4 is Bare");
+  HartCtx vs_only = both;
+  vs_only.hgatp = builder.hgatp(g48, 3);
+  expect_pa(model, vs_only, request(0x1008, Access::Load, false, true), 0x9000'1008,
+            "release 1.0: vsatp Sv57 is Bare over Sv48x4");
+  const int vs_host = builder.new_space(Mode::Sv48);
+  builder.map(vs_host, 0x1000, 0x6000, 0, PTE_LEAF_RW);
+  HartCtx g_only = guest_ctx(builder, vs_host, g_space);
+  expect_pa(model, g_only, request(0x1008, Access::Load, false, true), 0x6008,
+            "release 1.0: hgatp Sv57x4 is Bare under Sv48");
+  model.hyp_sv57 = true;
+  expect_pa(model, both, request(0x1008, Access::Load, false, true), 0x9000'5008, "release 1.1: Sv57 over Sv57x4");
+}
+
+// A change of paged mode under one ASID or VMID, told as a reuse
+void sv57_mode_changes() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  model.hyp_sv57 = true;
+  auto accepted = [&](const HartCtx& ctx, const XlateReq& req, const XlateRsp& rsp) {
+    return model.check_response(0, ctx, req, rsp).ok;
+  };
+  XlateRsp store_fault;
+  store_fault.fault = true;
+  store_fault.cause = EXC_STORE_PAGE;
+
+  // satp from Sv48 to Sv57 under ASID 5
+  const int sv48 = builder.new_space(Mode::Sv48);
+  const int sv57 = builder.new_space(Mode::Sv57);
+  builder.map(sv48, 0x4000'5000, 0x9000'0000, 0, PTE_LEAF_RW);
+  builder.map(sv57, 0x4000'5000, 0xA000'0000, 0, PTE_LEAF_RW);
+  builder.map(sv48, 0x4000'6000, 0x9000'1000, 0, PTE_V | PTE_R | PTE_A | PTE_D);
+  builder.map(sv57, 0x4000'6000, 0xA000'1000, 0, PTE_LEAF_RW);
+  builder.map(sv57, 0x4000'7000, 0xA000'2000, 0, PTE_LEAF_RW);
+  builder.map(sv48, 0x4000'8000, 0x9000'3000, 0, PTE_V | PTE_R | PTE_W | PTE_A);
+  builder.map(sv57, 0x4000'8000, 0xA000'3000, 0, PTE_LEAF_RW);
+  builder.map(sv57, 0x0010'0000'4000'5000, 0xA100'0000, 0, PTE_LEAF_RW);
+  builder.take_journal();
+  HartCtx old_ctx;
+  old_ctx.satp = builder.satp(sv48, 5);
+  HartCtx new_ctx;
+  new_ctx.satp = builder.satp(sv57, 5);
+
+  const XlateReq load = request(0x4000'5010, Access::Load);
+  expect_true(!accepted(new_ctx, load, pa_rsp(0x9000'0010)), "mode change: Sv48 entry refused unless told");
+  model.note_context_reuse(Register::Satp, old_ctx.satp, new_ctx.satp);
+  expect_true(accepted(new_ctx, load, pa_rsp(0x9000'0010)), "mode change: Sv48 entry under Sv57");
+  expect_true(accepted(new_ctx, load, pa_rsp(0xA000'0010)), "mode change: Sv57 walk");
+  store_fault.tval = 0x4000'6000;
+  expect_true(accepted(new_ctx, request(0x4000'6000, Access::Store), store_fault),
+              "mode change: fault from the permissions of an Sv48 entry");
+  store_fault.tval = 0x4000'7000;
+  expect_true(!accepted(new_ctx, request(0x4000'7000, Access::Store), store_fault),
+              "mode change: an invalid Sv48 PTE gives no fault under Sv57");
+  store_fault.tval = 0x4000'8000;
+  expect_true(!accepted(new_ctx, request(0x4000'8000, Access::Store), store_fault),
+              "mode change: a store to a clean Sv48 entry is walked again");
+  const uint64_t wide = 0x0010'0000'4000'5000;
+  XlateRsp range_fault;
+  range_fault.fault = true;
+  range_fault.cause = EXC_LOAD_PAGE;
+  range_fault.tval = wide;
+  expect_true(!model.walk(old_ctx, request(wide, Access::Load)).steps.size() &&
+                  !accepted(new_ctx, request(wide, Access::Load), range_fault) &&
+                  accepted(new_ctx, request(wide, Access::Load), pa_rsp(0xA100'0000)),
+              "mode change: an address out of the Sv48 range takes the Sv57 answer only");
+  Action asid = make_action(SdKind::Asid, false, 0, 0, 0);
+  asid.asid = 5;
+  shoot(model, 1, asid);
+  expect_true(!accepted(new_ctx, load, pa_rsp(0x9000'0010)), "mode change: Sv48 entry gone after the ASID action");
+
+  // vsatp from Bare to Sv57 needs no fence: no entry of the Bare mode answers
+  const int g57 = builder.new_space(Mode::Sv57x4);
+  const int vs57 = builder.new_space(Mode::Sv57, g57, 0x2'0000'0000);
+  builder.map(vs57, 0x4000'5000, 0x6000'0000, 0, PTE_LEAF_RW);
+  builder.map(g57, 0x6000'0000, 0xB000'0000, 0, kGuestLeaf);
+  builder.map(g57, 0x4000'5000, 0xB100'0000, 0, kGuestLeaf);
+  builder.take_journal();
+  HartCtx bare_guest;
+  bare_guest.hgatp = builder.hgatp(g57, 3);
+  bare_guest.vsatp = uint64_t{5} << 44;
+  HartCtx paged_guest = bare_guest;
+  paged_guest.vsatp = builder.satp(vs57, 5);
+  const XlateReq guest_load = request(0x4000'5010, Access::Load, false, true);
+  model.note_context_reuse(Register::Vsatp, bare_guest.vsatp, paged_guest.vsatp, 3);
+  expect_true(accepted(paged_guest, guest_load, pa_rsp(0xB000'0010)) &&
+                  !accepted(paged_guest, guest_load, pa_rsp(0xB100'0010)),
+              "mode change: a vsatp Bare entry never answers under Sv57");
+
+  // hgatp from Sv48x4 to Sv57x4 under VMID 3
+  const int g48 = builder.new_space(Mode::Sv48x4);
+  const int vs_moved = builder.copy_guest_space(vs57, g48);
+  builder.map(g48, 0x6000'0000, 0xC000'0000, 0, kGuestLeaf);
+  builder.take_journal();
+  HartCtx g_old = paged_guest;
+  g_old.hgatp = builder.hgatp(g48, 3);
+  g_old.vsatp = builder.satp(vs_moved, 5);
+  model.note_context_reuse(Register::Hgatp, g_old.hgatp, paged_guest.hgatp);
+  expect_true(accepted(paged_guest, guest_load, pa_rsp(0xC000'0010)), "mode change: Sv48x4 entry under Sv57x4");
+  shoot(model, 1, make_action(SdKind::Vmid, false, 3, 0, 0));
+  expect_true(!accepted(paged_guest, guest_load, pa_rsp(0xC000'0010)),
+              "mode change: Sv48x4 entry gone after the VMID action");
+}
+
+// Random Sv57 over Sv57x4 tables with leaves of every size
+void sv57_random() {
+  SparseMem mem;
+  PtBuilder builder(mem, 0x8000'0000, 0x1000'0000);
+  PtModel model(mem, Build::Hyp, 4, 0);
+  model.hyp_sv57 = true;
+  const int g_space = builder.new_space(Mode::Sv57x4);
+  const int vs_space = builder.new_space(Mode::Sv57, g_space, 0x1'0000'0000);
+  HartCtx ctx = guest_ctx(builder, vs_space, g_space);
+  ctx.vsum = true;
+
+  RandomFill guest;
+  guest.va_base = 0xFF80'0000'0000'0000;
+  guest.va_span = uint64_t{1} << 52;
+  guest.pa_base = 0x0040'0000'0000'0000;
+  guest.pa_span = uint64_t{1} << 50;
+  guest.max_level = 4;
+  guest.bad_percent = 15;
+  guest.user_percent = 0;
+  guest.clear_ad = true;
+  const std::vector<RandomProbe> probes = builder.random_fill(vs_space, 21, guest);
+
+  // Guest memory in 256 TiB pages, the first split into random smaller
+  // pages, and a few VS table pages given bad G-stage leaves
+  for (uint64_t offset = 0; offset < guest.pa_span; offset += uint64_t{1} << 48) {
+    builder.map(g_space, guest.pa_base + offset, 0x0010'0000'0000'0000 + offset, 4, kGuestLeaf);
+  }
+  RandomFill host;
+  host.mappings = 32;
+  host.va_base = guest.pa_base;
+  host.va_span = uint64_t{1} << 48;
+  host.pa_base = 0x0010'0000'0000'0000;
+  host.pa_span = uint64_t{1} << 50;
+  host.max_level = 4;
+  host.user_percent = 100;
+  host.bad_percent = 20;
+  builder.random_fill(g_space, 22, host);
+  RandomFill tables = host;
+  tables.mappings = 4;
+  tables.va_base = 0x1'0000'0000;
+  tables.va_span = 0x10000;
+  tables.max_level = 0;
+  tables.bad_percent = 100;
+  builder.random_fill(g_space, 23, tables);
+
+  unsigned kinds[4] = {0, 0, 0, 0};
+  unsigned implicit = 0;
+  unsigned most_reads = 0;
+  unsigned most_reads_updating = 0;
+  bool tval_ok = true;
+  for (const RandomProbe& probe : probes) {
+    for (int pass = 0; pass < 6; ++pass) {
+      HartCtx each = ctx;
+      each.hadue = pass >= 3;
+      each.adue = pass >= 3;
+      const WalkResult walk = model.walk(each, request(probe.va, static_cast<Access>(pass % 3), false, true));
+      const uint8_t cause = walk.rsp.cause;
+      kinds[!walk.rsp.fault ? 0 : cause >= 20 ? 2 : cause >= 12 ? 1 : 3] += 1;
+      implicit += walk.rsp.implicit ? 1 : 0;
+      unsigned& reads = walk.updates.empty() ? most_reads : most_reads_updating;
+      reads = std::max(reads, static_cast<unsigned>(walk.steps.size()));
+      tval_ok = tval_ok && (!walk.rsp.fault || walk.rsp.tval == probe.va) &&
+                (walk.rsp.cause < 20 || walk.rsp.implicit || walk.rsp.tval2 == walk.gpa >> 2);
+    }
+  }
+  // A VS-stage A or D update translates its PTE's address again as a store,
+  // which reads up to five more G-stage PTEs
+  expect_true(kinds[0] > 20 && kinds[1] > 20 && kinds[2] > 20 && kinds[3] == 0 && implicit > 0 && most_reads <= 35 &&
+                  most_reads_updating <= 40 && tval_ok,
+              "random Sv57 over Sv57x4 tables",
+              std::to_string(kinds[0]) + " translations " + std::to_string(kinds[1]) + " page " +
+                  std::to_string(kinds[2]) + " guest (" + std::to_string(implicit) + " implicit) " +
+                  std::to_string(most_reads) + " reads at most, " + std::to_string(most_reads_updating) +
+                  " with updates");
+}
+
 }  // namespace
 
 int main() {
@@ -1148,6 +1810,13 @@ int main() {
   shadow_gpa();
   context_reuse();
   earlier_context();
+  sv57_combinations();
+  sv57_ranges();
+  sv57_levels();
+  sv57_largest_pages();
+  sv57_release_1_0();
+  sv57_mode_changes();
+  sv57_random();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
