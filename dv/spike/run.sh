@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : reference model against Spike on single-stage tables
+# run.sh : reference model against Spike on single and two-stage tables
 # =============================================================================
 # Usage: run.sh [CONFIGS]
 # Each line of CONFIGS (seed, mode, adue) gives one probe program. Every probe
@@ -38,7 +38,7 @@ done
 
 # Program and tables at 0x80000000, leaf targets from 4 GiB to 8 GiB
 memory="-m0x80000000:0x10000000,0x100000000:0x100000000"
-cflags="-march=rv64gc -mabi=lp64d -mcmodel=medany -nostdlib -ffreestanding -O1 -Wall"
+cflags="-march=rv64gch -mabi=lp64d -mcmodel=medany -nostdlib -ffreestanding -O1 -Wall"
 
 gen="$work/spike_gen"
 if ! g++ -std=c++17 -O2 -Wall -Wextra -I"$root/dv/model" -o "$gen" "$here/spike_gen.cpp" \
@@ -53,12 +53,14 @@ fi
 # One program
 # =============================================================================
 # Prints the check's summary line last. ADUE=1 programs run with Svadu, and
-# the others with the default ISA, where a clear A or D bit faults.
+# the others without, where a clear A or D bit faults. Two-stage programs
+# (a mode of the form VS-G) run with the hypervisor extension.
 run_program() {
   local name="$1" seed="$2" mode="$3" adue="$4" corrupt="$5"
   local dir="$work/$name"
   local isa="rv64gc"
-  [ "$adue" = 1 ] && isa="rv64gc_svadu"
+  [[ "$mode" == *-* ]] && isa="rv64gch"
+  [ "$adue" = 1 ] && isa="${isa}_svadu"
   rm -rf "$dir"
   mkdir -p "$dir"
 
@@ -103,12 +105,13 @@ fi
 
 while read -r seed mode adue rest; do
   [[ "$seed" =~ ^[0-9]+$ ]] || continue
-  if [ -n "$rest" ] || [[ ! "$mode" =~ ^sv(39|48|57)$ ]] || [[ ! "$adue" =~ ^[01]$ ]]; then
+  if [ -n "$rest" ] || [[ ! "$mode" =~ ^(sv(39|48|57)|(bare|sv39|sv48|sv57)-(bare|sv39x4|sv48x4|sv57x4))$ ]] ||
+    [ "$mode" = bare-bare ] || [[ ! "$adue" =~ ^[01]$ ]]; then
     echo "unparsed config line: $seed $mode $adue $rest"
     failed=$((failed + 1))
     continue
   fi
-  name="${mode}_seed${seed}_adue${adue}"
+  name="${mode/-/_}_seed${seed}_adue${adue}"
   names+=("$name")
   output="$(run_program "$name" "$seed" "$mode" "$adue" 0)"
   grep -v "passed, .* failed$" <<<"$output"
@@ -120,22 +123,25 @@ done <"$configs"
 echo "probes by reason:"
 for name in "${names[@]}"; do
   cat "$work/$name/expected.txt" 2>/dev/null
-done | grep -o ' \(fetch\|load\|store\) .*\] ' | awk '{ print $1, $7 }' | tr -d '[]' | sort | uniq -c |
+done | grep -o ' \(fetch\|load\|store\) .*\] ' | awk '{ print $1, $NF }' | tr -d '[]' | sort | uniq -c |
   awk '{ printf "  %-6s %-20s %5d\n", $2, $3, $1 }'
 
 # =============================================================================
 # Control
 # =============================================================================
-# One leaf is made invalid behind the model's back. The check must see it,
-# otherwise the comparison has lost its teeth and the run fails.
-output="$(run_program control_sv39_seed1 1 sv39 0 1)"
-summary="$(tail -1 <<<"$output")"
-if [[ "$summary" =~ ^[0-9]+\ passed,\ ([1-9][0-9]*)\ failed$ ]]; then
-  echo "control: corrupted leaf reported ($summary)"
-  passed=$((passed + 1))
-else
-  echo "control: corrupted leaf not reported ($summary)"
-  failed=$((failed + 1))
-fi
+# One leaf is made invalid behind the model's back, once in a single-stage
+# and once in a two-stage program. The check must see it, otherwise the
+# comparison has lost its teeth and the run fails.
+for control in "sv39" "sv57-sv57x4"; do
+  output="$(run_program "control_${control/-/_}_seed1" 1 "$control" 0 1)"
+  summary="$(tail -1 <<<"$output")"
+  if [[ "$summary" =~ ^[0-9]+\ passed,\ ([1-9][0-9]*)\ failed$ ]]; then
+    echo "control $control: corrupted leaf reported ($summary)"
+    passed=$((passed + 1))
+  else
+    echo "control $control: corrupted leaf not reported ($summary)"
+    failed=$((failed + 1))
+  fi
+done
 
 finish

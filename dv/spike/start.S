@@ -2,7 +2,7 @@
 # start.S : machine-mode start, probe entry and trap return
 # =============================================================================
 
-#define PROBE_FIELDS 0xC1800          /* MPP, SUM, MXR */
+#define PROBE_FIELDS 0x80000C1800     /* MPV, MPP, SUM, MXR */
 
   .section .text.init, "ax", @progbits
   .globl _start
@@ -105,6 +105,17 @@ trap_entry:
   sd    t1, 16(t0)
   sd    a0, 24(t0)
 
+  # Guest address and instruction of two-stage programs only, as the
+  # registers trap without the hypervisor extension
+  la    t1, two_stage
+  ld    t1, 0(t1)
+  beqz  t1, 2f
+  csrr  t1, mtval2
+  sd    t1, 32(t0)
+  csrr  t1, mtinst
+  sd    t1, 40(t0)
+2:
+
   la    t0, probe_sp
   ld    sp, 0(t0)
   bnez  sp, 1f
@@ -140,7 +151,7 @@ probe_sp:
   .zero 8
   .globl trap_record
 trap_record:
-  .zero 32
+  .zero 48
 
   .section .tohost, "aw", @progbits
   .balign 64
