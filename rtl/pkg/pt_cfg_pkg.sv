@@ -19,13 +19,13 @@ package pt_cfg_pkg;
   localparam int unsigned XLEN         = 64;
   localparam int unsigned PA_W         = 56;
   localparam int unsigned PPN_W        = 44;
-  localparam int unsigned GPA_W        = HYP ? 50 : 1;
+  localparam int unsigned GPA_W        = HYP ? 59 : 1;
   localparam int unsigned ASID_W       = 16;
   localparam int unsigned VMID_W       = HYP ? 14 : 1;
 
-  // VPN bits held in a TLB tag: VA[49:12] covers a guest physical address of
-  // Sv48x4 when vsatp is Bare, VA[56:12] covers Sv57
-  localparam int unsigned VPN_W        = HYP ? 38 : 45;
+  // VPN bits held in a TLB tag: VA[58:12] covers a guest physical address of
+  // Sv57x4 when vsatp is Bare, VA[56:12] covers Sv57
+  localparam int unsigned VPN_W        = HYP ? 47 : 45;
 
   // Full VPN as carried by a miss: VA[63:12]
   localparam int unsigned FULL_VPN_W   = XLEN - 12;

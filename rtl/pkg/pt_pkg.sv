@@ -24,7 +24,7 @@ package pt_pkg;
     PG_256T = 3'd4
   } pt_pgsize_e;
 
-  // First stage: Sv39, Sv48, Sv57; G-stage: Sv39x4, Sv48x4
+  // First stage: Sv39, Sv48, Sv57; G-stage: Sv39x4, Sv48x4, Sv57x4
   typedef enum logic [1:0] {
     MODE_BARE = 2'd0,
     MODE_SV39 = 2'd1,
@@ -511,7 +511,7 @@ package pt_pkg;
     unique case (field)
       SATP_SV39: return MODE_SV39;
       SATP_SV48: return MODE_SV48;
-      SATP_SV57: return (HYP || guest_stage) ? MODE_BARE : MODE_SV57;
+      SATP_SV57: return (guest_stage && !HYP) ? MODE_BARE : MODE_SV57;
       default:   return MODE_BARE;
     endcase
   endfunction
@@ -575,6 +575,8 @@ package pt_pkg;
       return ~|vpn[FULL_VPN_W-1:29];
     end else if (ctx.virt && ctx.g_mode == MODE_SV48) begin
       return ~|vpn[FULL_VPN_W-1:38];
+    end else if (ctx.virt && ctx.g_mode == MODE_SV57) begin
+      return ~|vpn[FULL_VPN_W-1:47];
     end
     return 1'b1;
   endfunction

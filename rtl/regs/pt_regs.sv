@@ -61,7 +61,7 @@ module pt_regs
   // verilog_format: off
   localparam logic [31:0] ID_VALUE       = 32'h5054_4C42;
   localparam logic [3:0]  VERSION_MAJOR  = 4'd1;
-  localparam logic [3:0]  VERSION_MINOR  = 4'd0;
+  localparam logic [3:0]  VERSION_MINOR  = 4'd1;
   localparam logic [31:0] TIMEOUT_RESET  = 32'h0001_0000;
   localparam int unsigned ERR_CNT_W      = $clog2(ERRLOG_DEPTH + 1);
   localparam int unsigned PART_IX_W      = $clog2(PARTITIONS);
@@ -216,7 +216,7 @@ module pt_regs
     read_data = '0;
     unique case (sel_q)
       REG_ID:           read_data = ID_VALUE;
-      REG_BUILD:        read_data = {VERSION_MAJOR, VERSION_MINOR, 5'd0, cluster_id_i, 8'(NUM_HARTS), 7'd0, HYP};
+      REG_BUILD:        read_data = {VERSION_MAJOR, VERSION_MINOR, 5'd0, cluster_id_i, 8'(NUM_HARTS), 5'd0, HYP, 1'b1, HYP};
       REG_ONLINE:       read_data = 32'(online_q);
       REG_SD_TIMEOUT:   read_data = timeout_q;
       REG_ERR_STATUS:   read_data = {15'd0, log_valid, log_lost, 3'd0, 5'(log_count)};
