@@ -3,6 +3,7 @@ ${PT_ROOT}/rtl/pkg/pt_cfg_pkg.sv
 ${PT_ROOT}/rtl/pkg/pt_pkg.sv
 ${PT_ROOT}/rtl/common/pt_fifo.sv
 ${PT_ROOT}/rtl/common/pt_rr_arb.sv
+${PT_ROOT}/rtl/common/pt_prefix_or.sv
 ${PT_ROOT}/rtl/common/pt_rr_pick.sv
 ${PT_ROOT}/rtl/common/pt_plru_tree.sv
 ${PT_ROOT}/rtl/common/pt_plru_tree_reg.sv

@@ -205,18 +205,26 @@ module pt_l1tlb_array
 
   assign overlap = overlap_held & valid_q;
 
-  // Lowest set bit by prefix ORs in log2(ENTRIES) steps, with no carry chain
-  function automatic logic [ENTRIES-1:0] any_below(input logic [ENTRIES-1:0] bits);
-    logic [ENTRIES-1:0] acc;
-    acc = bits << 1;
-    for (int unsigned step = 1; step < ENTRIES; step *= 2) begin
-      acc |= acc << step;
-    end
-    return acc;
-  endfunction
+  // Lowest set bit by prefix ORs
+  logic [ENTRIES-1:0] overlap_below;
+  logic [ENTRIES-1:0] invalid_below;
 
-  assign overlap_first = overlap & ~any_below(overlap);
-  assign invalid_first = ~valid_q & ~any_below(~valid_q);
+  pt_prefix_or #(
+      .N(ENTRIES)
+  ) u_overlap_below (
+      .bits_i (overlap),
+      .below_o(overlap_below)
+  );
+
+  pt_prefix_or #(
+      .N(ENTRIES)
+  ) u_invalid_below (
+      .bits_i (~valid_q),
+      .below_o(invalid_below)
+  );
+
+  assign overlap_first = overlap & ~overlap_below;
+  assign invalid_first = ~valid_q & ~invalid_below;
 
   always_comb begin
     if (overlap != '0) begin
