@@ -54,24 +54,33 @@ module fv_l1tlb_wait
   pt_xlate_req_t           put_req;
   pt_result_e              answer_result;
   pt_fault_info_t          answer_fault;
-  pt_miss_req_t            answer_req;
+  pt_miss_req_t [L1_MISSES-1:0] miss_req;
   logic                    answer_valid;
   logic [L1_MISSES-1:0]    miss_busy;
   logic                    owner_done;
-  logic                    done_valid;
+  logic                    s2_answered;
+  logic                    wake;
+  logic                    put_wait_entry;
 
-  // Every stage 2 request loads its idle slot, and one that joins an entry
-  // answered in the same cycle is put as ready (hazard table of the L1),
-  // never as waiting for it
-  assign put_load      = put_offer_i && slot_state[put_tag_i] == IDLE;
-  assign put_valid     = put_load
-                         && !(put_kind_i == 2'd1 && answer_valid && put_miss_id_i == answer_id_i);
+  // Every stage 2 request loads its idle slot, and one that is not put has
+  // been answered, as done_valid_i chooses. A marked request replays as a
+  // must-walk miss, which stage 2 never answers from the array. One that
+  // joins an entry answered in the same cycle is put as ready (hazard table
+  // of the L1), never as waiting for it, and a request waits for a free entry
+  // only in a cycle with no wake-up, as stage 2 puts it only without a fill
+  // answer.
+  assign put_load       = put_offer_i && slot_state[put_tag_i] == IDLE;
+  assign s2_answered    = done_valid_i && done_tag_i == put_tag_i && !u_wait.walk_q[put_tag_i];
+  assign put_valid      = put_load && !s2_answered
+                          && !(put_kind_i == 2'd1 && answer_valid && put_miss_id_i == answer_id_i);
+  assign wake           = wake_i || answer_valid;
+  assign put_wait_entry = put_valid && put_kind_i == 2'd2 && !wake;
   assign answer_result = answer_result_i == 2'd3 ? RES_LEAF : pt_result_e'(answer_result_i);
   assign answer_valid  = answer_valid_i && miss_busy[answer_id_i];
 
-  // A miss entry stays busy while a request waits for it, the owner of an
-  // answered entry is one of its waiters, and a request is never answered in
-  // the cycle it is put
+  // A miss entry stays busy while a request waits for it, and the owner of
+  // an answered entry is one of its waiters and holds no claim on a free
+  // entry
   always_comb begin
     miss_busy = miss_busy_i;
     for (int t = 0; t < L1_TAGS; t++) begin
@@ -82,11 +91,8 @@ module fv_l1tlb_wait
   end
 
   assign owner_done = owner_done_i && slot_state[owner_tag_i] == WAIT_FILL
-                      && u_wait.miss_id_q[owner_tag_i] == answer_id_i;
-  // A marked request replays as a must-walk miss, which stage 2 never
-  // answers from the array
-  assign done_valid = done_valid_i && !(put_valid && put_tag_i == done_tag_i)
-                      && !u_wait.walk_q[done_tag_i];
+                      && u_wait.miss_id_q[owner_tag_i] == answer_id_i
+                      && !u_wait.entry_wait_q[owner_tag_i];
 
   always_comb begin
     put_req               = '0;
@@ -95,8 +101,11 @@ module fv_l1tlb_wait
     answer_fault          = '0;
     answer_fault.dep      = answer_dep_i;
     answer_fault.access   = pt_access_e'(answer_access_i);
-    answer_req            = '0;
-    answer_req.access     = pt_access_e'(answer_access_i);
+    // Only the answered entry's request is compared
+    miss_req              = '0;
+    for (int id = 0; id < L1_MISSES; id++) begin
+      miss_req[id].access = pt_access_e'(answer_access_i);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -118,24 +127,22 @@ module fv_l1tlb_wait
     .put_req_i        (put_req),
     .put_ctx_i        ('0),
     .put_wait_fill_i  (put_kind_i == 2'd1),
-    .put_wait_entry_i (put_kind_i == 2'd2),
+    .put_wait_entry_i (put_wait_entry),
     .put_fault_i      (put_kind_i == 2'd3),
     .put_miss_id_i    (put_miss_id_i),
     .answer_valid_i   (answer_valid),
     .answer_id_i      (answer_id_i),
     .answer_result_i  (answer_result),
     .answer_fault_i   (answer_fault),
-    .answer_req_i     (answer_req),
     .answer_walk_i    (answer_walk_i && answer_valid && answer_result == RES_LEAF && !owner_done),
     .owner_tag_i      (owner_tag_i),
     .owner_done_i     (owner_done),
-    .wake_i           (wake_i),
+    .wake_i           (wake),
     .miss_busy_i      (miss_busy),
+    .miss_req_i       (miss_req),
     .alloc_replay_i   (alloc_replay_i),
     .alloc_tag_i      (alloc_tag_i),
     .alloc_block_o    (alloc_block),
-    .done_valid_i     (done_valid),
-    .done_tag_i       (done_tag_i),
     .replay_valid_o   (replay_valid),
     .replay_req_o     (replay_req),
     .replay_ctx_o     (replay_ctx),

@@ -254,7 +254,12 @@ module pt_l1tlb
   // ---------------------------------------------------------------------------
   logic                          fill_stale;
   logic                          fill_lost;
+  // The answer takes the owner's page, access and permission flags
+  /* verilator lint_off UNUSEDSIGNAL */
   pt_miss_req_t                  owner_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  pt_miss_req_t  [L1_MISSES-1:0] miss_req;
+  logic          [L1_MISSES-1:0] owner_answers;
   logic          [    TAG_W-1:0] owner_tag;
   logic          [         11:0] owner_offset;
   logic          [     XLEN-1:0] owner_va;
@@ -294,7 +299,6 @@ module pt_l1tlb
   );
 
   always_comb begin
-    direct_answer = answer_valid;
     if (fill_i.result == RES_FAULT) begin
       direct_rsp = fault_rsp(
         owner_tag,
@@ -307,10 +311,44 @@ module pt_l1tlb
     end else if (fill_page_fault) begin
       direct_rsp = fault_rsp(owner_tag, owner_va, owner_req.access, FLT_PAGE, 1'b0, '0);
     end else begin
-      direct_rsp    = paddr_rsp(owner_tag, fill_paddr);
-      direct_answer = answer_valid && !fill_must_walk;
+      direct_rsp = paddr_rsp(owner_tag, fill_paddr);
     end
   end
+
+  // The fill is checked against every miss entry's request at once and the
+  // answer's id selects last, so the wait-buffer states that the owner's
+  // outcome drives do not wait for the owner's fields to be selected first.
+  // The address of these checks is not used.
+  for (genvar id = 0; id < L1_MISSES; id++) begin : g_owner
+    logic            page_fault;
+    logic            must_walk;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [PA_W-1:0] paddr;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    pt_l1tlb_check u_check (
+        .virt_i      (fill_i.entry.virt),
+        .vs_bare_i   (fill_i.entry.vs_bare),
+        .size_i      (fill_i.entry.size),
+        .ppn_i       (fill_i.entry.ppn),
+        .perm_i      (fill_i.entry.perm),
+        .gperm_i     (fill_i.entry.gperm),
+        .vaddr_i     ({miss_req[id].vpn, 12'h000}),
+        .access_i    (miss_req[id].access),
+        .priv_u_i    (miss_req[id].priv_u),
+        .hlvx_i      (miss_req[id].hlvx),
+        .sum_i       (miss_req[id].ctx.sum),
+        .mxr_i       (miss_req[id].ctx.mxr),
+        .g_mxr_i     (miss_req[id].ctx.g_mxr),
+        .page_fault_o(page_fault),
+        .must_walk_o (must_walk),
+        .paddr_o     (paddr)
+    );
+
+    assign owner_answers[id] = fill_i.result == RES_FAULT || page_fault || !must_walk;
+  end
+
+  assign direct_answer = answer_valid && owner_answers[fill_id];
 
   // ---------------------------------------------------------------------------
   // Stage 2 outcome
@@ -321,13 +359,14 @@ module pt_l1tlb
   /* verilator lint_on UNUSEDSIGNAL */
   logic                           s2_answer;
   pt_xlate_rsp_t                  s2_rsp;
-  logic                           s2_miss;
   logic                           s2_must_walk;
+  logic                           s2_done;
   logic                           join_valid;
   logic           [MISS_ID_W-1:0] join_id;
+  logic                           join_plain;
+  logic                           join_walk;
   logic                           free_valid;
   logic           [MISS_ID_W-1:0] free_id;
-  logic                           join_lost;
   logic                           put_valid;
   logic                           put_wait_fill;
   logic                           put_wait_entry;
@@ -336,8 +375,6 @@ module pt_l1tlb
   pt_miss_req_t                   alloc_req;
 
   always_comb begin
-    s2_answer    = 1'b1;
-    s2_must_walk = 1'b0;
     if (s2_ident_q) begin
       s2_rsp = paddr_rsp(s2_req_q.tag, s2_req_q.vaddr[PA_W-1:0]);
     end else if (s2_fault_q) begin
@@ -348,21 +385,48 @@ module pt_l1tlb
     end else begin
       s2_rsp = paddr_rsp(s2_req_q.tag, hit_paddr);
     end
-    if (!s2_ident_q && !s2_fault_q) begin
-      s2_must_walk = !s2_va_ok_q || s2_walk_q || (good_hit && hit_must_walk);
-      s2_answer    = good_hit && !s2_must_walk;
-    end
   end
 
-  assign s2_miss        = s2_valid_q && !s2_answer && !answer_valid;
-  assign alloc_valid    = s2_miss && !join_valid && free_valid && !alloc_block;
-  assign put_valid      = s2_valid_q && (answer_valid || !s2_answer);
-  assign put_wait_fill  = s2_miss && ((join_valid && !join_lost) || alloc_valid);
-  assign put_wait_entry = s2_miss && !join_valid && (!free_valid || alloc_block);
+  // The outcome is formed twice, once as if the selected entry were sound and
+  // once for a parity error or a second hit, which miss as if nothing had
+  // hit. The join, allocation and wait-buffer choices of each are made from
+  // registers and the check, and the error, which comes last out of the
+  // parity tree, only selects between them. A fill answer sends the stage 2
+  // request to the wait buffer as ready, so it never waits on a miss entry
+  // in that cycle.
+  logic direct;
+  logic early_walk;
+  logic sound_answer;
+  logic sound_walk;
+  logic hit_error;
+  logic may_alloc;
+  logic sound_join;
+  logic error_join;
+  logic sound_fill;
+  logic error_fill;
+  logic miss_base;
 
-  // A join into an entry answered in this cycle would never be woken, so such
-  // a request replays instead and finds the fill.
-  assign join_lost      = join_valid && answer_valid && join_id == fill_id;
+  assign direct       = s2_ident_q || s2_fault_q;
+  assign early_walk   = !direct && (!s2_va_ok_q || s2_walk_q);
+  assign sound_answer = direct || (hit_any[0] && !early_walk && !hit_must_walk);
+  assign sound_walk   = early_walk || (hit_any[0] && hit_must_walk);
+  assign hit_error    = multi_hit || parity_err;
+  assign s2_answer    = sound_answer && !hit_error;
+  assign s2_must_walk = hit_error ? early_walk : sound_walk;
+
+  assign may_alloc    = free_valid && !alloc_block;
+  assign sound_join   = sound_walk ? join_walk : join_plain;
+  assign error_join   = early_walk ? join_walk : join_plain;
+  assign sound_fill   = !sound_answer && (sound_join || may_alloc);
+  assign error_fill   = error_join || may_alloc;
+  assign miss_base    = s2_valid_q && !answer_valid;
+
+  assign s2_done        = miss_base && s2_answer;
+  assign put_valid      = s2_valid_q && (answer_valid || !s2_answer);
+  assign put_wait_fill  = miss_base && (hit_error ? error_fill : sound_fill);
+  assign put_wait_entry = miss_base && (hit_error ? !error_fill : !sound_answer && !sound_fill);
+  assign alloc_valid    = miss_base && may_alloc
+                       && (hit_error ? !error_join : !sound_answer && !sound_join);
 
   always_comb begin
     alloc_req           = '0;
@@ -385,7 +449,7 @@ module pt_l1tlb
   logic          [L1_TAGS-1:0] inflight_q;
   logic          [L1_TAGS-1:0] inflight_d;
 
-  assign rsp_valid_d = direct_answer || (s2_valid_q && s2_answer && !answer_valid);
+  assign rsp_valid_d = direct_answer || s2_done;
   assign rsp_d       = answer_valid ? direct_rsp : s2_rsp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -426,10 +490,15 @@ module pt_l1tlb
     end
   end
 
+  // The two answer sources clear their tags apart, so the late outcome does
+  // not select the tag
   always_comb begin
     inflight_d = inflight_q;
-    if (rsp_valid_d) begin
-      inflight_d[rsp_d.tag] = 1'b0;
+    if (direct_answer) begin
+      inflight_d[owner_tag] = 1'b0;
+    end
+    if (s2_done) begin
+      inflight_d[s2_req_q.tag] = 1'b0;
     end
     if (accept) begin
       inflight_d[req_i.tag] = 1'b1;
@@ -550,6 +619,8 @@ module pt_l1tlb
       .key_access_i   (s2_req_q.access),
       .join_valid_o   (join_valid),
       .join_id_o      (join_id),
+      .join_plain_o   (join_plain),
+      .join_walk_o    (join_walk),
       .free_valid_o   (free_valid),
       .free_id_o      (free_id),
       .alloc_valid_i  (alloc_valid),
@@ -564,6 +635,7 @@ module pt_l1tlb
       .fill_req_o     (owner_req),
       .fill_tag_o     (owner_tag),
       .fill_offset_o  (owner_offset),
+      .entry_req_o    (miss_req),
       .hold_i         (hold_i),
       .epoch_bump_i   (epoch_bump_i),
       .busy_o         (miss_busy),
@@ -589,17 +661,15 @@ module pt_l1tlb
       .answer_id_i     (fill_id),
       .answer_result_i (fill_i.result),
       .answer_fault_i  (fill_i.fault),
-      .answer_req_i    (owner_req),
       .owner_tag_i     (owner_tag),
       .owner_done_i    (direct_answer),
       .answer_walk_i   (answer_valid && !direct_answer),
       .wake_i          (answer_valid),
       .miss_busy_i     (miss_entry_busy),
+      .miss_req_i      (miss_req),
       .alloc_replay_i  (s2_replay_q),
       .alloc_tag_i     (s2_req_q.tag),
       .alloc_block_o   (alloc_block),
-      .done_valid_i    (rsp_valid_d),
-      .done_tag_i      (rsp_d.tag),
       .replay_valid_o  (replay_valid),
       .replay_req_o    (replay_req),
       .replay_ctx_o    (replay_ctx),
@@ -623,6 +693,10 @@ module pt_l1tlb
   `PT_ASSERT(l1_lost_not_written, fill_valid_i && fill_lost |-> !write_valid)
   `PT_ASSERT(l1_fill_id_range, fill_valid_i |-> int'(fill_i.id) < L1_MISSES)
   `PT_ASSERT(l1_put_not_answered, put_valid |-> !(rsp_valid_d && rsp_d.tag == s2_req_q.tag))
+  `PT_ASSERT(l1_put_or_done, s2_valid_q |-> put_valid != s2_done)
+  `PT_ASSERT(l1_owner_check, answer_valid |-> direct_answer == (fill_i.result == RES_FAULT
+                                                              || fill_page_fault || !fill_must_walk))
+  `PT_ASSERT(l1_alloc_misses, alloc_valid |-> put_wait_fill && !join_valid)
   `PT_ASSERT_KNOWN(l1_rsp_valid_known, rsp_valid_o)
   `PT_ASSERT_KNOWN(l1_ready_known, req_ready_o)
   `PT_ASSERT(l1_rsp_known, rsp_valid_o |-> !$isunknown(rsp_o))

@@ -24,6 +24,8 @@ module pt_l1tlb_miss
     input  pt_access_e                  key_access_i,
     output logic                        join_valid_o,
     output logic       [ MISS_ID_W-1:0] join_id_o,
+    output logic                        join_plain_o,
+    output logic                        join_walk_o,
     output logic                        free_valid_o,
     output logic       [ MISS_ID_W-1:0] free_id_o,
 
@@ -42,6 +44,9 @@ module pt_l1tlb_miss
     output pt_miss_req_t                 fill_req_o,
     output logic         [    TAG_W-1:0] fill_tag_o,
     output logic         [         11:0] fill_offset_o,
+
+    // Every entry's request, for the answer checks made beside the lookup
+    output pt_miss_req_t [L1_MISSES-1:0] entry_req_o,
 
     // Shootdown agent
     input  logic                 hold_i,
@@ -168,6 +173,8 @@ module pt_l1tlb_miss
 
   assign join_valid_o = key_must_walk_i ? walk_valid : plain_valid;
   assign join_id_o    = key_must_walk_i ? walk_id : plain_id;
+  assign join_plain_o = plain_valid;
+  assign join_walk_o  = walk_valid;
 
   // ---------------------------------------------------------------------------
   // Answer lookup
@@ -177,6 +184,7 @@ module pt_l1tlb_miss
   assign fill_req_o    = req_q[fill_id_i];
   assign fill_tag_o    = tag_q[fill_id_i];
   assign fill_offset_o = offset_q[fill_id_i];
+  assign entry_req_o   = req_q;
 
   // ---------------------------------------------------------------------------
   // Entry state

@@ -13,7 +13,7 @@ module pt_l1tlb_wait
 
     // Requests leaving stage 2 without an answer. Every stage 2 request
     // loads the fields of its slot, which is idle while the request is in the
-    // pipeline.
+    // pipeline, and one that is not put has been answered.
     input logic                          put_load_i,
     input logic                          put_valid_i,
     input pt_xlate_req_t                 put_req_i,
@@ -28,24 +28,21 @@ module pt_l1tlb_wait
     input logic           [MISS_ID_W-1:0] answer_id_i,
     input pt_result_e                     answer_result_i,
     input pt_fault_info_t                 answer_fault_i,
-    // Only the access and its permission context are compared
-    /* verilator lint_off UNUSEDSIGNAL */
-    input pt_miss_req_t                   answer_req_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic           [    TAG_W-1:0] owner_tag_i,
     input logic                           owner_done_i,
     input logic                           answer_walk_i,
     input logic                           wake_i,
     input logic           [L1_MISSES-1:0] miss_busy_i,
+    // Request of every miss entry; only the access and its permission context
+    // are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pt_miss_req_t   [L1_MISSES-1:0] miss_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Miss entry allocation in stage 2, oldest waiter first
     input  logic             alloc_replay_i,
     input  logic [TAG_W-1:0] alloc_tag_i,
     output logic             alloc_block_o,
-
-    // Request answered this cycle
-    input logic             done_valid_i,
-    input logic [TAG_W-1:0] done_tag_i,
 
     // Replay into stage 1, taken whenever valid
     output logic          replay_valid_o,
@@ -172,27 +169,20 @@ module pt_l1tlb_wait
 
   assign alloc_block_o = (entry_wait_q & older_than_alloc) != '0;
 
+  // Only a stage 2 request can hold a claim, because the owner of a miss
+  // entry, the one request answered from a fill, took its entry without one.
+  // The claim therefore follows the stage 2 request alone, and the answer
+  // strobe stays off it.
   always_comb begin
     entry_wait_d = entry_wait_q;
-    if (done_valid_i) begin
-      entry_wait_d[done_tag_i] = 1'b0;
-    end
-    if (put_valid_i) begin
+    if (put_load_i) begin
       entry_wait_d[put_req_i.tag] = put_wait_entry_i;
     end
   end
 
   // A claim that ends without taking an entry may leave a free entry behind
-  // for requests that were held back, so they are woken as by a fill. The end
-  // is formed from the two claim updates rather than from entry_wait_d, so the
-  // late put and done strobes meet only at its last gates.
-  logic done_ends;
-  logic put_ends;
-
-  assign done_ends      = done_valid_i && entry_wait_q[done_tag_i]
-                       && !(put_valid_i && put_wait_entry_i && put_req_i.tag == done_tag_i);
-  assign put_ends       = put_valid_i && !put_wait_entry_i && entry_wait_q[put_req_i.tag];
-  assign entry_wait_end = done_ends || put_ends;
+  // for requests that were held back, so they are woken as by a fill
+  assign entry_wait_end = put_load_i && !put_wait_entry_i && entry_wait_q[put_req_i.tag];
   assign wake           = wake_i || entry_wait_end;
 
   // ---------------------------------------------------------------------------
@@ -200,17 +190,23 @@ module pt_l1tlb_wait
   // ---------------------------------------------------------------------------
   // A fault that depends on the access goes only to waiters that would have
   // walked the same way, so the permission bits of the context must match too.
+  // Each slot compares with the entry it waits on, from registers, so the
+  // answer's id does not select the owner's fields first.
   always_comb begin
     for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
-      logic same_walk;
-      same_walk = req_q[slot].access == answer_req_i.access
-               && req_q[slot].priv_u == answer_req_i.priv_u
-               && req_q[slot].hlvx == answer_req_i.hlvx
-               && ctx_q[slot].sum == answer_req_i.ctx.sum
-               && ctx_q[slot].mxr == answer_req_i.ctx.mxr
-               && ctx_q[slot].g_mxr == answer_req_i.ctx.g_mxr
-               && ctx_q[slot].adue == answer_req_i.ctx.adue
-               && ctx_q[slot].g_adue == answer_req_i.ctx.g_adue;
+      /* verilator lint_off UNUSEDSIGNAL */
+      pt_miss_req_t owner;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic         same_walk;
+      owner = miss_req_i[miss_id_q[slot]];
+      same_walk = req_q[slot].access == owner.access
+               && req_q[slot].priv_u == owner.priv_u
+               && req_q[slot].hlvx == owner.hlvx
+               && ctx_q[slot].sum == owner.ctx.sum
+               && ctx_q[slot].mxr == owner.ctx.mxr
+               && ctx_q[slot].g_mxr == owner.ctx.g_mxr
+               && ctx_q[slot].adue == owner.ctx.adue
+               && ctx_q[slot].g_adue == owner.ctx.g_adue;
       waiter[slot] = answer_valid_i && state_q[slot] == SLOT_WAIT_FILL
                   && miss_id_q[slot] == answer_id_i;
       takes_fault[slot] = waiter[slot] && answer_result_i == RES_FAULT
@@ -242,7 +238,7 @@ module pt_l1tlb_wait
     if (put_valid_i) begin
       if (put_wait_fill_i) begin
         state_d[put_req_i.tag] = SLOT_WAIT_FILL;
-      end else if (put_wait_entry_i && !wake) begin
+      end else if (put_wait_entry_i) begin
         state_d[put_req_i.tag] = SLOT_WAIT_ENTRY;
       end else if (put_fault_i) begin
         state_d[put_req_i.tag] = SLOT_FAULT;
@@ -260,7 +256,10 @@ module pt_l1tlb_wait
     end else begin
       state_q      <= state_d;
       entry_wait_q <= entry_wait_d;
-      if (put_valid_i) begin
+      // Every stage 2 request becomes the youngest, so the late put strobe
+      // stays off the order. A request that was answered leaves its slot idle,
+      // and its place in the order is set again when it is next put.
+      if (put_load_i) begin
         for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
           older_q[put_req_i.tag][slot] <= 1'b0;
           if (slot != int'(put_req_i.tag)) begin
@@ -296,7 +295,8 @@ module pt_l1tlb_wait
   end
 
   // The fields load with every stage 2 request, so the late put strobe drives
-  // only the slot states
+  // only the slot states. Every waiter takes the fault record, which is read
+  // only in the fault state, so the record enables stay off the fault choice.
   always_ff @(posedge clk_i) begin
     if (put_load_i) begin
       req_q[put_req_i.tag]     <= put_req_i;
@@ -304,7 +304,7 @@ module pt_l1tlb_wait
       miss_id_q[put_req_i.tag] <= put_miss_id_i;
     end
     for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
-      if (takes_fault[slot]) begin
+      if (waiter[slot]) begin
         record_q[slot] <= answer_fault_i;
       end
     end
@@ -332,12 +332,13 @@ module pt_l1tlb_wait
   `PT_ASSERT(wait_put_not_replayed, put_valid_i |-> !oldest[put_req_i.tag])
   `PT_ASSERT(wait_put_one_state, put_valid_i |-> $onehot0({put_wait_fill_i, put_wait_entry_i,
                                                            put_fault_i}))
+  `PT_ASSERT(wait_entry_put, put_wait_entry_i |-> put_valid_i && !wake_i)
+  `PT_ASSERT(wait_owner_no_claim, answer_valid_i && owner_done_i |-> !entry_wait_q[owner_tag_i])
   `PT_ASSERT(wait_owner_waits, answer_valid_i && owner_done_i |-> waiter[owner_tag_i])
-  `PT_ASSERT(wait_walk_not_done, done_valid_i |-> !walk_q[done_tag_i])
+  `PT_ASSERT(wait_walk_not_done, put_load_i && !put_valid_i |-> !walk_q[put_req_i.tag])
   `PT_ASSERT(wait_linked_to_busy_miss, linked)
   `PT_ASSERT_ONEHOT0(wait_replay_onehot, oldest)
   `PT_ASSERT(wait_pick_taken, candidate != '0 |-> oldest != '0)
   `PT_ASSERT(wait_claim_end, entry_wait_end == ((entry_wait_q & ~entry_wait_d) != '0))
-  `PT_ASSERT(wait_claim_not_done, done_valid_i |-> !(put_valid_i && put_req_i.tag == done_tag_i))
 
 endmodule
