@@ -1619,16 +1619,16 @@ module tb_l1tlb
     load_page(6, bit48, 1'b1, 1'b0, "page at bit 48 beside the others");
     load_page(6, bit49, 1'b1, 1'b0, "page at bit 49 beside the others");
 
-    // ADDR and GPA actions at the page of bit 48, with bit 52 set above the
-    // tag, remove that page alone
+    // ADDR and GPA actions at the page of bit 48, with the bit above the tag
+    // set, remove that page alone
     list.delete();
-    list.push_back(action_of(SD_ADDR, 1'b1, 1'b0, 1'b0, 6, bit48 | 64'd1 << 40, 1));
+    list.push_back(action_of(SD_ADDR, 1'b1, 1'b0, 1'b0, 6, bit48 | 64'd1 << VPN_W, 1));
     apply_actions(list, 1'b0);
     load_page(6, base, 1'b1, 1'b0, "first page after an ADDR action at bit 48");
     load_page(6, bit49, 1'b1, 1'b0, "page at bit 49 after an ADDR action at bit 48");
     load_page(6, bit48, 1'b0, 1'b0, "page at bit 48 after its ADDR action");
     list.delete();
-    list.push_back(action_of(SD_GPA, 1'b1, 1'b0, 1'b0, 6, bit48 | 64'd1 << 40, 1));
+    list.push_back(action_of(SD_GPA, 1'b1, 1'b0, 1'b0, 6, bit48 | 64'd1 << VPN_W, 1));
     apply_actions(list, 1'b0);
     load_page(6, base, 1'b1, 1'b0, "first page after a GPA action at bit 48");
     load_page(6, bit49, 1'b1, 1'b0, "page at bit 49 after a GPA action at bit 48");
@@ -1651,6 +1651,169 @@ module tb_l1tlb
     for (int unsigned index = first_new; index < map_count; index++) begin
       maps[index].valid = 1'b0;
     end
+    flush_all();
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  // Pages of the Sv57 cases, readable by a supervisor load
+  function automatic int sv57_map(input int unsigned ctx, input longint unsigned vpn,
+                                  input int unsigned size);
+    int index;
+    index = int'(map_count);
+    add_map(ctx, vpn, size, 1'b0);
+    maps[index].perm           = '{r: 1, w: 1, x: 1, u: 0, d: 1};
+    maps[index].gperm          = '1;
+    maps[index].frag           = 1'b0;
+    maps[index].gbig           = 1'b0;
+    maps[index].access_fault   = 1'b0;
+    maps[index].implicit_fault = 1'b0;
+    return index;
+  endfunction
+
+  task automatic drop_maps(input int unsigned first);
+    for (int unsigned index = first; index < map_count; index++) begin
+      maps[index].valid = 1'b0;
+    end
+  endtask
+
+  // Guest physical pages under Sv57x4 with vsatp Bare that differ only in
+  // one bit of the 2-bit top chunk, VA[58:57], and a guest address above the
+  // Sv57x4 width whose tag bits equal a cached page's
+  task automatic test_top_chunk();
+    longint unsigned base;
+    longint unsigned bit57;
+    longint unsigned bit58;
+    longint unsigned both;
+    int unsigned     first_new;
+    int              index;
+    test_begin("guest pages that differ only in VA bit 57 or 58, Sv57x4");
+    l2_retry_pct       = 0;
+    contexts[6].g_mode = MODE_SV57;
+    base               = 64'h5_0000;
+    bit57              = base | 64'd1 << 45;
+    bit58              = base | 64'd1 << 46;
+    both               = bit57 | bit58;
+    first_new          = map_count;
+    index              = sv57_map(6, base, 0);
+    index              = sv57_map(6, bit57, 0);
+    index              = sv57_map(6, bit58, 0);
+    index              = sv57_map(6, both, 0);
+    flush_all();
+
+    load_page(6, base, 1'b0, 1'b0, "first page");
+    load_page(6, bit57, 1'b0, 1'b0, "page at bit 57");
+    load_page(6, bit58, 1'b0, 1'b0, "page at bit 58");
+    load_page(6, both, 1'b0, 1'b0, "page at bits 57 and 58");
+    load_page(6, base, 1'b1, 1'b0, "first page beside the others");
+    load_page(6, bit57, 1'b1, 1'b0, "page at bit 57 beside the others");
+    load_page(6, bit58, 1'b1, 1'b0, "page at bit 58 beside the others");
+    load_page(6, both, 1'b1, 1'b0, "page at bits 57 and 58 beside the others");
+
+    // GPA[59] is above the tag and out of range: no hit, and the miss walks
+    load_page(6, bit58 | 64'd1 << 47, 1'b0, 1'b1, "page at bit 58 with GPA bit 59 set");
+    load_page(6, bit58, 1'b1, 1'b0, "page at bit 58 after the address out of range");
+
+    contexts[6].g_mode = MODE_SV48;
+    drop_maps(first_new);
+    flush_all();
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  // A 256 TiB leaf of Sv57, V=0 and VS-stage over Sv57x4: it hits across
+  // its whole range, and a 4 KiB ADDR action inside it removes it
+  task automatic test_huge_page(input int unsigned ctx);
+    longint unsigned base;
+    int unsigned     first_new;
+    int              index;
+    pt_action_t      list      [$];
+    pt_mode_e        s_mode;
+    pt_mode_e        g_mode;
+    test_begin($sformatf("256 TiB leaf hit and removed by a 4 KiB ADDR action, context %0d", ctx));
+    l2_retry_pct = 0;
+    s_mode       = contexts[ctx].s_mode;
+    g_mode       = contexts[ctx].g_mode;
+    contexts[ctx].s_mode = MODE_SV57;
+    if (contexts[ctx].virt) begin
+      contexts[ctx].g_mode = MODE_SV57;
+    end
+    base      = 64'h30_0000_0000;
+    first_new = map_count;
+    index     = sv57_map(ctx, base, 4);
+    flush_all();
+
+    load_page(ctx, base + 64'h1234_5678, 1'b0, 1'b0, "first page of the leaf");
+    if (dut.u_array.valid_q != ENTRIES'(1) || dut.u_array.entry_q[0].size != PG_256T) begin
+      fail("no 256 TiB entry written");
+    end
+    load_page(ctx, base + 64'h8_7654_3210, 1'b1, 1'b0, "far page of the leaf");
+    load_page(ctx, base + 64'hF_FFFF_FFFF, 1'b1, 1'b0, "last page of the leaf");
+    load_page(ctx, base, 1'b1, 1'b0, "first page of the leaf");
+    load_page(ctx, base + 64'h10_0000_0000, 1'b0, 1'b0, "page past the leaf");
+
+    list.delete();
+    list.push_back(action_of(SD_ADDR, contexts[ctx].virt, 1'b0, 1'b0, ctx,
+                             base + 64'h5_0000_0123, 1));
+    apply_actions(list, 1'b0);
+    if (dut.u_array.valid_q != '0) begin
+      fail("256 TiB entry kept by an ADDR action inside it");
+    end
+    load_page(ctx, base + 64'h1234_5678, 1'b0, 1'b0, "leaf after its ADDR action");
+
+    contexts[ctx].s_mode = s_mode;
+    contexts[ctx].g_mode = g_mode;
+    drop_maps(first_new);
+    flush_all();
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
+  // An ADDR range from the top of the 47-bit page number on to page 1, and
+  // Sv57 addresses that are not sign extended but equal a cached page in
+  // every tag bit
+  task automatic test_sv57_range();
+    longint unsigned top;
+    int unsigned     first_new;
+    int              index;
+    pt_action_t      list      [$];
+    test_begin("ADDR range wrapping at the top of the tag, and Sv57 range check");
+    l2_retry_pct       = 0;
+    contexts[0].s_mode = MODE_SV57;
+    top                = 64'hF_FFFF_FFFF_FFFF;
+    first_new          = map_count;
+    index              = sv57_map(0, top - 3, 0);
+    index              = sv57_map(0, top, 0);
+    index              = sv57_map(0, 64'h0, 0);
+    index              = sv57_map(0, 64'h1, 0);
+    index              = sv57_map(0, 64'h2, 0);
+    flush_all();
+
+    load_page(0, top - 3, 1'b0, 1'b0, "page 4 below the top");
+    load_page(0, top, 1'b0, 1'b0, "top page");
+    load_page(0, 64'h0, 1'b0, 1'b0, "page 0");
+    load_page(0, 64'h1, 1'b0, 1'b0, "page 1");
+    load_page(0, 64'h2, 1'b0, 1'b0, "page 2");
+
+    // The range covers the two top pages of the tag and pages 0 and 1
+    list.delete();
+    list.push_back(action_of(SD_ADDR, 1'b0, 1'b0, 1'b0, 0, top - 1, 4));
+    apply_actions(list, 1'b0);
+    load_page(0, top - 3, 1'b1, 1'b0, "page 4 below the top after the range");
+    load_page(0, 64'h2, 1'b1, 1'b0, "page 2 after the range");
+    load_page(0, top, 1'b0, 1'b0, "top page after the range");
+    load_page(0, 64'h0, 1'b0, 1'b0, "page 0 after the range");
+    load_page(0, 64'h1, 1'b0, 1'b0, "page 1 after the range");
+
+    // VA[58:56] set with VA[63:59] clear, and VA[60] set above page 2: the
+    // tag bits equal a cached page's, but VA[63:57] does not extend VA[56]
+    load_page(0, (top - 3) & 64'h7FFF_FFFF_FFFF, 1'b0, 1'b1, "upper page without sign extension");
+    load_page(0, 64'h2 | 64'd1 << 48, 1'b0, 1'b1, "page 2 with VA bit 60 set");
+    load_page(0, top - 3, 1'b1, 1'b0, "upper page after the addresses out of range");
+    load_page(0, 64'h2, 1'b1, 1'b0, "page 2 after the addresses out of range");
+
+    contexts[0].s_mode = MODE_SV48;
+    drop_maps(first_new);
     flush_all();
     l2_retry_pct = 8;
     test_end();
@@ -2058,6 +2221,10 @@ module tb_l1tlb
     if (HYP) begin
       test_vs_bare();
       test_guest_tag_width();
+      test_top_chunk();
+      test_huge_page(0);
+      test_huge_page(2);
+      test_sv57_range();
     end
     test_purge_kinds();
     test_context_change(0);

@@ -296,6 +296,8 @@ package tb_l1tlb_model_pkg;
       return r.va[63:41] == '0;
     end else if (x.virt && x.g_mode == MODE_SV48) begin
       return r.va[63:50] == '0;
+    end else if (x.virt && x.g_mode == MODE_SV57) begin
+      return r.va[63:59] == '0;
     end
     return 1'b1;
   endfunction
@@ -679,6 +681,10 @@ package tb_l1tlb_model_pkg;
     range_first = 64'(a.vpn) & ((64'd1 << VPN_W) - 1);
     range_last  = range_first + longint'(a.pages) - 1;
     overlap     = entry_first <= range_last && range_first <= entry_last;
+    // A range past the top of the tag goes on from page 0
+    if (range_last >> VPN_W != 0) begin
+      overlap |= entry_first <= (range_last & ((64'd1 << VPN_W) - 1));
+    end
     scope       = a.scope_vs ? (e.virt && e.vmid == a.vmid) : !e.virt;
     hash_first  = pt_ghash(FULL_VPN_W'(VPN_W'(a.vpn)));
     hash_last   = pt_ghash(FULL_VPN_W'(VPN_W'(a.vpn + FULL_VPN_W'(a.pages) - 1)));
@@ -705,7 +711,9 @@ package tb_l1tlb_model_pkg;
     scope      = a.scope_vs ? (m.virt && m.vmid == a.vmid) : !m.virt;
     unique case (a.kind)
       SD_ADDR:
-      return scope && first <= range_last && (64'(a.vpn) & ((64'd1 << VPN_W) - 1)) <= last
+      return scope && ((first <= range_last && (64'(a.vpn) & ((64'd1 << VPN_W) - 1)) <= last)
+                       || (range_last >> VPN_W != 0
+                           && first <= (range_last & ((64'd1 << VPN_W) - 1))))
                    && (!a.use_asid || (!m.glb && m.asid == a.asid));
       SD_ASID: return scope && !m.glb && m.asid == a.asid;
       SD_GPA: begin
