@@ -402,7 +402,6 @@ module pt_l2tlb
       .rd_big_set_i      (s2_op.big_set),
       .s3_set_i          (s3_op.set),
       .s3_mid_set_i      (s3_op.mid_set),
-      .s3_big_set_i      (s3_op.big_set),
       .s3_entry_o        (s3_entry),
       .s3_valid_o        (s3_valid),
       .s3_plru_o         (s3_plru),
@@ -473,6 +472,7 @@ module pt_l2tlb
   // Built from the leaf alone, which keeps the RAM read out of its path. The
   // NATIVE build has no G stage and stores its G permissions as constants, so
   // the four equal bits never merge into one register that drives every RAM.
+  // Its guest marks have no flops and are written as zeros for the parity.
   always_comb begin
     s3_write         = '0;
     s3_write.tag     = s3_op.miss.vpn[VPN_W-1:SET_W];
@@ -485,8 +485,8 @@ module pt_l2tlb
     s3_write.perm    = s3_leaf.perm;
     s3_write.gperm   = HYP ? s3_leaf.gperm : '1;
     s3_write.frag    = s3_leaf.frag;
-    s3_write.gbig    = s3_leaf.gbig;
-    s3_write.ghash   = s3_leaf.ghash;
+    s3_write.gbig    = HYP && s3_leaf.gbig;
+    s3_write.ghash   = HYP ? s3_leaf.ghash : '0;
     s3_write.parity  = entry_parity(s3_write);
   end
 

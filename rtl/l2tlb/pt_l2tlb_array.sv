@@ -21,10 +21,9 @@ module pt_l2tlb_array
     input logic [SP_SET_W-1:0] rd_mid_set_i,
     input logic [SP_SET_W-1:0] rd_big_set_i,
 
-    // S3 read data and flop state of the op's sets
+    // S3 entries, valid bits and PLRU state of the op's sets
     input  logic         [     SET_W-1:0] s3_set_i,
     input  logic         [  SP_SET_W-1:0] s3_mid_set_i,
-    input  logic         [  SP_SET_W-1:0] s3_big_set_i,
     output pt_l2_entry_t [  ALL_WAYS-1:0] s3_entry_o,
     output logic         [  ALL_WAYS-1:0] s3_valid_o,
     output logic         [    PLRU_W-1:0] s3_plru_o,
@@ -53,32 +52,40 @@ module pt_l2tlb_array
     input logic               frag_keep_global_i
 );
 
-  // An entry must fit one 128-bit macro row
-  `PT_STATIC_ASSERT(array_entry_fits, ENTRY_W <= 128)
+  // A RAM word must fit one 128-bit macro row
+  `PT_STATIC_ASSERT(array_word_fits, WORD_W <= 128)
 
   // ---------------------------------------------------------------------------
   // Per-entry flops
   // ---------------------------------------------------------------------------
-  // Kept beside every entry: valid, V, fragment mark and G (for fragment clears
-  // that spare globals), and in the HYP build gbig and the guest frame hash.
-  logic [   L2_WAYS-1:0] small_valid_q[   L2_SETS];
-  logic [   L2_WAYS-1:0] small_virt_q [   L2_SETS];
-  logic [   L2_WAYS-1:0] small_frag_q [   L2_SETS];
-  logic [   L2_WAYS-1:0] small_glb_q  [   L2_SETS];
-  logic [L2_SP_WAYS-1:0] sp_valid_q   [L2_SP_SETS];
-  logic [L2_SP_WAYS-1:0] sp_virt_q    [L2_SP_SETS];
-  logic [L2_SP_WAYS-1:0] sp_frag_q    [L2_SP_SETS];
-  logic [L2_SP_WAYS-1:0] sp_glb_q     [L2_SP_SETS];
+  // Kept beside every entry and out of its RAM word: valid, V, fragment mark
+  // and G, and in the HYP build gbig and the guest frame hash.
+  logic        [   L2_WAYS-1:0] small_valid_q[   L2_SETS];
+  logic        [   L2_WAYS-1:0] small_virt_q [   L2_SETS];
+  logic        [   L2_WAYS-1:0] small_frag_q [   L2_SETS];
+  logic        [   L2_WAYS-1:0] small_glb_q  [   L2_SETS];
+  logic        [L2_SP_WAYS-1:0] sp_valid_q   [L2_SP_SETS];
+  logic        [L2_SP_WAYS-1:0] sp_virt_q    [L2_SP_SETS];
+  logic        [L2_SP_WAYS-1:0] sp_frag_q    [L2_SP_SETS];
+  logic        [L2_SP_WAYS-1:0] sp_glb_q     [L2_SP_SETS];
 
-  logic [    PLRU_W-1:0] plru_q       [   L2_SETS];
-  logic [MID_PLRU_W-1:0] mid_plru_q   [L2_SP_SETS];
+  logic        [    PLRU_W-1:0] plru_q       [   L2_SETS];
+  logic        [MID_PLRU_W-1:0] mid_plru_q   [L2_SP_SETS];
 
-  logic [   L2_WAYS-1:0] small_gpa_hit[   L2_SETS];
-  logic [L2_SP_WAYS-1:0] sp_gpa_hit   [L2_SP_SETS];
+  logic        [   L2_WAYS-1:0] small_gpa_hit[   L2_SETS];
+  logic        [L2_SP_WAYS-1:0] sp_gpa_hit   [L2_SP_SETS];
 
-  logic [  ALL_WAYS-1:0] wr_onehot;
-  logic [  ALL_WAYS-1:0] port_we;
-  logic [  ALL_WAYS-1:0] port_req;
+  // Guest marks of every way at its S2 set
+  logic        [  ALL_WAYS-1:0] rd_gbig;
+  logic        [   GHASH_W-1:0] rd_ghash     [  ALL_WAYS];
+
+  logic        [  ALL_WAYS-1:0] wr_onehot;
+  logic        [  ALL_WAYS-1:0] port_we;
+  logic        [  ALL_WAYS-1:0] port_req;
+  pt_l2_word_t                  wr_word;
+  pt_l2_word_t [  ALL_WAYS-1:0] s3_word;
+
+  assign wr_word   = entry_word(wr_entry_i);
 
   assign wr_onehot = wr_valid_i ? ALL_WAYS'(1) << wr_way_i : '0;
   assign port_we   = wr_onehot;
@@ -115,15 +122,15 @@ module pt_l2tlb_array
   for (genvar way = 0; way < L2_WAYS; way++) begin : g_small_ram
     pt_ram_1rw #(
         .DEPTH(L2_SETS),
-        .WIDTH(ENTRY_W)
+        .WIDTH(WORD_W)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .req_i  (port_req[way]),
         .we_i   (port_we[way]),
         .addr_i (port_we[way] ? s4_set_i : rd_set_i),
-        .wdata_i(wr_entry_i),
-        .rdata_o(s3_entry_o[way])
+        .wdata_i(wr_word),
+        .rdata_o(s3_word[way])
     );
   end
 
@@ -136,29 +143,21 @@ module pt_l2tlb_array
 
     pt_ram_1rw #(
         .DEPTH(L2_SP_SETS),
-        .WIDTH(ENTRY_W)
+        .WIDTH(WORD_W)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .req_i  (port_req[SP_BASE+way]),
         .we_i   (port_we[SP_BASE+way]),
         .addr_i (port_we[SP_BASE+way] ? write_set : read_set),
-        .wdata_i(wr_entry_i),
-        .rdata_o(s3_entry_o[SP_BASE+way])
+        .wdata_i(wr_word),
+        .rdata_o(s3_word[SP_BASE+way])
     );
   end
 
   // ---------------------------------------------------------------------------
-  // S3 flop reads
+  // S3 PLRU reads
   // ---------------------------------------------------------------------------
-  always_comb begin
-    s3_valid_o[L2_WAYS-1:0] = small_valid_q[s3_set_i];
-    for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
-      s3_valid_o[SP_BASE+way] = way == BIG_WAY ? sp_valid_q[s3_big_set_i][way]
-                                               : sp_valid_q[s3_mid_set_i][way];
-    end
-  end
-
   assign s3_plru_o     = plru_q[s3_set_i];
   assign s3_mid_plru_o = mid_plru_q[s3_mid_set_i];
 
@@ -191,6 +190,19 @@ module pt_l2tlb_array
     end
 
     always_comb begin
+      rd_gbig[L2_WAYS-1:0] = small_gbig_q[rd_set_i];
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        rd_ghash[way] = small_ghash_q[rd_set_i][way];
+      end
+      for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+        logic [SP_SET_W-1:0] set;
+        set                   = way == BIG_WAY ? rd_big_set_i : rd_mid_set_i;
+        rd_gbig[SP_BASE+way]  = sp_gbig_q[set][way];
+        rd_ghash[SP_BASE+way] = sp_ghash_q[set][way];
+      end
+    end
+
+    always_comb begin
       for (int unsigned set = 0; set < L2_SETS; set++) begin
         for (int unsigned way = 0; way < L2_WAYS; way++) begin
           small_gpa_hit[set][way] = small_virt_q[set][way]
@@ -210,6 +222,10 @@ module pt_l2tlb_array
     end
   end else begin : g_no_ghash
     always_comb begin
+      rd_gbig = '0;
+      for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+        rd_ghash[way] = '0;
+      end
       for (int unsigned set = 0; set < L2_SETS; set++) begin
         small_gpa_hit[set] = '0;
       end
@@ -219,7 +235,8 @@ module pt_l2tlb_array
     end
 
     logic unused_gpa;
-    assign unused_gpa = ^{gpa_hash_first_i, gpa_hash_last_i, gpa_clear_i};
+    assign unused_gpa = ^{gpa_hash_first_i, gpa_hash_last_i, gpa_clear_i, wr_entry_i.gbig,
+                          wr_entry_i.ghash};
   end
 
   // ---------------------------------------------------------------------------
@@ -246,6 +263,88 @@ module pt_l2tlb_array
          | (gpa_clear_i ? gpa_hit : '0)
          | (frag_clear_i ? frag & scope & ~(frag_keep_global_i ? glb : '0) : '0);
   endfunction
+
+  function automatic logic wide_clear_way(input logic virt, input logic frag, input logic glb,
+                                          input logic gpa_hit);
+    logic scope;
+    scope = frag_scope_vs_i ? virt : !virt;
+    return flush_i || all_clear_i || (s_clear_i && !virt) || (gpa_clear_i && gpa_hit)
+        || (frag_clear_i && frag && scope && !(frag_keep_global_i && glb));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // S2 select of the flop fields
+  // ---------------------------------------------------------------------------
+  // Each way's valid bit and marks are taken at its S2 set and registered
+  // beside the RAM read. The valid bit is registered as it will be after this
+  // cycle's S4 write and clears, so that S3 sees what the flops then hold.
+  logic        [ALL_WAYS-1:0] rd_valid;
+  logic        [ALL_WAYS-1:0] rd_here;
+  pt_l2_mark_t [ALL_WAYS-1:0] rd_mark;
+  logic        [ALL_WAYS-1:0] s3_valid_d;
+  pt_l2_mark_t [ALL_WAYS-1:0] s3_mark_d;
+  logic        [ALL_WAYS-1:0] s3_valid_q;
+  pt_l2_mark_t [ALL_WAYS-1:0] s3_mark_q;
+  pt_l2_mark_t                wr_mark;
+
+  always_comb begin
+    wr_mark = entry_marks(wr_entry_i);
+    if (!HYP) begin
+      wr_mark.gbig  = 1'b0;
+      wr_mark.ghash = '0;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned way = 0; way < L2_WAYS; way++) begin
+      rd_valid[way]     = small_valid_q[rd_set_i][way];
+      rd_mark[way].virt = small_virt_q[rd_set_i][way];
+      rd_mark[way].frag = small_frag_q[rd_set_i][way];
+      rd_mark[way].glb  = small_glb_q[rd_set_i][way];
+      rd_here[way]      = s4_set_i == rd_set_i;
+    end
+    for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+      logic [SP_SET_W-1:0] set;
+      set = way == BIG_WAY ? rd_big_set_i : rd_mid_set_i;
+      rd_valid[SP_BASE+way] = sp_valid_q[set][way];
+      rd_mark[SP_BASE+way].virt = sp_virt_q[set][way];
+      rd_mark[SP_BASE+way].frag = sp_frag_q[set][way];
+      rd_mark[SP_BASE+way].glb = sp_glb_q[set][way];
+      rd_here[SP_BASE+way]       = way == BIG_WAY ? s4_big_set_i == rd_big_set_i
+                                                  : s4_mid_set_i == rd_mid_set_i;
+    end
+    for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+      logic gpa_hit;
+      rd_mark[way].gbig = rd_gbig[way];
+      rd_mark[way].ghash = rd_ghash[way];
+      gpa_hit = HYP && rd_mark[way].virt
+                && (rd_gbig[way] || rd_ghash[way] == gpa_hash_first_i
+                    || rd_ghash[way] == gpa_hash_last_i);
+      s3_valid_d[way] = ((rd_valid[way] && !(rd_here[way] && clear_i[way]))
+                         || (rd_here[way] && wr_onehot[way]))
+                        && !wide_clear_way(rd_mark[way].virt, rd_mark[way].frag, rd_mark[way].glb,
+                                           gpa_hit);
+      s3_mark_d[way] = rd_here[way] && wr_onehot[way] ? wr_mark : rd_mark[way];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= '0;
+      s3_mark_q  <= '0;
+    end else begin
+      s3_valid_q <= s3_valid_d;
+      s3_mark_q  <= s3_mark_d;
+    end
+  end
+
+  assign s3_valid_o = s3_valid_q;
+
+  always_comb begin
+    for (int unsigned way = 0; way < ALL_WAYS; way++) begin
+      s3_entry_o[way] = entry_join(s3_word[way], s3_mark_q[way]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Valid flops

@@ -38,7 +38,7 @@ package pt_l2tlb_pkg;
   localparam int unsigned MID_PLRU_W = 2;
 
   // ---------------------------------------------------------------------------
-  // RAM entry
+  // Entry
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [ETAG_W-1:0]  tag;
@@ -56,7 +56,28 @@ package pt_l2tlb_pkg;
     logic [1:0]         parity;
   } pt_l2_entry_t;
 
-  localparam int unsigned ENTRY_W = $bits(pt_l2_entry_t);
+  // RAM word: the entry without the fields kept in flops beside it
+  typedef struct packed {
+    logic [ETAG_W-1:0] tag;
+    logic [ASID_W-1:0] asid;
+    logic [VMID_W-1:0] vmid;
+    logic              vs_bare;
+    logic [PPN_W-1:0]  ppn;
+    pt_perm_t          perm;
+    pt_gperm_t         gperm;
+    logic [1:0]        parity;
+  } pt_l2_word_t;
+
+  // Flop fields, beside the valid bit
+  typedef struct packed {
+    logic               glb;
+    logic               virt;
+    logic               frag;
+    logic               gbig;
+    logic [GHASH_W-1:0] ghash;
+  } pt_l2_mark_t;
+
+  localparam int unsigned WORD_W = $bits(pt_l2_word_t);
 
   // Array that a fill writes
   typedef enum logic [1:0] {
@@ -137,6 +158,49 @@ package pt_l2tlb_pkg;
     return parity;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic pt_l2_word_t entry_word(input pt_l2_entry_t entry);
+    pt_l2_word_t word;
+    word.tag     = entry.tag;
+    word.asid    = entry.asid;
+    word.vmid    = entry.vmid;
+    word.vs_bare = entry.vs_bare;
+    word.ppn     = entry.ppn;
+    word.perm    = entry.perm;
+    word.gperm   = entry.gperm;
+    word.parity  = entry.parity;
+    return word;
+  endfunction
+
+  function automatic pt_l2_mark_t entry_marks(input pt_l2_entry_t entry);
+    pt_l2_mark_t mark;
+    mark.glb   = entry.glb;
+    mark.virt  = entry.virt;
+    mark.frag  = entry.frag;
+    mark.gbig  = entry.gbig;
+    mark.ghash = entry.ghash;
+    return mark;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic pt_l2_entry_t entry_join(input pt_l2_word_t word, input pt_l2_mark_t mark);
+    pt_l2_entry_t entry;
+    entry.tag     = word.tag;
+    entry.asid    = word.asid;
+    entry.vmid    = word.vmid;
+    entry.glb     = mark.glb;
+    entry.virt    = mark.virt;
+    entry.vs_bare = word.vs_bare;
+    entry.ppn     = word.ppn;
+    entry.perm    = word.perm;
+    entry.gperm   = word.gperm;
+    entry.frag    = mark.frag;
+    entry.gbig    = mark.gbig;
+    entry.ghash   = mark.ghash;
+    entry.parity  = word.parity;
+    return entry;
+  endfunction
 
   function automatic pt_l2_array_e fill_target(input pt_pgsize_e size);
     unique case (size)
