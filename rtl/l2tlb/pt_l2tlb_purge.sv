@@ -92,50 +92,75 @@ module pt_l2tlb_purge
   // ---------------------------------------------------------------------------
   // Flop clear stage
   // ---------------------------------------------------------------------------
-  logic                           clear_valid_q;
-  logic       [       PTAG_W-1:0] clear_tag_q;
-  logic                           clear_done_q;
-  // Only the fields of the clear kinds are read
-  // verilator lint_off UNUSEDSIGNAL
-  pt_action_t                     clear_action_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                           frag_only;
-  logic       [VPN_W-MID_LSB-1:0] gpa_first_frame;
-  logic       [VPN_W-MID_LSB-1:0] gpa_last_frame;
-  logic       [        MID_LSB:0] gpa_low_sum;
+  // The clear kinds and the GPA hashes are decoded in the cycle of acceptance
+  // and applied from plain registers in the next, because every valid flop of
+  // the slice waits on them.
+  logic                     clear_accept;
+  logic                     clear_done_q;
+  logic [       PTAG_W-1:0] clear_tag_q;
+  logic                     all_clear_q;
+  logic                     s_clear_q;
+  logic                     gpa_clear_q;
+  logic                     frag_clear_q;
+  logic                     frag_scope_vs_q;
+  logic                     frag_keep_global_q;
+  logic [      GHASH_W-1:0] gpa_hash_first_q;
+  logic [      GHASH_W-1:0] gpa_hash_last_q;
+  logic [        VPN_W-1:0] gpa_vpn;
+  logic [VPN_W-MID_LSB-1:0] gpa_first_frame;
+  logic [VPN_W-MID_LSB-1:0] gpa_next_frame;
+  logic [        MID_LSB:0] gpa_low_sum;
+  logic [      GHASH_W-1:0] gpa_hash_first;
+  logic [      GHASH_W-1:0] gpa_hash_next;
+
+  assign clear_accept = accept && route != ROUTE_SWEEP;
+
+  // The last frame is the first one or the next, as a GPA range is at most 2 MiB.
+  // Only the tag bits of the address take part.
+  assign gpa_vpn = purge_i.action.vpn[VPN_W-1:0];
+  assign gpa_low_sum     = (MID_LSB + 1)'(gpa_vpn[MID_LSB-1:0])
+                           + (MID_LSB + 1)'(purge_i.action.pages - 1'b1);
+  assign gpa_first_frame = gpa_vpn[VPN_W-1:MID_LSB];
+  assign gpa_next_frame = gpa_first_frame + 1'b1;
+  assign gpa_hash_first = pt_ghash(FULL_VPN_W'({gpa_first_frame, MID_LSB'(0)}));
+  assign gpa_hash_next = pt_ghash(FULL_VPN_W'({gpa_next_frame, MID_LSB'(0)}));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_valid_q  <= 1'b0;
-      clear_done_q   <= 1'b0;
-      clear_tag_q    <= '0;
-      clear_action_q <= '0;
+      clear_done_q       <= 1'b0;
+      clear_tag_q        <= '0;
+      all_clear_q        <= 1'b0;
+      s_clear_q          <= 1'b0;
+      gpa_clear_q        <= 1'b0;
+      frag_clear_q       <= 1'b0;
+      frag_scope_vs_q    <= 1'b0;
+      frag_keep_global_q <= 1'b0;
+      gpa_hash_first_q   <= '0;
+      gpa_hash_last_q    <= '0;
     end else begin
-      clear_valid_q <= accept && route != ROUTE_SWEEP;
-      clear_done_q  <= accept && route == ROUTE_CLEAR;
+      clear_done_q <= accept && route == ROUTE_CLEAR;
+      all_clear_q  <= clear_accept && purge_i.action.kind == SD_ALL && purge_i.action.every;
+      s_clear_q    <= clear_accept && purge_i.action.kind == SD_ALL && !purge_i.action.every;
+      gpa_clear_q  <= clear_accept && purge_i.action.kind == SD_GPA;
+      frag_clear_q <= clear_accept && purge_i.action.kind == SD_ADDR;
       if (accept) begin
-        clear_tag_q    <= purge_i.tag;
-        clear_action_q <= purge_i.action;
+        clear_tag_q        <= purge_i.tag;
+        frag_scope_vs_q    <= purge_i.action.scope_vs;
+        frag_keep_global_q <= purge_i.action.use_asid;
+        gpa_hash_first_q   <= gpa_hash_first;
+        gpa_hash_last_q    <= gpa_low_sum[MID_LSB] ? gpa_hash_next : gpa_hash_first;
       end
     end
   end
 
-  assign frag_only = clear_action_q.kind == SD_ADDR;
-  assign all_clear_o = clear_valid_q && clear_action_q.kind == SD_ALL && clear_action_q.every;
-  assign s_clear_o = clear_valid_q && clear_action_q.kind == SD_ALL && !clear_action_q.every;
-  assign gpa_clear_o = clear_valid_q && clear_action_q.kind == SD_GPA;
-  assign frag_clear_o = clear_valid_q && frag_only;
-  assign frag_scope_vs_o = clear_action_q.scope_vs;
-  assign frag_keep_global_o = clear_action_q.use_asid;
-
-  // The last frame is the first one or the next, as a GPA range is at most 2 MiB.
-  // Only the tag bits of the address take part.
-  assign gpa_low_sum     = (MID_LSB + 1)'(clear_action_q.vpn[MID_LSB-1:0])
-                           + (MID_LSB + 1)'(clear_action_q.pages - 1'b1);
-  assign gpa_first_frame = clear_action_q.vpn[VPN_W-1:MID_LSB];
-  assign gpa_last_frame = gpa_first_frame + gpa_low_sum[MID_LSB];
-  assign gpa_hash_first_o = pt_ghash(FULL_VPN_W'({gpa_first_frame, MID_LSB'(0)}));
-  assign gpa_hash_last_o = pt_ghash(FULL_VPN_W'({gpa_last_frame, MID_LSB'(0)}));
+  assign all_clear_o        = all_clear_q;
+  assign s_clear_o          = s_clear_q;
+  assign gpa_clear_o        = gpa_clear_q;
+  assign frag_clear_o       = frag_clear_q;
+  assign frag_scope_vs_o    = frag_scope_vs_q;
+  assign frag_keep_global_o = frag_keep_global_q;
+  assign gpa_hash_first_o   = gpa_hash_first_q;
+  assign gpa_hash_last_o    = gpa_hash_last_q;
 
   // ---------------------------------------------------------------------------
   // Address probes
@@ -444,11 +469,13 @@ module pt_l2tlb_purge
   `PT_ASSERT(purge_prep_idle, prep_valid_q |-> !addr_ready_q[prep_ptr_q])
   logic issue_fields_ok;
   assign issue_fields_ok = issue_base_q == addr_action_q[issue_ptr_q].vpn[SET_W-1:0]
-                           && issue_pages_q == addr_action_q[issue_ptr_q].pages
-                           && issue_mid_first_q == probe_q[issue_ptr_q].mid_first[SP_SET_W-1:0]
-                           && issue_mid_last_q == probe_q[issue_ptr_q].mid_last[SP_SET_W-1:0]
-                           && issue_big_first_q == probe_q[issue_ptr_q].big_first[SP_SET_W-1:0]
-                           && issue_big_last_q == probe_q[issue_ptr_q].big_last[SP_SET_W-1:0];
+                           && issue_last_q == last_step(
+      addr_action_q[issue_ptr_q].pages - 1'b1
+  ) && issue_pages_q == addr_action_q[issue_ptr_q].pages &&
+      issue_mid_first_q == probe_q[issue_ptr_q].mid_first[SP_SET_W-1:0] &&
+      issue_mid_last_q == probe_q[issue_ptr_q].mid_last[SP_SET_W-1:0] &&
+      issue_big_first_q == probe_q[issue_ptr_q].big_first[SP_SET_W-1:0] &&
+      issue_big_last_q == probe_q[issue_ptr_q].big_last[SP_SET_W-1:0];
 
   `PT_ASSERT(purge_issue_fields, addr_issue_q |-> issue_fields_ok)
   `PT_ASSERT(purge_probe_last_busy,
