@@ -158,11 +158,23 @@ module tb_l2tlb;
   // ===========================================================================
   bit dirty[vpn_t];
 
+  // One 256 TiB leaf can be mapped over the regions while a test needs it
+  localparam int unsigned HUGE_SHIFT = 36;
+  bit   huge_on;
+  vpn_t huge_base;
+
   function automatic int unsigned region_of(input vpn_t vpn);
     return int'(vpn[REGION_LSB+:3]);
   endfunction
 
+  function automatic logic in_huge(input vpn_t vpn);
+    return huge_on && vpn >> HUGE_SHIFT == huge_base >> HUGE_SHIFT;
+  endfunction
+
   function automatic pt_pgsize_e size_of(input vpn_t vpn);
+    if (in_huge(vpn)) begin
+      return PG_256T;
+    end
     unique case (region_of(
         vpn
     ))
@@ -210,7 +222,7 @@ module tb_l2tlb;
     entry.ppn     = PPN_W'(mix[63:20]) & ~((PPN_W'(1) << pt_size_shift(entry.size)) - 1);
     entry.perm    = '{r: 1'b1, w: 1'b1, x: mix[3], u: mix[4], d: dirty.exists(base)};
     entry.gperm   = '1;
-    entry.gbig    = ctx.virt && region_of(vpn) == REG_GBIG;
+    entry.gbig    = ctx.virt && (region_of(vpn) == REG_GBIG || in_huge(vpn));
     entry.ghash   = ctx.virt ? pt_ghash(guest_page(base)) : '0;
     if (vs_bare) begin
       entry.perm = '1;
@@ -413,7 +425,7 @@ module tb_l2tlb;
   endfunction
 
   // ===========================================================================
-  // Sampling at the clock edge
+  // Sampling at the clock bound
   // ===========================================================================
   logic        [AGENT_FIFO-1:0] done_seen;
   longint                       done_cycle         [AGENT_FIFO];
@@ -557,7 +569,7 @@ module tb_l2tlb;
   end
 
   // ===========================================================================
-  // Driving at the falling edge
+  // Driving at the falling bound
   // ===========================================================================
   always @(negedge clk) begin
     for (int unsigned port = 0; port < 2; port++) begin
@@ -1787,9 +1799,9 @@ module tb_l2tlb;
     expect_lookup(bit48, ctx_vb, 1'b1, "page at bit 48 beside the others");
     expect_lookup(bit49, ctx_vb, 1'b1, "page at bit 49 beside the others");
 
-    // An action at the page of bit 48, with bit 52 set above the tag, removes
+    // An action at the page of bit 48, with bit 60 set above the tag, removes
     // that page alone
-    do_purge(make_action(SD_ADDR, bit48 | vpn_t'(1) << 40, 1, 1'b1, 1'b0, 0, 32'(ctx_vb.vmid), 1'b0),
+    do_purge(make_action(SD_ADDR, bit48 | vpn_t'(1) << 48, 1, 1'b1, 1'b0, 0, 32'(ctx_vb.vmid), 1'b0),
              3, latency);
     expect_lookup(base, ctx_vb, 1'b1, "first page after an action at bit 48");
     expect_lookup(bit49, ctx_vb, 1'b1, "page at bit 49 after an action at bit 48");
@@ -1807,9 +1819,9 @@ module tb_l2tlb;
     expect_lookup(base, ctx_narrow, 1'b1, "first page beside the page at bit 40");
     expect_lookup(bit40, ctx_narrow, 1'b1, "page at bit 40 beside the first page");
 
-    // Both pages have one guest frame hash, which a GPA action with bit 52 set
+    // Both pages have one guest frame hash, which a GPA action with bit 60 set
     // above the tag matches
-    do_purge(make_action(SD_GPA, guest_page(base) | vpn_t'(1) << 40, 1, 1'b1, 1'b0, 0,
+    do_purge(make_action(SD_GPA, guest_page(base) | vpn_t'(1) << 48, 1, 1'b1, 1'b0, 0,
                          32'(ctx_vb.vmid), 1'b0), 4, latency);
     expect_lookup(base, ctx_narrow, 1'b0, "first page after a GPA action");
     expect_lookup(bit40, ctx_narrow, 1'b0, "page at bit 40 after a GPA action");
@@ -1865,57 +1877,338 @@ module tb_l2tlb;
   // ===========================================================================
   // Address actions based in the upper sets
   // ===========================================================================
+  // Fills the pages at the ends of the range, beside it, across the wrap of
+  // set 0xff and 256 above the first, then expects the range alone to go
+  task automatic high_set_range(input vpn_t first, input int unsigned pages, input int unsigned tag);
+    vpn_t        covered [$];
+    int unsigned to_wrap;
+    int          latency;
+    string       what;
+    what    = $sformatf("%0d pages from set 0x%0h", pages, first[7:0]);
+    to_wrap = 256 - int'(first[7:0]);
+    covered  = {first};
+    if (pages > 1) begin
+      covered.push_back(first + vpn_t'(pages - 1));
+    end
+    if (to_wrap < pages) begin
+      covered.push_back(first + vpn_t'(to_wrap - 1));
+      covered.push_back(first + vpn_t'(to_wrap));
+    end
+    if (pages > 256) begin
+      covered.push_back(first + 256);
+    end
+    fill_page(first - 1, ctx_a);
+    fill_page(first + vpn_t'(pages), ctx_a);
+    foreach (covered[i]) begin
+      fill_page(covered[i], ctx_a);
+    end
+    do_purge(make_action(SD_ADDR, first, pages, 1'b0, 1'b0, 0, 0, 1'b0), tag, latency);
+    expect_lookup(first - 1, ctx_a, 1'b1, {"page below ", what});
+    expect_lookup(first + vpn_t'(pages), ctx_a, 1'b1, {"page above ", what});
+    foreach (covered[i]) begin
+      expect_lookup(covered[i], ctx_a, 1'b0,
+                    $sformatf("page %0d of %s", int'(covered[i] - first), what));
+    end
+  endtask
+
   task automatic test_addr_high_sets();
-    vpn_t x;
-    vpn_t y;
-    vpn_t z;
-    int   latency;
     begin_test("addr_high_sets");
     pulse_flush();
+    high_set_range(page(REG_4K, 'h5_00c5), 1, 1);
+    high_set_range(page(REG_4K, 'h6_01f0), 32, 2);
+    high_set_range(page(REG_4K, 'h8_0080), 300, 3);
+    end_test();
+  endtask
 
-    // One page in set 0xc5
-    x = page(REG_4K, 'h5_00c5);
-    fill_page(x - 1, ctx_a);
-    fill_page(x, ctx_a);
-    fill_page(x + 1, ctx_a);
-    do_purge(make_action(SD_ADDR, x, 1, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
-    expect_lookup(x - 1, ctx_a, 1'b1, "page below a one-page action in set 0xc5");
-    expect_lookup(x + 1, ctx_a, 1'b1, "page above a one-page action in set 0xc5");
-    expect_lookup(x, ctx_a, 1'b0, "page of a one-page action in set 0xc5");
+  // ===========================================================================
+  // Guest physical pages under Sv57x4 that differ only in VA bit 57 or 58
+  // ===========================================================================
+  task automatic test_tag_top_bits();
+    pt_wctx_t ctx_g57;
+    vpn_t     base;
+    vpn_t     bit57;
+    vpn_t     bit58;
+    int       latency;
+    begin_test("tag_top_bits");
+    pulse_flush();
+    ctx_g57        = ctx_vb;
+    ctx_g57.g_mode = MODE_SV57;
+    base           = page(REG_4K, 'h5_0040);
+    bit57          = base | vpn_t'(1) << 45;
+    bit58          = base | vpn_t'(1) << 46;
 
-    // 32 pages from set 0xf0, across the last set into the next tag
-    y = page(REG_4K, 'h6_01f0);
-    fill_page(y - 1, ctx_a);
-    fill_page(y, ctx_a);
-    fill_page(y + 15, ctx_a);
-    fill_page(y + 16, ctx_a);
-    fill_page(y + 31, ctx_a);
-    fill_page(y + 32, ctx_a);
-    do_purge(make_action(SD_ADDR, y, 32, 1'b0, 1'b0, 0, 0, 1'b0), 2, latency);
-    expect_lookup(y - 1, ctx_a, 1'b1, "page below a range from set 0xf0");
-    expect_lookup(y + 32, ctx_a, 1'b1, "page above a range from set 0xf0");
-    expect_lookup(y, ctx_a, 1'b0, "first page of a range from set 0xf0");
-    expect_lookup(y + 15, ctx_a, 1'b0, "page in set 0xff of a range");
-    expect_lookup(y + 16, ctx_a, 1'b0, "page past the wrap of a range");
-    expect_lookup(y + 31, ctx_a, 1'b0, "last page of a range across the wrap");
+    expect_lookup(base, ctx_g57, 1'b0, "first page");
+    expect_lookup(bit57, ctx_g57, 1'b0, "page at bit 57");
+    expect_lookup(bit58, ctx_g57, 1'b0, "page at bit 58");
+    expect_lookup(base, ctx_g57, 1'b1, "first page beside the others");
+    expect_lookup(bit57, ctx_g57, 1'b1, "page at bit 57 beside the others");
+    expect_lookup(bit58, ctx_g57, 1'b1, "page at bit 58 beside the others");
 
-    // 300 pages from set 0x80, two pages in some sets
-    z = page(REG_4K, 'h8_0080);
-    fill_page(z - 1, ctx_a);
-    fill_page(z, ctx_a);
-    fill_page(z + 127, ctx_a);
-    fill_page(z + 128, ctx_a);
-    fill_page(z + 256, ctx_a);
-    fill_page(z + 299, ctx_a);
-    fill_page(z + 300, ctx_a);
-    do_purge(make_action(SD_ADDR, z, 300, 1'b0, 1'b0, 0, 0, 1'b0), 3, latency);
-    expect_lookup(z - 1, ctx_a, 1'b1, "page below a long range from set 0x80");
-    expect_lookup(z + 300, ctx_a, 1'b1, "page above a long range from set 0x80");
-    expect_lookup(z, ctx_a, 1'b0, "first page of a long range from set 0x80");
-    expect_lookup(z + 127, ctx_a, 1'b0, "page in set 0xff of a long range");
-    expect_lookup(z + 128, ctx_a, 1'b0, "page past the wrap of a long range");
-    expect_lookup(z + 256, ctx_a, 1'b0, "second page of set 0x80 in a long range");
-    expect_lookup(z + 299, ctx_a, 1'b0, "last page of a long range from set 0x80");
+    // Bit 60 of each action lies above the tag and is ignored
+    do_purge(make_action(SD_ADDR, bit58 | vpn_t'(1) << 48, 1, 1'b1, 1'b0, 0, 32'(ctx_g57.vmid),
+                         1'b0), 1, latency);
+    expect_lookup(base, ctx_g57, 1'b1, "first page after an action at bit 58");
+    expect_lookup(bit57, ctx_g57, 1'b1, "page at bit 57 after an action at bit 58");
+    expect_lookup(bit58, ctx_g57, 1'b0, "page at bit 58 after its action");
+    do_purge(make_action(SD_ADDR, bit57 | vpn_t'(1) << 48, 1, 1'b1, 1'b0, 0, 32'(ctx_g57.vmid),
+                         1'b0), 2, latency);
+    expect_lookup(base, ctx_g57, 1'b1, "first page after an action at bit 57");
+    expect_lookup(bit58, ctx_g57, 1'b1, "page at bit 58 after an action at bit 57");
+    expect_lookup(bit57, ctx_g57, 1'b0, "page at bit 57 after its action");
+    pulse_flush();
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // 256 TiB leaves kept as 1 GiB fragments
+  // ===========================================================================
+  task automatic test_huge_leaf();
+    pt_wctx_t ctx_s57;
+    pt_wctx_t ctx_vs57;
+    pt_wctx_t ctx_g57;
+    vpn_t     first;
+    vpn_t     second;
+    vpn_t     second_mate;
+    vpn_t     elsewhere;
+    vpn_t     plain;
+    int       latency;
+    begin_test("huge_leaf");
+    pulse_flush();
+    huge_on         = 1'b1;
+    huge_base       = vpn_t'(1) << HUGE_SHIFT;
+    ctx_s57         = ctx_a;
+    ctx_s57.s_mode  = MODE_SV57;
+    ctx_vs57        = ctx_v;
+    ctx_vs57.s_mode = MODE_SV57;
+    ctx_vs57.g_mode = MODE_SV57;
+    ctx_g57         = ctx_vb;
+    ctx_g57.g_mode  = MODE_SV57;
+    first           = huge_base + 'h15;
+    second          = huge_base + (vpn_t'(3) << 18) + 'h7;
+    second_mate     = huge_base + (vpn_t'(3) << 18) + 'h2_0100;
+    elsewhere       = huge_base + (vpn_t'(9) << 18) + 'h33;
+    plain           = page(REG_4K, 'h2_0044);
+
+    // V=0 Sv57: one fragment per 1 GiB piece, all removed by a 4 KiB action
+    // inside the leaf but outside both pieces
+    expect_lookup(first, ctx_s57, 1'b0, "V=0 256T fill");
+    expect_lookup(first + 1, ctx_s57, 1'b1, "V=0 256T hit in the same piece");
+    expect_lookup(second, ctx_s57, 1'b0, "V=0 256T other piece walks");
+    expect_lookup(second_mate, ctx_s57, 1'b1, "V=0 256T other piece hit");
+    fill_page(plain, ctx_s57);
+    do_purge(make_action(SD_ADDR, elsewhere, 1, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
+    expect_lookup(plain, ctx_s57, 1'b1, "4K entry beside a V=0 256T leaf");
+    expect_lookup(first, ctx_s57, 1'b0, "first V=0 fragment after a 4K action");
+    expect_lookup(second, ctx_s57, 1'b0, "second V=0 fragment after a 4K action");
+
+    // V=1: a VS-stage leaf over Sv57x4 and a G-stage leaf under vsatp Bare
+    if (HYP) begin
+      expect_lookup(first, ctx_vs57, 1'b0, "VS 256T fill");
+      expect_lookup(first + 1, ctx_vs57, 1'b1, "VS 256T hit in the same piece");
+      expect_lookup(second, ctx_vs57, 1'b0, "VS 256T other piece walks");
+      expect_lookup(second_mate, ctx_vs57, 1'b1, "VS 256T other piece hit");
+      expect_lookup(first, ctx_g57, 1'b0, "G 256T fill");
+      expect_lookup(first + 1, ctx_g57, 1'b1, "G 256T hit in the same piece");
+      expect_lookup(second, ctx_g57, 1'b0, "G 256T other piece walks");
+      expect_lookup(second_mate, ctx_g57, 1'b1, "G 256T other piece hit");
+      fill_page(plain, ctx_vs57);
+      fill_page(elsewhere + (vpn_t'(2) << 18), ctx_s57);
+      do_purge(make_action(SD_ADDR, elsewhere, 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 2,
+               latency);
+      expect_lookup(plain, ctx_vs57, 1'b1, "V=1 4K entry beside the 256T leaves");
+      expect_lookup(elsewhere + (vpn_t'(2) << 18), ctx_s57, 1'b1,
+                    "V=0 fragment under a VS-scope action");
+      expect_lookup(first, ctx_vs57, 1'b0, "first VS fragment after a 4K action");
+      expect_lookup(second, ctx_vs57, 1'b0, "second VS fragment after a 4K action");
+      expect_lookup(first, ctx_g57, 1'b0, "first G fragment after a 4K action");
+      expect_lookup(second, ctx_g57, 1'b0, "second G fragment after a 4K action");
+    end
+    huge_on = 1'b0;
+    pulse_flush();
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // GPA action inside a 256 TiB G-stage page
+  // ===========================================================================
+  task automatic test_huge_gpa();
+    pt_wctx_t         ctx_s57;
+    pt_wctx_t         ctx_g57;
+    vpn_t             covered;
+    vpn_t             gpa;
+    vpn_t             under;
+    vpn_t             keep;
+    logic [GHASH_W-1:0] hash;
+    int               latency;
+    begin_test("huge_gpa");
+    pulse_flush();
+    huge_on        = 1'b1;
+    huge_base      = vpn_t'(1) << HUGE_SHIFT;
+    ctx_s57        = ctx_a;
+    ctx_s57.s_mode = MODE_SV57;
+    ctx_g57        = ctx_vb;
+    ctx_g57.g_mode = MODE_SV57;
+    covered         = huge_base + (vpn_t'(5) << 18) + 'h1_0203;
+    gpa            = huge_base + (vpn_t'(7) << 18) + 'h4_0123;
+    under          = page(REG_GBIG, 'h21);
+
+    // A V=1 4K entry whose frame hash is not the action's
+    hash = pt_ghash(gpa);
+    keep = page(REG_4K, 'h3_0000);
+    for (int unsigned k = 0; k < 16; k++) begin
+      if (pt_ghash(guest_page(page(REG_4K, 'h3_0000 + k))) != hash) begin
+        keep = page(REG_4K, 'h3_0000 + k);
+      end
+    end
+
+    fill_page(covered, ctx_g57);
+    fill_page(covered, ctx_s57);
+    fill_page(under, ctx_v);
+    fill_page(keep, ctx_v);
+    do_purge(make_action(SD_GPA, gpa | vpn_t'(1) << 48, 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0),
+             1, latency);
+    if (latency > 8) begin
+      fail($sformatf("GPA action took %0d cycles", latency));
+    end
+    expect_lookup(keep, ctx_v, 1'b1, "guest 4K page of another frame");
+    expect_lookup(covered, ctx_s57, 1'b1, "V=0 fragment under a GPA action");
+    expect_lookup(covered, ctx_g57, 1'b0, "G 256T fragment after a GPA action inside it");
+    expect_lookup(under, ctx_v, 1'b0, "guest 4K page under a large G-stage leaf");
+    huge_on = 1'b0;
+    pulse_flush();
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Range across a 512 GiB boundary
+  // ===========================================================================
+  task automatic test_straddle_512g();
+    vpn_t low;
+    vpn_t high;
+    vpn_t bound;
+    vpn_t plain;
+    int   latency;
+    begin_test("straddle_512g");
+    pulse_flush();
+
+    // 4K pages at a 512 GiB boundary: the range's second page carries into
+    // tag bit 27
+    bound = page(REG_4K, 'h1000_0000);
+    fill_page(bound - 2, ctx_a);
+    fill_page(bound - 1, ctx_a);
+    fill_page(bound, ctx_a);
+    fill_page(bound + 1, ctx_a);
+    do_purge(make_action(SD_ADDR, bound - 1, 2, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
+    expect_lookup(bound - 2, ctx_a, 1'b1, "4K page below a range across 512G");
+    expect_lookup(bound + 1, ctx_a, 1'b1, "4K page above a range across 512G");
+    expect_lookup(bound - 1, ctx_a, 1'b0, "last 4K page of the lower 512G page");
+    expect_lookup(bound, ctx_a, 1'b0, "first 4K page of the upper 512G page");
+
+    // Two 512 GiB leaves, each held as the fragment of one 1 GiB piece
+    bound  = page(REG_512G, 'h2800_0000);
+    low   = bound - 'h105;
+    high  = bound + 'h2_0077;
+    plain = page(REG_4K, 'h2_0051);
+    fill_page(low, ctx_a);
+    fill_page(high, ctx_a);
+    fill_page(plain, ctx_a);
+    expect_lookup(low - 1, ctx_a, 1'b1, "lower 512G page in its piece");
+    expect_lookup(high + 1, ctx_a, 1'b1, "upper 512G page in its piece");
+    do_purge(make_action(SD_ADDR, bound - 1, 2, 1'b0, 1'b1, 32'(ctx_a.asid), 0, 1'b0), 2, latency);
+    expect_lookup(plain, ctx_a, 1'b1, "4K page beside a range across 512G");
+    expect_lookup(low, ctx_a, 1'b0, "lower 512G fragment of a straddle");
+    expect_lookup(high, ctx_a, 1'b0, "upper 512G fragment of a straddle");
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Range that wraps at the top page number
+  // ===========================================================================
+  task automatic test_wrap_top();
+    pt_wctx_t ctx_s57;
+    vpn_t     top;
+    int       latency;
+    begin_test("wrap_top");
+    pulse_flush();
+    ctx_s57        = ctx_a;
+    ctx_s57.s_mode = MODE_SV57;
+    top            = '1;
+    fill_page(top - 1, ctx_s57);
+    fill_page(top, ctx_s57);
+    fill_page('0, ctx_s57);
+    fill_page(vpn_t'(1), ctx_s57);
+    do_purge(make_action(SD_ADDR, top, 2, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
+    expect_lookup(top - 1, ctx_s57, 1'b1, "page below a range at the top");
+    expect_lookup(vpn_t'(1), ctx_s57, 1'b1, "page 1 after a wrapping range");
+    expect_lookup(top, ctx_s57, 1'b0, "top page of a wrapping range");
+    expect_lookup('0, ctx_s57, 1'b0, "page 0 of a wrapping range");
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // Parity error in a flop field
+  // ===========================================================================
+  // G is the flop flipped, because a non-fragment entry keeps its census class
+  // without it and the running counts stay right after the entry is cleared
+  task automatic flip_glb(input bit superpage, input int unsigned set);
+    for (int unsigned way = 0; way < L2_WAYS; way++) begin
+      if (!superpage && dut.u_array.small_valid_q[set][way]) begin
+        dut.u_array.small_glb_q[set][way] = !dut.u_array.small_glb_q[set][way];
+      end
+    end
+    for (int unsigned way = 0; way < L2_SP_WAYS - 1; way++) begin
+      if (superpage && dut.u_array.sp_valid_q[set][way]) begin
+        dut.u_array.sp_glb_q[set][way] = !dut.u_array.sp_glb_q[set][way];
+      end
+    end
+  endtask
+
+  task automatic test_flop_parity();
+    vpn_t        vpn;
+    int unsigned errors_before;
+    begin_test("flop_parity");
+    pulse_flush();
+    vpn = page(REG_4K, 'h6_00ac);
+    fill_page(vpn, ctx_a);
+    settle();
+    errors_before = err_count;
+    flip_glb(1'b0, int'(vpn[7:0]));
+    expect_lookup(vpn, ctx_a, 1'b0, "lookup of an entry with a flipped G flop");
+    if (err_count == errors_before) begin
+      fail("no parity error reported for a G flop");
+    end else if (last_err.kind != ERR_L2_PARITY || last_err.info[0] != 1'b0
+                 || last_err.info[15:8] != vpn[7:0]) begin
+      fail($sformatf("G flop parity report %0d info %h", last_err.kind, last_err.info));
+    end
+    expect_lookup(vpn, ctx_a, 1'b1, "entry refilled after a G flop error");
+
+    vpn = page(REG_2M, 'h2e << 9);
+    fill_page(vpn, ctx_a);
+    settle();
+    errors_before = err_count;
+    flip_glb(1'b1, 'h2e);
+    expect_lookup(vpn, ctx_a, 1'b0, "lookup of a 2M entry with a flipped G flop");
+    if (err_count == errors_before) begin
+      fail("no parity error reported for a 2M G flop");
+    end else if (last_err.kind != ERR_L2_PARITY || last_err.info[0] != 1'b1
+                 || last_err.info[15:8] != 8'h2e) begin
+      fail($sformatf("2M G flop parity report %0d info %h", last_err.kind, last_err.info));
+    end
+    expect_lookup(vpn, ctx_a, 1'b1, "2M entry refilled after a G flop error");
+
+    if (HYP) begin
+      vpn = page(REG_4K, 'h6_00ad);
+      fill_page(vpn, ctx_v);
+      settle();
+      errors_before = err_count;
+      flip_glb(1'b0, int'(vpn[7:0]));
+      expect_lookup(vpn, ctx_v, 1'b0, "lookup of a guest entry with a flipped G flop");
+      if (err_count == errors_before) begin
+        fail("no parity error reported for a guest G flop");
+      end
+      expect_lookup(vpn, ctx_v, 1'b1, "guest entry refilled after a G flop error");
+    end
+    pulse_flush();
     end_test();
   endtask
 
@@ -2491,6 +2784,8 @@ module tb_l2tlb;
     purge_valid      = 1'b0;
     purge            = '0;
     live_forced      = 1'b0;
+    huge_on          = 1'b0;
+    huge_base        = '0;
     change_on_answer = 1'b0;
     live_force       = '0;
     live_next        = '0;
@@ -2535,9 +2830,15 @@ module tb_l2tlb;
       test_gpa();
       test_vs_bare();
       test_guest_tag_width();
+      test_tag_top_bits();
+      test_huge_gpa();
     end
+    test_huge_leaf();
+    test_straddle_512g();
+    test_wrap_top();
     test_flush();
     test_parity();
+    test_flop_parity();
     test_addr_parity_order();
     test_faults();
     test_hold();
