@@ -183,6 +183,13 @@ module tb_agent;
   logic [DSEQ_W-1:0] last_dseq_stage;
   logic [DSEQ_W-1:0] walker_done_stage;
 
+  // VA bits 63:56 of each action, which cover the top of the 47-bit tag
+  localparam int unsigned HIGH_LSB = FULL_VPN_W - 8;
+
+  function automatic logic [FULL_VPN_W-1:0] high_bits(input int unsigned request);
+    return FULL_VPN_W'(8'(request * 37 + 1));
+  endfunction
+
   task automatic drive_dispatch();
     // At most SLOTS requests are open, as in the request table
     if (cur == 0 && traffic_on && req_count + 1 < MAX_REQ && req_count - walker_count < SLOTS &&
@@ -215,7 +222,7 @@ module tb_agent;
       send.last         = cur_action + 1 == req_actions[cur];
       send.action.kind  = SD_ADDR;
       send.action.pages = 10'd1;
-      send.action.vpn   = FULL_VPN_W'(cur * 16 + cur_action);
+      send.action.vpn   = FULL_VPN_W'(cur * 16 + cur_action) | high_bits(cur) << HIGH_LSB;
       send.action.asid  = ASID_W'(cur_action);
     end
   endtask
@@ -272,7 +279,11 @@ module tb_agent;
         end
         if (purge_valid[a] && purge_ready[a]) begin
           int unsigned n;
-          n = int'(purge.action.vpn) / 16;
+          n = int'(purge.action.vpn[HIGH_LSB-1:0]) / 16;
+          if (purge.action.vpn >> HIGH_LSB != high_bits(n)) begin
+            fail($sformatf("array %0d was offered VA bits 63:56 %h for request %0d", a,
+                           purge.action.vpn >> HIGH_LSB, n));
+          end
           if (done_timer[a][purge.tag] != 0) begin
             fail($sformatf("array %0d took tag %0d while it was still in use", a, purge.tag));
           end
