@@ -195,7 +195,7 @@ module pt_pwc
   // ===========================================================================
   pt_pwc_bank #(
       .ENTRIES (PWC_VS),
-      .PREFIX_W(VPN_W),
+      .PREFIX_W(VS_PREFIX_W),
       .DATA_W  (PPN_W),
       .USE_ASID(1'b1)
   ) u_vs (
@@ -206,7 +206,7 @@ module pt_pwc
       .key_mode_i       ({2'b00, key_ctx_i.s_mode}),
       .key_vmid_i       (key_ctx_i.vmid),
       .key_asid_i       (key_ctx_i.asid),
-      .key_prefix_i     (key_vpn_i),
+      .key_prefix_i     (key_vpn_i[PREFIX_LOW+:VS_PREFIX_W]),
       .hit_o            (vs_hit_o),
       .hit_level_o      (vs_level_o),
       .hit_glb_o        (vs_glb_o),
@@ -220,7 +220,7 @@ module pt_pwc
       .fill_asid_i      (fill_q.asid),
       .fill_glb_i       (fill_q.glb),
       .fill_level_i     (fill_q.level),
-      .fill_prefix_i    (fill_q.vpn),
+      .fill_prefix_i    (fill_q.vpn[PREFIX_LOW+:VS_PREFIX_W]),
       .fill_data_i      (fill_q.ppn),
       .purge_valid_i    (purge_valid_i && vs_kill),
       .purge_all_i      (vs_all),
@@ -240,7 +240,7 @@ module pt_pwc
 
     pt_pwc_bank #(
         .ENTRIES (PWC_G),
-        .PREFIX_W(GPPN_W),
+        .PREFIX_W(G_PREFIX_W),
         .DATA_W  (PPN_W),
         .USE_ASID(1'b0)
     ) u_g (
@@ -251,7 +251,7 @@ module pt_pwc
         .key_mode_i       ({2'b00, key_ctx_i.g_mode}),
         .key_vmid_i       (key_ctx_i.vmid),
         .key_asid_i       ('0),
-        .key_prefix_i     (key_gppn_i),
+        .key_prefix_i     (key_gppn_i[PREFIX_LOW+:G_PREFIX_W]),
         .hit_o            (g_hit_o),
         .hit_level_o      (g_level_o),
         // G-stage entries carry no global bit
@@ -268,7 +268,7 @@ module pt_pwc
         .fill_asid_i      ('0),
         .fill_glb_i       (1'b0),
         .fill_level_i     (fill_q.level),
-        .fill_prefix_i    (fill_q.gppn),
+        .fill_prefix_i    (fill_q.gppn[PREFIX_LOW+:G_PREFIX_W]),
         .fill_data_i      (fill_q.hppn),
         .purge_valid_i    (purge_valid_i && g_kill),
         .purge_all_i      (g_all),
@@ -282,7 +282,7 @@ module pt_pwc
 
     pt_pwc_bank #(
         .ENTRIES (PWC_NEST),
-        .PREFIX_W(VPN_W),
+        .PREFIX_W(VS_PREFIX_W),
         .DATA_W  (2 * PPN_W),
         .USE_ASID(1'b1)
     ) u_nest (
@@ -293,7 +293,7 @@ module pt_pwc
         .key_mode_i       ({key_ctx_i.g_mode, key_ctx_i.s_mode}),
         .key_vmid_i       (key_ctx_i.vmid),
         .key_asid_i       (key_ctx_i.asid),
-        .key_prefix_i     (key_vpn_i),
+        .key_prefix_i     (key_vpn_i[PREFIX_LOW+:VS_PREFIX_W]),
         .hit_o            (nest_hit_o),
         .hit_level_o      (nest_level_o),
         .hit_glb_o        (nest_glb_o),
@@ -307,7 +307,7 @@ module pt_pwc
         .fill_asid_i      (fill_q.asid),
         .fill_glb_i       (fill_q.glb),
         .fill_level_i     (fill_q.level),
-        .fill_prefix_i    (fill_q.vpn),
+        .fill_prefix_i    (fill_q.vpn[PREFIX_LOW+:VS_PREFIX_W]),
         .fill_data_i      ({fill_q.ppn, fill_q.hppn}),
         .purge_valid_i    (purge_valid_i && nest_kill),
         .purge_all_i      (nest_all),

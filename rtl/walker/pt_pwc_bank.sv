@@ -86,7 +86,7 @@ module pt_pwc_bank
   logic   [ENTRIES-1:0]              rr_grant;
   logic                              rr_advance;
   logic                              fill_write;
-  logic   [ LEVELS-1:0]              deeper [ENTRIES];
+  logic   [ LEVELS-1:0]              deeper          [ENTRIES];
 
   // Bit i is set when any bit below i is set, in log2(ENTRIES) steps
   function automatic logic [ENTRIES-1:0] any_below(input logic [ENTRIES-1:0] bits);
@@ -98,10 +98,11 @@ module pt_pwc_bank
     return acc;
   endfunction
 
+  // Prefix bit 0 is address bit 21, the lowest that a level 1 entry compares
   function automatic logic [PREFIX_W-1:0] prefix_mask(input logic [LVL_W-1:0] level);
     logic [PREFIX_W-1:0] mask;
-    for (int unsigned i = 0; i < PREFIX_W; i++) begin
-      mask[i] = i >= 9 * int'(level);
+    for (int i = 0; i < PREFIX_W; i++) begin
+      mask[i] = i >= 9 * (int'(level) - 1);
     end
     return mask;
   endfunction
@@ -126,8 +127,11 @@ module pt_pwc_bank
   // ---------------------------------------------------------------------------
   // Matches by level, and the deepest
   // ---------------------------------------------------------------------------
+  // Only the non-leaf levels 1 to TOP_LEVEL are ever filled
   always_comb begin
-    for (int unsigned level = 0; level < LEVELS; level++) begin
+    level_match = '0;
+    match_level = '0;
+    for (int unsigned level = 1; level <= TOP_LEVEL; level++) begin
       for (int unsigned i = 0; i < ENTRIES; i++) begin
         level_match[level][i] = match[i] && entry_q[i].level == LVL_W'(level);
       end
@@ -137,9 +141,9 @@ module pt_pwc_bank
 
   always_comb begin
     deepest_level = '0;
-    for (int i = LEVELS - 1; i >= 0; i--) begin
-      if (match_level[i]) begin
-        deepest_level = LVL_W'(i);
+    for (int level = TOP_LEVEL; level >= 1; level--) begin
+      if (match_level[level]) begin
+        deepest_level = LVL_W'(level);
       end
     end
   end
@@ -148,7 +152,8 @@ module pt_pwc_bank
   // is decoded on the way to the registers
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      for (int unsigned level = 0; level < LEVELS; level++) begin
+      deeper[i] = '0;
+      for (int unsigned level = 1; level < TOP_LEVEL; level++) begin
         deeper[i][level] = LVL_W'(level) < entry_q[i].level;
       end
       deepest[i] = match[i] && (deeper[i] & match_level) == '0;
@@ -178,7 +183,7 @@ module pt_pwc_bank
   // Duplicates are possible after a fill race, so the lowest index wins.
   assign alive        = valid_q & ~written_q;
   assign deepest_live = deepest_q & alive;
-  assign chosen       = deepest_live & (~deepest_live + 1'b1);
+  assign chosen       = deepest_live & ~any_below(deepest_live);
 
   always_comb begin
     for (int unsigned level = 0; level < LEVELS; level++) begin
@@ -192,7 +197,7 @@ module pt_pwc_bank
     hit_glb_o   = 1'b0;
     hit_data_o  = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      hit_glb_o  |= chosen[i] && entry_q[i].glb;
+      hit_glb_o |= chosen[i] && entry_q[i].glb;
       hit_data_o |= chosen[i] ? entry_q[i].data : '0;
     end
   end
@@ -267,7 +272,8 @@ module pt_pwc_bank
   // Assertions
   // ===========================================================================
   `PT_ASSERT(pwc_no_fill_during_purge, !(fill_valid_i && purge_valid_i))
-  `PT_ASSERT(pwc_fill_level_nonleaf, fill_valid_i |-> fill_level_i != '0)
+  `PT_ASSERT(pwc_fill_level_nonleaf,
+             fill_valid_i |-> fill_level_i != '0 && fill_level_i <= LVL_W'(TOP_LEVEL))
   `PT_ASSERT_ONEHOT0(pwc_victim_onehot, victim)
   `PT_ASSERT(pwc_victim_in_mask, fill_write |-> (victim & ~fill_mask_i) == '0)
   `PT_ASSERT_KNOWN(pwc_match_known, level_match_q)

@@ -415,7 +415,7 @@ module pt_walker
   assign s1_pte_gppn = s1_data_q[PTE_R] || s1_data_q[PTE_X] ? pt_leaf_gppn(
       s1_pte_ppn, s1_key_state.req.vpn[PPN_W-1:0], s1_key_state.vs_level
   ) : s1_pte_ppn;
-  assign key_gppn = s1_from_pte ? s1_pte_gppn[GPPN_W-1:0] : s1_key_state.g_gpa[12+:GPPN_W];
+  assign key_gppn = s1_from_pte ? GPPN_W'(s1_pte_gppn) : s1_key_state.g_gpa[12+:GPPN_W];
 
   pt_walker_check u_check (
       .clk_i (clk_i),

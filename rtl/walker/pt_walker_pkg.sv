@@ -12,9 +12,23 @@ package pt_walker_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned LVL_W = 3;
   localparam int unsigned LEVELS = 1 << LVL_W;
-  localparam int unsigned GPPN_W = HYP ? GPA_W - 12 : 1;
+  localparam int unsigned TOP_LEVEL = 4;
   localparam int unsigned IDX_W = 9;
   localparam int unsigned ROOT_X_W = 11;
+
+  // A slot holds a guest physical address in GPA_W bits, and never fewer
+  // than a host address has, because a VS-stage PTE can name any guest page
+  // below 2^56. The NATIVE build keeps none, and its field is only sized so
+  // that every slice of it is in range.
+  localparam int unsigned GADDR_W = HYP && GPA_W > PA_W ? GPA_W : PA_W;
+  localparam int unsigned GPPN_W = HYP ? GPA_W - 12 : 1;
+
+  // Walk-cache prefixes start at address bit 21, the lowest that a level 1
+  // entry compares. VS-stage modes reach VA bit 56 at most.
+  localparam int unsigned PREFIX_LOW = 9;
+  localparam int unsigned SV57_VPN_W = 45;
+  localparam int unsigned VS_PREFIX_W = (VPN_W < SV57_VPN_W ? VPN_W : SV57_VPN_W) - PREFIX_LOW;
+  localparam int unsigned G_PREFIX_W = HYP ? GPPN_W - PREFIX_LOW : 1;
 
   // PTE fields
   localparam int unsigned PTE_V = 0;
@@ -50,18 +64,18 @@ package pt_walker_pkg;
   } pt_gpur_e;
 
   typedef struct packed {
-    pt_walk_req_t     req;
-    pt_wphase_e       phase;
-    pt_gpur_e         gpur;
-    logic [LVL_W-1:0] vs_level;
-    logic [PPN_W-1:0] vs_ppn;
-    logic [PA_W-1:0]  vs_pte_pa;
-    logic             glb;
-    logic [XLEN-1:0]  vs_pte;
-    logic [PA_W-1:0]  g_gpa;
-    logic [LVL_W-1:0] g_level;
-    logic [PA_W-1:0]  g_pte_pa;
-    logic [XLEN-1:0]  g_pte;
+    pt_walk_req_t       req;
+    pt_wphase_e         phase;
+    pt_gpur_e           gpur;
+    logic [LVL_W-1:0]   vs_level;
+    logic [PPN_W-1:0]   vs_ppn;
+    logic [PA_W-1:0]    vs_pte_pa;
+    logic               glb;
+    logic [XLEN-1:0]    vs_pte;
+    logic [GADDR_W-1:0] g_gpa;
+    logic [LVL_W-1:0]   g_level;
+    logic [PA_W-1:0]    g_pte_pa;
+    logic [XLEN-1:0]    g_pte;
   } pt_wslot_t;
 
   // PTE check of one pass
@@ -138,15 +152,17 @@ package pt_walker_pkg;
     endcase
   endfunction
 
-  // Table index of a G-stage walk, two bits wider at the x4 root
+  // Table index of a G-stage walk, two bits wider at the x4 root. The shifts
+  // keep the NATIVE build, whose address is narrower, in range.
   function automatic logic [ROOT_X_W-1:0] pt_g_index(
-      input logic [PA_W-1:0] gpa, input logic [LVL_W-1:0] level, input logic root);
+      input logic [GADDR_W-1:0] gpa, input logic [LVL_W-1:0] level, input logic root);
     logic [ROOT_X_W-1:0] index;
     unique case (level)
-      3'd0:    index = gpa[22:12];
-      3'd1:    index = gpa[31:21];
-      3'd2:    index = gpa[40:30];
-      default: index = gpa[49:39];
+      3'd0:    index = ROOT_X_W'(gpa >> 12);
+      3'd1:    index = ROOT_X_W'(gpa >> 21);
+      3'd2:    index = ROOT_X_W'(gpa >> 30);
+      3'd3:    index = ROOT_X_W'(gpa >> 39);
+      default: index = ROOT_X_W'(gpa >> 48);
     endcase
     if (!root) begin
       index[ROOT_X_W-1:IDX_W] = '0;
@@ -163,24 +179,23 @@ package pt_walker_pkg;
   endfunction
 
   // Guest page of a first-stage leaf at this level
-  function automatic logic [PPN_W-1:0] pt_leaf_gppn(input logic [PPN_W-1:0] pte_ppn,
-                                                    input logic [PPN_W-1:0] vpn,
-                                                    input logic [LVL_W-1:0] level);
+  function automatic logic [PPN_W-1:0] pt_leaf_gppn(
+      input logic [PPN_W-1:0] pte_ppn, input logic [PPN_W-1:0] vpn, input logic [LVL_W-1:0] level);
     logic [PPN_W-1:0] keep;
     keep = pt_low_mask(level);
     return (pte_ppn & ~keep) | (vpn & keep);
   endfunction
 
-  // Guest physical address above the reach of the x4 root
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic pt_guest_width_bad(input logic [PA_W-1:0] gpa, input pt_mode_e g_mode);
+  // Guest physical address above the reach of the x4 root. A slot's address
+  // never exceeds Sv57x4.
+  function automatic logic pt_guest_width_bad(input logic [GADDR_W-1:0] gpa,
+                                              input pt_mode_e g_mode);
     unique case (g_mode)
-      MODE_SV39: return gpa[PA_W-1:41] != '0;
-      MODE_SV48: return gpa[PA_W-1:50] != '0;
+      MODE_SV39: return (gpa >> 41) != '0;
+      MODE_SV48: return (gpa >> 50) != '0;
       default:   return 1'b0;
     endcase
   endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // Bits set by an A/D update
   function automatic logic [XLEN-1:0] pt_ad_bits(input logic dirty);
