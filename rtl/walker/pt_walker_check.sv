@@ -131,14 +131,15 @@ module pt_walker_check
       MODE_SV39: range_bad = vpn[FULL_VPN_W-1:26] != {(FULL_VPN_W - 26) {vpn[26]}};
       MODE_SV48: range_bad = vpn[FULL_VPN_W-1:35] != {(FULL_VPN_W - 35) {vpn[35]}};
       MODE_SV57: range_bad = vpn[FULL_VPN_W-1:44] != {(FULL_VPN_W - 44) {vpn[44]}};
-      // vsatp Bare: Sv57x4 takes a guest physical address of GPA_W bits,
-      // the narrower G stages are checked against their width in PH_GLOOK
+      // vsatp Bare: the VA is the guest physical address, checked against
+      // the G-stage width before any PTE is read
       default: begin
-        if (ctx.g_mode == MODE_SV57) begin
-          range_bad = ctx.virt && (vpn >> (GADDR_W - 12)) != '0;
-        end else begin
-          range_bad = ctx.virt && (vpn >> (PA_W - 12)) != '0;
-        end
+        unique case (ctx.g_mode)
+          MODE_SV39: range_bad = ctx.virt && (vpn >> 29) != '0;
+          MODE_SV48: range_bad = ctx.virt && (vpn >> 38) != '0;
+          MODE_SV57: range_bad = ctx.virt && (vpn >> (GADDR_W - 12)) != '0;
+          default:   range_bad = ctx.virt && (vpn >> (PA_W - 12)) != '0;
+        endcase
       end
     endcase
   end
