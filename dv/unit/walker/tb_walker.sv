@@ -340,6 +340,30 @@ module tb_walker
   logic         [   DSEQ_W-1:0] last_fired_dseq;
   logic         [   DSEQ_W-1:0] prev_done;
 
+  // Walk-cache hits that a walk takes: the VS and nested banks at its start,
+  // the G bank at the start of a G-stage translation. Read through the
+  // hierarchy, by the level of the hit.
+  int unsigned                  vs_look_hits    [8];
+  int unsigned                  nest_look_hits  [8];
+  int unsigned                  g_start_hits    [8];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.s2_live && !dut.s2_chk_q.fault) begin
+      if (dut.s2_state.phase == pt_walker_pkg::PH_LOOK) begin
+        if (dut.s2_vs_hit) begin
+          vs_look_hits[dut.vs_level]++;
+        end
+        if (dut.s2_nest_hit && dut.s2_state.req.ctx.virt) begin
+          nest_look_hits[dut.nest_level]++;
+        end
+      end
+      if (dut.s2_g_hit && (dut.s2_state.phase == pt_walker_pkg::PH_GLOOK
+          || (dut.s2_state.phase == pt_walker_pkg::PH_VS_PTE && dut.s2_state.req.ctx.virt))) begin
+        g_start_hits[dut.g_level]++;
+      end
+    end
+  end
+
   function automatic void fail(input string msg);
     errors++;
     $display("[%0d] ERROR %s", cycle, msg);

@@ -9,6 +9,9 @@ package tb_walker_ref_pkg;
 
   typedef logic [PA_W-1:0] addr_t;
 
+  // A guest physical address keeps all 64 bits, as a guest-page fault reports
+  typedef logic [63:0] gaddr_t;
+
   // PTE bits
   localparam logic [63:0] V = 64'h01;
   localparam logic [63:0] R = 64'h02;
@@ -79,7 +82,7 @@ package tb_walker_ref_pkg;
 
   // G-stage: map the page of gpa at level to host ppn
   function automatic void map_g(input logic [PPN_W-1:0] root, input pt_mode_e mode,
-                                input addr_t gpa, input logic [PPN_W-1:0] ppn, input int level,
+                                input gaddr_t gpa, input logic [PPN_W-1:0] ppn, input int level,
                                 input logic [63:0] flags);
     addr_t        table_pa;
     addr_t        slot;
@@ -172,7 +175,7 @@ package tb_walker_ref_pkg;
     pt_fault_e   kind;
     bit          dep;
     bit          implicit;
-    addr_t       gpa;
+    gaddr_t      gpa;
     addr_t       pa;
     int          level;
     logic [63:0] leaf;
@@ -184,7 +187,7 @@ package tb_walker_ref_pkg;
     pt_fault_e          kind;
     bit                 dep;
     bit                 implicit;
-    addr_t              gpa;
+    gaddr_t             gpa;
     pt_pgsize_e         size;
     logic [PPN_W-1:0]   ppn;
     logic [VPN_W-1:0]   vpn;
@@ -207,7 +210,12 @@ package tb_walker_ref_pkg;
     GA_PTE_WRITE
   } gaccess_e;
 
-  function automatic stage_t guest_fault(input bit dep, input addr_t gpa);
+  // Guest physical address width of a G-stage mode
+  function automatic int g_width(input pt_mode_e mode);
+    return mode == MODE_SV39 ? 41 : mode == MODE_SV48 ? 50 : 59;
+  endfunction
+
+  function automatic stage_t guest_fault(input bit dep, input gaddr_t gpa);
     stage_t s;
     s       = '{kind: FLT_PAGE, default: 0};
     s.fault = 1;
@@ -217,7 +225,7 @@ package tb_walker_ref_pkg;
     return s;
   endfunction
 
-  function automatic stage_t g_translate(input pt_walk_req_t req, input addr_t gpa,
+  function automatic stage_t g_translate(input pt_walk_req_t req, input gaddr_t gpa,
                                          input gaccess_e kind);
     stage_t          s;
     pt_wctx_t        ctx;
@@ -231,12 +239,12 @@ package tb_walker_ref_pkg;
     ctx = req.ctx;
     s   = '{kind: FLT_PAGE, default: 0};
     if (ctx.g_mode == MODE_BARE) begin
-      s.pa    = gpa;
+      s.pa    = addr_t'(gpa);
       s.level = 99;
       return s;
     end
     top   = top_of(ctx.g_mode);
-    width = ctx.g_mode == MODE_SV39 ? 41 : 50;
+    width = g_width(ctx.g_mode);
     if ((gpa >> width) != 0) begin
       return guest_fault(0, gpa);
     end
@@ -244,7 +252,7 @@ package tb_walker_ref_pkg;
     i        = top;
     forever begin
       addr_t slot;
-      slot = table_pa + addr_t'(((gpa >> (12 + 9 * i)) & (i == top ? 56'h7ff : 56'h1ff)) * 8);
+      slot = table_pa + addr_t'(((gpa >> (12 + 9 * i)) & (i == top ? 64'h7ff : 64'h1ff)) * 8);
       if (err_word.exists(word(slot))) begin
         s       = '{kind: FLT_PAGE, default: 0};
         s.fault = 1;
@@ -292,7 +300,7 @@ package tb_walker_ref_pkg;
     s.level = i;
     s.leaf = e;
     s.pa    = ((addr_t'(e[53:10]) << 12) & ~((addr_t'(1) << (12 + 9 * i)) - 1))
-        | (gpa & ((addr_t'(1) << (12 + 9 * i)) - 1));
+        | addr_t'(gpa & ((64'h1 << (12 + 9 * i)) - 1));
     return s;
   endfunction
 
@@ -303,7 +311,7 @@ package tb_walker_ref_pkg;
     addr_t           table_a;
     addr_t           slot_gpa;
     addr_t           slot_pa;
-    addr_t           gpa;
+    gaddr_t          gpa;
     logic     [63:0] e;
     stage_t          gs;
     int              i;
@@ -324,17 +332,18 @@ package tb_walker_ref_pkg;
     e        = '0;
     vs_level = 99;
 
-    // First stage
+    // First stage. With vsatp Bare the VA is the guest physical address,
+    // checked against the G-stage width before any PTE is read.
     if (vs_bare) begin
       if (!ctx.virt) begin
-        gpa = addr_t'(va);
+        gpa = gaddr_t'(addr_t'(va));
       end else begin
-        if (va[63:56] != 0) begin
+        if (ctx.g_mode == MODE_BARE ? va[63:56] != 0 : (va >> g_width(ctx.g_mode)) != 0) begin
           x.kind = ctx.g_mode == MODE_BARE ? FLT_ACCESS : FLT_GUEST;
-          x.gpa  = addr_t'(va);
+          x.gpa  = ctx.g_mode == MODE_BARE ? '0 : va;
           return x;
         end
-        gpa = addr_t'(va);
+        gpa = va;
       end
     end else begin
       top = top_of(ctx.s_mode);
@@ -421,19 +430,19 @@ package tb_walker_ref_pkg;
         x.ad_missing = 1;
       end
       vs_level = i;
-      gpa = ((addr_t'(e[53:10]) << 12) & ~((addr_t'(1) << (12 + 9 * i)) - 1))
-          | (addr_t'(va) & ((addr_t'(1) << (12 + 9 * i)) - 1));
+      gpa = ((gaddr_t'(e[53:10]) << 12) & ~((64'h1 << (12 + 9 * i)) - 1))
+          | (va & ((64'h1 << (12 + 9 * i)) - 1));
     end
 
     // G-stage of the data page
     gs.level = 99;
-    gs.pa    = gpa;
+    gs.pa    = addr_t'(gpa);
     gs.leaf  = '0;
     if (ctx.virt) begin
       gs = g_translate(
           req,
           {
-            gpa[PA_W-1:12], 12'h000
+            gpa[63:12], 12'h000
           },
           req.access == ACC_FETCH ? GA_FETCH : req.access == ACC_STORE ? GA_STORE : GA_LOAD
       );
@@ -442,7 +451,7 @@ package tb_walker_ref_pkg;
         x.kind     = gs.kind;
         x.dep      = 1;
         x.implicit = 0;
-        x.gpa      = gs.kind == FLT_GUEST ? {gpa[PA_W-1:12], 12'h000} : '0;
+        x.gpa      = gs.kind == FLT_GUEST ? {gpa[63:12], 12'h000} : '0;
         return x;
       end
       x.ad_missing |= gs.ad_missing;

@@ -212,8 +212,8 @@ task automatic test_sizes();
     walk_one(level + 4, make_req(c48, va, ACC_FETCH, 1'b1, 3'(level)), got);
     expect_leaf($sformatf("Sv48 level %0d", level), got, pt_pgsize_e'(level));
   end
-  // Sv57 in the NATIVE build, up to the 256 TiB leaf
-  if (!HYP) begin
+  // Sv57 up to the 256 TiB leaf
+  begin
     pt_wctx_t c57;
     c57 = single_ctx(MODE_SV57, 16'h13);
     for (int level = 0; level < 5; level++) begin
@@ -619,6 +619,24 @@ task automatic test_budget();
   if (bus_latency > BUDGET)
     fail($sformatf("warm walk behind the AXI manager took %0d cycles, budget %0d", bus_latency,
                    BUDGET));
+
+  // Sv57 over Sv57x4 reads two PTEs once warm, as every other pair
+  c   = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h63, 14'ha);
+  va  = 64'h00d2_3456_789a_b000;
+  gpa = map_guest(c, va, 0, V | R | W | U | A | D, 0, V | R | W | U | A | D);
+  map_s(c.s_root, MODE_SV57, 1'b1, c.g_root, c.g_mode, va + 64'h1000, PPN_W'((gpa >> 12) + 1), 0,
+        V | R | W | U | A | D, '0);
+  map_g(c.g_root, c.g_mode, gpa + 56'h1000, random_ppn(0), 0, V | R | W | U | A | D);
+  walk_one(3, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("cold Sv57 over Sv57x4 walk", got, PG_4K);
+  prior = reads;
+  walk_one(3, make_req(c, va + 64'h1000, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("warm Sv57 over Sv57x4 walk", got, PG_4K);
+  $display("[%0d] warm Sv57 over Sv57x4 walk: %0d cycles, %0d PTE reads", cycle, last_latency,
+           reads - prior);
+  if (reads - prior != 2) fail($sformatf("warm Sv57 walk read %0d PTEs, expected 2", reads - prior));
+  if (last_latency > BUDGET)
+    fail($sformatf("warm Sv57 walk took %0d cycles, budget %0d", last_latency, BUDGET));
 
   // Single stage, warm: one read
   c  = single_ctx(MODE_SV48, 16'h62);
@@ -1589,6 +1607,418 @@ task automatic test_skid_purge();
 endtask
 
 // ===========================================================================
+// Five-level modes
+// ===========================================================================
+localparam pt_mode_e MODES[4] = '{MODE_BARE, MODE_SV39, MODE_SV48, MODE_SV57};
+
+// Guest physical addresses of one 256 TiB frame of Sv57x4 each, apart from
+// the guest tables and data pages that the other helpers place below 2^41
+function automatic gaddr_t far_gpa(input int unsigned frame, input gaddr_t offset);
+  return (gaddr_t'(frame) << 48) | offset;
+endfunction
+
+// A VS-stage leaf that names a given guest page
+function automatic void map_vs_leaf(input pt_wctx_t c, input logic [63:0] va, input gaddr_t gpa,
+                                    input int level, input logic [63:0] flags);
+  map_s(c.s_root, c.s_mode, 1'b1, c.g_root, c.g_mode, va, PPN_W'(gpa >> 12), level, flags, '0);
+endfunction
+
+// A VA that the mode takes, with bits from 12 up to the top of the mode
+function automatic logic [63:0] mode_va(input pt_mode_e mode, input int unsigned k);
+  unique case (mode)
+    MODE_SV39: return 64'h0000_0020_0000_0000 + 64'h4000_0000 * k + 64'h5000;
+    MODE_SV48: return 64'h0000_5a00_0000_0000 + 64'h4000_0000 * k + 64'h6000;
+    default:   return 64'h00d3_5a00_0000_0000 + 64'h4000_0000 * k + 64'h7000;
+  endcase
+endfunction
+
+task automatic test_mode_pairs();
+  int unsigned mark;
+  begin_test("every VS-stage mode over every G-stage mode", mark);
+  foreach (MODES[si]) begin
+    foreach (MODES[gi]) begin
+      pt_wctx_t    c;
+      pt_fill_t    got;
+      logic [63:0] va;
+      int          vs_level;
+      int          g_level;
+      c = two_stage_ctx(MODES[si], MODES[gi], ASID_W'(16'h300 + 4 * si + gi), 14'h100 + 4 * si + gi);
+      for (int k = 0; k < 4; k++) begin
+        vs_level = MODES[si] == MODE_BARE ? 0 : k % 3;
+        g_level  = MODES[gi] == MODE_BARE ? 0 : (k + 1) % 3;
+        if (MODES[si] != MODE_BARE) begin
+          va = mode_va(MODES[si], k);
+          void'(map_guest(c, va, vs_level, V | R | W | X | U | A | D, g_level,
+                          V | R | W | X | U | A | D));
+        end else begin
+          // The guest physical address is the VA, up to the width of the G stage
+          unique case (MODES[gi])
+            MODE_BARE: va = 64'h00ab_0000_0000_0000 + 64'h4000_0000 * k + 64'h3000;
+            MODE_SV39: va = guest_data_next + 64'h3000;
+            MODE_SV48: va = 64'h0003_4000_0000_0000 + 64'h4000_0000 * k + 64'h3000;
+            default:   va = 64'h0712_0000_0000_0000 + 64'h4000_0000 * k + 64'h3000;
+          endcase
+          guest_data_next = guest_data_next + 56'h4000_0000;
+          if (MODES[gi] != MODE_BARE) begin
+            map_g(c.g_root, c.g_mode, {va[63:12], 12'h000}, random_ppn(g_level), g_level,
+                  V | R | W | X | U | A | D);
+          end
+        end
+        walk_one(k, make_req(c, va, k == 2 ? ACC_STORE : ACC_LOAD, 1'b1, 3'(k)), got);
+        if (got.result != RES_LEAF) begin
+          fail($sformatf("%s over %s: walk %0d answered %s", MODES[si].name(), MODES[gi].name(),
+                         k, got.result.name()));
+        end
+      end
+    end
+  end
+  end_test("every VS-stage mode over every G-stage mode", mark);
+endtask
+
+// A fault at each level of each stage of Sv57 over Sv57x4, each in a context
+// of its own, so that no change of the tables meets a walk-cache entry
+task automatic test_level_faults();
+  int unsigned mark;
+  pt_fill_t    got;
+  logic [63:0] va;
+  begin_test("faults at every level of Sv57 and Sv57x4", mark);
+  for (int level = 4; level >= 0; level--) begin
+    pt_wctx_t c;
+    gaddr_t   table_gpa;
+
+    // Single stage: invalid PTE
+    c  = single_ctx(MODE_SV57, ASID_W'(16'h400 + level));
+    va = mode_va(MODE_SV57, level);
+    map_s(c.s_root, MODE_SV57, 1'b0, '0, MODE_BARE, va, random_ppn(0), level, R | A, '0);
+    walk_one(0, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+    expect_fault($sformatf("Sv57 invalid PTE at level %0d", level), got, FLT_PAGE, 0, 0);
+
+    // VS stage: invalid PTE
+    c = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h410, 14'h200 + level);
+    map_s(c.s_root, MODE_SV57, 1'b1, c.g_root, c.g_mode, va, random_ppn(0), level, R | A, '0);
+    walk_one(1, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+    expect_fault($sformatf("VS invalid PTE at level %0d", level), got, FLT_PAGE, 0, 0);
+
+    // G stage of a VS table page: the walk of the VS root ends at this level
+    c = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h420, 14'h210 + level);
+    void'(map_guest(c, va, 0, V | R | U | A, 0, V | R | U | A));
+    table_gpa = gaddr_t'(c.s_root) << 12;
+    map_g(c.g_root, MODE_SV57, table_gpa, '0, level, '0);
+    walk_one(2, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+    expect_fault($sformatf("G invalid PTE at level %0d for a VS table", level), got, FLT_GUEST, 0,
+                 1);
+    if (got.fault.gpa != table_gpa + gaddr_t'(((va >> 48) & 64'h1ff) * 8)) begin
+      fail($sformatf("implicit gpa %h, root table %h", got.fault.gpa, table_gpa));
+    end
+
+    // G stage of the data page, far from the tables
+    c = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h430, 14'h220 + level);
+    map_vs_leaf(c, va, far_gpa(5, 48'h1234_5678_9000), 0, V | R | W | X | U | A | D);
+    map_g(c.g_root, MODE_SV57, far_gpa(5, 48'h1234_5678_9000), '0, level, '0);
+    walk_one(3, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+    expect_fault($sformatf("G invalid PTE at level %0d for the data page", level), got, FLT_GUEST,
+                 1, 0);
+    if (got.fault.gpa != far_gpa(5, 48'h1234_5678_9000)) begin
+      fail($sformatf("gpa %h", got.fault.gpa));
+    end
+  end
+
+  // Misaligned 256 TiB leaves
+  begin
+    pt_wctx_t c;
+    va = mode_va(MODE_SV57, 7);
+    c  = single_ctx(MODE_SV57, 16'h440);
+    map_s(c.s_root, MODE_SV57, 1'b0, '0, MODE_BARE, va, random_ppn(4) | 44'h200, 4,
+          V | R | W | A | D, '0);
+    walk_one(4, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+    expect_fault("Sv57 misaligned 256 TiB leaf", got, FLT_PAGE, 0, 0);
+    c = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h441, 14'h230);
+    map_vs_leaf(c, va, far_gpa(3, 48'h0000_0040_0000), 4, V | R | W | X | U | A | D);
+    walk_one(5, make_req(c, va, ACC_LOAD, 1'b0, 0), got);
+    expect_fault("VS misaligned 256 TiB leaf", got, FLT_PAGE, 0, 0);
+    c = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h442, 14'h231);
+    map_vs_leaf(c, va, far_gpa(3, 48'h0000_0040_0000), 0, V | R | W | X | U | A | D);
+    map_g(c.g_root, MODE_SV57, far_gpa(3, 48'h0000_0040_0000), random_ppn(4) | 44'h1, 4,
+          V | R | W | X | U | A | D);
+    walk_one(6, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+    expect_fault("G misaligned 256 TiB leaf", got, FLT_GUEST, 1, 0);
+  end
+  end_test("faults at every level of Sv57 and Sv57x4", mark);
+endtask
+
+// Sv57 over Sv57x4 with every VS table and the data page in a 256 TiB frame
+// of its own, so that no G-stage walk hits the G-stage cache: five G-stage
+// walks of five reads and five VS reads for the tables, five for the page
+task automatic test_cold_walk();
+  int unsigned      mark;
+  pt_wctx_t         c;
+  pt_fill_t         got;
+  logic      [63:0] va;
+  gaddr_t           table_gpa [5];
+  addr_t            table_pa  [5];
+  gaddr_t           data_gpa;
+  int unsigned      prior;
+  begin_test("cold Sv57 over Sv57x4 walk reads 35 PTEs", mark);
+  c        = two_stage_ctx(MODE_BARE, MODE_SV57, 16'h450, 14'h240);
+  va       = 64'h00c7_1234_5678_9000;
+  data_gpa = far_gpa(7, 48'h0abc_def0_1000);
+  for (int level = 4; level >= 0; level--) begin
+    table_gpa[level] = far_gpa(5 - level, 48'h0000_0010_0000 * (level + 1));
+    table_pa[level]  = addr_t'(alloc_host(1, 1)) << 12;
+    map_g(c.g_root, MODE_SV57, table_gpa[level], PPN_W'(table_pa[level] >> 12), 0,
+          V | R | W | U | A | D);
+  end
+  for (int level = 4; level >= 0; level--) begin
+    logic [63:0] entry;
+    entry = level == 0 ? pte(PPN_W'(data_gpa >> 12), V | R | W | X | U | A | D)
+        : pte(PPN_W'(table_gpa[level-1] >> 12), V);
+    wr(table_pa[level] + addr_t'(((va >> (12 + 9 * level)) & 64'h1ff) * 8), entry);
+  end
+  map_g(c.g_root, MODE_SV57, data_gpa, random_ppn(0), 0, V | R | W | X | U | A | D);
+  c.s_mode = MODE_SV57;
+  c.s_root = PPN_W'(table_gpa[4] >> 12);
+  prior    = reads;
+  walk_one(0, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("cold Sv57 over Sv57x4", got, PG_4K);
+  $display("[%0d] cold Sv57 over Sv57x4 walk: %0d cycles, %0d PTE reads", cycle, last_latency,
+           reads - prior);
+  if (reads - prior != 35) fail($sformatf("cold walk read %0d PTEs, expected 35", reads - prior));
+  end_test("cold Sv57 over Sv57x4 walk reads 35 PTEs", mark);
+endtask
+
+// vsatp Bare over Sv57x4: the 16 KiB root indexed by GPA[58:48], bit 58
+// valid, bits 63:59 a guest-page fault with the whole address
+task automatic test_sv57x4_bare();
+  int unsigned mark;
+  pt_wctx_t    c;
+  pt_wctx_t    c48;
+  pt_wctx_t    c39;
+  pt_wctx_t    cb;
+  pt_fill_t    got;
+  logic [63:0] va;
+  int unsigned prior;
+  begin_test("Sv57x4 root index and guest address width", mark);
+  c   = two_stage_ctx(MODE_BARE, MODE_SV57, 16'h460, 14'h250);
+  c48 = two_stage_ctx(MODE_BARE, MODE_SV48, 16'h461, 14'h251);
+  c39 = two_stage_ctx(MODE_BARE, MODE_SV39, 16'h462, 14'h252);
+  cb  = two_stage_ctx(MODE_BARE, MODE_BARE, 16'h463, 14'h253);
+
+  // Every value of the two top index bits, each with a 256 TiB leaf at the
+  // same index less those bits that a walk dropping them would take
+  for (int top = 0; top < 4; top++) begin
+    va = (64'(top) << 57) | 64'h0045_6789_a000 | (64'h1 << 56);
+    if (top != 0) begin
+      map_g(c.g_root, MODE_SV57, {7'd0, 2'd0, va[56:0]}, random_ppn(4), 4, V | R | U | A | D);
+    end
+    map_g(c.g_root, MODE_SV57, va, random_ppn(0), 0, V | R | W | U | A | D);
+    prior = reads;
+    walk_one(top, make_req(c, va, ACC_LOAD, 1'b1, 3'(top)), got);
+    expect_leaf($sformatf("GPA[58:57] %0d", top), got, PG_4K);
+    if (reads - prior != 5) fail($sformatf("root index walk read %0d PTEs", reads - prior));
+  end
+
+  // A 256 TiB G-stage leaf
+  va = 64'h0612_3456_789a_b000;
+  map_g(c.g_root, MODE_SV57, va, random_ppn(4), 4, V | R | W | X | U | A | D);
+  walk_one(4, make_req(c, va, ACC_STORE, 1'b1, 0), got);
+  expect_leaf("Sv57x4 256 TiB leaf", got, PG_256T);
+
+  // Bits above the widths
+  for (int b = 59; b < 64; b++) begin
+    va = (64'h1 << b) | 64'h0123_4567_8000;
+    walk_one(5, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+    expect_fault($sformatf("Sv57x4 GPA bit %0d", b), got, FLT_GUEST, 0, 0);
+    if (got.fault.gpa != va) fail($sformatf("tval2 source %h, expected %h", got.fault.gpa, va));
+  end
+  va = 64'h0400_0000_0000_0000 | 64'h0123_4567_8000;
+  walk_one(6, make_req(c48, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("Sv48x4 GPA bit 58", got, FLT_GUEST, 0, 0);
+  if (got.fault.gpa != va) fail($sformatf("tval2 source %h, expected %h", got.fault.gpa, va));
+  va = 64'h0000_2000_0000_0000 | 64'h0123_4567_8000;
+  walk_one(6, make_req(c39, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("Sv39x4 GPA bit 45", got, FLT_GUEST, 0, 0);
+  if (got.fault.gpa != va) fail($sformatf("tval2 source %h, expected %h", got.fault.gpa, va));
+  va = 64'h0100_0000_0000_0000 | 64'h0123_4567_8000;
+  walk_one(7, make_req(cb, va, ACC_LOAD, 1'b1, 0), got);
+  expect_fault("G Bare address bit 56", got, FLT_ACCESS, 0, 0);
+  end_test("Sv57x4 root index and guest address width", mark);
+endtask
+
+// 256 TiB leaves of either stage, alone and over a smaller page
+task automatic test_huge_leaves();
+  int unsigned mark;
+  pt_wctx_t    c;
+  pt_fill_t    got;
+  logic [63:0] va;
+  begin_test("256 TiB leaves in both stages", mark);
+  va = mode_va(MODE_SV57, 9);
+
+  c = two_stage_ctx(MODE_SV57, MODE_BARE, 16'h470, 14'h260);
+  map_vs_leaf(c, va, far_gpa(2, 0), 4, V | R | W | X | U | A | D);
+  walk_one(0, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("VS 256 TiB over G Bare", got, PG_256T);
+
+  c = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h471, 14'h261);
+  map_vs_leaf(c, va, far_gpa(2, 0), 4, V | R | W | X | U | A | D);
+  map_g(c.g_root, MODE_SV57, far_gpa(2, 0), random_ppn(4), 4, V | R | W | X | U | A | D);
+  walk_one(1, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("VS 256 TiB over G 256 TiB", got, PG_256T);
+  walk_one(1, make_req(c, va + 64'h0000_1234_5678_0000, ACC_FETCH, 1'b1, 0), got);
+  expect_leaf("VS 256 TiB over G 256 TiB, other page", got, PG_256T);
+
+  c = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h472, 14'h262);
+  map_vs_leaf(c, va, far_gpa(4, 0), 4, V | R | W | X | U | A | D);
+  map_g(c.g_root, MODE_SV57, {va[47:12], 12'h000} | far_gpa(4, 0), random_ppn(1), 1,
+        V | R | W | X | U | A | D);
+  walk_one(2, make_req(c, va, ACC_STORE, 1'b1, 0), got);
+  expect_leaf("VS 256 TiB over G 2 MiB", got, PG_2M);
+  if (!got.entry.frag) fail("VS 256 TiB over a 2 MiB G page not marked as a fragment");
+
+  c = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h473, 14'h263);
+  map_vs_leaf(c, va, far_gpa(6, 48'h0000_0123_4000), 0, V | R | W | X | U | A | D);
+  map_g(c.g_root, MODE_SV57, far_gpa(6, 0), random_ppn(4), 4, V | R | W | X | U | A | D);
+  walk_one(3, make_req(c, va, ACC_LOAD, 1'b1, 0), got);
+  expect_leaf("VS 4 KiB over G 256 TiB", got, PG_4K);
+  if (!got.entry.gbig) fail("4 KiB page over a 256 TiB G page without gbig");
+  end_test("256 TiB leaves in both stages", mark);
+endtask
+
+// Hits of every bank at each level of a five-level mode. A VA that shares
+// the table of level n with an earlier walk hits at level n and reads n PTEs.
+function automatic logic [63:0] share_va(input logic [63:0] base, input int level);
+  return level == 0 ? base : base ^ (64'h1 << (12 + 9 * (level - 1)));
+endfunction
+
+task automatic test_cache_levels();
+  int unsigned mark;
+  pt_wctx_t    c;
+  pt_fill_t    got;
+  logic [63:0] base;
+  int unsigned prior;
+  int unsigned hits_before[8];
+  begin_test("walk-cache hits at each level of Sv57 and Sv57x4", mark);
+
+  // VS bank, V=0
+  c    = single_ctx(MODE_SV57, 16'h480);
+  base = 64'h00a5_2468_1357_9000;
+  for (int level = 0; level <= 4; level++) begin
+    map_s(c.s_root, MODE_SV57, 1'b0, '0, MODE_BARE, share_va(base, level), random_ppn(0), 0,
+          V | R | A, '0);
+  end
+  walk_one(0, make_req(c, base, ACC_LOAD, 1'b0, 0), got);
+  for (int level = 1; level <= 4; level++) begin
+    hits_before = vs_look_hits;
+    prior       = reads;
+    walk_one(0, make_req(c, share_va(base, level), ACC_LOAD, 1'b0, 0), got);
+    expect_leaf($sformatf("Sv57 VS hit at level %0d", level), got, PG_4K);
+    if (reads - prior != level || vs_look_hits[level] != hits_before[level] + 1) begin
+      fail($sformatf("Sv57 walk sharing level %0d read %0d PTEs, %0d hits at that level", level,
+                     reads - prior, vs_look_hits[level] - hits_before[level]));
+    end
+  end
+
+  // G bank, vsatp Bare over Sv57x4
+  c    = two_stage_ctx(MODE_BARE, MODE_SV57, 16'h481, 14'h270);
+  base = 64'h05a5_2468_1357_9000;
+  for (int level = 0; level <= 4; level++) begin
+    map_g(c.g_root, MODE_SV57, share_va(base, level), random_ppn(0), 0, V | R | U | A | D);
+  end
+  walk_one(1, make_req(c, base, ACC_LOAD, 1'b1, 0), got);
+  for (int level = 1; level <= 4; level++) begin
+    hits_before = g_start_hits;
+    prior       = reads;
+    walk_one(1, make_req(c, share_va(base, level), ACC_LOAD, 1'b1, 0), got);
+    expect_leaf($sformatf("Sv57x4 G hit at level %0d", level), got, PG_4K);
+    if (reads - prior != level || g_start_hits[level] != hits_before[level] + 1) begin
+      fail($sformatf("Sv57x4 walk sharing level %0d read %0d PTEs, %0d hits at that level", level,
+                     reads - prior, g_start_hits[level] - hits_before[level]));
+    end
+  end
+
+  // Nested bank, Sv57 over Sv57x4
+  c    = two_stage_ctx(MODE_SV57, MODE_SV57, 16'h482, 14'h271);
+  base = 64'h00a5_2468_1357_9000;
+  for (int level = 0; level <= 4; level++) begin
+    void'(map_guest(c, share_va(base, level), 0, V | R | U | A | D, 0, V | R | U | A | D));
+  end
+  walk_one(2, make_req(c, base, ACC_LOAD, 1'b1, 0), got);
+  for (int level = 1; level <= 4; level++) begin
+    hits_before = nest_look_hits;
+    walk_one(2, make_req(c, share_va(base, level), ACC_LOAD, 1'b1, 0), got);
+    expect_leaf($sformatf("Sv57 over Sv57x4 nested hit at level %0d", level), got, PG_4K);
+    if (nest_look_hits[level] != hits_before[level] + 1) begin
+      fail($sformatf("Sv57 over Sv57x4 walk sharing level %0d: %0d nested hits at that level",
+                     level, nest_look_hits[level] - hits_before[level]));
+    end
+  end
+  end_test("walk-cache hits at each level of Sv57 and Sv57x4", mark);
+endtask
+
+// Entries of one ASID and VMID under another mode of the same stage are
+// never hit. The tables differ, so a hit would give the other translation,
+// which the reference check catches as well.
+task automatic test_cache_modes();
+  int unsigned mark;
+  pt_wctx_t    a;
+  pt_wctx_t    b;
+  pt_fill_t    got;
+  logic [63:0] va;
+  int unsigned prior;
+  int unsigned vs_before;
+  int unsigned nest_before;
+  int unsigned g_before;
+  begin_test("no walk-cache hit across modes", mark);
+
+  // VS bank: Sv48 then Sv57, and back
+  a  = single_ctx(MODE_SV48, 16'h490);
+  b  = single_ctx(MODE_SV57, 16'h490);
+  va = 64'h0000_3456_789a_b000;
+  map_s(a.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  map_s(b.s_root, MODE_SV57, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  map_s(a.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000, random_ppn(0), 0, V | R | A, '0);
+  map_s(b.s_root, MODE_SV57, 1'b0, '0, MODE_BARE, va + 64'h1000, random_ppn(0), 0, V | R | A, '0);
+  walk_one(0, make_req(a, va, ACC_LOAD, 1'b0, 0), got);
+  prior = reads;
+  walk_one(1, make_req(b, va, ACC_LOAD, 1'b0, 0), got);
+  if (reads - prior != 5) fail($sformatf("Sv57 walk after Sv48 read %0d PTEs", reads - prior));
+  walk_one(1, make_req(b, va + 64'h1000, ACC_LOAD, 1'b0, 0), got);
+  prior = reads;
+  walk_one(0, make_req(a, va + 64'h1000, ACC_LOAD, 1'b0, 0), got);
+  if (reads - prior != 1) fail($sformatf("Sv48 walk read %0d PTEs, expected a level 1 hit",
+                                         reads - prior));
+
+  // G bank: Sv48x4 then Sv57x4 under one VMID
+  a = two_stage_ctx(MODE_BARE, MODE_SV48, 16'h491, 14'h280);
+  b = two_stage_ctx(MODE_BARE, MODE_SV57, 16'h491, 14'h280);
+  va = 64'h0002_3456_789a_b000;
+  map_g(a.g_root, MODE_SV48, va, random_ppn(0), 0, V | R | U | A | D);
+  map_g(b.g_root, MODE_SV57, va, random_ppn(0), 0, V | R | U | A | D);
+  walk_one(2, make_req(a, va, ACC_LOAD, 1'b1, 0), got);
+  g_before = g_start_hits.sum();
+  prior    = reads;
+  walk_one(3, make_req(b, va, ACC_LOAD, 1'b1, 0), got);
+  if (reads - prior != 5 || g_start_hits.sum() != g_before) begin
+    fail($sformatf("Sv57x4 walk after Sv48x4 read %0d PTEs", reads - prior));
+  end
+
+  // VS and nested banks: Sv48 then Sv57 over one Sv57x4 G stage
+  a = two_stage_ctx(MODE_SV48, MODE_SV57, 16'h492, 14'h281);
+  b = a;
+  b.s_mode = MODE_SV57;
+  b.s_root = alloc_guest(a.g_root, MODE_SV57);
+  void'(map_guest(a, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+  void'(map_guest(b, va, 0, V | R | U | A | D, 0, V | R | U | A | D));
+  walk_one(4, make_req(a, va, ACC_LOAD, 1'b1, 0), got);
+  vs_before   = vs_look_hits.sum();
+  nest_before = nest_look_hits.sum();
+  walk_one(5, make_req(b, va, ACC_LOAD, 1'b1, 0), got);
+  if (vs_look_hits.sum() != vs_before || nest_look_hits.sum() != nest_before) begin
+    fail("Sv57 guest walk hit an entry of Sv48");
+  end
+  end_test("no walk-cache hit across modes", mark);
+endtask
+
+// ===========================================================================
 // Sequence
 // ===========================================================================
 initial begin
@@ -1632,9 +2062,7 @@ initial begin
   test_in_flight();
   test_random_single(MODE_SV39, 300);
   test_random_single(MODE_SV48, 300);
-  if (!HYP) begin
-    test_random_single(MODE_SV57, 300);
-  end
+  test_random_single(MODE_SV57, 300);
   test_purge_caches();
   test_purge_walks();
   test_purge_random();
@@ -1651,6 +2079,13 @@ initial begin
     test_purge_scopes();
     test_purge_addr();
     test_random_two_stage(400);
+    test_mode_pairs();
+    test_level_faults();
+    test_cold_walk();
+    test_sv57x4_bare();
+    test_huge_leaves();
+    test_cache_levels();
+    test_cache_modes();
   end
 
   foreach (kinds[k]) begin
