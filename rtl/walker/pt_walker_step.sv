@@ -178,6 +178,24 @@ module pt_walker_step
     end
   end
 
+  // The leaf result is built from the slot and the read data alone. The
+  // walk-cache hits change only the table fields of a PH_LOOK step, which
+  // never finishes a paged walk, and keeping them out removes their late
+  // paths to the result registers.
+  pt_wslot_t leaf_state;
+
+  always_comb begin
+    leaf_state        = slot_i;
+    leaf_state.vs_pte = vs_nxt.vs_pte;
+    if (slot_i.phase == PH_LOOK) begin
+      leaf_state.glb = 1'b0;
+    end else if (slot_i.phase == PH_VS_PTE) begin
+      leaf_state.glb = slot_i.glb || data_i[PTE_G];
+    end else begin
+      leaf_state.glb = slot_i.glb;
+    end
+  end
+
   // ===========================================================================
   // Single-stage leaf result
   // ===========================================================================
@@ -245,7 +263,7 @@ module pt_walker_step
       one_issue      = 1'b1;
     end else if (vs_leaf) begin
       one_done   = 1'b1;
-      one_result = single_result(vs_nxt);
+      one_result = single_result(leaf_state);
     end else if (vs_restart) begin
       one_slot.phase = PH_LOOK;
       one_pass       = 1'b1;
@@ -260,9 +278,22 @@ module pt_walker_step
   // Two-stage steps, HYP build only
   // ===========================================================================
   if (HYP) begin : g_two_stage
-    logic [LVL_W-1:0] g_top;
+    logic      [LVL_W-1:0] g_top;
+    pt_wslot_t             guest_leaf;
 
     assign g_top = pt_top_level(ctx.g_mode);
+
+    // The G-stage leaf as updated by this step. The G level counts only for
+    // a paged G stage, whose leaf comes from a PH_G_PTE or PH_G_AD step.
+    always_comb begin
+      guest_leaf = leaf_state;
+      if (slot_i.phase == PH_G_PTE) begin
+        guest_leaf.g_pte = data_i;
+      end else if (slot_i.phase == PH_G_AD) begin
+        guest_leaf.g_pte = slot_i.g_pte |
+            pt_ad_bits(slot_i.gpur == GP_VSAD || (slot_i.gpur == GP_LEAF && store));
+      end
+    end
 
     // -------------------------------------------------------------------------
     // Two-stage leaf result
@@ -557,7 +588,7 @@ module pt_walker_step
             end
             default: begin
               done_o   = 1'b1;
-              result_o = guest_result(nxt);
+              result_o = guest_result(guest_leaf);
             end
           endcase
         end
