@@ -892,19 +892,22 @@ by the context change rule above. The memory port's request goes on to the
 AXI AR outputs in the same cycle, and the memory port holds a granted request
 in a lock register, so no arbiter feeds a ready combinationally.
 
-The walker alone at 16 harts meets 1739 ps at the slow corner in both builds
-by the synthesis estimate (NATIVE by 4.8 ps, on the S1 compare into the
-deepest level register), and in the netlist report without layout buffers
-(NATIVE worst +23.6 ps, HYP +80.8 ps). Its memory request
-reaches the port with the last 20 % of the clock left for the wires to the
-AXI manager, so the walker to AXI manager path has no register stage, and a
-warm two-stage walk pays no extra cycle for its two PTE reads. These figures
-were taken with four levels in each HYP stage and 38-bit walk-cache
-prefixes. The fifth level adds one level to the deepest-hit select and two
-bits to the G-stage root index, the VS and nested prefixes narrow to 36
-bits, and the HYP walker has not been synthesized in this form. The NATIVE
-VS prefix drops VA[20:12], which no entry compares, and the NATIVE walker is
-otherwise unchanged.
+The walker alone with five levels in each stage was synthesized at 4 harts.
+It meets 1739 ps at the slow corner by the synthesis estimate in both
+builds, HYP by 7.7 ps and NATIVE by 16.6 ps, each on the S1 walk-cache key
+through the slot select and a cache compare into the deepest-level
+register. The netlist report without layout buffers gives +74.8 ps for
+NATIVE and -34.5 ps for HYP, on the key into the G-stage cache, whose bits
+each drive the compare of every entry and are buffered only in layout. The
+walker has not been synthesized at 16 harts in this form. With four levels
+in each HYP stage, the walker alone at 16 harts met 1739 ps in both builds
+by the estimate (NATIVE by 4.8 ps) and in the netlist report (NATIVE +23.6
+ps, HYP +80.8 ps). Its memory request reaches the port with the last 20 %
+of the clock left for the wires to the AXI manager, so the walker to AXI
+manager path has no register stage, and a warm two-stage walk pays no extra
+cycle for its two PTE reads. The leaf result of a step is built from the
+slot state and the read data only, so no walk-cache output reaches the
+result registers.
 
 6.4 Skid buffers, stale requests and credits
 --------------------------------------------
@@ -1519,6 +1522,7 @@ L2 guest marks        Flops beside each entry  Not built
 Walk caches           VS 32, G 32, nested 16   VS 32
 Walk-cache prefixes   VA[56:21], GPA[58:21]    VA[56:21]
 Walker G-stage state  Built                    Tied to zero
+Two-stage walk steps  Built                    Not generated
 Registered context    satp, vsatp, hgatp       satp
 Actions               Five kinds, two scopes   GPA, VMID and scope VS
                                                decode as malformed
