@@ -36,14 +36,13 @@ module pt_l1tlb_purge
   // ---------------------------------------------------------------------------
   logic                       accept;
   logic      [           9:0] low_sum;
-  logic      [     VPN_W-1:0] last_page;
   logic                       crosses;
   logic                       a_valid_q;
   pt_purge_t                  a_purge_q;
-  logic      [     VPN_W-1:0] a_last_q;
+  logic      [           8:0] a_last_low_q;
+  logic      [    VPN_W-10:0] a_next_frame_q;
   logic                       a_crosses_q;
   logic      [   GHASH_W-1:0] a_first_hash_q;
-  logic      [   GHASH_W-1:0] a_next_hash_q;
 
   assign purge_ready_o = 1'b1;
   assign accept        = purge_valid_i && purge_ready_o;
@@ -52,19 +51,18 @@ module pt_l1tlb_purge
   // most two 2 MiB frames: the first page's and the last page's. The low nine
   // bits of the last page are summed apart and their carry is the crossing,
   // so its upper bits are the first frame's or the next one's and no wide add
-  // is needed. The next frame's increment also feeds its hash, which is kept
-  // whether or not the range crosses. The hashes take the tag bits of the
+  // is needed. The next frame is registered whether or not the range
+  // crosses, and stage B picks the last frame from the registered carry, so
+  // the carry does not select the frame on its way to the registers. The
+  // increment wraps at the tag width. The hashes take the tag bits of the
   // address alone, as the page compares do.
-  logic [  VPN_W-1:0] next_frame;
+  logic [VPN_W-10:0] next_frame;
   logic [GHASH_W-1:0] first_hash;
-  logic [GHASH_W-1:0] next_hash;
 
-  assign next_frame = {purge_i.action.vpn[VPN_W-1:9] + 1'b1, 9'd0};
+  assign next_frame = purge_i.action.vpn[VPN_W-1:9] + 1'b1;
   assign low_sum    = {1'b0, purge_i.action.vpn[8:0]} + {1'b0, 9'(purge_i.action.pages - 1'b1)};
   assign crosses    = low_sum[9];
-  assign last_page  = {crosses ? next_frame[VPN_W-1:9] : purge_i.action.vpn[VPN_W-1:9], low_sum[8:0]};
   assign first_hash = pt_ghash(FULL_VPN_W'(purge_i.action.vpn[VPN_W-1:0]));
-  assign next_hash  = pt_ghash(FULL_VPN_W'(next_frame));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -77,10 +75,10 @@ module pt_l1tlb_purge
   always_ff @(posedge clk_i) begin
     if (accept) begin
       a_purge_q      <= purge_i;
-      a_last_q       <= last_page;
+      a_last_low_q   <= low_sum[8:0];
+      a_next_frame_q <= next_frame;
       a_crosses_q    <= crosses;
       a_first_hash_q <= first_hash;
-      a_next_hash_q  <= next_hash;
     end
   end
 
@@ -92,10 +90,14 @@ module pt_l1tlb_purge
   pt_action_t               action;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [  VPN_W-1:0] first_vpn;
+  logic       [  VPN_W-1:0] last_vpn;
+  logic       [GHASH_W-1:0] last_hash;
   logic       [ENTRIES-1:0] covered;
 
   assign action    = a_purge_q.action;
   assign first_vpn = action.vpn[VPN_W-1:0];
+  assign last_vpn  = {a_crosses_q ? a_next_frame_q : first_vpn[VPN_W-1:9], a_last_low_q};
+  assign last_hash = pt_ghash(FULL_VPN_W'(last_vpn));
 
   always_comb begin
     for (int unsigned index = 0; index < ENTRIES; index++) begin
@@ -118,7 +120,7 @@ module pt_l1tlb_purge
       for (int unsigned chunk = 1; chunk < CHUNKS; chunk++) begin
         first_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(first_vpn, chunk) ||
             int'(entry.size) > int'(chunk);
-        last_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(a_last_q, chunk) ||
+        last_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(last_vpn, chunk) ||
             int'(entry.size) > int'(chunk);
       end
       first_frame = &first_eq[CHUNKS-1:1];
@@ -127,8 +129,8 @@ module pt_l1tlb_purge
       // Range overlap at the entry's own size
       if (entry.size == PG_4K) begin
         in_range = (first_frame && entry.vpn[8:0] >= first_vpn[8:0]
-                    && (a_crosses_q || entry.vpn[8:0] <= a_last_q[8:0]))
-                || (a_crosses_q && last_frame && entry.vpn[8:0] <= a_last_q[8:0]);
+                    && (a_crosses_q || entry.vpn[8:0] <= a_last_low_q))
+                || (a_crosses_q && last_frame && entry.vpn[8:0] <= a_last_low_q);
       end else begin
         in_range = first_frame || last_frame;
       end
@@ -148,7 +150,7 @@ module pt_l1tlb_purge
         SD_GPA: begin
           covered[index] = entry.virt && (action.every || vmid_eq)
                         && (entry.gbig || entry.ghash == a_first_hash_q
-                            || (a_crosses_q && entry.ghash == a_next_hash_q));
+                            || (a_crosses_q && entry.ghash == last_hash));
         end
         SD_VMID: begin
           covered[index] = entry.virt && vmid_eq;
@@ -216,11 +218,9 @@ module pt_l1tlb_purge
   end
 
   `PT_ASSERT_STABLE(purge_handshake_stable, purge_valid_i, purge_ready_o, purge_i)
-  `PT_ASSERT(purge_last_page, accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA})
-                             |-> last_page == VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
-  `PT_ASSERT(purge_last_hash, accept && purge_i.action.kind == SD_GPA
-                             |-> (crosses ? next_hash : first_hash)
-                                 == pt_ghash(FULL_VPN_W'(VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))))
+  `PT_ASSERT(purge_last_page, a_valid_q && (action.kind inside {SD_ADDR, SD_GPA})
+                             |-> last_vpn == VPN_W'(action.vpn + FULL_VPN_W'(action.pages) - 1'b1))
+  `PT_ASSERT(purge_one_frame, a_valid_q && !a_crosses_q |-> last_hash == a_first_hash_q)
   `PT_ASSERT(
       purge_range_pages,
       accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))
