@@ -184,7 +184,7 @@ module pt_l1tlb
   logic                        single_hit;
   logic          [INDEX_W-1:0] hit_index;
   logic          [INDEX_W-1:0] hit_first;
-  // The tag fields of the selected entry only feed its parity check
+  // Only the translation fields of the selected entry are read
   /* verilator lint_off UNUSEDSIGNAL */
   pt_tlb_entry_t               hit_entry;
   /* verilator lint_on UNUSEDSIGNAL */

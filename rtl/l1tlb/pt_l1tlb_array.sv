@@ -120,16 +120,32 @@ module pt_l1tlb_array
   // ---------------------------------------------------------------------------
   // Stage 2 read and parity
   // ---------------------------------------------------------------------------
+  // The fields that stage 2 does not read, the tag, are checked in every
+  // entry from its flops, beside the hit select, and only the fields that the
+  // permission check reads follow the select into the parity tree. Only a
+  // single hit reads the result.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic tag_parity(input pt_tlb_entry_t entry);
+    return ^{entry.vpn, entry.asid, entry.vmid, entry.glb, entry.frag, entry.gbig, entry.ghash};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [ENTRIES-1:0] tag_bad;
+
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_parity
+    assign tag_bad[index] = tag_parity(entry_q[index]) ^ parity_q[index];
+  end
+
   always_comb begin
-    logic parity;
     read_entry_o = '0;
-    parity       = 1'b0;
     for (int unsigned index = 0; index < ENTRIES; index++) begin
       read_entry_o |= read_select_i[index] ? entry_q[index] : '0;
-      parity |= read_select_i[index] && parity_q[index];
     end
-    read_parity_err_o = ^{read_entry_o, parity};
   end
+
+  assign read_parity_err_o = ^{read_entry_o.size, read_entry_o.virt, read_entry_o.vs_bare,
+                               read_entry_o.ppn, read_entry_o.perm, read_entry_o.gperm,
+                               (read_select_i & tag_bad) != '0};
 
   // ---------------------------------------------------------------------------
   // Fill target: the entry already holding the page, else the victim
