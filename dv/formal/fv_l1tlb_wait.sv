@@ -60,6 +60,7 @@ module fv_l1tlb_wait
   logic                    owner_done;
   logic                    s2_answered;
   logic                    wake;
+  logic                    put_wait_fill;
   logic                    put_wait_entry;
 
   // Every stage 2 request loads its idle slot, and one that is not put has
@@ -71,8 +72,8 @@ module fv_l1tlb_wait
   // answer.
   assign put_load       = put_offer_i && slot_state[put_tag_i] == IDLE;
   assign s2_answered    = done_valid_i && done_tag_i == put_tag_i && !u_wait.walk_q[put_tag_i];
-  assign put_valid      = put_load && !s2_answered
-                          && !(put_kind_i == 2'd1 && answer_valid && put_miss_id_i == answer_id_i);
+  assign put_valid      = put_load && !s2_answered;
+  assign put_wait_fill  = put_kind_i == 2'd1 && !(answer_valid && put_miss_id_i == answer_id_i);
   assign wake           = wake_i || answer_valid;
   assign put_wait_entry = put_valid && put_kind_i == 2'd2 && !wake;
   assign answer_result = answer_result_i == 2'd3 ? RES_LEAF : pt_result_e'(answer_result_i);
@@ -126,7 +127,7 @@ module fv_l1tlb_wait
     .put_valid_i      (put_valid),
     .put_req_i        (put_req),
     .put_ctx_i        ('0),
-    .put_wait_fill_i  (put_kind_i == 2'd1),
+    .put_wait_fill_i  (put_wait_fill),
     .put_wait_entry_i (put_wait_entry),
     .put_fault_i      (put_kind_i == 2'd3),
     .put_miss_id_i    (put_miss_id_i),

@@ -295,8 +295,10 @@ module pt_l1tlb_wait
   end
 
   // The fields load with every stage 2 request, so the late put strobe drives
-  // only the slot states. Every waiter takes the fault record, which is read
-  // only in the fault state, so the record enables stay off the fault choice.
+  // only the slot states. A waiting slot takes the fault field of every answer
+  // to its entry, live or not, because the record is read only in the fault
+  // state. Its wide enable then stays off the answer's valid and fault
+  // choice.
   always_ff @(posedge clk_i) begin
     if (put_load_i) begin
       req_q[put_req_i.tag]     <= put_req_i;
@@ -304,7 +306,7 @@ module pt_l1tlb_wait
       miss_id_q[put_req_i.tag] <= put_miss_id_i;
     end
     for (int unsigned slot = 0; slot < L1_TAGS; slot++) begin
-      if (waiter[slot]) begin
+      if (state_q[slot] == SLOT_WAIT_FILL && miss_id_q[slot] == answer_id_i) begin
         record_q[slot] <= answer_fault_i;
       end
     end
