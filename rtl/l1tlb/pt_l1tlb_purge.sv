@@ -97,7 +97,10 @@ module pt_l1tlb_purge
   assign action    = a_purge_q.action;
   assign first_vpn = action.vpn[VPN_W-1:0];
   assign last_vpn  = {a_crosses_q ? a_next_frame_q : first_vpn[VPN_W-1:9], a_last_low_q};
-  assign last_hash = pt_ghash(FULL_VPN_W'(last_vpn));
+
+  // Only a crossing range reads the second hash, so it is taken from the
+  // next frame's flops, ahead of the frame select
+  assign last_hash = pt_ghash(FULL_VPN_W'({a_next_frame_q, 9'd0}));
 
   always_comb begin
     for (int unsigned index = 0; index < ENTRIES; index++) begin
@@ -220,7 +223,8 @@ module pt_l1tlb_purge
   `PT_ASSERT_STABLE(purge_handshake_stable, purge_valid_i, purge_ready_o, purge_i)
   `PT_ASSERT(purge_last_page, a_valid_q && (action.kind inside {SD_ADDR, SD_GPA})
                              |-> last_vpn == VPN_W'(action.vpn + FULL_VPN_W'(action.pages) - 1'b1))
-  `PT_ASSERT(purge_one_frame, a_valid_q && !a_crosses_q |-> last_hash == a_first_hash_q)
+  `PT_ASSERT(purge_last_hash, a_valid_q |-> (a_crosses_q ? last_hash : a_first_hash_q)
+                                           == pt_ghash(FULL_VPN_W'(last_vpn)))
   `PT_ASSERT(
       purge_range_pages,
       accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))
