@@ -315,10 +315,9 @@ module pt_l1tlb
     end
   end
 
-  // The fill is checked against every miss entry's request at once and the
-  // answer's id selects last, so the wait-buffer states that the owner's
-  // outcome drives do not wait for the owner's fields to be selected first.
-  // The address of these checks is not used.
+  // The fill is checked against the request of every miss entry and the
+  // answer's id selects the result, so the owner's fields are not selected
+  // ahead of the check. The addresses of these checks are not used.
   for (genvar id = 0; id < L1_MISSES; id++) begin : g_owner
     logic            page_fault;
     logic            must_walk;
@@ -387,14 +386,11 @@ module pt_l1tlb
     end
   end
 
-  // The outcome is formed twice, once as if the selected entry were sound and
-  // once for a parity error or a second hit, which miss as if nothing had
-  // hit. The join, allocation and wait-buffer choices of each are made from
-  // registers and the check, and the error, which comes last out of the
-  // parity tree, only selects between them. A fill answer sends the stage 2
-  // request to the wait buffer as ready, so it never waits on a miss entry
-  // in that cycle.
-  logic direct;
+  // The outcome is formed for a sound hit and for a parity error or second
+  // hit, which misses as if nothing had hit. The error comes last out of the
+  // parity tree, so it only selects between the two at the last gates. A fill
+  // answer sends the stage 2 request to the wait buffer as ready.
+  logic no_lookup;
   logic early_walk;
   logic sound_answer;
   logic sound_walk;
@@ -406,9 +402,9 @@ module pt_l1tlb
   logic error_fill;
   logic miss_base;
 
-  assign direct       = s2_ident_q || s2_fault_q;
-  assign early_walk   = !direct && (!s2_va_ok_q || s2_walk_q);
-  assign sound_answer = direct || (hit_any[0] && !early_walk && !hit_must_walk);
+  assign no_lookup    = s2_ident_q || s2_fault_q;
+  assign early_walk   = !no_lookup && (!s2_va_ok_q || s2_walk_q);
+  assign sound_answer = no_lookup || (hit_any[0] && !early_walk && !hit_must_walk);
   assign sound_walk   = early_walk || (hit_any[0] && hit_must_walk);
   assign hit_error    = multi_hit || parity_err;
   assign s2_answer    = sound_answer && !hit_error;
