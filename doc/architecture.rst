@@ -468,26 +468,42 @@ All four miss entries busy         The request waits for any miss answer
 --------------------------
 
 The purge compare has two stages. The cycle of acceptance registers the
-action, its last page, whether the range crosses into the next 2 MiB
-frame, and the guest hashes of its first frame and of the next frame. The
-next cycle compares every entry against the coverage rule and clears the
+action, the low nine bits of its last page, whether the range crosses into
+the next 2 MiB frame, the next frame and the guest hash of the first frame.
+The next cycle takes the last page's frame from the crossing, hashes the
+next frame, compares every entry against the coverage rule and clears the
 covered valid bits, and ``purge_done_o`` pulses one cycle later. A range of
 at most 512 pages touches at most two 2 MiB frames, which keeps the compare
 to the first frame and, for a crossing range, the next one.
 
 The paths to watch are the 48-entry S1 compare, which includes the pending
 fill and starts from the replay register rather than the oldest-first pick,
-and the S2 chain from the hit register through the multiple-hit tree, the
-entry select, parity and permission check to the response register and the
-wait-buffer slot states. The S2 hit register holds no hit on an entry that
-was cleared while the request was in S1, so no valid flop is on that chain.
+and the S2 chain from the hit register through the entry select and the
+permission check to the response register, the miss entry states and the
+wait-buffer slot states. The parity of the tag fields, which S2 does not
+read, is checked in every entry from its flops beside the select, and only
+the fields that the permission check reads follow the select into the
+parity tree. S2 forms its outcome twice, once as if the selected entry were
+sound and once for a parity error or a second hit, which miss as if nothing
+had hit, and the error selects between the two at the last gates of each
+state. The S2 hit register holds no hit on an entry that was cleared while
+the request was in S1, so no valid flop is on that chain.
 The must-walk bit from the check only selects between two miss-entry joins,
 one for each value, which are compared in parallel. The join compare runs
 from the S2 request register and the miss entry flops, beside the entry
 select, and is done long before the must-walk bit arrives. A miss entry
 allocated by the request ahead is in its flops by then, so the compare
-needs no S1 stage and no bypass. The direct answer runs from the L2 answer
-register through the fill check to the same register. The fill's overlap compare is made in the cycle the fill arrives and is
+needs no S1 stage and no bypass.
+
+The L2 answer is checked against the request of each of the 4 miss entries
+at once, and the answer's id selects the owner's outcome, so the owner's
+fields are not selected ahead of the check. Each wait-buffer slot compares
+its access and permission flags with the request of the miss entry it
+waits on, from registers, so the answer reaches the slot states through the
+check, a 4-way select and the choice of state. The answer data takes the
+check of the selected owner to the response register.
+
+The fill's overlap compare is made in the cycle the fill arrives and is
 registered beside the pending fill, so the write in the next cycle starts
 from flops. The entry written in the arrival cycle is compared with the fill
 written there instead, and an entry cleared in between drops out through its
@@ -499,7 +515,8 @@ write enables start from flops while the victim is still that of the tree's
 current state. The first overlapping and the first free entry are found by
 prefix ORs.
 The last page is formed from a 9-bit sum and the next-frame step, with no
-full-width add, and the removal counts are taken a cycle after the clear
+full-width add, and the carry of the sum selects the frame only after the
+registers. The removal counts are taken a cycle after the clear
 from registered clear vectors, so they reach a counter 6 cycles after the
 clear for a hart filter and 7 for the cluster.
 
@@ -509,23 +526,31 @@ response data register loads whenever S2 holds a request or a fill arrives,
 the free miss entry takes the S2 request in every cycle, and the S2 request
 loads the fields of its own wait-buffer slot, which is idle while the
 request is in the pipeline. None of them is read while it is not valid.
+The replay order and the mark of a request that waits for a free miss entry
+are updated for every S2 request, answered or not. An answered request
+leaves its slot idle, and the owner of a miss entry, the one request
+answered from a fill, never holds that mark. A waiting slot loads the fault
+field of every answer to its miss entry, because the record is read only in
+the fault state.
 
 The following table gives the worst slack of ``pt_l1tlb`` synthesized alone
-at 1739 ps (ASAP7 slow corner, default layout estimate), from the timing
-report of the netlist and from the layout estimate. The HYP rows were
-measured with the 38-bit tag (VA[49:12]) that the HYP build had before
-Sv57x4, and have not been measured with the 47-bit tag, which adds 9 bits
-to every entry's compare in S1 and to the purge compare. The NATIVE tag is
-unchanged.
+at 1739 ps (ASAP7 slow corner, default layout estimate) with the 47-bit HYP
+tag, from the timing report of the netlist and from the layout estimate,
+and the worst report slack at the S1 registers (the S2 hit register and the
+registered hit on the pending fill). The synthesis spends slack on area
+wherever the estimate allows, so the report slack of a path that the
+estimate does not find critical can move by about 100 ps from one build to
+the next. The purge next-frame register is reached from the purge port
+through the frame increment alone.
 
-=========  =======  ==============  ==================  ==========================
-Build      Entries  Report slack    Estimate slack      Worst report endpoint
-=========  =======  ==============  ==================  ==========================
-HYP        32       +38 ps          +45 ps              Wait-buffer slot state
-HYP        48       +110 ps         +77 ps              Wait-buffer slot state
-NATIVE     32       +101 ps         +11 ps              Purge compare register
-NATIVE     48       +64 ps          +20 ps              Purge compare register
-=========  =======  ==============  ==================  ==========================
+=========  =======  ============  ==============  =========  ==========================
+Build      Entries  Report slack  Estimate slack  S1 slack   Worst report endpoint
+=========  =======  ============  ==============  =========  ==========================
+HYP        32       +132 ps       +46 ps          +252 ps    Purge next-frame register
+HYP        48       +11 ps        +64 ps          +250 ps    Purge next-frame register
+NATIVE     32       +60 ps        +18 ps          +297 ps    Purge next-frame register
+NATIVE     48       +63 ps        +3 ps           +209 ps    Entry valid flops
+=========  =======  ============  ==============  =========  ==========================
 
 5. L2 TLB slice
 ===============
