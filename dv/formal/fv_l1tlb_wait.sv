@@ -76,8 +76,8 @@ module fv_l1tlb_wait
   assign put_wait_fill  = put_kind_i == 2'd1 && !(answer_valid && put_miss_id_i == answer_id_i);
   assign wake           = wake_i || answer_valid;
   assign put_wait_entry = put_valid && put_kind_i == 2'd2 && !wake;
-  assign answer_result = answer_result_i == 2'd3 ? RES_LEAF : pt_result_e'(answer_result_i);
-  assign answer_valid  = answer_valid_i && miss_busy[answer_id_i];
+  assign answer_result  = answer_result_i == 2'd3 ? RES_LEAF : pt_result_e'(answer_result_i);
+  assign answer_valid   = answer_valid_i && miss_busy[answer_id_i];
 
   // A miss entry stays busy while a request waits for it, and the owner of
   // an answered entry is one of its waiters and holds no claim on a free
