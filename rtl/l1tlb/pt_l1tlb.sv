@@ -402,27 +402,26 @@ module pt_l1tlb
   logic error_fill;
   logic miss_base;
 
-  assign no_lookup    = s2_ident_q || s2_fault_q;
-  assign early_walk   = !no_lookup && (!s2_va_ok_q || s2_walk_q);
-  assign sound_answer = no_lookup || (hit_any[0] && !early_walk && !hit_must_walk);
-  assign sound_walk   = early_walk || (hit_any[0] && hit_must_walk);
-  assign hit_error    = multi_hit || parity_err;
-  assign s2_answer    = sound_answer && !hit_error;
-  assign s2_must_walk = hit_error ? early_walk : sound_walk;
+  assign no_lookup      = s2_ident_q || s2_fault_q;
+  assign early_walk     = !no_lookup && (!s2_va_ok_q || s2_walk_q);
+  assign sound_answer   = no_lookup || (hit_any[0] && !early_walk && !hit_must_walk);
+  assign sound_walk     = early_walk || (hit_any[0] && hit_must_walk);
+  assign hit_error      = multi_hit || parity_err;
+  assign s2_answer      = sound_answer && !hit_error;
+  assign s2_must_walk   = hit_error ? early_walk : sound_walk;
 
-  assign may_alloc    = free_valid && !alloc_block;
-  assign sound_join   = sound_walk ? join_walk : join_plain;
-  assign error_join   = early_walk ? join_walk : join_plain;
-  assign sound_fill   = !sound_answer && (sound_join || may_alloc);
-  assign error_fill   = error_join || may_alloc;
-  assign miss_base    = s2_valid_q && !answer_valid;
+  assign may_alloc      = free_valid && !alloc_block;
+  assign sound_join     = sound_walk ? join_walk : join_plain;
+  assign error_join     = early_walk ? join_walk : join_plain;
+  assign sound_fill     = !sound_answer && (sound_join || may_alloc);
+  assign error_fill     = error_join || may_alloc;
+  assign miss_base      = s2_valid_q && !answer_valid;
 
   assign s2_done        = miss_base && s2_answer;
   assign put_valid      = s2_valid_q && (answer_valid || !s2_answer);
   assign put_wait_fill  = miss_base && (hit_error ? error_fill : sound_fill);
   assign put_wait_entry = miss_base && (hit_error ? !error_fill : !sound_answer && !sound_fill);
-  assign alloc_valid    = miss_base && may_alloc
-                       && (hit_error ? !error_join : !sound_answer && !sound_join);
+  assign alloc_valid    = put_wait_fill && may_alloc && !(hit_error ? error_join : sound_join);
 
   always_comb begin
     alloc_req           = '0;
@@ -690,8 +689,9 @@ module pt_l1tlb
   `PT_ASSERT(l1_fill_id_range, fill_valid_i |-> int'(fill_i.id) < L1_MISSES)
   `PT_ASSERT(l1_put_not_answered, put_valid |-> !(rsp_valid_d && rsp_d.tag == s2_req_q.tag))
   `PT_ASSERT(l1_put_or_done, s2_valid_q |-> put_valid != s2_done)
-  `PT_ASSERT(l1_owner_check, answer_valid |-> direct_answer == (fill_i.result == RES_FAULT
-                                                              || fill_page_fault || !fill_must_walk))
+  `PT_ASSERT(
+      l1_owner_check,
+      answer_valid |-> direct_answer == (fill_i.result == RES_FAULT || fill_page_fault || !fill_must_walk))
   `PT_ASSERT(l1_alloc_misses, alloc_valid |-> put_wait_fill && !join_valid)
   `PT_ASSERT_KNOWN(l1_rsp_valid_known, rsp_valid_o)
   `PT_ASSERT_KNOWN(l1_ready_known, req_ready_o)

@@ -34,15 +34,15 @@ module pt_l1tlb_purge
   // ---------------------------------------------------------------------------
   // Stage A: accept and form the last page of the range
   // ---------------------------------------------------------------------------
-  logic                       accept;
-  logic      [           9:0] low_sum;
-  logic                       crosses;
-  logic                       a_valid_q;
-  pt_purge_t                  a_purge_q;
-  logic      [           8:0] a_last_low_q;
-  logic      [    VPN_W-10:0] a_next_frame_q;
-  logic                       a_crosses_q;
-  logic      [   GHASH_W-1:0] a_first_hash_q;
+  logic                    accept;
+  logic      [        9:0] low_sum;
+  logic                    crosses;
+  logic                    a_valid_q;
+  pt_purge_t               a_purge_q;
+  logic      [        8:0] a_last_low_q;
+  logic      [ VPN_W-10:0] a_next_frame_q;
+  logic                    a_crosses_q;
+  logic      [GHASH_W-1:0] a_first_hash_q;
 
   assign purge_ready_o = 1'b1;
   assign accept        = purge_valid_i && purge_ready_o;
@@ -56,7 +56,7 @@ module pt_l1tlb_purge
   // the carry does not select the frame on its way to the registers. The
   // increment wraps at the tag width. The hashes take the tag bits of the
   // address alone, as the page compares do.
-  logic [VPN_W-10:0] next_frame;
+  logic [ VPN_W-10:0] next_frame;
   logic [GHASH_W-1:0] first_hash;
 
   assign next_frame = purge_i.action.vpn[VPN_W-1:9] + 1'b1;
@@ -221,10 +221,11 @@ module pt_l1tlb_purge
   end
 
   `PT_ASSERT_STABLE(purge_handshake_stable, purge_valid_i, purge_ready_o, purge_i)
-  `PT_ASSERT(purge_last_page, a_valid_q && (action.kind inside {SD_ADDR, SD_GPA})
-                             |-> last_vpn == VPN_W'(action.vpn + FULL_VPN_W'(action.pages) - 1'b1))
-  `PT_ASSERT(purge_last_hash, a_valid_q |-> (a_crosses_q ? last_hash : a_first_hash_q)
-                                           == pt_ghash(FULL_VPN_W'(last_vpn)))
+  `PT_ASSERT(
+      purge_last_page,
+      a_valid_q && (action.kind inside {SD_ADDR, SD_GPA}) |-> last_vpn == VPN_W'(action.vpn + FULL_VPN_W'(action.pages) - 1'b1))
+  `PT_ASSERT(purge_last_hash, a_valid_q |-> (a_crosses_q ? last_hash : a_first_hash_q) == pt_ghash(
+                              FULL_VPN_W'(last_vpn)))
   `PT_ASSERT(
       purge_range_pages,
       accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))
