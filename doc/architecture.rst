@@ -468,10 +468,9 @@ All four miss entries busy         The request waits for any miss answer
 --------------------------
 
 The purge compare has two stages. The cycle of acceptance registers the
-action, the low nine bits of its last page, whether the range crosses into
-the next 2 MiB frame, the next frame and the guest hash of the first frame.
-The next cycle takes the last page's frame from the crossing, hashes the
-next frame, compares every entry against the coverage rule and clears the
+action, its last page, whether the range crosses into the next 2 MiB frame,
+and the guest hash of its first frame. The next cycle hashes the last
+page's frame, compares every entry against the coverage rule and clears the
 covered valid bits, and ``purge_done_o`` pulses one cycle later. A range of
 at most 512 pages touches at most two 2 MiB frames, which keeps the compare
 to the first frame and, for a crossing range, the next one.
@@ -515,10 +514,10 @@ write enables start from flops while the victim is still that of the tree's
 current state. The first overlapping and the first free entry are found by
 prefix ORs.
 The last page is formed from a 9-bit sum and the next-frame step, with no
-full-width add, and the carry of the sum selects the frame only after the
-registers. The removal counts are taken a cycle after the clear
-from registered clear vectors, so they reach a counter 6 cycles after the
-clear for a hart filter and 7 for the cluster.
+full-width add, and its frame is hashed after the register, so the hash
+does not follow the increment. The removal counts are taken a cycle after
+the clear from registered clear vectors, so they reach a counter 6 cycles
+after the clear for a hart filter and 7 for the cluster.
 
 The parity, multiple-hit and must-walk outcome drives only the response
 valid bit, the miss entry states and the wait-buffer slot states. The
@@ -540,16 +539,16 @@ and the worst report slack at the S1 registers (the S2 hit register and the
 registered hit on the pending fill). The synthesis spends slack on area
 wherever the estimate allows, so the report slack of a path that the
 estimate does not find critical can move by about 100 ps from one build to
-the next. The purge next-frame register is reached from the purge port
-through the frame increment alone.
+the next. The purge last-page register is reached from the purge port
+through the page sum and the frame increment alone.
 
 =========  =======  ============  ==============  =========  ==========================
 Build      Entries  Report slack  Estimate slack  S1 slack   Worst report endpoint
 =========  =======  ============  ==============  =========  ==========================
-HYP        32       +132 ps       +46 ps          +252 ps    Purge next-frame register
-HYP        48       +11 ps        +64 ps          +250 ps    Purge next-frame register
-NATIVE     32       +60 ps        +18 ps          +297 ps    Purge next-frame register
-NATIVE     48       +63 ps        +3 ps           +209 ps    Entry valid flops
+HYP        32       +46 ps        +34 ps          +319 ps    Purge last-page register
+HYP        48       +13 ps        +21 ps          +273 ps    Purge last-page register
+NATIVE     32       +49 ps        +3 ps           +257 ps    Fill overlap register
+NATIVE     48       +18 ps        +7 ps           +295 ps    Purge last-page register
 =========  =======  ============  ==============  =========  ==========================
 
 5. L2 TLB slice
