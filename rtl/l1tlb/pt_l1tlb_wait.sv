@@ -295,10 +295,10 @@ module pt_l1tlb_wait
   end
 
   // The fields load with every stage 2 request, so the late put strobe drives
-  // only the slot states. A waiting slot takes the fault field of every answer
-  // to its entry, live or not, because the record is read only in the fault
-  // state. Its wide enable then stays off the answer's valid and fault
-  // choice.
+  // only the slot states. A waiting slot loads the fault field whenever the
+  // answer port names its entry, valid or not, because the record is read
+  // only in the fault state. Its wide enable then stays off the answer's
+  // valid and fault choice.
   always_ff @(posedge clk_i) begin
     if (put_load_i) begin
       req_q[put_req_i.tag]     <= put_req_i;
