@@ -529,8 +529,8 @@ The replay order and the mark of a request that waits for a free miss entry
 are updated for every S2 request, answered or not. An answered request
 leaves its slot idle, and the owner of a miss entry, the one request
 answered from a fill, never holds that mark. A waiting slot loads the fault
-field of every answer to its miss entry, because the record is read only in
-the fault state.
+field whenever the answer port names its miss entry, valid or not, because
+the record is read only in the fault state.
 
 The following table gives the worst slack of ``pt_l1tlb`` synthesized alone
 at 1739 ps (ASAP7 slow corner, default layout estimate) with the 47-bit HYP
