@@ -61,12 +61,10 @@ module pt_l2tlb_array
   // Kept beside every entry and out of its RAM word: valid, V, fragment mark
   // and G, and in the HYP build gbig and the guest frame hash.
   logic [   L2_WAYS-1:0] small_valid_q[   L2_SETS];
-  logic [   L2_WAYS-1:0] small_valid_d[   L2_SETS];
   logic [   L2_WAYS-1:0] small_virt_q [   L2_SETS];
   logic [   L2_WAYS-1:0] small_frag_q [   L2_SETS];
   logic [   L2_WAYS-1:0] small_glb_q  [   L2_SETS];
   logic [L2_SP_WAYS-1:0] sp_valid_q   [L2_SP_SETS];
-  logic [L2_SP_WAYS-1:0] sp_valid_d   [L2_SP_SETS];
   logic [L2_SP_WAYS-1:0] sp_virt_q    [L2_SP_SETS];
   logic [L2_SP_WAYS-1:0] sp_frag_q    [L2_SP_SETS];
   logic [L2_SP_WAYS-1:0] sp_glb_q     [L2_SP_SETS];
@@ -267,13 +265,21 @@ module pt_l2tlb_array
          | (frag_clear_i ? frag & scope & ~(frag_keep_global_i ? glb : '0) : '0);
   endfunction
 
+  function automatic logic wide_clear_way(input logic virt, input logic frag, input logic glb,
+                                          input logic gpa_hit);
+    logic scope;
+    scope = frag_scope_vs_i ? virt : !virt;
+    return flush_i || all_clear_i || (s_clear_i && !virt) || (gpa_clear_i && gpa_hit)
+        || (frag_clear_i && frag && scope && !(frag_keep_global_i && glb));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // S2 select of the flop fields
   // ---------------------------------------------------------------------------
   // Each way's valid bit and marks are taken at its S2 set and registered
-  // beside the RAM read. The valid bit is taken from the flops' next state,
-  // after this cycle's S4 write and clears, so that S3 sees what the flops
-  // then hold, and the marks follow a write in S4 the same way.
+  // beside the RAM read. The valid bit is registered as it will be after this
+  // cycle's S4 write and clears, so that S3 sees what the flops then hold.
+  logic        [ALL_WAYS-1:0] rd_valid;
   logic        [ALL_WAYS-1:0] rd_here;
   pt_l2_mark_t [ALL_WAYS-1:0] rd_mark;
   logic        [ALL_WAYS-1:0] s3_valid_d;
@@ -292,7 +298,7 @@ module pt_l2tlb_array
 
   always_comb begin
     for (int unsigned way = 0; way < L2_WAYS; way++) begin
-      s3_valid_d[way]   = small_valid_d[rd_set_i][way];
+      rd_valid[way]     = small_valid_q[rd_set_i][way];
       rd_mark[way].virt = small_virt_q[rd_set_i][way];
       rd_mark[way].frag = small_frag_q[rd_set_i][way];
       rd_mark[way].glb  = small_glb_q[rd_set_i][way];
@@ -300,17 +306,26 @@ module pt_l2tlb_array
     end
     for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
       logic [SP_SET_W-1:0] set;
-      set                       = way == BIG_WAY ? rd_big_set_i : rd_mid_set_i;
-      s3_valid_d[SP_BASE+way]   = sp_valid_d[set][way];
+      set = way == BIG_WAY ? rd_big_set_i : rd_mid_set_i;
+      rd_valid[SP_BASE+way] = sp_valid_q[set][way];
       rd_mark[SP_BASE+way].virt = sp_virt_q[set][way];
       rd_mark[SP_BASE+way].frag = sp_frag_q[set][way];
-      rd_mark[SP_BASE+way].glb  = sp_glb_q[set][way];
-      rd_here[SP_BASE+way]      = set == (way == BIG_WAY ? s4_big_set_i : s4_mid_set_i);
+      rd_mark[SP_BASE+way].glb = sp_glb_q[set][way];
+      rd_here[SP_BASE+way]       = way == BIG_WAY ? s4_big_set_i == rd_big_set_i
+                                                  : s4_mid_set_i == rd_mid_set_i;
     end
     for (int unsigned way = 0; way < ALL_WAYS; way++) begin
-      rd_mark[way].gbig  = rd_gbig[way];
+      logic gpa_hit;
+      rd_mark[way].gbig = rd_gbig[way];
       rd_mark[way].ghash = rd_ghash[way];
-      s3_mark_d[way]     = rd_here[way] && wr_onehot[way] ? wr_mark : rd_mark[way];
+      gpa_hit = HYP && rd_mark[way].virt
+                && (rd_gbig[way] || rd_ghash[way] == gpa_hash_first_i
+                    || rd_ghash[way] == gpa_hash_last_i);
+      s3_valid_d[way] = ((rd_valid[way] && !(rd_here[way] && clear_i[way]))
+                         || (rd_here[way] && wr_onehot[way]))
+                        && !wide_clear_way(rd_mark[way].virt, rd_mark[way].frag, rd_mark[way].glb,
+                                           gpa_hit);
+      s3_mark_d[way] = rd_here[way] && wr_onehot[way] ? wr_mark : rd_mark[way];
     end
   end
 
@@ -337,18 +352,6 @@ module pt_l2tlb_array
   // ---------------------------------------------------------------------------
   // A fill sets its way and the wide clears are applied after it, so a flush in
   // the fill's cycle still leaves the array empty.
-  always_comb begin
-    for (int unsigned set = 0; set < L2_SETS; set++) begin
-      small_valid_d[set] = ((small_valid_q[set] & ~small_clear[set]) | small_write[set])
-                           & ~wide_clear_small(small_virt_q[set], small_frag_q[set],
-                                               small_glb_q[set], small_gpa_hit[set]);
-    end
-    for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
-      sp_valid_d[set] = ((sp_valid_q[set] & ~sp_clear[set]) | sp_write[set]) & ~wide_clear_sp(
-          sp_virt_q[set], sp_frag_q[set], sp_glb_q[set], sp_gpa_hit[set]);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned set = 0; set < L2_SETS; set++) begin
@@ -359,10 +362,13 @@ module pt_l2tlb_array
       end
     end else begin
       for (int unsigned set = 0; set < L2_SETS; set++) begin
-        small_valid_q[set] <= small_valid_d[set];
+        small_valid_q[set] <= ((small_valid_q[set] & ~small_clear[set]) | small_write[set])
+                              & ~wide_clear_small(small_virt_q[set], small_frag_q[set],
+                                                  small_glb_q[set], small_gpa_hit[set]);
       end
       for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
-        sp_valid_q[set] <= sp_valid_d[set];
+        sp_valid_q[set] <= ((sp_valid_q[set] & ~sp_clear[set]) | sp_write[set]) & ~wide_clear_sp(
+            sp_virt_q[set], sp_frag_q[set], sp_glb_q[set], sp_gpa_hit[set]);
       end
     end
   end
