@@ -666,10 +666,10 @@ Walker result during a purge       A stale result is dropped at once and its
                                    MSHR retires through S1 as a retry. A
                                    fresh one waits in the result buffer
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
-S4 clear beside an S2 flop select  S2 takes each valid bit from the next
-                                   state of the flops, and each mark after
-                                   an S4 write, so S3 sees the flops as they
-                                   are then
+S4 clear beside an S2 flop select  S2 registers each valid bit and mark as
+                                   the flops will hold them after this
+                                   cycle's S4 write and clears, so S3 sees
+                                   the flops as they are then
 Flush in the cycle of a fill       Clears apply after the write
 First cycle after reset            S1 issues nothing, purge port not ready
 =================================  ===========================================
