@@ -135,7 +135,10 @@ module pt_l2tlb
   pt_l2_entry_t                     s3_hit_entry;
   logic           [  ALL_WAY_W-1:0] s3_hit_way;
   logic           [  ALL_WAY_W-1:0] s3_victim;
+  // The page and size of the stored piece are not written
+  // verilator lint_off UNUSEDSIGNAL
   pt_tlb_entry_t                    s3_leaf;
+  // verilator lint_on UNUSEDSIGNAL
   pt_tlb_entry_t                    s3_answer;
   pt_l2_entry_t                     s3_write;
 
@@ -453,17 +456,15 @@ module pt_l2tlb
 
   assign s3_hit_way = first_way(s3_hit);
 
-  // Fill entry: the walker's leaf, with leaves above 1 GiB kept as the 1 GiB
+  // Stored entry: the walker's leaf, with leaves above 1 GiB kept as the 1 GiB
   // piece that holds the VA
   always_comb begin
     logic [PPN_W-1:0] piece_mask;
     piece_mask  = '0;
     s3_leaf     = s3_fill_q.entry;
-    s3_leaf.vpn = s3_op.miss.vpn[VPN_W-1:0];
     if (s3_fill_q.entry.size > PG_1G) begin
       piece_mask = PPN_W'((64'd1 << pt_size_shift(s3_fill_q.entry.size)) -
                           1) & ~PPN_W'((64'd1 << pt_size_shift(PG_1G)) - 1);
-      s3_leaf.size = PG_1G;
       s3_leaf.frag = 1'b1;
       s3_leaf.ppn = (s3_fill_q.entry.ppn & ~piece_mask) | (PPN_W'(s3_op.miss.vpn) & piece_mask);
     end
@@ -490,9 +491,11 @@ module pt_l2tlb
     s3_write.parity  = entry_parity(s3_write);
   end
 
-  // Answer entry: the hit for a lookup, the leaf for a fill
+  // Answer entry: the hit for a lookup, the walker's whole leaf for a fill. The
+  // L1 holds leaves of every size, so only the RAM word is cut to a piece.
   always_comb begin
-    s3_answer = s3_leaf;
+    s3_answer     = s3_fill_q.entry;
+    s3_answer.vpn = s3_op.miss.vpn[VPN_W-1:0];
     if (s3_op.kind != OP_FILL) begin
       s3_answer.size = s3_hit[SP_BASE+:MID_WAYS] != '0 ? PG_2M : s3_hit[BIG_INDEX] ? PG_1G : PG_4K;
       s3_answer.asid = s3_hit_entry.asid;
