@@ -301,7 +301,9 @@ module tb_l2tlb;
         if (is_fault(req.vpn)) begin
           fail($sformatf("leaf for faulting page %h", req.vpn));
         end
-        if (expect_entry.size > PG_1G) begin
+        // A fill answers with the whole leaf, a hit on a stored 1 GiB piece
+        // with the piece
+        if (expect_entry.size > PG_1G && fill.entry.size == PG_1G) begin
           shift = pt_size_shift(expect_entry.size);
           expect_entry.ppn |= PPN_W'(req.vpn) & ~((PPN_W'(1) << 18) - 1) & ((PPN_W'(1) << shift) - 1);
           expect_entry.size = PG_1G;
@@ -1992,7 +1994,15 @@ module tb_l2tlb;
     // V=0 Sv57: one fragment per 1 GiB piece, all removed by a 4 KiB action
     // inside the leaf but outside both pieces
     expect_lookup(first, ctx_s57, 1'b0, "V=0 256T fill");
+    if (answer[1][0].entry.size != PG_256T || answer[1][0].entry.frag) begin
+      fail($sformatf("V=0 256T fill answered size %0d frag %0d", answer[1][0].entry.size,
+                     answer[1][0].entry.frag));
+    end
     expect_lookup(first + 1, ctx_s57, 1'b1, "V=0 256T hit in the same piece");
+    if (answer[1][0].entry.size != PG_1G || !answer[1][0].entry.frag) begin
+      fail($sformatf("V=0 256T hit answered size %0d frag %0d", answer[1][0].entry.size,
+                     answer[1][0].entry.frag));
+    end
     expect_lookup(second, ctx_s57, 1'b0, "V=0 256T other piece walks");
     expect_lookup(second_mate, ctx_s57, 1'b1, "V=0 256T other piece hit");
     fill_page(plain, ctx_s57);
@@ -2008,6 +2018,9 @@ module tb_l2tlb;
       expect_lookup(second, ctx_vs57, 1'b0, "VS 256T other piece walks");
       expect_lookup(second_mate, ctx_vs57, 1'b1, "VS 256T other piece hit");
       expect_lookup(first, ctx_g57, 1'b0, "G 256T fill");
+      if (answer[1][0].entry.size != PG_256T || !answer[1][0].entry.vs_bare) begin
+        fail($sformatf("G 256T fill answered size %0d", answer[1][0].entry.size));
+      end
       expect_lookup(first + 1, ctx_g57, 1'b1, "G 256T hit in the same piece");
       expect_lookup(second, ctx_g57, 1'b0, "G 256T other piece walks");
       expect_lookup(second_mate, ctx_g57, 1'b1, "G 256T other piece hit");
