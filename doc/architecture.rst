@@ -556,7 +556,9 @@ Out      One answer register per L1 port, one answer per cycle.
 The 4 KiB array is indexed by VA[19:12]. Superpage ways 0 to 2 hold 2 MiB
 entries indexed by VA[26:21], and way 3 holds 1 GiB entries indexed by
 VA[35:30]. A 512 GiB or 256 TiB entry, of either stage, is stored in way 3
-as the 1 GiB piece that holds the VA, with ``frag`` set.
+as the 1 GiB piece that holds the VA, with ``frag`` set. The fill answers the
+L1 with the walker's whole leaf, and a later hit in way 3 answers with the
+piece.
 
 5.2 Storage and MSHRs
 ---------------------
