@@ -580,7 +580,9 @@ Out      One answer register per L1 port, one answer per cycle.
 The 4 KiB array is indexed by VA[19:12]. Superpage ways 0 to 2 hold 2 MiB
 entries indexed by VA[26:21], and way 3 holds 1 GiB entries indexed by
 VA[35:30]. A 512 GiB or 256 TiB entry, of either stage, is stored in way 3
-as the 1 GiB piece that holds the VA, with ``frag`` set.
+as the 1 GiB piece that holds the VA, with ``frag`` set. The fill answers the
+L1 with the walker's whole leaf, and a later hit in way 3 answers with the
+piece.
 
 5.2 Storage and MSHRs
 ---------------------
@@ -690,10 +692,10 @@ Walker result during a purge       A stale result is dropped at once and its
                                    MSHR retires through S1 as a retry. A
                                    fresh one waits in the result buffer
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
-S4 clear beside an S2 flop select  S2 takes each valid bit from the next
-                                   state of the flops, and each mark after
-                                   an S4 write, so S3 sees the flops as they
-                                   are then
+S4 clear beside an S2 flop select  S2 registers each valid bit and mark as
+                                   the flops will hold them after this
+                                   cycle's S4 write and clears, so S3 sees
+                                   the flops as they are then
 Flush in the cycle of a fill       Clears apply after the write
 First cycle after reset            S1 issues nothing, purge port not ready
 =================================  ===========================================
