@@ -1000,7 +1000,7 @@ endtask
 
 task automatic test_random_two_stage(input int count);
   int unsigned mark;
-  pt_wctx_t    ctxs[6];
+  pt_wctx_t    ctxs[11];
   begin_test("random two-stage", mark);
   ctxs[0] = two_stage_ctx(MODE_SV39, MODE_SV39, 16'hb1, 14'h11);
   ctxs[1] = two_stage_ctx(MODE_SV48, MODE_SV48, 16'hb2, 14'h12);
@@ -1008,6 +1008,11 @@ task automatic test_random_two_stage(input int count);
   ctxs[3] = two_stage_ctx(MODE_SV48, MODE_SV39, 16'hb4, 14'h14);
   ctxs[4] = two_stage_ctx(MODE_BARE, MODE_SV48, 16'hb5, 14'h15);
   ctxs[5] = two_stage_ctx(MODE_SV48, MODE_BARE, 16'hb6, 14'h16);
+  ctxs[6] = two_stage_ctx(MODE_SV57, MODE_SV57, 16'hb7, 14'h17);
+  ctxs[7] = two_stage_ctx(MODE_SV39, MODE_SV57, 16'hb8, 14'h18);
+  ctxs[8] = two_stage_ctx(MODE_SV57, MODE_SV39, 16'hb9, 14'h19);
+  ctxs[9] = two_stage_ctx(MODE_BARE, MODE_SV57, 16'hba, 14'h1a);
+  ctxs[10] = two_stage_ctx(MODE_SV57, MODE_BARE, 16'hbb, 14'h1b);
   for (int k = 0; k < count; k++) begin
     logic         [63:0] va;
     pt_wctx_t            rc;
@@ -1015,7 +1020,7 @@ task automatic test_random_two_stage(input int count);
     int                  vs_level;
     int                  g_level;
     int unsigned         ci;
-    ci       = $urandom_range(5);
+    ci       = $urandom_range(10);
     rc       = ctxs[ci];
     vs_level = $urandom_range(2);
     g_level  = $urandom_range(2);
@@ -2078,7 +2083,7 @@ initial begin
     test_partitions();
     test_purge_scopes();
     test_purge_addr();
-    test_random_two_stage(400);
+    test_random_two_stage(600);
     test_mode_pairs();
     test_level_faults();
     test_cold_walk();
