@@ -71,10 +71,14 @@ void ChipWorld::start(int count) {
     const tb::ApbResult id = apb_read(cluster, kRegId);
     const tb::ApbResult info = apb_read(cluster, kRegBuild);
     if (id.error || id.data != kIdValue) env.fail(format("cluster %d ID reads 0x%08x", cluster, id.data));
-    const uint32_t expected = uint32_t(kBuild == model::Build::Hyp) | uint32_t(kHarts) << 8 | uint32_t(cluster) << 16 | 0x10u << 24;
+    const bool hyp = kBuild == model::Build::Hyp;
+    const uint32_t modes = hyp ? kBuildSv57 | kBuildSv57x4 : kBuildSv57;
+    const uint32_t expected = uint32_t(hyp) | modes | uint32_t(kHarts) << 8 | uint32_t(cluster) << 16 |
+                              kBuildRelease << 24;
     if (info.error || info.data != expected) {
       env.fail(format("cluster %d BUILD reads 0x%08x, expected 0x%08x", cluster, info.data, expected));
     }
+    model->hyp_sv57 = hyp && (info.data & kBuildSv57x4) != 0;
   }
 
   space = builder.new_space(model::Mode::Sv39);

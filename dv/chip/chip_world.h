@@ -42,6 +42,11 @@ constexpr uint32_t kCmdDoorbell   = 0x18;
 constexpr uint32_t kCmdStatus     = 0x1C;
 constexpr uint32_t kIdValue       = 0x50544C42;
 
+// BUILD[31:24] and the Sv57 bits of each build
+constexpr uint32_t kBuildRelease  = 0x11;
+constexpr uint32_t kBuildSv57     = 1u << 1;
+constexpr uint32_t kBuildSv57x4   = 1u << 2;
+
 // Error log kinds, and the late ACK reason of a timed-out request
 constexpr int kErrTimeout = 4;
 constexpr int kErrLateAck = 8;

@@ -22,6 +22,9 @@ constexpr size_t kL2SpSets = 64;
 
 uint64_t size_of(unsigned shift) { return shift >= 64 ? ~uint64_t{0} : uint64_t{1} << shift; }
 
+// Address bits that the TLB tag and the guest hash hold: VA[58:0] in HYP, VA[56:0] in NATIVE
+uint64_t tag_mask(Build build) { return build == Build::Hyp ? (uint64_t{1} << 59) - 1 : (uint64_t{1} << 57) - 1; }
+
 bool overlaps(const ShadowEntry& entry, uint64_t first, uint64_t last) {
   const uint64_t end = entry.base + (size_of(entry.shift) - 1);
   return entry.base <= last && first <= end;
@@ -96,7 +99,9 @@ void TlbShadow::note_answer(unsigned hart, int port, const WalkResult& walk, boo
   }
 
   // The L1 fill takes the entry overlapping it and clears the others
-  const ShadowEntry l1 = shadow_entry(walk, vs_bare, false);
+  WalkResult tagged = walk;
+  tagged.vaddr &= tag_mask(build_);
+  const ShadowEntry l1 = shadow_entry(tagged, vs_bare, false);
   std::vector<ShadowEntry>& first = array(hart, port == 0 ? TlbArray::Itlb : TlbArray::Dtlb);
   first.erase(std::remove_if(first.begin(), first.end(),
                              [&](const ShadowEntry& entry) {
@@ -108,7 +113,7 @@ void TlbShadow::note_answer(unsigned hart, int port, const WalkResult& walk, boo
 
   // A miss leaves the translation in the L2, in place of an entry of the same page
   if (!l1_hit) {
-    const ShadowEntry l2 = shadow_entry(walk, vs_bare, true);
+    const ShadowEntry l2 = shadow_entry(tagged, vs_bare, true);
     std::vector<ShadowEntry>& second = array(hart, TlbArray::L2);
     second.erase(std::remove_if(second.begin(), second.end(),
                                 [&](const ShadowEntry& entry) {
@@ -145,10 +150,16 @@ struct Removal {
   bool over = false;
 };
 
+// A range past the top of the tag wraps to page 0
+bool overlaps_tag(const ShadowEntry& entry, uint64_t first, uint64_t last, uint64_t mask) {
+  if (last <= mask) return overlaps(entry, first, last);
+  return overlaps(entry, first, mask) || overlaps(entry, 0, last & mask);
+}
+
 // Whether one executed action removes an entry, and whether as an overpurge
-Removal removal(const ShadowEntry& entry, const Action& action, bool l2) {
+Removal removal(const ShadowEntry& entry, const Action& action, bool l2, uint64_t mask) {
   Removal result;
-  const uint64_t first = action.address & ~uint64_t{0xFFF};
+  const uint64_t first = action.address & mask & ~uint64_t{0xFFF};
   const uint64_t last = first + uint64_t{action.pages} * 0x1000 - 1;
   switch (static_cast<SdKind>(action.kind)) {
     case SdKind::Addr: {
@@ -156,7 +167,7 @@ Removal removal(const ShadowEntry& entry, const Action& action, bool l2) {
       const bool any_context = l2 && entry.frag;
       if (!scope_matches(entry, action, any_context)) break;
       if (action.use_asid && (entry.global || (!any_context && entry.asid != action.asid))) break;
-      result.removed = entry.frag || overlaps(entry, first, last);
+      result.removed = entry.frag || overlaps_tag(entry, first, last, mask);
       result.over = entry.frag;
       break;
     }
@@ -165,7 +176,7 @@ Removal removal(const ShadowEntry& entry, const Action& action, bool l2) {
       break;
     case SdKind::Gpa:
       result.removed = entry.virt && (action.every || l2 || entry.vmid == action.vmid) &&
-                       (entry.gbig || entry.ghash == guest_frame_hash(first) || entry.ghash == guest_frame_hash(last));
+                       (entry.gbig || entry.ghash == guest_frame_hash(first) || entry.ghash == guest_frame_hash(last & mask));
       result.over = result.removed;
       break;
     case SdKind::Vmid:
@@ -188,7 +199,7 @@ PurgeCount TlbShadow::apply(unsigned hart, const Action& requested, const Observ
     std::vector<ShadowEntry>& entries = arrays_[hart * 3 + which];
     std::vector<ShadowEntry> kept;
     for (const ShadowEntry& entry : entries) {
-      const Removal result = removal(entry, action, l2);
+      const Removal result = removal(entry, action, l2, tag_mask(build_));
       if (observer) observer(TlbArray(which), entry, action, result.removed);
       if (!result.removed) {
         kept.push_back(entry);

@@ -119,7 +119,16 @@ World::World(Env& environment, int reset_cycles)
     env.fail(format("BUILD register 0x%08x gives cluster %u, the strap is %u", info.data, cluster,
                     unsigned(env.dut().cluster_id_i)));
   }
+  const uint32_t modes = info.data & (kBuildSv57 | kBuildSv57x4);
+  const uint32_t expected_modes = hyp ? kBuildSv57 | kBuildSv57x4 : kBuildSv57;
+  if ((info.data >> 24) != kBuildRelease || modes != expected_modes) {
+    env.fail(format("BUILD register 0x%08x gives release %u.%u and Sv57 bits %u, the %s build of release %u.%u "
+                    "reads bits %u",
+                    info.data, info.data >> 28, info.data >> 24 & 0xF, modes >> 1, hyp ? "HYP" : "NATIVE",
+                    kBuildRelease >> 4, kBuildRelease & 0xF, expected_modes >> 1));
+  }
   model.reset(new model::PtModel(mem, build, kNumHarts, cluster));
+  model->hyp_sv57 = hyp && (info.data & kBuildSv57x4) != 0;
   cover_run(format("%s-%s-%llu", env.native() ? "native" : "hyp", env.options.test.c_str(),
                    (unsigned long long)env.options.seed));
   plan_ = std::make_shared<Plan>();

@@ -47,6 +47,11 @@ constexpr uint32_t kCmdWerr        = 0x20;
 
 constexpr uint32_t kIdValue        = 0x50544C42;
 
+// BUILD[31:24], major and minor version
+constexpr uint32_t kBuildRelease   = 0x11;
+constexpr uint32_t kBuildSv57      = 1u << 1;
+constexpr uint32_t kBuildSv57x4    = 1u << 2;
+
 // Memory layout used by the tests
 constexpr uint64_t kTablePool      = 0x8000'0000;
 constexpr uint64_t kTablePoolSize  = 0x1000'0000;
