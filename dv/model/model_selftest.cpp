@@ -1134,6 +1134,45 @@ void earlier_context() {
   expect_true(!accepted(old_ctx, other_vmid, va, true, pa_rsp(0xB000'1000)), "earlier: another VMID refused");
 }
 
+// Shadow page compares over the tag: VA[58:12] in HYP, VA[56:12] in NATIVE
+void shadow_tag_width() {
+  WalkResult high;
+  high.vaddr = 0xFF00'0000'0000'1000;
+  high.page_shift = 12;
+  high.asid = 3;
+  WalkResult low = high;
+  low.vaddr = 0x0000'0000'0000'0000;
+
+  Action addr;
+  addr.kind = static_cast<uint8_t>(SdKind::Addr);
+  addr.pages = 1;
+
+  struct Case {
+    Build build;
+    uint64_t alias;
+    uint64_t top_page;
+  };
+  const Case cases[] = {{Build::Hyp, 0x0700'0000'0000'1000, 0x07FF'FFFF'FFFF'F000},
+                        {Build::Native, 0x0100'0000'0000'1000, 0x01FF'FFFF'FFFF'F000}};
+  for (const Case& item : cases) {
+    const std::string name = item.build == Build::Hyp ? "HYP" : "NATIVE";
+    TlbShadow shadow(item.build, 1);
+    shadow.note_answer(0, 1, high, false, false);
+    addr.address = item.alias;
+    const PurgeCount count = shadow.apply(0, addr);
+    expect_true(count.purged == 2 && count.overpurged == 0,
+                name + ": ADDR action that differs only above the tag removes the page");
+
+    // A range from the top page of the tag wraps to page 0
+    shadow.note_answer(0, 1, low, false, false);
+    addr.address = item.top_page;
+    addr.pages = 2;
+    const PurgeCount wrapped = shadow.apply(0, addr);
+    expect_true(wrapped.purged == 2, name + ": ADDR range wraps at the top of the tag");
+    addr.pages = 1;
+  }
+}
+
 // =============================================================================
 // Sv57 and Sv57x4 in the HYP build
 // =============================================================================
@@ -1808,6 +1847,7 @@ int main() {
   random_two_stage();
   remap_random();
   shadow_gpa();
+  shadow_tag_width();
   context_reuse();
   earlier_context();
   sv57_combinations();
