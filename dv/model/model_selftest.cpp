@@ -1134,6 +1134,54 @@ void earlier_context() {
   expect_true(!accepted(old_ctx, other_vmid, va, true, pa_rsp(0xB000'1000)), "earlier: another VMID refused");
 }
 
+// Stale translations covered by ADDR actions over the tag width: an address
+// that differs above the tag, and a range that wraps to page 0
+void scoreboard_tag_width() {
+  for (const Build build : {Build::Hyp, Build::Native}) {
+    const std::string name = build == Build::Hyp ? "HYP" : "NATIVE";
+    SparseMem mem;
+    PtBuilder builder(mem, 0x8000'0000, 0x400'0000);
+    PtModel model(mem, build, 4, 0);
+    model.hyp_sv57 = true;
+    const int space = builder.new_space(Mode::Sv57);
+    HartCtx ctx;
+    ctx.satp = builder.satp(space, 5);
+    const uint64_t top = 0xFFFF'FFFF'FFFF'F000;
+    builder.map(space, top, 0x9000'0000, 0, PTE_LEAF_RW);
+    builder.map(space, 0, 0x9000'1000, 0, PTE_LEAF_RW);
+    builder.map(space, 0xFF00'0000'0000'3000, 0x9000'3000, 0, PTE_LEAF_RW);
+    builder.take_journal();
+    builder.map(space, top, 0x9100'0000, 0, PTE_LEAF_RW);
+    builder.map(space, 0, 0x9100'1000, 0, PTE_LEAF_RW);
+    builder.map(space, 0xFF00'0000'0000'3000, 0x9100'3000, 0, PTE_LEAF_RW);
+    model.note_table_change(builder);
+
+    SdRequest shootdown;
+    set_target(shootdown.targets, 0);
+    Action wrap;
+    wrap.kind = static_cast<uint8_t>(SdKind::Addr);
+    wrap.pages = 2;
+    wrap.address = top;
+    Action alias = wrap;
+    alias.pages = 1;
+    alias.address = (build == Build::Hyp ? 0x0700'0000'0000'3000 : 0x0100'0000'0000'3000);
+    shootdown.actions = {wrap, alias};
+    const int id = model.note_doorbell(shootdown);
+    std::array<uint8_t, SD_TARGETS> status{};
+    status[0] = ST_DONE;
+    uint8_t vector[32];
+    uint8_t record[16];
+    complete(model, id, status, false, false, vector, record);
+    expect_true(model.note_completion(id, vector, record).ok, name + ": completion of the wrapping request");
+    expect_true(!model.check_response(0, ctx, request(top | 8, Access::Load), pa_rsp(0x9000'0008)).ok,
+                name + ": old top page after a range from it");
+    expect_true(!model.check_response(0, ctx, request(8, Access::Load), pa_rsp(0x9000'1008)).ok,
+                name + ": old page 0 after a range that wraps to it");
+    expect_true(!model.check_response(0, ctx, request(0xFF00'0000'0000'3008, Access::Load), pa_rsp(0x9000'3008)).ok,
+                name + ": old page after an action that differs above the tag");
+  }
+}
+
 // Shadow page compares over the tag: VA[58:12] in HYP, VA[56:12] in NATIVE
 void shadow_tag_width() {
   WalkResult high;
@@ -1848,6 +1896,7 @@ int main() {
   remap_random();
   shadow_gpa();
   shadow_tag_width();
+  scoreboard_tag_width();
   context_reuse();
   earlier_context();
   sv57_combinations();

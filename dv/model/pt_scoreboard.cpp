@@ -164,8 +164,22 @@ bool scope_matches(const Action& action, const WalkResult& entry) {
   return !entry.virt;
 }
 
+// Page compares take the address bits of the TLB tag, and a range past its
+// highest page goes on at page 0
+uint64_t tag_mask(Build build) { return build == Build::Hyp ? (uint64_t{1} << 59) - 1 : (uint64_t{1} << 57) - 1; }
+
+bool tag_ranges_overlap(uint64_t base_a, unsigned shift_a, uint64_t base_b, uint64_t bytes_b, uint64_t mask) {
+  const uint64_t a = base_a & mask;
+  const uint64_t b = base_b & mask;
+  const uint64_t to_top = mask - b + 1;
+  if (bytes_b <= to_top) {
+    return ranges_overlap(a, shift_a, b, bytes_b);
+  }
+  return ranges_overlap(a, shift_a, b, to_top) || ranges_overlap(a, shift_a, 0, bytes_b - to_top);
+}
+
 // A TLB entry made from this translation is covered by the action
-bool tlb_covered(const Action& action, const WalkResult& entry) {
+bool tlb_covered(const Action& action, const WalkResult& entry, uint64_t mask) {
   switch (static_cast<SdKind>(action.kind)) {
     case SdKind::Addr:
       if (!scope_matches(action, entry)) {
@@ -174,8 +188,8 @@ bool tlb_covered(const Action& action, const WalkResult& entry) {
       if (action.use_asid && (entry.global || entry.asid != action.asid)) {
         return false;
       }
-      return ranges_overlap(entry.vaddr, entry.page_shift, action.address & ~uint64_t{0xFFF},
-                            uint64_t{action.pages} << 12);
+      return tag_ranges_overlap(entry.vaddr, entry.page_shift, action.address & ~uint64_t{0xFFF},
+                                uint64_t{action.pages} << 12, mask);
     case SdKind::Asid:
       return scope_matches(action, entry) && !entry.global && entry.asid == action.asid;
     case SdKind::Gpa: {
@@ -185,8 +199,8 @@ bool tlb_covered(const Action& action, const WalkResult& entry) {
 
       // Without a G-stage the entry's own guest range stands for its G-stage page
       const unsigned shift = entry.g_page_shift >= 64 ? entry.page_shift : entry.g_page_shift;
-      return ranges_overlap(entry.gpa, shift, action.address & ~uint64_t{0xFFF},
-                            uint64_t{action.pages} << 12);
+      return tag_ranges_overlap(entry.gpa, shift, action.address & ~uint64_t{0xFFF},
+                                uint64_t{action.pages} << 12, mask);
     }
     case SdKind::Vmid:
       return entry.virt && entry.vmid == action.vmid;
@@ -374,7 +388,7 @@ bool PtModel::tlb_cleared_by(const Request& request, unsigned hart, const WalkRe
     return false;
   }
   for (const Action& action : request.executed) {
-    if (tlb_covered(action, stale)) {
+    if (tlb_covered(action, stale, tag_mask(build_))) {
       return true;
     }
   }
