@@ -538,12 +538,14 @@ TB_TEST(sv57_huge_pages) {
       }
     }
 
-    // A whole 256 TiB entry answers far from its first address in the L1
+    // A walk fills the L1 with the whole 256 TiB entry, which then answers far
+    // from its first address. The L2 keeps only 1 GiB pieces, so the fill
+    // must come from a GiB that no earlier request touched.
     if (item.va == plain_va || item.va == both_va) {
       XlateReq req;
       req.virt = item.virt;
       req.access = kLoad;
-      req.va = item.va + 0x10;
+      req.va = item.va + 0x5555'0000'0010;
       world.translate(0, kDtlb, req);
       req.va = item.va + 0xABCD'EF01'2340;
       uint64_t latency = 0;
@@ -555,6 +557,94 @@ TB_TEST(sv57_huge_pages) {
       }
     }
   }
+}
+
+// =============================================================================
+// A and D updates through Sv57x4
+// =============================================================================
+
+TB_TEST(sv57_ad_update) {
+  World& world = World::create(env);
+  need_sv57(world);
+  model::PtBuilder& builder = world.builder;
+  const int g_space = builder.new_space(Mode::Sv57x4);
+  const int vs_space = builder.new_space(Mode::Sv57, g_space, uint64_t(0x9A) << 48);
+  const uint64_t clean = model::PTE_V | model::PTE_R | model::PTE_W | model::PTE_X;
+
+  // Clean leaves in both stages, and a page whose VS leaf table the G-stage maps read-only
+  const uint64_t va = 0xFFC3'4567'89A0'0000;
+  const uint64_t gpa = 0x00E1'2345'6780'0000;
+  const uint64_t locked_va = va + 0x20'0000;
+  for (int page = 0; page < 4; ++page) {
+    builder.map(vs_space, va + 0x1000 * page, gpa + 0x1000 * page, 0, clean);
+    builder.map(g_space, gpa + 0x1000 * page, 0x9300'0000 + 0x1000 * page, 0, clean | model::PTE_U);
+  }
+  builder.map(vs_space, locked_va, gpa, 0, clean);
+  const uint64_t locked_table = builder.pte_guest_addr(vs_space, locked_va, 0) & ~uint64_t(0xFFF);
+  const uint64_t table_leaf = builder.read_pte(g_space, locked_table, 0);
+  builder.set_pte(g_space, locked_table, 0, table_leaf & ~model::PTE_W);
+  builder.take_journal();
+
+  HartCsr& csr = env.csr[0];
+  csr.vsatp = builder.satp(vs_space, 2);
+  csr.hgatp = builder.hgatp(g_space, 4);
+  csr.adue = true;
+  csr.hadue = true;
+  env.run(kContextDelay + 1);
+
+  auto both_bits = [&](uint64_t page_va, uint64_t page_gpa, uint64_t bits) {
+    const uint64_t vs_pte = builder.read_pte(vs_space, page_va, 0);
+    const uint64_t g_pte = builder.read_pte(g_space, page_gpa, 0);
+    return (vs_pte & bits) == bits && (g_pte & bits) == bits;
+  };
+  XlateReq req;
+  req.virt = true;
+
+  // A load sets A in both stages, a store D, each by AtomicCompare
+  req.va = va | 0x18;
+  req.access = kLoad;
+  uint64_t atomics = env.axi().atomics_total;
+  expect_answer(world, csr, req, world.translate(0, kDtlb, req), "load of a clean page");
+  if (!both_bits(va, gpa, model::PTE_A)) env.fail("a load did not set A in both stages");
+  if (env.axi().atomics_total - atomics != 2) {
+    env.fail(format("a load of a page clean in both stages issued %llu AtomicCompares, expected 2",
+                    (unsigned long long)(env.axi().atomics_total - atomics)));
+  }
+  req.access = kStore;
+  expect_answer(world, csr, req, world.translate(0, kDtlb, req), "store through a clean entry");
+  if (!both_bits(va, gpa, model::PTE_A | model::PTE_D)) env.fail("a store did not set D in both stages");
+  req.va = (va + 0x1000) | 0x20;
+  expect_answer(world, csr, req, world.translate(0, kDtlb, req), "store to an untouched clean page");
+  if (!both_bits(va + 0x1000, gpa + 0x1000, model::PTE_A | model::PTE_D)) env.fail("a store did not set A and D");
+
+  // The VS leaf update is a guest store, which the read-only table page refuses
+  atomics = env.axi().atomics_total;
+  for (int access : {kLoad, kStore}) {
+    req.va = locked_va | 0x30;
+    req.access = access;
+    const XlateRsp rsp = world.translate(0, kDtlb, req);
+    expect_answer(world, csr, req, rsp, "VS leaf update in a read-only guest page");
+    if (!rsp.fault || !rsp.implicit) {
+      env.fail(format("VS leaf update in a read-only guest page: fault %d implicit %d", rsp.fault, rsp.implicit));
+    }
+  }
+  if (env.axi().atomics_total != atomics) env.fail("an AtomicCompare was issued for a refused VS-stage update");
+
+  // Without henvcfg.ADUE the VS-stage faults, without menvcfg.ADUE the G-stage
+  csr.hadue = false;
+  env.run(kContextDelay + 1);
+  req.va = (va + 0x2000) | 0x40;
+  req.access = kLoad;
+  expect_answer(world, csr, req, world.translate(0, kDtlb, req), "VS A clear without henvcfg.ADUE");
+  builder.set_pte(vs_space, va + 0x3000, 0, builder.read_pte(vs_space, va + 0x3000, 0) | model::PTE_A | model::PTE_D);
+  world.commit_tables();
+  csr.hadue = true;
+  csr.adue = false;
+  env.run(kContextDelay + 1);
+  req.va = (va + 0x3000) | 0x48;
+  const XlateRsp g_fault = world.translate(0, kDtlb, req);
+  expect_answer(world, csr, req, g_fault, "G A clear without menvcfg.ADUE");
+  if (!g_fault.fault || g_fault.cause != 21 || g_fault.implicit) env.fail("G-stage A clear without ADUE did not fault");
 }
 
 // =============================================================================
