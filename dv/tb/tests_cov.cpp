@@ -1,9 +1,11 @@
 // =============================================================================
-// tests_cov.cpp : link cases for the coverage plan
+// tests_cov.cpp : link, mode and page size cases for the coverage plan
 // =============================================================================
 
+#include <algorithm>
 #include <vector>
 
+#include "tb_access.h"
 #include "tb_test.h"
 #include "tb_world.h"
 #include "tb_xc.h"
@@ -189,4 +191,169 @@ TB_TEST(cov_hello_resend_sweep) {
     fabric.wait_quiet(4000);
   }
   expect_empty_log(world);
+}
+
+// =============================================================================
+// Modes and page sizes of the Sv57 release
+// =============================================================================
+
+namespace {
+
+constexpr unsigned kHugeShift = 48;
+
+const char* mode_name(Mode mode) {
+  static const char* const kNames[] = {"bare", "sv39", "sv48", "sv57", "sv39x4", "sv48x4", "sv57x4"};
+  return kNames[static_cast<unsigned>(mode)];
+}
+
+model::HartCtx context_of(const HartCsr& csr) {
+  model::HartCtx ctx;
+  ctx.satp = csr.satp;
+  ctx.vsatp = csr.vsatp;
+  ctx.hgatp = csr.hgatp;
+  ctx.sum = csr.sum;
+  ctx.mxr = csr.mxr;
+  ctx.vsum = csr.vsum;
+  ctx.vmxr = csr.vmxr;
+  ctx.adue = csr.adue;
+  ctx.hadue = csr.hadue;
+  return ctx;
+}
+
+// Points of one answer that the scoreboard accepted
+void count_answer(World& world, const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
+  const bool virt = !world.env.native() && record.req.virt;
+  const bool sv57 = world.model->hyp_sv57;
+  const model::HartCtx ctx = context_of(record.csr);
+  const Mode first = model::first_stage_mode(virt ? ctx.vsatp : ctx.satp, world.build, sv57);
+  const Mode g_stage = virt ? model::g_stage_mode(ctx.hgatp, sv57) : Mode::Bare;
+  const bool missed = cycle - record.accept_cycle > 2;
+
+  // Answered under a mode that the hart's inputs no longer hold
+  const HartCsr& now = world.env.csr[record.hart];
+  const Mode first_now = model::first_stage_mode(virt ? now.vsatp : now.satp, world.build, sv57);
+  const Mode g_now = virt ? model::g_stage_mode(now.hgatp, sv57) : Mode::Bare;
+  if (missed && (first_now != first || g_now != g_stage)) cover("miss_across_mode_change");
+
+  if (rsp.fault) return;
+  if (virt) cover(format("mode_pair_%s_%s", mode_name(first), mode_name(g_stage)));
+
+  // Page sizes of the current tables only; an older answer has no known size
+  const model::WalkResult walk = world.model->walk(ctx, World::to_model(record.req, record.tag));
+  if (walk.rsp.fault || walk.rsp.paddr != rsp.pa) return;
+  if (first != Mode::Bare && walk.page_shift == kHugeShift) cover(virt ? "leaf_256t_vs" : "leaf_256t_s");
+  if (g_stage != Mode::Bare && walk.g_page_shift == kHugeShift) cover("leaf_256t_g");
+  if (virt && first != Mode::Bare && walk.page_shift == kHugeShift && walk.g_page_shift < kHugeShift) {
+    cover("frag_256t_combined");
+  }
+  const unsigned size = virt ? std::min(walk.page_shift, walk.g_page_shift) : walk.page_shift;
+  if (size == kHugeShift && missed) cover("frag_256t_l2");
+}
+
+}  // namespace
+
+namespace tb {
+
+bool need_sv57(World& world) {
+  const ApbResult info = world.env.apb().read(kRegBuild);
+  const uint32_t expected = world.env.native() ? 0x2 : 0x6;
+  if ((info.data & 0x6) != expected) {
+    world.env.fail(format("BUILD reads 0x%08x, expected Sv57 bits 0x%x", info.data, expected));
+  }
+  if (!world.env.native()) world.model->hyp_sv57 = true;
+  return !world.env.native();
+}
+
+void watch_sv57_points(World& world) {
+  Env& env = world.env;
+  const XlateCheck inner = env.check;
+  env.check = [&world, inner](const Accepted& record, const XlateRsp& rsp, uint64_t cycle) {
+    const std::string verdict = inner ? inner(record, rsp, cycle) : std::string();
+    if (verdict.empty()) count_answer(world, record, rsp, cycle);
+    return verdict;
+  };
+}
+
+}  // namespace tb
+
+// Every pair of VS-stage and G-stage modes, with a 256 TiB leaf in each stage
+// that has one. The NATIVE build runs the three single-stage modes.
+TB_TEST(cov_sv57_mode_pairs) {
+  World& world = World::create(env);
+  const bool hyp = need_sv57(world);
+  watch_sv57_points(world);
+  model::PtBuilder& builder = world.builder;
+  const uint64_t huge = uint64_t(1) << kHugeShift;
+  const uint64_t first_flags = model::PTE_LEAF_RWX;
+  const uint64_t g_flags = model::PTE_LEAF_RWX | model::PTE_U;
+
+  auto run_both = [&](const std::vector<uint64_t>& addresses, bool virt) {
+    for (uint64_t va : addresses) {
+      XlateReq req;
+      req.va = va;
+      req.virt = virt;
+      for (int pass = 0; pass < 2; ++pass) {
+        req.access = kFetch;
+        world.translate(0, kItlb, req);
+        req.access = kLoad;
+        world.translate(0, kDtlb, req);
+      }
+    }
+  };
+
+  // Single stage
+  const Mode first_modes[] = {Mode::Sv39, Mode::Sv48, Mode::Sv57};
+  uint16_t asid = 1;
+  for (const Mode mode : first_modes) {
+    const int space = builder.new_space(mode);
+    builder.map(space, 0x4000'1000, 0x9000'1000, 0, first_flags);
+    if (mode == Mode::Sv57) builder.map(space, huge, 2 * huge, 4, first_flags);
+    builder.take_journal();
+    env.csr[0].satp = builder.satp(space, asid++);
+    run_both({0x4000'1040, huge + 0x1234'5678'9000, 2 * huge - 0x1000}, false);
+  }
+  if (!hyp) return;
+
+  // Two stages. The VS-stage tables of a Bare G-stage are in host memory.
+  const Mode g_modes[] = {Mode::Bare, Mode::Sv39x4, Mode::Sv48x4, Mode::Sv57x4};
+  const Mode vs_modes[] = {Mode::Bare, Mode::Sv39, Mode::Sv48, Mode::Sv57};
+  uint16_t vmid = 1;
+  uint64_t table_base = 0x1'0000'0000;
+  for (const Mode g_mode : g_modes) {
+    int g_space = -1;
+    if (g_mode != Mode::Bare) {
+      g_space = builder.new_space(g_mode);
+      builder.map(g_space, 0x5000'0000, 0xA000'0000, 0, g_flags);
+      builder.map(g_space, 0x6000'0000, 0xA000'1000, 0, g_flags);
+      if (g_mode == Mode::Sv57x4) builder.map(g_space, huge, 3 * huge, 4, g_flags);
+    }
+    const uint64_t hgatp = g_space < 0 ? 0 : builder.hgatp(g_space, vmid);
+    for (const Mode vs_mode : vs_modes) {
+      std::vector<uint64_t> addresses;
+      uint64_t vsatp = 0;
+      if (vs_mode == Mode::Bare) {
+        addresses = {0x5000'0040, 0x6000'0080};
+        if (g_mode == Mode::Sv57x4) addresses.push_back(huge + 0x55'5555'5000);
+      } else {
+        const int vs_space = g_space < 0 ? builder.new_space(vs_mode) : builder.new_space(vs_mode, g_space, table_base);
+        table_base += 0x100'0000;
+        builder.map(vs_space, 0x4000'1000, 0x5000'0000, 0, first_flags);
+        addresses = {0x4000'1040};
+        if (vs_mode == Mode::Sv57) {
+          builder.map(vs_space, huge, 0, 4, first_flags);
+          addresses.push_back(huge + 0x6000'0100);
+        }
+        if (g_mode == Mode::Sv57x4) {
+          builder.map(vs_space, 0x4000'2000, huge + 0x7000'0000, 0, first_flags);
+          addresses.push_back(0x4000'2010);
+        }
+        vsatp = builder.satp(vs_space, asid++);
+      }
+      builder.take_journal();
+      env.csr[0].vsatp = vsatp;
+      env.csr[0].hgatp = hgatp;
+      run_both(addresses, true);
+    }
+    ++vmid;
+  }
 }
