@@ -4,6 +4,7 @@
 
 #include <algorithm>
 
+#include "tb_access.h"
 #include "tb_test.h"
 #include "tb_world.h"
 
@@ -11,6 +12,10 @@ using namespace tb;
 using model::Action;
 using model::Mode;
 using model::SdKind;
+
+namespace tb {
+void watch_sv57_points(World& world);
+}  // namespace tb
 
 namespace {
 
@@ -80,6 +85,7 @@ struct Tally {
   uint64_t partition = 0;
   uint64_t base_moves = 0;
   uint64_t resets = 0;
+  uint64_t mode_changes = 0;
   int      most_in_flight = 0;
 };
 
@@ -129,6 +135,7 @@ class RandomRun {
   Knobs  knobs;
   Tally  tally;
   bool   hyp = false;
+  bool   sv57 = false;
   int    slowest_read = 0;
 
   std::vector<Space> spaces;          // V=0 and VS-stage spaces
@@ -137,7 +144,7 @@ class RandomRun {
 
   int current_plain[kNumHarts] = {};
   int current_guest[kNumHarts] = {};
-  int current_vs[kNumHarts] = {};
+  int current_vs[kNumHarts] = {};      // -1 for vsatp Bare
   uint64_t back_online[kNumHarts] = {};
   int since_everything = 0;
 
@@ -167,6 +174,8 @@ class RandomRun {
   void add_guest(Mode mode, uint16_t vmid, const std::vector<std::pair<Mode, uint16_t>>& vs_spaces);
   void fill_first_stage(Space& space, bool virt);
   void point(int hart);
+  const std::vector<Leaf>& guest_leaves(int hart) const;
+  Mode other_mode(Mode mode);
 
   // Table changes, each returning an action that covers it
   Action change_plain(Space& space, bool pointer = false);
@@ -272,7 +281,8 @@ void RandomRun::add_guest(Mode mode, uint16_t vmid, const std::vector<std::pair<
   for (int i = 0; i < 16; ++i) add(0x4000'0000 + uint64_t(i) * 0x20'0000, 1);
   for (int i = 0; i < 96; ++i) add(0x6000'0000 + uint64_t(i) * kPageBytes, 0);
   add(0x8000'0000, 2);
-  if (mode == Mode::Sv48x4) add(0x100'0000'0000, 3);
+  if (mode != Mode::Sv39x4) add(0x100'0000'0000, 3);
+  if (mode == Mode::Sv57x4) add(uint64_t(1) << 48, 4);
   guests.push_back(guest);
 
   const int index = static_cast<int>(guests.size() - 1);
@@ -296,13 +306,35 @@ void RandomRun::point(int hart) {
   csr.satp = world.builder.satp(space.id, space.asid);
   if (!hyp) return;
   const Guest& guest = guests[current_guest[hart]];
-  const Space& vs = spaces[guest.vs[current_vs[hart]]];
   csr.hgatp = world.builder.hgatp(guest.g_space, guest.vmid);
+  if (current_vs[hart] < 0) {
+    csr.vsatp = 0;
+    return;
+  }
+  const Space& vs = spaces[guest.vs[current_vs[hart]]];
   csr.vsatp = world.builder.satp(vs.id, vs.asid);
+}
+
+// Pages of the hart's guest as its V=1 requests name them
+const std::vector<Leaf>& RandomRun::guest_leaves(int hart) const {
+  const Guest& guest = guests[current_guest[hart]];
+  return current_vs[hart] < 0 ? guest.leaves : spaces[guest.vs[current_vs[hart]]].leaves;
+}
+
+// Another paged mode of the same stage for a reused ASID or VMID
+Mode RandomRun::other_mode(Mode mode) {
+  if (model::mode_is_guest(mode)) return mode == Mode::Sv57x4 ? Mode::Sv48x4 : Mode::Sv57x4;
+  static const Mode kFirst[] = {Mode::Sv39, Mode::Sv48, Mode::Sv57};
+  Mode next = mode;
+  while (next == mode) next = kFirst[env.random(0, 2)];
+  return next;
 }
 
 void RandomRun::build() {
   hyp = !env.native();
+
+  // Sv57 and its mode changes join the mix once the model translates them
+  sv57 = !hyp || world.model->hyp_sv57;
   if (hyp) {
     add_plain(Mode::Sv39, 1);
     add_plain(Mode::Sv48, 2);
@@ -310,6 +342,10 @@ void RandomRun::build() {
     add_guest(Mode::Sv48x4, 5, {{Mode::Sv48, 1}, {Mode::Sv39, 2}});
     add_guest(Mode::Sv39x4, 6, {{Mode::Sv48, 1}});
     add_guest(Mode::Sv48x4, 7, {{Mode::Sv48, 3}});
+    if (sv57) {
+      add_plain(Mode::Sv57, 4);
+      add_guest(Mode::Sv57x4, 8, {{Mode::Sv57, 1}, {Mode::Sv48, 4}});
+    }
   } else {
     add_plain(Mode::Sv39, 1);
     add_plain(Mode::Sv48, 2);
@@ -343,8 +379,7 @@ XlateReq RandomRun::draw(int hart, int port) {
   XlateReq req;
   req.access = port == kItlb ? kFetch : (env.chance(0.3) ? kStore : kLoad);
   req.virt = hyp && env.chance(knobs.walker_bound ? 0.8 : 0.4);
-  const Space& space =
-      req.virt ? spaces[guests[current_guest[hart]].vs[current_vs[hart]]] : spaces[plain[current_plain[hart]]];
+  const std::vector<Leaf>& leaves = req.virt ? guest_leaves(hart) : spaces[plain[current_plain[hart]]].leaves;
 
   // A few addresses that are unmapped or not sign extended
   if (env.chance(0.03)) {
@@ -353,10 +388,10 @@ XlateReq RandomRun::draw(int hart, int port) {
   }
   // Mostly a few pages of each hart's own, so that hits are common. The misses
   // of all harts share one walker, so each hart misses less as harts are added.
-  const size_t count = space.leaves.size();
+  const size_t count = leaves.size();
   const bool hot = env.chance(1.0 - (knobs.walker_bound ? 3.2 : 0.6) / kNumHarts);
   const size_t index = hot ? (size_t(hart) * 7 + env.random(0, 11)) % count : env.random(0, count - 1);
-  const Leaf& leaf = space.leaves[index];
+  const Leaf& leaf = leaves[index];
   const uint64_t pages = std::min<uint64_t>(level_size(leaf.level) / kPageBytes, 64);
   req.va = leaf.va + env.random(0, pages - 1) * kPageBytes + env.random(0, 511) * 8;
   req.priv_u = env.chance(0.3);
@@ -697,10 +732,15 @@ void RandomRun::switch_context() {
       current_guest[hart] = static_cast<int>(env.random(0, guests.size() - 1));
       current_vs[hart] = 0;
       [[fallthrough]];
-    default:
+    default: {
+      // vsatp to or from Bare needs no fence
+      const bool was_bare = current_vs[hart] < 0;
       current_vs[hart] = static_cast<int>(env.random(0, guests[current_guest[hart]].vs.size() - 1));
+      if (sv57 && env.chance(0.25)) current_vs[hart] = -1;
+      tally.mode_changes += was_bare != (current_vs[hart] < 0);
       env.csr[hart].vsum = env.chance(0.5);
       env.csr[hart].hadue = env.chance(0.5);
+    }
   }
   point(hart);
   ++tally.context;
@@ -816,9 +856,10 @@ void RandomRun::reuse_tag() {
       Space& space = spaces[plain[which]];
       const uint64_t old_satp = builder.satp(space.id, space.asid);
       Space fresh;
-      fresh.id = builder.new_space(space.mode);
-      fresh.mode = space.mode;
+      fresh.mode = sv57 && env.chance(0.5) ? other_mode(space.mode) : space.mode;
+      fresh.id = builder.new_space(fresh.mode);
       fresh.asid = space.asid;
+      tally.mode_changes += fresh.mode != space.mode;
       fill_first_stage(fresh, false);
 
       // Global pages are the same in every V=0 space
@@ -843,9 +884,10 @@ void RandomRun::reuse_tag() {
       Space& space = spaces[guest.vs[which]];
       const uint64_t old_vsatp = builder.satp(space.id, space.asid);
       Space fresh;
-      fresh.id = builder.new_space(space.mode, guest.g_space, next_table_base_);
+      fresh.mode = sv57 && env.chance(0.5) ? other_mode(space.mode) : space.mode;
+      fresh.id = builder.new_space(fresh.mode, guest.g_space, next_table_base_);
       next_table_base_ += 0x100'0000;
-      fresh.mode = space.mode;
+      tally.mode_changes += fresh.mode != space.mode;
       fresh.asid = space.asid;
       fresh.guest = index;
       fill_first_stage(fresh, true);
@@ -865,14 +907,27 @@ void RandomRun::reuse_tag() {
       // The guest moves: copies of its tables, and its pages on new frames with the same permissions
       const int index = static_cast<int>(env.random(0, guests.size() - 1));
       Guest& guest = guests[index];
+      // Between Sv48x4 and Sv57x4 the 256 TiB guest pages are dropped or added
       const uint64_t old_hgatp = builder.hgatp(guest.g_space, guest.vmid);
-      const int moved = builder.new_space(guest.mode);
+      const Mode mode = sv57 && guest.mode != Mode::Sv39x4 && env.chance(0.5) ? other_mode(guest.mode) : guest.mode;
+      const int moved = builder.new_space(mode);
       for (int vs : guest.vs) spaces[vs].id = builder.copy_guest_space(spaces[vs].id, moved);
+      std::vector<Leaf> kept;
       for (const Leaf& leaf : guest.leaves) {
+        if (leaf.level >= static_cast<int>(model::mode_levels(mode))) continue;
         const uint64_t old = builder.read_pte(guest.g_space, leaf.va, leaf.level);
         const uint64_t value = (old & model::PTE_V) ? model::pte_make(fresh_pa(leaf.level), old & 0x3FF) : old;
         builder.set_pte(moved, leaf.va, leaf.level, value);
+        kept.push_back(leaf);
       }
+      if (mode == Mode::Sv57x4 && guest.mode != Mode::Sv57x4) {
+        const Leaf huge{uint64_t(1) << 48, 4, false};
+        builder.map(moved, huge.va, fresh_pa(huge.level), huge.level, leaf_flags(true, false));
+        kept.push_back(huge);
+      }
+      tally.mode_changes += mode != guest.mode;
+      guest.leaves = kept;
+      guest.mode = mode;
       guest.g_space = moved;
       for (int hart = 0; hart < kNumHarts; ++hart) {
         if (current_guest[hart] == index) users.push_back(hart);
@@ -1041,8 +1096,8 @@ void RandomRun::finish() {
         req.access = kFetch;
         env.core(hart, kItlb).push(req);
         if (!hyp) continue;
-        const Space& vs = spaces[guests[current_guest[hart]].vs[current_vs[hart]]];
-        req.va = vs.leaves[(size_t(hart) * 7 + index) % vs.leaves.size()].va + 0x18;
+        const std::vector<Leaf>& leaves = guest_leaves(hart);
+        req.va = leaves[(size_t(hart) * 7 + index) % leaves.size()].va + 0x18;
         req.virt = true;
         req.access = kLoad;
         env.core(hart, kDtlb).push(req);
@@ -1056,12 +1111,12 @@ void RandomRun::finish() {
   probe();
 
   env.note(format("%llu requests of %llu actions, most %d in flight, %llu payload base moves, %llu offline "
-                  "transitions, %llu context switches, %llu ASID or VMID reuses, %llu partition writes, %llu resets, "
-                  "%llu responses checked",
+                  "transitions, %llu context switches, %llu ASID or VMID reuses, %llu mode changes, %llu partition "
+                  "writes, %llu resets, %llu responses checked",
                   (unsigned long long)tally.requests, (unsigned long long)tally.actions, tally.most_in_flight,
                   (unsigned long long)tally.base_moves, (unsigned long long)tally.offline,
                   (unsigned long long)tally.context, (unsigned long long)tally.reuses,
-                  (unsigned long long)tally.partition,
+                  (unsigned long long)tally.mode_changes, (unsigned long long)tally.partition,
                   (unsigned long long)tally.resets, (unsigned long long)world.responses_checked));
   world.sendback_bound = nullptr;
 }
@@ -1071,6 +1126,7 @@ void random_run(Env& env, const Knobs& knobs) {
   env.watchdog = env.cycle() + knobs.cycles * 3 + 200000;
   RandomRun run(world, knobs);
   run.build();
+  if (run.sv57) watch_sv57_points(world);
   run.run();
   run.finish();
 }
