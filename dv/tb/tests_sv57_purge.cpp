@@ -532,7 +532,7 @@ TB_TEST(sv57_purge_high_bits) {
   model::PtBuilder& builder = world.builder;
   Pages pages(world);
   const uint64_t above = hyp ? 0xF800'0000'0000'0000 : 0xFE00'0000'0000'0000;
-  const uint64_t small_va = 0x0123'4567'8000;
+  const uint64_t small_va = 0x12'3456'7000;
 
   const int space = builder.new_space(Mode::Sv57);
   builder.map(space, small_va, 0x9000'0000, 0, kFirstFlags);
