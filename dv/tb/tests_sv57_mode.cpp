@@ -100,8 +100,8 @@ void expect_after(World& world, const std::vector<Target>& targets, const std::s
 }
 
 // Hart 0 asks for a page cached under the earlier mode before the shootdown.
-// Section 4.5 of the interface specification allows either answer, which the
-// scoreboard checks; the point counts the earlier one.
+// Either answer is allowed and the scoreboard checks it. The point counts an
+// answer of the earlier mode.
 void probe_earlier(World& world, const Target& target, const char* what) {
   const XlateRsp rsp = world.translate(0, kDtlb, request_of(target, kLoad));
   if (!rsp.fault && rsp.pa == target.before) {
