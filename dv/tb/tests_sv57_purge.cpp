@@ -144,6 +144,16 @@ void need_hyp(Env& env) {
   if (env.native()) env.fail("two-stage tests need the HYP build");
 }
 
+// A count mismatch is recorded and the test goes on, so that the translations
+// of the later steps are still checked
+void check_counts(World& world) {
+  try {
+    world.check_purge_counts();
+  } catch (const TestFailure& failure) {
+    world.env.fail_later(failure.what());
+  }
+}
+
 }  // namespace
 
 // =============================================================================
@@ -204,7 +214,7 @@ TB_TEST(sv57_purge_4k_in_superpage) {
   pages.shoot({World::addr_action(kHuge + 0x2'3456'7000, 1)}, "4 KiB inside 256 TiB");
   pages.expect(every, "4 KiB inside 256 TiB");
   cover("addr_4k_removes_256t");
-  world.check_purge_counts();
+  check_counts(world);
 
   pages.touch(every);
   builder.map(space, 2 * kTera, 6 * kTera, 3, kFirstFlags);
@@ -212,7 +222,7 @@ TB_TEST(sv57_purge_4k_in_superpage) {
   pages.shoot({World::addr_action(2 * kTera + 0x41'2345'6000, 1)}, "4 KiB inside 512 GiB");
   pages.expect(every, "4 KiB inside 512 GiB");
   cover("addr_4k_removes_512g");
-  world.check_purge_counts();
+  check_counts(world);
   if (!hyp) return;
 
   // The guest page moves to the other 256 TiB G-stage page
@@ -221,7 +231,7 @@ TB_TEST(sv57_purge_4k_in_superpage) {
   pages.mappings[guest_huge].pa = 5 * kHuge;
   pages.shoot({scoped(World::addr_action(kHuge + 0x77'7777'7000, 1), vmid)}, "4 KiB inside a 256 TiB guest page");
   pages.expect(every, "4 KiB inside a 256 TiB guest page");
-  world.check_purge_counts();
+  check_counts(world);
 }
 
 // =============================================================================
@@ -257,7 +267,7 @@ TB_TEST(sv57_purge_straddle_512g) {
   pages.shoot({World::addr_action(3 * kTera - 0x1000, 2)}, "range across two 512 GiB pages");
   pages.expect(probes, "range across two 512 GiB pages");
   cover("addr_straddles_512g");
-  world.check_purge_counts();
+  check_counts(world);
 }
 
 // =============================================================================
@@ -321,7 +331,7 @@ TB_TEST(sv57_purge_wrap) {
   pages.shoot(actions, "range past the highest page");
   pages.expect(probes, "range past the highest page");
   cover("addr_wraps_top");
-  world.check_purge_counts();
+  check_counts(world);
 }
 
 // =============================================================================
@@ -372,7 +382,7 @@ TB_TEST(sv57_purge_gpa_256t) {
   pages.set_guest(vsatp, hgatp);
   pages.expect(paged, "GPA inside a 256 TiB G-stage page, vsatp Sv57");
   cover("gpa_in_256t_g_page");
-  world.check_purge_counts();
+  check_counts(world);
 }
 
 // =============================================================================
@@ -447,7 +457,7 @@ TB_TEST(sv57_purge_asid_global) {
   }
   pages.expect(every, "ASID action");
   cover("asid_keeps_global_sv57");
-  world.check_purge_counts();
+  check_counts(world);
 }
 
 // =============================================================================
@@ -493,7 +503,7 @@ TB_TEST(sv57_purge_gstage_combined) {
   pages.mappings[over_tera].pa = 6 * kTera;
   pages.shoot({gpa_action(2 * kTera + 0x5'0000'0000, 1, vmid)}, "GPA inside a 512 GiB G-stage page");
   pages.expect(probes, "GPA inside a 512 GiB G-stage page");
-  world.check_purge_counts();
+  check_counts(world);
 
   // One G-stage page under the 256 TiB guest page
   pages.touch(probes);
@@ -501,7 +511,7 @@ TB_TEST(sv57_purge_gstage_combined) {
   pages.mappings[fragments[3]].pa = 0xB100'3000;
   pages.shoot({gpa_action(0x6000'3000, 1, vmid)}, "GPA under a 256 TiB guest page");
   pages.expect(probes, "GPA under a 256 TiB guest page");
-  world.check_purge_counts();
+  check_counts(world);
 
   // The G-stage table of those pages moves, and every page with it
   pages.touch(probes);
@@ -515,7 +525,7 @@ TB_TEST(sv57_purge_gstage_combined) {
   pages.shoot({vmid_action(vmid)}, "VMID after a G-stage table move");
   pages.expect(probes, "VMID after a G-stage table move");
   cover("gstage_purge_removes_vs");
-  world.check_purge_counts();
+  check_counts(world);
 }
 
 // =============================================================================
@@ -570,7 +580,7 @@ TB_TEST(sv57_purge_high_bits) {
   pages.shoot(actions, "address bits above the tag");
   pages.expect(probes, "address bits above the tag");
   cover("addr_high_bits_ignored");
-  world.check_purge_counts();
+  check_counts(world);
 }
 
 // =============================================================================
@@ -677,7 +687,7 @@ TB_TEST(sv57_purge_modes) {
   }
   pages.shoot(actions, "ADDR over several modes");
   expect_all("ADDR over several modes");
-  world.check_purge_counts();
+  check_counts(world);
   if (!hyp) {
     cover("action_several_modes");
     return;
@@ -692,5 +702,5 @@ TB_TEST(sv57_purge_modes) {
   pages.shoot({gpa_action(va, 1, vmid, true)}, "GPA of every VMID over two G-stage modes");
   expect_all("GPA of every VMID over two G-stage modes");
   cover("action_several_modes");
-  world.check_purge_counts();
+  check_counts(world);
 }
