@@ -160,6 +160,7 @@ module tb_l2tlb;
 
   // One 256 TiB leaf can be mapped over the regions while a test needs it
   localparam int unsigned HUGE_SHIFT = 36;
+  localparam int unsigned BIG_SET_LSB = 18;
   bit   huge_on;
   vpn_t huge_base;
 
@@ -1923,6 +1924,57 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // A fill answers with the whole leaf and stores its 1 GiB piece
+  // ===========================================================================
+  // Checks the last answer on port 1 and the flops of way 3 at the piece's set
+  task automatic expect_whole_fill(input vpn_t vpn, input pt_pgsize_e size, input string what);
+    int unsigned set;
+    set = int'(vpn[BIG_SET_LSB+:6]);
+    if (answer[1][0].entry.size != size || answer[1][0].entry.frag) begin
+      fail($sformatf("%s: fill answered size %0d frag %0d", what, answer[1][0].entry.size,
+                     answer[1][0].entry.frag));
+    end
+    if (!dut.u_array.sp_valid_q[set][L2_SP_WAYS-1] || !dut.u_array.sp_frag_q[set][L2_SP_WAYS-1]) begin
+      fail($sformatf("%s: way 3 set %0d holds no fragment", what, set));
+    end
+  endtask
+
+  task automatic expect_piece_hit(input string what);
+    if (answer[1][0].entry.size != PG_1G || !answer[1][0].entry.frag) begin
+      fail($sformatf("%s: hit answered size %0d frag %0d", what, answer[1][0].entry.size,
+                     answer[1][0].entry.frag));
+    end
+  endtask
+
+  task automatic test_whole_leaf_fill();
+    vpn_t first;
+    vpn_t other;
+    begin_test("whole_leaf_fill");
+    pulse_flush();
+    first = page(REG_512G, 'h12_3456);
+    other = page(REG_512G, 'h52_3456);
+    expect_lookup(first, ctx_a, 1'b0, "512G fill");
+    expect_whole_fill(first, PG_512G, "512G fill");
+    expect_lookup(first + 'h100, ctx_a, 1'b1, "512G hit in the same piece");
+    expect_piece_hit("512G hit in the same piece");
+    expect_lookup(other, ctx_a, 1'b0, "512G other piece walks");
+    expect_whole_fill(other, PG_512G, "512G fill of another piece");
+
+    huge_on   = 1'b1;
+    huge_base = vpn_t'(1) << HUGE_SHIFT;
+    first     = huge_base + (vpn_t'(6) << 18) + 'h44;
+    ctx_a.s_mode = MODE_SV57;
+    expect_lookup(first, ctx_a, 1'b0, "256T fill");
+    expect_whole_fill(first, PG_256T, "256T fill");
+    expect_lookup(first + 'h2_0000, ctx_a, 1'b1, "256T hit in the same piece");
+    expect_piece_hit("256T hit in the same piece");
+    ctx_a.s_mode = MODE_SV48;
+    huge_on      = 1'b0;
+    pulse_flush();
+    end_test();
+  endtask
+
+  // ===========================================================================
   // Guest physical pages under Sv57x4 that differ only in VA bit 57 or 58
   // ===========================================================================
   task automatic test_tag_top_bits();
@@ -2847,6 +2899,7 @@ module tb_l2tlb;
       test_huge_gpa();
     end
     test_huge_leaf();
+    test_whole_leaf_fill();
     test_straddle_512g();
     test_wrap_top();
     test_flush();
