@@ -21,17 +21,15 @@ module pt_rr_pick #(
   logic [N-1:0] pool;
   logic [N-1:0] below;
 
-  function automatic logic [N-1:0] any_below(input logic [N-1:0] bits);
-    logic [N-1:0] acc;
-    acc = bits << 1;
-    for (int unsigned step = 1; step < N; step *= 2) begin
-      acc |= acc << step;
-    end
-    return acc;
-  endfunction
+  assign pool = (req_i & mask_q) != '0 ? req_i & mask_q : req_i;
 
-  assign pool    = (req_i & mask_q) != '0 ? req_i & mask_q : req_i;
-  assign below   = any_below(pool);
+  pt_prefix_or #(
+      .N(N)
+  ) u_below (
+      .bits_i (pool),
+      .below_o(below)
+  );
+
   assign grant_o = pool & ~below;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -80,6 +80,8 @@ module pt_pwc_bank
   logic   [ENTRIES-1:0]              deepest_q;
   logic   [ENTRIES-1:0]              deepest_live;
   logic   [ENTRIES-1:0]              chosen;
+  logic   [ENTRIES-1:0]              live_below;
+  logic   [ENTRIES-1:0]              free_below;
   logic   [ENTRIES-1:0]              kill;
   logic   [ENTRIES-1:0]              victim;
   logic   [ENTRIES-1:0]              free_in_mask;
@@ -87,16 +89,6 @@ module pt_pwc_bank
   logic                              rr_advance;
   logic                              fill_write;
   logic   [ LEVELS-1:0]              deeper          [ENTRIES];
-
-  // Bit i is set when any bit below i is set, in log2(ENTRIES) steps
-  function automatic logic [ENTRIES-1:0] any_below(input logic [ENTRIES-1:0] bits);
-    logic [ENTRIES-1:0] acc;
-    acc = bits << 1;
-    for (int unsigned step = 1; step < ENTRIES; step *= 2) begin
-      acc |= acc << step;
-    end
-    return acc;
-  endfunction
 
   // Prefix bit 0 is address bit 21, the lowest that a level 1 entry compares
   function automatic logic [PREFIX_W-1:0] prefix_mask(input logic [LVL_W-1:0] level);
@@ -183,7 +175,15 @@ module pt_pwc_bank
   // Duplicates are possible after a fill race, so the lowest index wins.
   assign alive        = valid_q & ~written_q;
   assign deepest_live = deepest_q & alive;
-  assign chosen       = deepest_live & ~any_below(deepest_live);
+
+  pt_prefix_or #(
+      .N(ENTRIES)
+  ) u_live_below (
+      .bits_i (deepest_live),
+      .below_o(live_below)
+  );
+
+  assign chosen       = deepest_live & ~live_below;
 
   always_comb begin
     for (int unsigned level = 0; level < LEVELS; level++) begin
@@ -220,7 +220,14 @@ module pt_pwc_bank
       .grant_o  (rr_grant)
   );
 
-  assign victim = free_in_mask != '0 ? free_in_mask & ~any_below(free_in_mask) : rr_grant;
+  pt_prefix_or #(
+      .N(ENTRIES)
+  ) u_free_below (
+      .bits_i (free_in_mask),
+      .below_o(free_below)
+  );
+
+  assign victim = free_in_mask != '0 ? free_in_mask & ~free_below : rr_grant;
 
   assign fill_write = fill_valid_i && fill_mask_i != '0;
 
