@@ -34,11 +34,60 @@ module fv_l2tlb_mshr
   input logic       walk_ready_i,
 
   // Walk result at the head of the result buffer, dropped when the unit
-  // finds its MSHR stale, legal for a walk in flight
+  // finds its MSHR stale or covered, legal for a walk in flight
   input logic       drop_offer_i,
   input logic [2:0] drop_pick_i
+`ifdef FORMAL
+  ,
+  // Action taken by the slice: ADDR or ASID, first page and page count
+  input logic       purge_offer_i,
+  input logic       purge_addr_i,
+  input logic [1:0] purge_page_i,
+  input logic [1:0] purge_pages_i,
+  input logic       purge_use_asid_i,
+  input logic       purge_asid_i,
+
+  // Kind and page of the result at the buffer head and of the fill in S3
+  input logic       drop_leaf_i,
+  input logic       drop_big_i,
+  input logic       drop_frag_i,
+  input logic       s3_leaf_i,
+  input logic       s3_big_i,
+  input logic       s3_frag_i
+`endif
 );
   localparam int unsigned PORTS = 2;
+
+`ifndef FORMAL
+  // The testbench drives the common inputs only, so these are drawn here
+  logic       purge_offer_i;
+  logic       purge_addr_i;
+  logic [1:0] purge_page_i;
+  logic [1:0] purge_pages_i;
+  logic       purge_use_asid_i;
+  logic       purge_asid_i;
+  logic       drop_leaf_i;
+  logic       drop_big_i;
+  logic       drop_frag_i;
+  logic       s3_leaf_i;
+  logic       s3_big_i;
+  logic       s3_frag_i;
+
+  always_ff @(posedge clk_i) begin
+    purge_offer_i    <= $urandom_range(3) == 0;
+    purge_addr_i     <= $urandom_range(3) != 0;
+    purge_page_i     <= 2'($urandom);
+    purge_pages_i    <= 2'($urandom);
+    purge_use_asid_i <= 1'($urandom);
+    purge_asid_i     <= 1'($urandom);
+    drop_leaf_i      <= $urandom_range(3) != 0;
+    drop_big_i       <= 1'($urandom);
+    drop_frag_i      <= $urandom_range(7) == 0;
+    s3_leaf_i        <= $urandom_range(3) != 0;
+    s3_big_i         <= 1'($urandom);
+    s3_frag_i        <= $urandom_range(7) == 0;
+  end
+`endif
 
   typedef struct packed {
     logic [1:0] page;
@@ -128,6 +177,30 @@ module fv_l2tlb_mshr
 
   assign retire_grant = retire_take_i && retire_valid;
 
+  // Action, as the agent sends it, and the two result views
+  pt_action_t purge_action;
+  logic [1:0] purge_count;
+  pt_result_e drop_result;
+  pt_pgsize_e drop_size;
+  pt_result_e s3_result;
+  pt_pgsize_e s3_size;
+
+  assign purge_count = purge_pages_i == 2'd0 ? 2'd1 : purge_pages_i;
+
+  always_comb begin
+    purge_action          = '0;
+    purge_action.kind     = purge_addr_i ? SD_ADDR : SD_ASID;
+    purge_action.use_asid = purge_use_asid_i || !purge_addr_i;
+    purge_action.asid     = ASID_W'(purge_asid_i);
+    purge_action.pages    = 10'(purge_count);
+    purge_action.vpn      = FULL_VPN_W'(purge_page_i);
+  end
+
+  assign drop_result = drop_leaf_i ? RES_LEAF : RES_RETRY;
+  assign drop_size   = drop_big_i ? PG_2M : PG_4K;
+  assign s3_result   = s3_leaf_i ? RES_LEAF : RES_RETRY;
+  assign s3_size     = s3_big_i ? PG_2M : PG_4K;
+
   always_comb begin
     live_csr      = '0;
     live_csr.satp = {4'd0, ASID_W'(live_asid_i), 44'd0};
@@ -138,6 +211,8 @@ module fv_l2tlb_mshr
     .rst_ni         (rst_ni),
     .hold_i         (hold_i),
     .epoch_bump_i   (epoch_bump_i),
+    .purge_valid_i  (purge_offer_i),
+    .purge_action_i (purge_action),
     .live_csr_i     (live_csr),
     .s1_id_i        (s1_id_i),
     .s1_vpn_o       (s1_vpn),
@@ -153,6 +228,9 @@ module fv_l2tlb_mshr
     .fill_dwait_o   (fill_dwait),
     .fill_stale_o   (fill_stale),
     .fill_lost_o    (fill_lost),
+    .s3_result_i    (s3_result),
+    .s3_size_i      (s3_size),
+    .s3_frag_i      (s3_frag_i),
     .iwait_access_o (iwait_access),
     .iwait_priv_u_o (iwait_priv_u),
     .iwait_hlvx_o   (iwait_hlvx),
@@ -160,6 +238,9 @@ module fv_l2tlb_mshr
     .dwait_priv_u_o (dwait_priv_u),
     .dwait_hlvx_o   (dwait_hlvx),
     .drop_id_i      (drop_pick_i),
+    .drop_result_i  (drop_result),
+    .drop_size_i    (drop_big_i ? PG_2M : PG_4K),
+    .drop_frag_i    (drop_frag_i),
     .drop_stale_o   (drop_stale),
     .drop_valid_i   (drop_valid),
     .retire_valid_o (retire_valid),
@@ -209,7 +290,8 @@ module fv_l2tlb_mshr
         answer_due_q[retire_id] <= 1'b1;
         retired_q[retire_id]    <= 1'b1;
       end
-      // A dropped result leaves its MSHR to retire as one never walked
+      // A dropped result leaves its MSHR to retire or ask again, as one
+      // never walked
       if (drop_valid) begin
         answer_due_q[drop_pick_i] <= 1'b0;
         walked_q[drop_pick_i]     <= 1'b0;
@@ -233,6 +315,7 @@ module fv_l2tlb_mshr
   // ---------------------------------------------------------------------------
   logic [L2_MSHRS-1:0] mshr_valid;
   logic [L2_MSHRS-1:0] mshr_stale;
+  logic [L2_MSHRS-1:0] mshr_fresh;
   key_t [L2_MSHRS-1:0] mshr_key;
   logic [L2_MSHRS-1:0] mshr_wide;
   logic [PORTS-1:0][L1_MISSES-1:0] mshr_wait [L2_MSHRS];
@@ -240,6 +323,7 @@ module fv_l2tlb_mshr
   for (genvar m = 0; m < L2_MSHRS; m++) begin : g_view
     assign mshr_valid[m]        = u_mshr.valid_q[m];
     assign mshr_stale[m]        = u_mshr.stale_q[m];
+    assign mshr_fresh[m]        = u_mshr.valid_q[m] && !u_mshr.stale_q[m] && !u_mshr.shut_q[m];
     assign mshr_key[m].page     = u_mshr.mshr_q[m].vpn[1:0];
     assign mshr_key[m].asid     = u_mshr.mshr_q[m].ctx.asid[0];
     assign mshr_key[m].must_walk = u_mshr.mshr_q[m].must_walk;
@@ -276,8 +360,7 @@ module fv_l2tlb_mshr
     one_fresh_per_page = 1'b1;
     for (int i = 0; i < L2_MSHRS; i++) begin
       for (int j = i + 1; j < L2_MSHRS; j++) begin
-        if (mshr_valid[i] && mshr_valid[j] && !mshr_stale[i] && !mshr_stale[j]
-            && same_walk(mshr_key[i], mshr_key[j])) begin
+        if (mshr_fresh[i] && mshr_fresh[j] && same_walk(mshr_key[i], mshr_key[j])) begin
           one_fresh_per_page = 1'b0;
         end
       end
@@ -286,7 +369,7 @@ module fv_l2tlb_mshr
     joins_fresh_match = 1'b1;
     if (miss_valid && !epoch_bump_i) begin
       for (int m = 0; m < L2_MSHRS; m++) begin
-        if (mshr_valid[m] && !mshr_stale[m] && same_walk(mshr_key[m], miss_key) && !miss_join) begin
+        if (mshr_fresh[m] && same_walk(mshr_key[m], miss_key) && !miss_join) begin
           joins_fresh_match = 1'b0;
         end
       end
@@ -338,11 +421,98 @@ module fv_l2tlb_mshr
         walk_out_held = 1'b0;
       end
     end
-    drop_only_stale = !drop_valid || mshr_stale[drop_pick_i];
+    drop_only_stale = !drop_valid || mshr_stale[drop_pick_i] || u_mshr.scoped_q[drop_pick_i];
 
     retire_legal = !retire_valid
                    || (mshr_valid[retire_id] && mshr_stale[retire_id]
                        && !walked_q[retire_id] && !retired_q[retire_id]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window reference
+  // ---------------------------------------------------------------------------
+  // A walk out at a bump stays in that window until the hold falls, and
+  // every action taken meanwhile applies to it. An ASID action makes its
+  // result unusable. An ADDR action of its ASID makes unusable a result of
+  // the smallest page size at which the range overlaps its page, or larger.
+  // The stimulus pages differ in bits 13:12 only, so they share one 2 MiB
+  // page and overlap at 4 KiB only inside the range.
+  logic [L2_MSHRS-1:0] ref_open_q;
+  logic [L2_MSHRS-1:0] ref_whole_q;
+  logic [L2_MSHRS-1:0] ref_cover_q;
+  logic [L2_MSHRS-1:0] ref_small_q;
+  logic                s4_leaf_q;
+  logic                s4_big_q;
+  logic                s4_frag_q;
+  logic [2:0]          range_last;
+
+  assign range_last = 3'(purge_page_i) + 3'(purge_count) - 3'd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_open_q  <= '0;
+      ref_whole_q <= '0;
+      ref_cover_q <= '0;
+      ref_small_q <= '0;
+      s4_leaf_q   <= 1'b1;
+      s4_big_q    <= 1'b0;
+      s4_frag_q   <= 1'b0;
+    end else begin
+      s4_leaf_q <= s3_leaf_i;
+      s4_big_q  <= s3_big_i;
+      s4_frag_q <= s3_frag_i;
+      for (int m = 0; m < L2_MSHRS; m++) begin
+        logic in_context;
+        in_context = !purge_action.use_asid || mshr_key[m].asid == purge_asid_i;
+        if (!hold_i && !epoch_bump_i) begin
+          ref_open_q[m] <= 1'b0;
+        end
+        if (epoch_bump_i && walked_q[m] && answer_due_q[m]) begin
+          ref_open_q[m] <= 1'b1;
+        end
+        if (purge_offer_i && ref_open_q[m] && hold_i) begin
+          if (!purge_addr_i) begin
+            ref_whole_q[m] <= 1'b1;
+          end else if (in_context) begin
+            ref_cover_q[m] <= 1'b1;
+            if (3'(mshr_key[m].page) >= 3'(purge_page_i) && 3'(mshr_key[m].page) <= range_last) begin
+              ref_small_q[m] <= 1'b1;
+            end
+          end
+        end
+        if ((drop_valid && drop_pick_i == 3'(m)) || (fill_valid && fill_pick_i == 3'(m))) begin
+          ref_open_q[m]  <= 1'b0;
+          ref_whole_q[m] <= 1'b0;
+          ref_cover_q[m] <= 1'b0;
+          ref_small_q[m] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic ref_unusable(input logic [2:0] m, input logic leaf, input logic big,
+                                        input logic frag);
+    return ref_open_q[m] || ref_whole_q[m]
+           || (ref_cover_q[m] && (!leaf || frag || big || ref_small_q[m]));
+  endfunction
+
+  logic open_is_stale;
+  logic covered_dropped;
+  logic covered_not_filled;
+
+  always_comb begin
+    open_is_stale = 1'b1;
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      if (mshr_valid[m] && u_mshr.open_q[m] && !mshr_stale[m]) begin
+        open_is_stale = 1'b0;
+      end
+    end
+    covered_dropped = !(drop_offer_i && walked_q[drop_pick_i] && answer_due_q[drop_pick_i]
+                        && ref_unusable(drop_pick_i, drop_leaf_i, drop_big_i, drop_frag_i))
+                      || drop_stale;
+    covered_not_filled = !(fill_valid && walked_q[fill_pick_i]
+                           && ref_unusable(fill_pick_i, s4_leaf_q, s4_big_q, s4_frag_q))
+                         || fill_stale;
   end
 
   // Epoch count, and the count a walk request carries: that of the cycle
@@ -429,6 +599,9 @@ module fv_l2tlb_mshr
       assert (retire_legal);
       assert (freed_own);
       assert (freed_only_own);
+      assert (open_is_stale);
+      assert (covered_dropped);
+      assert (covered_not_filled);
     end
   end
 `else
@@ -448,6 +621,9 @@ module fv_l2tlb_mshr
   `PT_ASSERT(mshr_retire_legal, retire_legal)
   `PT_ASSERT(mshr_freed_own, freed_own)
   `PT_ASSERT(mshr_freed_only_own, freed_only_own)
+  `PT_ASSERT(mshr_open_is_stale, open_is_stale)
+  `PT_ASSERT(mshr_covered_dropped, covered_dropped)
+  `PT_ASSERT(mshr_covered_not_filled, covered_not_filled)
 
   // Sequence form of the retirement, an answered MSHR is free in the next
   // cycle

@@ -17,6 +17,10 @@ module pt_l2tlb_mshr
     input logic hold_i,
     input logic epoch_bump_i,
 
+    // Actions applied to the slice, for the scope of the window's marks
+    input logic       purge_valid_i,
+    input pt_action_t purge_action_i,
+
     // Live context of the hart, registered at the top
     input pt_hart_ctx_t live_csr_i,
 
@@ -51,11 +55,19 @@ module pt_l2tlb_mshr
     output logic       [L1_MISSES-1:0] dwait_priv_u_o,
     output logic       [L1_MISSES-1:0] dwait_hlvx_o,
 
+    // Result kind and page of the fill in S3, checked in S4
+    input pt_result_e s3_result_i,
+    input pt_pgsize_e s3_size_i,
+    input logic       s3_frag_i,
+
     // Walk result at the head of the result buffer, dropped without a
-    // pipeline slot when its MSHR is stale
-    input  logic [MSHR_ID_W-1:0] drop_id_i,
-    output logic                 drop_stale_o,
-    input  logic                 drop_valid_i,
+    // pipeline slot when its MSHR is stale or the window covered it
+    input  logic       [MSHR_ID_W-1:0] drop_id_i,
+    input  pt_result_e                 drop_result_i,
+    input  pt_pgsize_e                 drop_size_i,
+    input  logic                       drop_frag_i,
+    output logic                       drop_stale_o,
+    input  logic                       drop_valid_i,
 
     // Stale MSHR without a walk in flight, retired through the pipeline
     output logic                 retire_valid_o,
@@ -77,6 +89,8 @@ module pt_l2tlb_mshr
 );
 
   localparam int unsigned STALE_CNT_W = $clog2(STALE_LIMIT + 1);
+  localparam int unsigned PAGE_LEVELS = 5;
+  localparam int unsigned LEVEL_BITS = 9;
 
   typedef struct packed {
     logic [FULL_VPN_W-1:0] vpn;
@@ -92,6 +106,12 @@ module pt_l2tlb_mshr
   logic       [   L2_MSHRS-1:0] stale_q;
   logic       [   L2_MSHRS-1:0] retiring_q;
   logic       [   L2_MSHRS-1:0] lost_q;
+  logic       [   L2_MSHRS-1:0] shut_q;
+  logic       [   L2_MSHRS-1:0] open_q;
+  logic       [   L2_MSHRS-1:0] whole_q;
+  logic       [   L2_MSHRS-1:0] ranged_q;
+  logic       [   L2_MSHRS-1:0] scoped_q;
+  pt_pgsize_e [   L2_MSHRS-1:0] scope_size_q;
   logic       [   L2_MSHRS-1:0] ctx_gone;
   logic       [STALE_CNT_W-1:0] stale_count_q     [L2_MSHRS];
   logic       [  L1_MISSES-1:0] iwait_q           [L2_MSHRS];
@@ -163,8 +183,9 @@ module pt_l2tlb_mshr
     end
   end
 
-  // A stale MSHR takes no new waiters because its answer will be dropped
-  assign join_match  = early_match_q & valid_q & ~stale_q;
+  // An MSHR that a window has met takes no new waiters, because its answer
+  // may be dropped or may come from a walk older than the window
+  assign join_match  = early_match_q & valid_q & ~stale_q & ~shut_q;
 
   assign free_onehot = ~valid_q & (valid_q + 1'b1);
 
@@ -248,12 +269,119 @@ module pt_l2tlb_mshr
   assign epoch_o = epoch_q;
 
   // ---------------------------------------------------------------------------
+  // Window scope
+  // ---------------------------------------------------------------------------
+  // The bump marks every valid MSHR stale and open, before the window's
+  // actions reach the slice. An open MSHR stays stale until the hold falls,
+  // when every action of the window has been compared with it. If all of them
+  // were ADDR actions, the stale mark is then cleared and the MSHR keeps the
+  // smallest page size at which one of them overlapped its page in its
+  // context. Its result is dropped if the result's page is at least that
+  // large, since only such a page can hold a covered translation. A fault, a
+  // retry or a fragment is dropped whatever its size.
+  logic                           action_valid_q;
+  pt_action_t                     action_q;
+  logic                           range_valid_q;
+  logic                           range_addr_q;
+  pt_action_t                     range_action_q;
+  logic       [        VPN_W-1:0] range_last_q;
+  logic       [     L2_MSHRS-1:0] range_hit;
+  pt_pgsize_e [     L2_MSHRS-1:0] range_size;
+  logic                           scope_busy;
+  logic       [     L2_MSHRS-1:0] window_end;
+  pt_result_e                     s4_result_q;
+  pt_pgsize_e                     s4_size_q;
+  logic                           s4_frag_q;
+
+  // The context and the action take part only
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic in_context(input pt_wctx_t ctx, input pt_action_t action);
+    logic scope;
+    scope = action.scope_vs ? HYP && ctx.virt && ctx.vmid == action.vmid : !ctx.virt;
+    return scope && (!action.use_asid || ctx.asid == action.asid);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic covered(input logic scoped, input pt_pgsize_e scope_size,
+                                   input pt_result_e result, input pt_pgsize_e size,
+                                   input logic frag);
+    return scoped && (result != RES_LEAF || frag || size >= scope_size);
+  endfunction
+
+  // Action taken, then its last page, then the compare with every MSHR
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      action_valid_q <= 1'b0;
+      action_q       <= '0;
+      range_valid_q  <= 1'b0;
+      range_addr_q   <= 1'b0;
+      range_action_q <= '0;
+      range_last_q   <= '0;
+    end else begin
+      action_valid_q <= purge_valid_i;
+      range_valid_q  <= action_valid_q;
+      if (purge_valid_i) begin
+        action_q <= purge_action_i;
+      end
+      if (action_valid_q) begin
+        range_addr_q   <= action_q.kind == SD_ADDR;
+        range_action_q <= action_q;
+        range_last_q   <= action_q.vpn[VPN_W-1:0] + VPN_W'(action_q.pages) - VPN_W'(1);
+      end
+    end
+  end
+
+  // The page numbers of the TLB tag are compared, as in the arrays' own purge
+  always_comb begin
+    for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+      logic [VPN_W-1:0] page;
+      logic [VPN_W-1:0] first;
+      page          = mshr_q[i].vpn[VPN_W-1:0];
+      first         = range_action_q.vpn[VPN_W-1:0];
+      range_hit[i]  = 1'b0;
+      range_size[i] = PG_256T;
+      for (int level = PAGE_LEVELS - 1; level >= 0; level--) begin
+        if ((page >> (LEVEL_BITS * level)) >= (first >> (LEVEL_BITS * level))
+            && (page >> (LEVEL_BITS * level)) <= (range_last_q >> (LEVEL_BITS * level))) begin
+          range_hit[i]  = 1'b1;
+          range_size[i] = pt_pgsize_e'(level);
+        end
+      end
+      range_hit[i] = range_hit[i] && in_context(mshr_q[i].ctx, range_action_q);
+    end
+  end
+
+  assign scope_busy = purge_valid_i || action_valid_q || range_valid_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < L2_MSHRS; i++) begin
+      window_end[i] = open_q[i] && !hold_i && !epoch_bump_i && !scope_busy;
+    end
+  end
+
+  // Kind and page of the fill in S4
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_result_q <= RES_LEAF;
+      s4_size_q   <= PG_4K;
+      s4_frag_q   <= 1'b0;
+    end else begin
+      s4_result_q <= s3_result_i;
+      s4_size_q   <= s3_size_i;
+      s4_frag_q   <= s3_frag_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Retirement of stale MSHRs without a walk in flight
   // ---------------------------------------------------------------------------
   // A stale MSHR stays issued until its own walk result comes back, however
   // long that walk takes, so it never has two walks out. The result is then
   // dropped without a pipeline slot and the MSHR retires like one never sent.
-  assign drop_stale_o      = valid_q[drop_id_i] && issued_q[drop_id_i] && stale_q[drop_id_i];
+  // A covered result is dropped the same way, and its MSHR asks again.
+  assign drop_stale_o = valid_q[drop_id_i] && issued_q[drop_id_i]
+      && (stale_q[drop_id_i] || covered(scoped_q[drop_id_i], scope_size_q[drop_id_i],
+                                        drop_result_i, drop_size_i, drop_frag_i));
 
   assign retire_candidates = valid_q & stale_q & ~issued_q & ~retiring_q;
   assign retire_valid_o    = retire_candidates != '0;
@@ -290,16 +418,22 @@ module pt_l2tlb_mshr
   // ---------------------------------------------------------------------------
   // MSHR state
   // ---------------------------------------------------------------------------
-  // The epoch marks every valid MSHR. One whose walk was not asked for yet is
-  // never sent. It goes down the pipeline as a retry instead, which saves a
-  // walk whose result would be dropped. A dropped result makes its MSHR
-  // unissued, so it retires the same way.
+  // A stale MSHR whose walk was not asked for yet is never sent. It goes
+  // down the pipeline as a retry instead, which saves a walk whose result
+  // would be dropped. A dropped result makes its MSHR unissued, so it retires
+  // the same way if stale and asks again otherwise.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q    <= '0;
-      issued_q   <= '0;
-      stale_q    <= '0;
-      retiring_q <= '0;
+      valid_q      <= '0;
+      issued_q     <= '0;
+      stale_q      <= '0;
+      retiring_q   <= '0;
+      shut_q       <= '0;
+      open_q       <= '0;
+      whole_q      <= '0;
+      ranged_q     <= '0;
+      scoped_q     <= '0;
+      scope_size_q <= '{default: PG_256T};
       for (int unsigned i = 0; i < L2_MSHRS; i++) begin
         stale_count_q[i] <= '0;
         iwait_q[i]       <= '0;
@@ -309,6 +443,7 @@ module pt_l2tlb_mshr
       for (int unsigned i = 0; i < L2_MSHRS; i++) begin
         if (issue && issue_grant[i]) begin
           issued_q[i] <= 1'b1;
+          scoped_q[i] <= 1'b0;
         end
         if (drop_valid_i && drop_id_i == MSHR_ID_W'(i)) begin
           issued_q[i] <= 1'b0;
@@ -318,8 +453,39 @@ module pt_l2tlb_mshr
         end
         if (epoch_bump_i && valid_q[i]) begin
           stale_q[i] <= 1'b1;
+          shut_q[i]  <= 1'b1;
+          open_q[i]  <= 1'b1;
+          // A mark that an earlier window left stays, since that window's
+          // actions are not compared again
+          if (!open_q[i]) begin
+            whole_q[i]  <= stale_q[i];
+            ranged_q[i] <= 1'b0;
+          end
           if (stale_count_q[i] != STALE_CNT_W'(STALE_LIMIT)) begin
             stale_count_q[i] <= stale_count_q[i] + 1'b1;
+          end
+        end
+
+        // Actions of the open window
+        if (range_valid_q && open_q[i]) begin
+          if (!range_addr_q) begin
+            whole_q[i] <= 1'b1;
+          end else begin
+            ranged_q[i] <= 1'b1;
+          end
+          if (range_addr_q && range_hit[i]) begin
+            scoped_q[i] <= 1'b1;
+            if (!scoped_q[i] || range_size[i] < scope_size_q[i]) begin
+              scope_size_q[i] <= range_size[i];
+            end
+          end
+        end
+
+        if (window_end[i]) begin
+          open_q[i] <= 1'b0;
+          if (ranged_q[i] && !whole_q[i] && !retiring_q[i]
+              && !(retire_grant_i && retire_id_o == MSHR_ID_W'(i))) begin
+            stale_q[i] <= 1'b0;
           end
         end
         if (fill_valid_i && fill_id_i == MSHR_ID_W'(i)) begin
@@ -327,6 +493,9 @@ module pt_l2tlb_mshr
           issued_q[i]      <= 1'b0;
           stale_q[i]       <= 1'b0;
           retiring_q[i]    <= 1'b0;
+          shut_q[i]        <= 1'b0;
+          open_q[i]        <= 1'b0;
+          scoped_q[i]      <= 1'b0;
           stale_count_q[i] <= '0;
           iwait_q[i]       <= '0;
           dwait_q[i]       <= '0;
@@ -384,7 +553,8 @@ module pt_l2tlb_mshr
 
   assign fill_iwait_o   = iwait_q[fill_id_i];
   assign fill_dwait_o   = dwait_q[fill_id_i];
-  assign fill_stale_o   = stale_q[fill_id_i] || epoch_bump_i;
+  assign fill_stale_o   = stale_q[fill_id_i] || epoch_bump_i
+      || covered(scoped_q[fill_id_i], scope_size_q[fill_id_i], s4_result_q, s4_size_q, s4_frag_q);
   assign fill_lost_o    = lost_q[fill_id_i];
   assign iwait_access_o = iwait_access_q;
   assign iwait_priv_u_o = iwait_priv_u_q;
@@ -423,6 +593,10 @@ module pt_l2tlb_mshr
                                                    && walk_o.vpn == mshr_q[walk_o.id].vpn
                                                    && walk_o.ctx == mshr_q[walk_o.id].ctx)
   `PT_ASSERT(mshr_fill_has_waiter, fill_valid_i |-> (fill_iwait_o | fill_dwait_o) != '0)
+  `PT_ASSERT(mshr_open_is_stale, (open_q & valid_q & ~stale_q) == '0)
+  `PT_ASSERT(mshr_open_is_shut, (open_q & ~shut_q) == '0)
+  `PT_COVER(mshr_walk_kept_past_window, (window_end & ranged_q & ~whole_q & issued_q) != '0)
+  `PT_COVER(mshr_covered_result_dropped, drop_valid_i && !stale_q[drop_id_i])
   `PT_ASSERT(mshr_miss_or_fill, !(miss_valid_i && fill_valid_i))
   `PT_ASSERT_STABLE(mshr_walk_stable, walk_valid_o, walk_ready_i, walk_o)
   `PT_ASSERT_KNOWN(mshr_walk_valid_known, walk_valid_o)
@@ -445,7 +619,7 @@ module pt_l2tlb_mshr
 
   always_comb begin
     for (int unsigned i = 0; i < L2_MSHRS; i++) begin
-      late_match[i] = valid_q[i] && !stale_q[i]
+      late_match[i] = valid_q[i] && !stale_q[i] && !shut_q[i]
                       && same_walk(mshr_q[i].vpn, mshr_q[i].ctx, mshr_q[i].must_walk,
                                    mshr_q[i].access, miss_i.vpn, miss_i.ctx,
                                    miss_i.must_walk, miss_i.access);
@@ -458,7 +632,7 @@ module pt_l2tlb_mshr
   for (genvar i = 0; i < L2_MSHRS; i++) begin : g_unique
     for (genvar j = i + 1; j < L2_MSHRS; j++) begin : g_pair
       `PT_ASSERT(mshr_key_unique,
-                 !(valid_q[i] && valid_q[j] && !stale_q[i] && !stale_q[j]
+                 !(valid_q[i] && valid_q[j] && !stale_q[i] && !stale_q[j] && !shut_q[i] && !shut_q[j]
                    && mshr_q[i].vpn == mshr_q[j].vpn && mshr_q[i].ctx == mshr_q[j].ctx
                    && mshr_q[i].must_walk == mshr_q[j].must_walk
                    && (!mshr_q[i].must_walk || mshr_q[i].access == mshr_q[j].access)))

@@ -166,6 +166,7 @@ module pt_walker
   logic [   DSEQ_W-1:0] done_dseq_q;
   logic [   DSEQ_W-1:0] done_out_q;
   logic [    NSLOT-1:0] targeted;
+  logic                 purge_ends;
   logic                 mem_lock_q;
   logic [SLOT_ID_W-1:0] mem_lock_slot_q;
 
@@ -178,6 +179,10 @@ module pt_walker
       targeted[s] = (purge_targets_i & hart_pick_q[s]) != '0;
     end
   end
+
+  // An ADDR action removes no walk-cache entry, so a walk it meets goes on.
+  // Its slice drops the result if the action covers the result's page.
+  assign purge_ends = purge_fire && purge_i.action.kind != SD_ADDR;
 
   // A request already shown to memory cannot be withdrawn, so the done
   // number waits until a held request of an ended walk has been taken.
@@ -801,10 +806,13 @@ module pt_walker
         end
       end
 
-      // Shootdown: no walk in flight may fill, and walks of targeted harts end
+      // Shootdown: no walk in flight may fill, and other actions than ADDR end
+      // the walks of targeted harts
       if (purge_fire) begin
         fill_right_q <= '0;
-        ended_q      <= ended_q | (busy_q & targeted);
+      end
+      if (purge_ends) begin
+        ended_q <= ended_q | (busy_q & targeted);
       end
 
       // Context change: the hart's walks may no longer fill or hit
@@ -829,7 +837,7 @@ module pt_walker
         busy_q[free_slot]       <= 1'b1;
         pass_q[free_slot]       <= !new_take;
         done_q[free_slot]       <= 1'b0;
-        ended_q[free_slot]      <= purge_fire && (purge_targets_i & accept_grant) != '0;
+        ended_q[free_slot]      <= purge_ends && (purge_targets_i & accept_grant) != '0;
         fill_right_q[free_slot] <= (head_fill_right & accept_grant) != '0 && !purge_fire;
         ctx_live_q[free_slot]   <= 1'b1;
         hart_q[free_slot]       <= accept_hart;
@@ -919,7 +927,8 @@ module pt_walker
   `PT_ASSERT(ended_no_issue, mem_valid_o && !mem_lock_q |-> !ended_q[mem_sel])
   `PT_ASSERT(mem_pick_matches_sel, mem_valid_o |-> mem_pick == NSLOT'(1) << mem_sel)
   `PT_COVER(walk_restarted, s2_live && step_restart)
-  `PT_COVER(walk_ended_in_flight, purge_fire && (busy_q & targeted & mem_out_q) != '0)
+  `PT_COVER(walk_ended_in_flight, purge_ends && (busy_q & targeted & mem_out_q) != '0)
+  `PT_COVER(walk_past_addr_purge, purge_fire && !purge_ends && (busy_q & targeted & mem_out_q) != '0)
   `PT_COVER(walk_answered_stale, stale_grant != '0)
   `PT_COVER(walk_stale_beside_walk, stale_grant != '0 && accept)
   `PT_COVER(walk_waits_for_credit, done_q != '0 && slot_cand == '0)
