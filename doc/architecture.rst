@@ -141,21 +141,21 @@ Signal                        Direction         Width                  Stage in 
 ``walk_stale_o``              walker to events  1                      event register
 ============================  ================  =====================  =======================
 
-The walker answers ``RES_RETRY`` in two cases. A walk that it ended because
-a shootdown targeted its hart answers once nothing of it is in flight. A
-request whose epoch differs from its slice's count at the walker
+The walker answers ``RES_RETRY`` in two cases. A walk that it ended because an
+action other than ADDR targeted its hart answers once nothing of it is in
+flight. A request whose epoch differs from its slice's count at the walker
 (``walk_epoch_i``), or that was held in the skid buffer when that count
-changed, is answered without a walk, so it makes no memory read and no
-walk-cache lookup or fill. ``walk_stale_o`` of its hart pulses in the cycle
-its result is sent, and feeds the WALK_STALE event. The count reaches the
-walker two cycles after the bump (the slice's flop and ``walk_epoch_q``), so
-a request taken into a slot in those cycles is walked, and the slice drops
-its result as that of a stale MSHR.
+changed, is answered without a walk, so it makes no memory read and no walk-
+cache lookup or fill. ``walk_stale_o`` of its hart pulses in the cycle its
+result is sent, and feeds the WALK_STALE event. The count reaches the walker
+two cycles after the bump (the slice's flop and ``walk_epoch_q``), so a
+request taken into a slot in those cycles is walked, and the slice judges its
+result by the MSHR's window marks (section 5.3).
 
-The slice drops the result of a stale MSHR (no array write) and answers
-``RES_RETRY`` to its waiters. A stale MSHR whose walk was never sent is not
-sent at all. It passes down the slice pipeline as a fill that answers
-``RES_RETRY`` at once.
+The slice drops the result of a stale MSHR, and a result that its MSHR's
+window marks cover, with no array write. A stale MSHR whose walk was never
+sent is not sent at all. It passes down the slice pipeline as a fill that
+answers ``RES_RETRY`` at once.
 
 A leaf entry from the walker holds the translation at the size that the
 slice and the L1 will cache:
@@ -199,6 +199,8 @@ Signal             Meaning
 ``epoch_bump_i``   One-cycle pulse that marks every miss entry (L1) whose
                    request has been issued, or every MSHR (L2), stale and
                    counts the mark. An answer in the same cycle is stale too.
+                   The L2 clears the mark again at the end of a window of
+                   ADDR actions alone (section 5.3).
 ``flush_i``        One-cycle pulse that clears every valid bit.
 ``drained_o``      In the L1, stages S1 and S2 are empty. In the L2, no
                    lookup or fill is in S2 to S4 and no answer is pending.
@@ -580,12 +582,42 @@ finish out of order, so the rule is kept per MSHR and not by a count.
 The walker sends results without a ready, against credits. Every result
 enters a buffer of ``WALK_RSP_BUF`` (2) entries that is bypassed when empty.
 The oldest result leaves the buffer when S1 takes it as a fill. In a cycle
-without that grant, a result whose MSHR is stale is dropped without a
-pipeline slot, and the MSHR then retires through S1 as a retry. A credit pulse follows one cycle after
-each result leaves, including a result taken in its cycle of arrival. A
-result held behind a purge therefore costs the walker one credit of that
-hart and nothing else. A result arriving while a lookup or a retry takes S1
-is buffered and goes ahead of the lookups in the next cycle.
+without that grant, a result whose MSHR is stale, or that the MSHR's window
+marks cover, is dropped without a pipeline slot. A stale MSHR then retires
+through S1 as a retry, and any other MSHR asks for its walk again. S4 tests a
+fill against the same marks. A credit pulse follows one cycle after each
+result leaves, including a result taken in its cycle of arrival. A result held
+behind a purge therefore costs the walker one credit of that hart and nothing
+else. A result arriving while a lookup or a retry takes S1 is buffered and
+goes ahead of the lookups in the next cycle.
+
+The bump marks every valid MSHR stale, shut and open, before the window's
+actions reach the slice. Each action that the slice takes is registered, its
+last page is formed in the next cycle, and one cycle later it is compared with
+every open MSHR. An ADDR action in the MSHR's scope, VMID and, with
+``use_asid``, ASID gives the smallest page size (4 KiB to 256 TiB) at which
+its range overlaps the MSHR's page, comparing the page numbers of the TLB tag.
+When the hold has fallen and no action is in these registers, the window of
+the MSHR ends. If it held ADDR actions only, the stale mark is cleared unless
+the MSHR is already retiring or an earlier window had left it stale. A result
+of that MSHR is then dropped if it is a fault, a retry or a fragment, or if
+its page is at least the recorded size, because only such a page can hold a
+translation that the window covered. Any other result is written and answered.
+A shut MSHR takes no new waiters until it is freed, since its walk may be
+older than the window. A new walk request clears the size mark. The following
+table lists the marks of each MSHR.
+
+==================  ==========================================================
+Register            Meaning
+==================  ==========================================================
+``stale_q``         Result dropped and the MSHR retired
+``shut_q``          Valid at a bump, takes no new waiter
+``open_q``          Window not yet ended, the MSHR stays stale
+``whole_q``         An action other than ADDR in the open window
+``ranged_q``        An ADDR action compared in the open window
+``scoped_q``        Some ADDR action overlapped the MSHR's page
+``scope_size_q``    Smallest page size of that overlap
+==================  ==========================================================
 
 The epoch count has ``EPOCH_W`` (2) bits. It is reset to zero and
 incremented, wrapping, on every ``epoch_bump_i``. A walk request carries the
@@ -620,7 +652,7 @@ Read of the set a fill writes      A lookup whose set matches a writing fill
                                    step or another fill always waits
 Fill for a page already in a set   Written to that way, else the first
                                    invalid way, else the PLRU victim
-Stale fill                         No write, every waiter gets ``RES_RETRY``
+Stale or covered fill              No write, every waiter gets ``RES_RETRY``
 MSHR fill of an earlier context    Answered, not written (section 12.1)
 Walker result during a purge       A stale result is dropped at once and its
                                    MSHR retires through S1 as a retry. A
@@ -730,20 +762,21 @@ entries, and the lowest index then wins.
 6.3 Purge port and timing paths
 -------------------------------
 
-Every action on the purge port clears the covered walk-cache entries (see
-the interface specification, section 8.2) in that cycle, withdraws the
-walk-cache fill right of every walk in flight and of every request in a skid
-buffer, and ends every walk of a targeted hart. A walk accepted in the same
-cycle gets no fill right and is ended if its hart is targeted. A request in a
-skid buffer is not ended, because it has read nothing yet. An ended walk
-issues no new memory request and answers ``RES_RETRY`` once nothing of it is
-in the pipeline or at the AXI port. A result already picked for the result
-register leaves as it is. A fill in the cycle
-of a purge is dropped. A change of a hart's address translation registers
-withdraws the fill right of that hart's walks in the same way (section
-12.1). After the last action of a request,
-``purge_done_dseq_o`` takes its ``dseq`` in the next cycle, unless a memory
-request of an ended walk is still held at the AXI port, which cannot be
+Every action on the purge port clears the covered walk-cache entries (see the
+interface specification, section 8.2) in that cycle, withdraws the walk-cache
+fill right of every walk in flight and of every request in a skid buffer. An
+action other than ADDR also ends every walk of a targeted hart. An ADDR action
+removes no walk-cache entry, so its targets' walks go on and their slices
+judge the results (section 5.3). A walk accepted in the same cycle gets no
+fill right and is ended if an action other than ADDR targets its hart. A
+request in a skid buffer is not ended, because it has read nothing yet. An
+ended walk issues no new memory request and answers ``RES_RETRY`` once nothing
+of it is in the pipeline or at the AXI port. A result already picked for the
+result register leaves as it is. A fill in the cycle of a purge is dropped. A
+change of a hart's address translation registers withdraws the fill right of
+that hart's walks in the same way (section 12.1). After the last action of a
+request, ``purge_done_dseq_o`` takes its ``dseq`` in the next cycle, unless a
+memory request of an ended walk is still held at the AXI port, which cannot be
 withdrawn. The port is not ready until then.
 
 The paths to watch are S1, where the PTE check, the compare of the 80
