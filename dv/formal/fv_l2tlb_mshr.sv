@@ -39,6 +39,9 @@ module fv_l2tlb_mshr
   input logic [2:0] drop_pick_i
 `ifdef FORMAL
   ,
+  // MSHR that the window reference follows, taken in the reset cycle
+  input logic [2:0] watch_i,
+
   // Action taken by the slice: ADDR or ASID, first page and page count
   input logic       purge_offer_i,
   input logic       purge_addr_i,
@@ -60,6 +63,7 @@ module fv_l2tlb_mshr
 
 `ifndef FORMAL
   // The testbench drives the common inputs only, so these are drawn here
+  logic [2:0] watch_i;
   logic       purge_offer_i;
   logic       purge_addr_i;
   logic [1:0] purge_page_i;
@@ -74,6 +78,7 @@ module fv_l2tlb_mshr
   logic       s3_frag_i;
 
   always_ff @(posedge clk_i) begin
+    watch_i          <= 3'($urandom);
     purge_offer_i    <= $urandom_range(3) == 0;
     purge_addr_i     <= $urandom_range(3) != 0;
     purge_page_i     <= 2'($urandom);
@@ -436,24 +441,37 @@ module fv_l2tlb_mshr
   // result unusable. An ADDR action of its ASID makes unusable a result of
   // the smallest page size at which the range overlaps its page, or larger.
   // The stimulus pages differ in bits 13:12 only, so they share one 2 MiB
-  // page and overlap at 4 KiB only inside the range.
-  logic [L2_MSHRS-1:0] ref_open_q;
-  logic [L2_MSHRS-1:0] ref_whole_q;
-  logic [L2_MSHRS-1:0] ref_cover_q;
-  logic [L2_MSHRS-1:0] ref_small_q;
-  logic                s4_leaf_q;
-  logic                s4_big_q;
-  logic                s4_frag_q;
-  logic [2:0]          range_last;
+  // page and overlap at 4 KiB only inside the range. One MSHR, chosen in the
+  // reset cycle, is followed.
+  logic [2:0] watch_q;
+  logic       ref_open_q;
+  logic       ref_whole_q;
+  logic       ref_cover_q;
+  logic       ref_small_q;
+  logic       s4_leaf_q;
+  logic       s4_big_q;
+  logic       s4_frag_q;
+  logic [2:0] range_last;
+  logic       in_context;
+  logic       in_range;
 
   assign range_last = 3'(purge_page_i) + 3'(purge_count) - 3'd1;
+  assign in_context = !purge_action.use_asid || mshr_key[watch_q].asid == purge_asid_i;
+  assign in_range   = 3'(mshr_key[watch_q].page) >= 3'(purge_page_i)
+                      && 3'(mshr_key[watch_q].page) <= range_last;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      watch_q <= watch_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_open_q  <= '0;
-      ref_whole_q <= '0;
-      ref_cover_q <= '0;
-      ref_small_q <= '0;
+      ref_open_q  <= 1'b0;
+      ref_whole_q <= 1'b0;
+      ref_cover_q <= 1'b0;
+      ref_small_q <= 1'b0;
       s4_leaf_q   <= 1'b1;
       s4_big_q    <= 1'b0;
       s4_frag_q   <= 1'b0;
@@ -461,57 +479,78 @@ module fv_l2tlb_mshr
       s4_leaf_q <= s3_leaf_i;
       s4_big_q  <= s3_big_i;
       s4_frag_q <= s3_frag_i;
-      for (int m = 0; m < L2_MSHRS; m++) begin
-        logic in_context;
-        in_context = !purge_action.use_asid || mshr_key[m].asid == purge_asid_i;
-        if (!hold_i && !epoch_bump_i) begin
-          ref_open_q[m] <= 1'b0;
-        end
-        if (epoch_bump_i && walked_q[m] && answer_due_q[m]) begin
-          ref_open_q[m] <= 1'b1;
-        end
-        if (purge_offer_i && ref_open_q[m] && hold_i) begin
-          if (!purge_addr_i) begin
-            ref_whole_q[m] <= 1'b1;
-          end else if (in_context) begin
-            ref_cover_q[m] <= 1'b1;
-            if (3'(mshr_key[m].page) >= 3'(purge_page_i) && 3'(mshr_key[m].page) <= range_last) begin
-              ref_small_q[m] <= 1'b1;
-            end
+      if (!hold_i && !epoch_bump_i) begin
+        ref_open_q <= 1'b0;
+      end
+      if (epoch_bump_i && walked_q[watch_q] && answer_due_q[watch_q]) begin
+        ref_open_q <= 1'b1;
+      end
+      if (purge_offer_i && ref_open_q && hold_i) begin
+        if (!purge_addr_i) begin
+          ref_whole_q <= 1'b1;
+        end else if (in_context) begin
+          ref_cover_q <= 1'b1;
+          if (in_range) begin
+            ref_small_q <= 1'b1;
           end
         end
-        if ((drop_valid && drop_pick_i == 3'(m)) || (fill_valid && fill_pick_i == 3'(m))) begin
-          ref_open_q[m]  <= 1'b0;
-          ref_whole_q[m] <= 1'b0;
-          ref_cover_q[m] <= 1'b0;
-          ref_small_q[m] <= 1'b0;
-        end
+      end
+      if ((drop_valid && drop_pick_i == watch_q) || (fill_valid && fill_pick_i == watch_q)) begin
+        ref_open_q  <= 1'b0;
+        ref_whole_q <= 1'b0;
+        ref_cover_q <= 1'b0;
+        ref_small_q <= 1'b0;
       end
     end
   end
 
-  function automatic logic ref_unusable(input logic [2:0] m, input logic leaf, input logic big,
-                                        input logic frag);
-    return ref_open_q[m] || ref_whole_q[m]
-           || (ref_cover_q[m] && (!leaf || frag || big || ref_small_q[m]));
+  function automatic logic ref_unusable(input logic leaf, input logic big, input logic frag);
+    return ref_open_q || ref_whole_q || (ref_cover_q && (!leaf || frag || big || ref_small_q));
   endfunction
 
   logic open_is_stale;
+  logic marks_nested;
+  logic reference_held;
   logic covered_dropped;
   logic covered_not_filled;
 
+  // Marks of every MSHR: open within stale, stale within shut, all within valid
   always_comb begin
     open_is_stale = 1'b1;
+    marks_nested  = 1'b1;
     for (int m = 0; m < L2_MSHRS; m++) begin
       if (mshr_valid[m] && u_mshr.open_q[m] && !mshr_stale[m]) begin
         open_is_stale = 1'b0;
       end
+      if ((u_mshr.open_q[m] && !u_mshr.shut_q[m]) || (mshr_valid[m] && mshr_stale[m] && !u_mshr.shut_q[m])
+          || (u_mshr.open_q[m] && !mshr_valid[m])) begin
+        marks_nested = 1'b0;
+      end
     end
-    covered_dropped = !(drop_offer_i && walked_q[drop_pick_i] && answer_due_q[drop_pick_i]
-                        && ref_unusable(drop_pick_i, drop_leaf_i, drop_big_i, drop_frag_i))
+  end
+
+  // The unit's marks of the followed MSHR are at least those of the reference
+  always_comb begin
+    reference_held = 1'b1;
+    if (ref_open_q && !(u_mshr.open_q[watch_q] && mshr_stale[watch_q])) begin
+      reference_held = 1'b0;
+    end
+    if (ref_whole_q && !mshr_stale[watch_q]) begin
+      reference_held = 1'b0;
+    end
+    if (ref_cover_q && !mshr_stale[watch_q]
+        && !(u_mshr.scoped_q[watch_q]
+             && u_mshr.scope_size_q[watch_q] <= (ref_small_q ? PG_4K : PG_2M))) begin
+      reference_held = 1'b0;
+    end
+  end
+
+  always_comb begin
+    covered_dropped = !(drop_offer_i && drop_pick_i == watch_q && walked_q[watch_q]
+                        && answer_due_q[watch_q] && ref_unusable(drop_leaf_i, drop_big_i, drop_frag_i))
                       || drop_stale;
-    covered_not_filled = !(fill_valid && walked_q[fill_pick_i]
-                           && ref_unusable(fill_pick_i, s4_leaf_q, s4_big_q, s4_frag_q))
+    covered_not_filled = !(fill_valid && fill_pick_i == watch_q && walked_q[watch_q]
+                           && ref_unusable(s4_leaf_q, s4_big_q, s4_frag_q))
                          || fill_stale;
   end
 
@@ -573,6 +612,13 @@ module fv_l2tlb_mshr
   end
 
 `ifdef FORMAL
+  function automatic pt_wctx_t asid_only(input pt_wctx_t ctx);
+    pt_wctx_t kept;
+    kept      = '0;
+    kept.asid = ASID_W'(ctx.asid[0]);
+    return kept;
+  endfunction
+
   // Reset in the first cycle
   logic started_q = 1'b0;
 
@@ -581,6 +627,11 @@ module fv_l2tlb_mshr
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
+    end
+    // Fields that every miss loads as zero start at zero too
+    for (int m = 0; m < L2_MSHRS; m++) begin
+      assume (!mshr_wide[m]);
+      assume (u_mshr.mshr_q[m].ctx == asid_only(u_mshr.mshr_q[m].ctx));
     end
     if (rst_ni && started_q) begin
       assert (one_fresh_per_page);
@@ -600,6 +651,8 @@ module fv_l2tlb_mshr
       assert (freed_own);
       assert (freed_only_own);
       assert (open_is_stale);
+      assert (marks_nested);
+      assert (reference_held);
       assert (covered_dropped);
       assert (covered_not_filled);
     end
@@ -622,6 +675,8 @@ module fv_l2tlb_mshr
   `PT_ASSERT(mshr_freed_own, freed_own)
   `PT_ASSERT(mshr_freed_only_own, freed_only_own)
   `PT_ASSERT(mshr_open_is_stale, open_is_stale)
+  `PT_ASSERT(mshr_marks_nested, marks_nested)
+  `PT_ASSERT(mshr_reference_held, reference_held)
   `PT_ASSERT(mshr_covered_dropped, covered_dropped)
   `PT_ASSERT(mshr_covered_not_filled, covered_not_filled)
 
