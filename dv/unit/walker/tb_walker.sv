@@ -643,7 +643,8 @@ module tb_walker
         end
       end
 
-      // Purge port: walks in a slot end, requests in a skid buffer do not.
+      // Purge port: walks in a slot end unless the action is ADDR, requests
+      // in a skid buffer do not.
       // A result picked in the purge cycle leaves as it is.
       if (purge_valid && purge_ready) begin
         for (int h = 0; h < NUM_HARTS; h++) begin
@@ -657,7 +658,7 @@ module tb_walker
               picked |= dut.slot_grant[s];
             end
           end
-          if (purge_targets[h] && busy[h] && in_slot) begin
+          if (purge_targets[h] && busy[h] && in_slot && purge.action.kind != SD_ADDR) begin
             if (!must_retry[h]) begin
               may_leaf[h] = picked;
             end
