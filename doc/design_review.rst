@@ -19,7 +19,9 @@ to 42 come from the review of the register stages on the cluster-wide buses,
 and rows 43 and 44 from the shootdown messages model of those stages, which
 was run before their RTL. Row 45 was found by the seeded random family
 (random_walker_race) on the release 1.0 RTL, and row 46 by reasoning while
-the specification of release 1.1 was written. The following table lists every fault found, its severity, the change made, and
+the specification of release 1.1 was written. Row 47 was found by
+measuring the walker-bound shootdown cost, and row 48 by the shootdown
+tests of release 1.1. The following table lists every fault found, its severity, the change made, and
 the test or run that covers it. Tests are
 named as in the regression lists of the top-level testbench
 (``dv/tests/cases``), unit testbenches as ``unit-NAME``, and protocol model
@@ -350,8 +352,9 @@ runs as ``model-NAME``.
        above it. Entries hold the sign-extended address bits of their
        request, and software passes a valid address of the mode whose
        entries it removes.
-     - A rule of the Sv57x4 change, covered when release 1.1 lands. The
-       release 1.0 compare of VA[49:12] is run by review_tag_sv48x4.
+     - sv57_purge_modes (one action over entries of every mode at once),
+       sv57_purge_high_bits, sv57_purge_wrap, review_tag_sv48x4, and the
+       unit cases of the L1 and L2 benches at the 47-bit tag.
    * - 37
      - The plan asked for a fence on every change of MODE, but the privileged
        architecture lets a guest switch vsatp between Bare and Sv57 without
@@ -360,9 +363,11 @@ runs as ``model-NAME``.
      - Minor
      - The fence rule names the paged modes for satp and vsatp and every
        change for hgatp. V=1 entries keep their vs_bare tag.
-     - A rule of the Sv57x4 change, covered when release 1.1 lands. The
-       release 1.0 switch of vsatp between Bare and Sv39 is run by
-       guest_vsatp_mode.
+     - sv57_mode_vsatp_bare (Bare to Sv57 and back without a fence),
+       sv57_mode_satp, sv57_mode_hgatp (the owed shootdowns after paged
+       mode changes under a reused ASID or VMID), guest_vsatp_mode, and
+       random_reconfig seeds 7 and 8, which mix these changes into the
+       seeded random traffic.
    * - 38
      - A miss for page X is outstanding under satp root R1 and ASID 5.
        Software moves satp to root R2 under ASID 5, and a request for X is
@@ -491,3 +496,42 @@ runs as ``model-NAME``.
      - The fault record carries the guest physical address in 64 bits, and
        the walker's range check under vsatp Bare puts the whole VA in it.
      - guest_bare_range, which failed at bit 56 on the release 1.0 RTL.
+   * - 47
+     - One single-page shootdown to every hart each 2,000 cycles under
+       walker-bound guest traffic. Each window ended every walk in flight
+       of its targets (8 slots per window) and the slices dropped every
+       result in flight, although a single-page action covers almost none
+       of those walks. With walks of 466 cycles on average the cost was
+       4.58% at 16 harts, against 3%.
+     - Minor (performance)
+     - An ADDR action removes no walk-cache entry, so it no longer ends
+       walks. Each MSHR that a window meets keeps the smallest page
+       size at which an ADDR action of the window overlaps its page in its
+       context, and a result at least that large, a fault, a retry or a
+       fragment is dropped and walked again. Other action kinds end walks
+       and make MSHRs stale as before. The protocol model's window run was
+       extended with a second page first, and a variant that compares at
+       4 KiB only finds its case. The block proof of the MSHRs found that
+       a later window's bump erased an earlier window's stale mark, fixed
+       before the RTL landed.
+     - sd_throughput_walker_bound (-0.68% at 16 harts), the scope tests
+       scope_superpage_walk, scope_superpage_result_in_window (the model's
+       case), scope_small_page_walk, scope_unrelated_walk,
+       scope_global_asid, scope_asid_then_addr and the census
+       scope_walker_bound_census, model-sd_window, formal-l2tlb_mshr.
+   * - 48
+     - A walk returns a 512 GiB or 256 TiB leaf. The L2 stores it as the
+       1 GiB piece that holds the VA, and answered the L1 with that piece
+       too, so the L1 held a 1 GiB fragment where the specification has it
+       hold the whole leaf. Every removal was right, but an access to
+       another GiB of the page missed the L1 and went to the L2, and
+       PURGED and OVERPURGED counted the extra L1 pieces. Release 1.0 had
+       the same behaviour for 512 GiB leaves.
+     - Minor (performance, counts)
+     - A fill answers the L1 with the walker's whole leaf, and only the
+       RAM word keeps the piece. An L2 hit on a piece still answers the
+       piece, marked as a fragment.
+     - sv57_huge_pages, sv57_purge_4k_in_superpage,
+       sv57_purge_straddle_512g, sv57_purge_gpa_256t, sv57_purge_high_bits
+       (all failed on the first release 1.1 RTL), unit-l2tlb
+       (whole_leaf_fill).
