@@ -468,26 +468,41 @@ All four miss entries busy         The request waits for any miss answer
 --------------------------
 
 The purge compare has two stages. The cycle of acceptance registers the
-action, its last page, whether the range crosses into the next 2 MiB
-frame, and the guest hashes of its first frame and of the next frame. The
-next cycle compares every entry against the coverage rule and clears the
+action, its last page, whether the range crosses into the next 2 MiB frame,
+and the guest hash of its first frame. The next cycle hashes the last
+page's frame, compares every entry against the coverage rule and clears the
 covered valid bits, and ``purge_done_o`` pulses one cycle later. A range of
 at most 512 pages touches at most two 2 MiB frames, which keeps the compare
 to the first frame and, for a crossing range, the next one.
 
 The paths to watch are the 48-entry S1 compare, which includes the pending
 fill and starts from the replay register rather than the oldest-first pick,
-and the S2 chain from the hit register through the multiple-hit tree, the
-entry select, parity and permission check to the response register and the
-wait-buffer slot states. The S2 hit register holds no hit on an entry that
-was cleared while the request was in S1, so no valid flop is on that chain.
+and the S2 chain from the hit register through the entry select and the
+permission check to the response register, the miss entry states and the
+wait-buffer slot states. The parity of the tag fields, which S2 does not
+read, is checked in every entry from its flops beside the select, and only
+the fields that the permission check reads follow the select into the
+parity tree. S2 forms its outcome twice, once as if the selected entry were
+sound and once for a parity error or a second hit, which miss as if nothing
+had hit, and the error selects between the two at the last gates of each
+state. The S2 hit register holds no hit on an entry that was cleared while
+the request was in S1, so no valid flop is on that chain.
 The must-walk bit from the check only selects between two miss-entry joins,
 one for each value, which are compared in parallel. The join compare runs
 from the S2 request register and the miss entry flops, beside the entry
 select, and is done long before the must-walk bit arrives. A miss entry
 allocated by the request ahead is in its flops by then, so the compare
-needs no S1 stage and no bypass. The direct answer runs from the L2 answer
-register through the fill check to the same register. The fill's overlap compare is made in the cycle the fill arrives and is
+needs no S1 stage and no bypass.
+
+The L2 answer is checked against the request of each of the 4 miss entries
+at once, and the answer's id selects the owner's outcome, so the owner's
+fields are not selected ahead of the check. Each wait-buffer slot compares
+its access and permission flags with the request of the miss entry it
+waits on, from registers, so the answer reaches the slot states through the
+check, a 4-way select and the choice of state. The answer data takes the
+check of the selected owner to the response register.
+
+The fill's overlap compare is made in the cycle the fill arrives and is
 registered beside the pending fill, so the write in the next cycle starts
 from flops. The entry written in the arrival cycle is compared with the fill
 written there instead, and an entry cleared in between drops out through its
@@ -499,9 +514,10 @@ write enables start from flops while the victim is still that of the tree's
 current state. The first overlapping and the first free entry are found by
 prefix ORs.
 The last page is formed from a 9-bit sum and the next-frame step, with no
-full-width add, and the removal counts are taken a cycle after the clear
-from registered clear vectors, so they reach a counter 6 cycles after the
-clear for a hart filter and 7 for the cluster.
+full-width add, and its frame is hashed after the register, so the hash
+does not follow the increment. The removal counts are taken a cycle after
+the clear from registered clear vectors, so they reach a counter 6 cycles
+after the clear for a hart filter and 7 for the cluster.
 
 The parity, multiple-hit and must-walk outcome drives only the response
 valid bit, the miss entry states and the wait-buffer slot states. The
@@ -509,23 +525,31 @@ response data register loads whenever S2 holds a request or a fill arrives,
 the free miss entry takes the S2 request in every cycle, and the S2 request
 loads the fields of its own wait-buffer slot, which is idle while the
 request is in the pipeline. None of them is read while it is not valid.
+The replay order and the mark of a request that waits for a free miss entry
+are updated for every S2 request, answered or not. An answered request
+leaves its slot idle, and the owner of a miss entry, the one request
+answered from a fill, never holds that mark. A waiting slot loads the fault
+field whenever the answer port names its miss entry, valid or not, because
+the record is read only in the fault state.
 
 The following table gives the worst slack of ``pt_l1tlb`` synthesized alone
-at 1739 ps (ASAP7 slow corner, default layout estimate), from the timing
-report of the netlist and from the layout estimate. The HYP rows were
-measured with the 38-bit tag (VA[49:12]) that the HYP build had before
-Sv57x4, and have not been measured with the 47-bit tag, which adds 9 bits
-to every entry's compare in S1 and to the purge compare. The NATIVE tag is
-unchanged.
+at 1739 ps (ASAP7 slow corner, default layout estimate) with the 47-bit HYP
+tag, from the timing report of the netlist and from the layout estimate,
+and the worst report slack at the S1 registers (the S2 hit register and the
+registered hit on the pending fill). The synthesis spends slack on area
+wherever the estimate allows, so the report slack of a path that the
+estimate does not find critical can move by about 100 ps from one build to
+the next. The purge last-page register is reached from the purge port
+through the page sum and the frame increment alone.
 
-=========  =======  ==============  ==================  ==========================
-Build      Entries  Report slack    Estimate slack      Worst report endpoint
-=========  =======  ==============  ==================  ==========================
-HYP        32       +38 ps          +45 ps              Wait-buffer slot state
-HYP        48       +110 ps         +77 ps              Wait-buffer slot state
-NATIVE     32       +101 ps         +11 ps              Purge compare register
-NATIVE     48       +64 ps          +20 ps              Purge compare register
-=========  =======  ==============  ==================  ==========================
+=========  =======  ============  ==============  =========  ==========================
+Build      Entries  Report slack  Estimate slack  S1 slack   Worst report endpoint
+=========  =======  ============  ==============  =========  ==========================
+HYP        32       +46 ps        +34 ps          +319 ps    Purge last-page register
+HYP        48       +13 ps        +21 ps          +273 ps    Purge last-page register
+NATIVE     32       +49 ps        +3 ps           +257 ps    Fill overlap register
+NATIVE     48       +18 ps        +7 ps           +295 ps    Purge last-page register
+=========  =======  ============  ==============  =========  ==========================
 
 5. L2 TLB slice
 ===============
@@ -556,7 +580,9 @@ Out      One answer register per L1 port, one answer per cycle.
 The 4 KiB array is indexed by VA[19:12]. Superpage ways 0 to 2 hold 2 MiB
 entries indexed by VA[26:21], and way 3 holds 1 GiB entries indexed by
 VA[35:30]. A 512 GiB or 256 TiB entry, of either stage, is stored in way 3
-as the 1 GiB piece that holds the VA, with ``frag`` set.
+as the 1 GiB piece that holds the VA, with ``frag`` set. The fill answers the
+L1 with the walker's whole leaf, and a later hit in way 3 answers with the
+piece.
 
 5.2 Storage and MSHRs
 ---------------------
@@ -666,10 +692,10 @@ Walker result during a purge       A stale result is dropped at once and its
                                    MSHR retires through S1 as a retry. A
                                    fresh one waits in the result buffer
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
-S4 clear beside an S2 flop select  S2 takes each valid bit from the next
-                                   state of the flops, and each mark after
-                                   an S4 write, so S3 sees the flops as they
-                                   are then
+S4 clear beside an S2 flop select  S2 registers each valid bit and mark as
+                                   the flops will hold them after this
+                                   cycle's S4 write and clears, so S3 sees
+                                   the flops as they are then
 Flush in the cycle of a fill       Clears apply after the write
 First cycle after reset            S1 issues nothing, purge port not ready
 =================================  ===========================================

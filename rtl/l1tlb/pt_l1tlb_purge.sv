@@ -43,7 +43,6 @@ module pt_l1tlb_purge
   logic      [     VPN_W-1:0] a_last_q;
   logic                       a_crosses_q;
   logic      [   GHASH_W-1:0] a_first_hash_q;
-  logic      [   GHASH_W-1:0] a_next_hash_q;
 
   assign purge_ready_o = 1'b1;
   assign accept        = purge_valid_i && purge_ready_o;
@@ -52,19 +51,18 @@ module pt_l1tlb_purge
   // most two 2 MiB frames: the first page's and the last page's. The low nine
   // bits of the last page are summed apart and their carry is the crossing,
   // so its upper bits are the first frame's or the next one's and no wide add
-  // is needed. The next frame's increment also feeds its hash, which is kept
-  // whether or not the range crosses. The hashes take the tag bits of the
-  // address alone, as the page compares do.
-  logic [  VPN_W-1:0] next_frame;
+  // is needed. The increment wraps at the tag width. The hashes take the tag
+  // bits of the address alone, as the page compares do. The last frame's hash
+  // is formed in stage B from the registered last page, which keeps it off
+  // the increment.
+  logic [ VPN_W-10:0] next_frame;
   logic [GHASH_W-1:0] first_hash;
-  logic [GHASH_W-1:0] next_hash;
 
-  assign next_frame = {purge_i.action.vpn[VPN_W-1:9] + 1'b1, 9'd0};
+  assign next_frame = purge_i.action.vpn[VPN_W-1:9] + 1'b1;
   assign low_sum    = {1'b0, purge_i.action.vpn[8:0]} + {1'b0, 9'(purge_i.action.pages - 1'b1)};
   assign crosses    = low_sum[9];
-  assign last_page  = {crosses ? next_frame[VPN_W-1:9] : purge_i.action.vpn[VPN_W-1:9], low_sum[8:0]};
+  assign last_page  = {crosses ? next_frame : purge_i.action.vpn[VPN_W-1:9], low_sum[8:0]};
   assign first_hash = pt_ghash(FULL_VPN_W'(purge_i.action.vpn[VPN_W-1:0]));
-  assign next_hash  = pt_ghash(FULL_VPN_W'(next_frame));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -80,7 +78,6 @@ module pt_l1tlb_purge
       a_last_q       <= last_page;
       a_crosses_q    <= crosses;
       a_first_hash_q <= first_hash;
-      a_next_hash_q  <= next_hash;
     end
   end
 
@@ -92,10 +89,12 @@ module pt_l1tlb_purge
   pt_action_t               action;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [  VPN_W-1:0] first_vpn;
+  logic       [GHASH_W-1:0] last_hash;
   logic       [ENTRIES-1:0] covered;
 
   assign action    = a_purge_q.action;
   assign first_vpn = action.vpn[VPN_W-1:0];
+  assign last_hash = pt_ghash(FULL_VPN_W'(a_last_q));
 
   always_comb begin
     for (int unsigned index = 0; index < ENTRIES; index++) begin
@@ -148,7 +147,7 @@ module pt_l1tlb_purge
         SD_GPA: begin
           covered[index] = entry.virt && (action.every || vmid_eq)
                         && (entry.gbig || entry.ghash == a_first_hash_q
-                            || (a_crosses_q && entry.ghash == a_next_hash_q));
+                            || (a_crosses_q && entry.ghash == last_hash));
         end
         SD_VMID: begin
           covered[index] = entry.virt && vmid_eq;
@@ -218,9 +217,7 @@ module pt_l1tlb_purge
   `PT_ASSERT_STABLE(purge_handshake_stable, purge_valid_i, purge_ready_o, purge_i)
   `PT_ASSERT(purge_last_page, accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA})
                              |-> last_page == VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
-  `PT_ASSERT(purge_last_hash, accept && purge_i.action.kind == SD_GPA
-                             |-> (crosses ? next_hash : first_hash)
-                                 == pt_ghash(FULL_VPN_W'(VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))))
+  `PT_ASSERT(purge_one_frame, a_valid_q && !a_crosses_q |-> last_hash == a_first_hash_q)
   `PT_ASSERT(
       purge_range_pages,
       accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))
