@@ -88,7 +88,7 @@ EntryLayout::EntryLayout(model::Build build) {
   const bool hyp = build == model::Build::Hyp;
   ghash_width = hyp ? 4 : 1;
   vmid_width = hyp ? 14 : 1;
-  vpn_width = hyp ? 38 : 45;
+  vpn_width = hyp ? 47 : 45;
 }
 
 std::string l1_path(int hart, int port, const std::string& name) {

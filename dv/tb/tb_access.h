@@ -49,11 +49,11 @@ void set_words_field(std::vector<uint32_t>& words, int lsb, int width, uint64_t 
 // TLB entry layouts
 // =============================================================================
 
-// Field positions of pt_tlb_entry_t (L1) and pt_l2_entry_t (L2) in a build
+// Field positions of pt_tlb_entry_t (L1) and of the L2 RAM word in a build
 struct EntryLayout {
   int ghash_width = 4;
   int vmid_width = 14;
-  int vpn_width = 38;
+  int vpn_width = 47;
 
   explicit EntryLayout(model::Build build);
 
@@ -63,10 +63,13 @@ struct EntryLayout {
   int l1_vpn() const { return l1_size() + 3; }
   int l1_width() const { return l1_vpn() + vpn_width; }
 
-  // L2 RAM word, parity in bits 1:0 (bit 0 over the tag half)
-  int l2_ppn() const { return 2 + ghash_width + 11; }
-  int l2_glb() const { return l2_ppn() + 46; }
-  int l2_asid() const { return l2_ppn() + 47 + vmid_width; }
+  // L2 RAM word: parity in bits 1:0 (bit 0 over the tag half), then gperm,
+  // perm, PPN, vs_bare, VMID, ASID and tag. Valid, V, G, frag, gbig and
+  // ghash are flops beside the RAM, which the parity covers too.
+  int l2_ppn() const { return 2 + 4 + 5; }
+  int l2_vs_bare() const { return l2_ppn() + 44; }
+  int l2_vmid() const { return l2_vs_bare() + 1; }
+  int l2_asid() const { return l2_vmid() + vmid_width; }
   int l2_tag() const { return l2_asid() + 16; }
   int l2_tag_width() const { return vpn_width - 8; }
   int l2_width() const { return l2_tag() + l2_tag_width(); }

@@ -483,16 +483,14 @@ TB_TEST(err_l2_multi_hit_parity) {
 
 namespace {
 
-// Parity bits of an L2 RAM word: bit 0 over the tag half, bit 1 over the data half
-void set_l2_parity(const EntryLayout& layout, std::vector<uint32_t>& word) {
-  const int tag_half = layout.l2_ppn() + 44;
-  uint64_t tag_parity = 0;
-  uint64_t data_parity = 0;
-  for (int bit = 2; bit < layout.l2_width(); ++bit) {
-    (bit < tag_half ? data_parity : tag_parity) ^= words_field(word, bit, 1);
-  }
-  set_words_field(word, 0, 1, tag_parity);
-  set_words_field(word, 1, 1, data_parity);
+// Writes a field of an L2 RAM word and keeps its parity good. The parity also
+// covers flop fields outside the word, so each parity bit is flipped by the
+// parity of the bits that change rather than computed again.
+void set_l2_field(const EntryLayout& layout, std::vector<uint32_t>& word, int lsb, int width, uint64_t value) {
+  const uint64_t changed = words_field(word, lsb, width) ^ value;
+  const int parity_bit = lsb >= layout.l2_vs_bare() ? 0 : 1;
+  set_words_field(word, lsb, width, value);
+  if (__builtin_parityll(changed)) set_words_field(word, parity_bit, 1, !words_field(word, parity_bit, 1));
 }
 
 }  // namespace
@@ -518,8 +516,7 @@ TB_TEST(err_l2_multi_hit_arrays) {
     const Signal ram = l2_word(hart, second);
     std::vector<uint32_t> word = ram.read();
     const int skip = 7;
-    set_words_field(word, layout.l2_tag() + skip, layout.l2_tag_width() - skip, small >> (20 + skip));
-    set_l2_parity(layout, word);
+    set_l2_field(layout, word, layout.l2_tag() + skip, layout.l2_tag_width() - skip, small >> (20 + skip));
     ram.write(word);
 
     const Miss miss = translate_counting(world, hart, kDtlb, small);

@@ -11,7 +11,8 @@ TB_TEST(regs_identity) {
   World& world = World::create(env);
   ApbDriver& apb = env.apb();
   const ApbResult build = apb.read(kRegBuild);
-  const uint32_t expect = (env.native() ? 0u : 1u) | (uint32_t(kNumHarts) << 8) | (0x10u << 24);
+  const uint32_t modes = env.native() ? kBuildSv57 : kBuildSv57 | kBuildSv57x4;
+  const uint32_t expect = (env.native() ? 0u : 1u) | modes | (uint32_t(kNumHarts) << 8) | (kBuildRelease << 24);
   if (build.data != expect) env.fail(format("BUILD reads 0x%08x, expected 0x%08x", build.data, expect));
 
   // Reset values
