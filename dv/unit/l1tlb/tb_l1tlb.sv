@@ -1117,6 +1117,58 @@ module tb_l1tlb
     test_end();
   endtask
 
+  // A store that may set D joins the miss of a store that may not. The clean
+  // page gives the owner a dependent fault, which the waiter must not take.
+  task automatic test_dep_fault_adue(input int unsigned ctx, input bit guest);
+    int          index;
+    int unsigned tag;
+    tb_req_t     r;
+    test_begin($sformatf("dependent fault kept from a waiter of other %s, context %0d",
+                         guest ? "G-stage ADUE" : "ADUE", ctx));
+    l2_retry_pct = 0;
+    l2_delay_max = 0;
+    flush_all();
+    index = easy_map(ctx, 0, 12);
+    if (index < 0) begin
+      fail("too few pages in the context");
+    end else begin
+      if (guest) begin
+        maps[index].gperm.d = 1'b0;
+      end else begin
+        maps[index].perm.d = 1'b0;
+      end
+
+      // Owner without A/D updates, then the waiter with them
+      l2_hold_answers = 1'b1;
+      r               = user_load(ctx, index);
+      r.access        = ACC_STORE;
+      r.adue          = 1'b1;
+      r.g_adue        = 1'b1;
+      if (guest) begin
+        r.g_adue = 1'b0;
+      end else begin
+        r.adue = 1'b0;
+      end
+      send(r, tag);
+      r.adue   = 1'b1;
+      r.g_adue = 1'b1;
+      send(r, tag);
+      for (int unsigned n = 0; n < 6; n++) begin
+        step();
+      end
+
+      // Only the owner's answer is forced
+      force_dep_fault = 1;
+      l2_hold_answers = 1'b0;
+      step();
+      force_dep_fault = -1;
+      wait_idle(500);
+    end
+    l2_delay_max = 20;
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
   task automatic test_epoch();
     int unsigned tag;
     int unsigned misses;
@@ -2210,6 +2262,11 @@ module tb_l1tlb
     test_all_busy();
     test_fill_in_place();
     test_faults_to_waiters();
+    test_dep_fault_adue(0, 1'b0);
+    if (HYP) begin
+      test_dep_fault_adue(2, 1'b0);
+      test_dep_fault_adue(2, 1'b1);
+    end
     test_epoch();
     test_starving();
     test_parity();
