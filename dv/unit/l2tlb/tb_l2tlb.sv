@@ -1877,6 +1877,95 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // Back-to-back address actions on superpages
+  // ===========================================================================
+  // The 1 GiB pages share their 2 MiB set bits and differ in the 1 GiB set,
+  // and the 2 MiB pages the other way round, so that each action reads a set
+  // beside the one that the action before it clears
+  task automatic sp_burst(input vpn_t pages[4], input vpn_t spare, input string what);
+    longint accepted[4];
+    int     waited;
+    pulse_flush();
+    foreach (pages[i]) begin
+      fill_page(pages[i], ctx_a);
+    end
+    fill_page(spare, ctx_a);
+    foreach (pages[i]) begin
+      push_purge(make_action(SD_ADDR, pages[i], 1, 1'b0, 1'b0, 0, 0, 1'b0), i, accepted[i]);
+    end
+    waited = 0;
+    while (!(done_seen[0] && done_seen[1] && done_seen[2] && done_seen[3]) && waited < 100) begin
+      tick();
+      waited++;
+    end
+    foreach (pages[i]) begin
+      if (!done_seen[i]) begin
+        fail($sformatf("%s: action %0d never done", what, i));
+      end
+    end
+    expect_lookup(spare, ctx_a, 1'b1, {what, ": page of no action"});
+    foreach (pages[i]) begin
+      expect_lookup(pages[i], ctx_a, 1'b0, $sformatf("%s: page of action %0d", what, i));
+    end
+  endtask
+
+  task automatic test_addr_burst_superpages();
+    // VPN bits below a 2 MiB and a 1 GiB page number
+    localparam int unsigned SHIFT_2M = 9;
+    localparam int unsigned SHIFT_1G = 18;
+    vpn_t big[4];
+    vpn_t mid[4];
+    begin_test("addr_burst_superpages");
+    foreach (big[i]) begin
+      big[i] = page(REG_1G, (longint'(i + 8) << SHIFT_1G) + ('h15 << SHIFT_2M) + 3);
+      mid[i] = page(REG_2M, ('h2a << SHIFT_1G) + (longint'(i + 4) << SHIFT_2M) + 5);
+    end
+    sp_burst(big, page(REG_1G, (longint'(12) << SHIFT_1G) + ('h15 << SHIFT_2M)), "1G pages");
+    sp_burst(mid, page(REG_2M, ('h2a << SHIFT_1G) + (longint'(8) << SHIFT_2M)), "2M pages");
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // GPA action while an address action reads its set
+  // ===========================================================================
+  // The GPA clear is taken 1 to 6 cycles after the address action, so that in
+  // one of the gaps it meets the address action's read
+  task automatic test_gpa_meets_addr();
+    vpn_t   target;
+    vpn_t   other;
+    vpn_t   guest;
+    longint accepted[2];
+    int     waited;
+    begin_test("gpa_meets_addr");
+    target = page(REG_4K, 'h3_0041);
+    other  = page(REG_4K, 'h3_0052);
+    guest  = page(REG_4K, 'h3_0063);
+    for (int unsigned gap = 0; gap < 6; gap++) begin
+      pulse_flush();
+      fill_page(target, ctx_v);
+      fill_page(other, ctx_v);
+      fill_page(guest, ctx_v);
+      push_purge(make_action(SD_ADDR, target, 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 0,
+                 accepted[0]);
+      tick(gap);
+      push_purge(make_action(SD_GPA, guest_page(guest), 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0),
+                 1, accepted[1]);
+      waited = 0;
+      while (!(done_seen[0] && done_seen[1]) && waited < 100) begin
+        tick();
+        waited++;
+      end
+      if (!(done_seen[0] && done_seen[1])) begin
+        fail($sformatf("gap %0d: actions never done", gap));
+      end
+      expect_lookup(other, ctx_v, 1'b1, $sformatf("gap %0d: guest page of neither action", gap));
+      expect_lookup(target, ctx_v, 1'b0, $sformatf("gap %0d: page of the address action", gap));
+      expect_lookup(guest, ctx_v, 1'b0, $sformatf("gap %0d: guest page of the GPA action", gap));
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
   // Address actions based in the upper sets
   // ===========================================================================
   // Fills the pages at the ends of the range, beside it, across the wrap of
@@ -2838,9 +2927,11 @@ module tb_l2tlb;
     test_addr_probe();
     test_sweep();
     test_addr_burst();
+    test_addr_burst_superpages();
     test_addr_high_sets();
     if (HYP) begin
       test_gpa();
+      test_gpa_meets_addr();
       test_vs_bare();
       test_guest_tag_width();
       test_tag_top_bits();
