@@ -1926,6 +1926,53 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // Lookup beside an address action on a superpage
+  // ===========================================================================
+  // The kept page shares one superpage set field with the purged page and not
+  // the other. Its lookup is sent 0 to 6 cycles after the action is taken, so
+  // that in one of the gaps it reads while the action clears.
+  task automatic sp_lookup_race(input vpn_t purged, input vpn_t kept, input string what);
+    longint      accepted;
+    int          latency;
+    int          waited;
+    int unsigned walks_before;
+    for (int unsigned gap = 0; gap < 7; gap++) begin
+      pulse_flush();
+      fill_page(purged, ctx_a);
+      fill_page(kept, ctx_a);
+      walks_before = walks;
+      push_purge(make_action(SD_ADDR, purged, 1, 1'b0, 1'b0, 0, 0, 1'b0), 0, accepted);
+      tick(gap);
+      send(make_req(1, 0, kept, ACC_LOAD, 1'b0, ctx_a));
+      wait_answer(1, 0);
+      latency = int'(answer_cycle[1][0] - accept_cycle[1][0]);
+      if (latency != HIT_CYCLES || walks != walks_before || answer[1][0].result != RES_LEAF) begin
+        fail($sformatf("%s, gap %0d: kept page not hit (%0d cycles)", what, gap, latency));
+      end
+      waited = 0;
+      while (!done_seen[0] && waited < 100) begin
+        tick();
+        waited++;
+      end
+      if (!done_seen[0]) begin
+        fail($sformatf("%s, gap %0d: action never done", what, gap));
+      end
+      expect_lookup(purged, ctx_a, 1'b0, $sformatf("%s, gap %0d: purged page", what, gap));
+    end
+  endtask
+
+  task automatic test_sp_lookup_race();
+    localparam int unsigned SHIFT_2M = 9;
+    localparam int unsigned SHIFT_1G = 18;
+    begin_test("sp_lookup_race");
+    sp_lookup_race(page(REG_1G, ('h08 << SHIFT_1G) + ('h15 << SHIFT_2M) + 3),
+                   page(REG_1G, ('h09 << SHIFT_1G) + ('h15 << SHIFT_2M) + 3), "1G pages");
+    sp_lookup_race(page(REG_2M, ('h2a << SHIFT_1G) + ('h04 << SHIFT_2M) + 5),
+                   page(REG_2M, ('h2a << SHIFT_1G) + ('h06 << SHIFT_2M) + 5), "2M pages");
+    end_test();
+  endtask
+
+  // ===========================================================================
   // GPA action while an address action reads its set
   // ===========================================================================
   // The GPA clear is taken 1 to 6 cycles after the address action, so that in
@@ -2928,6 +2975,7 @@ module tb_l2tlb;
     test_sweep();
     test_addr_burst();
     test_addr_burst_superpages();
+    test_sp_lookup_race();
     test_addr_high_sets();
     if (HYP) begin
       test_gpa();
