@@ -21,6 +21,10 @@ module tb_l2tlb;
   localparam int unsigned REG_FAULT_AD = 6;
   localparam int unsigned REG_GBIG = 7;
 
+  // VPN bits below a 2 MiB and a 1 GiB page number
+  localparam int unsigned SHIFT_2M = 9;
+  localparam int unsigned SHIFT_1G = 18;
+
   typedef logic [FULL_VPN_W-1:0] vpn_t;
 
   typedef struct {
@@ -1910,9 +1914,6 @@ module tb_l2tlb;
   endtask
 
   task automatic test_addr_burst_superpages();
-    // VPN bits below a 2 MiB and a 1 GiB page number
-    localparam int unsigned SHIFT_2M = 9;
-    localparam int unsigned SHIFT_1G = 18;
     vpn_t big[4];
     vpn_t mid[4];
     begin_test("addr_burst_superpages");
@@ -1962,8 +1963,6 @@ module tb_l2tlb;
   endtask
 
   task automatic test_sp_lookup_race();
-    localparam int unsigned SHIFT_2M = 9;
-    localparam int unsigned SHIFT_1G = 18;
     begin_test("sp_lookup_race");
     sp_lookup_race(page(REG_1G, ('h08 << SHIFT_1G) + ('h15 << SHIFT_2M) + 3),
                    page(REG_1G, ('h09 << SHIFT_1G) + ('h15 << SHIFT_2M) + 3), "1G pages");
