@@ -337,7 +337,7 @@ module tb_regs;
   // ===========================================================================
   task automatic test_reset_values();
     expect_read(16'h000, 32'h5054_4C42);
-    expect_read(16'h004, {4'd1, 4'd0, 5'd0, CLUSTER, 8'(NUM_HARTS), 7'd0, HYP});
+    expect_read(16'h004, {4'd1, 4'd1, 5'd0, CLUSTER, 8'(NUM_HARTS), 5'd0, HYP, 1'b1, HYP});
     expect_read(16'h008, 32'(NUM_HARTS'('1)));
     expect_read(16'h00C, 32'h0001_0000);
     expect_read(16'h010, 32'h0);

@@ -7,8 +7,12 @@ port, and a shootdown fabric lets any hart purge the TLBs of any set of harts
 without interrupting them. Up to eight clusters join their shootdown fabrics
 through the inter-cluster links.
 
-This is release 1.0. The BUILD register reads major version 1 and minor
-version 0 (interface specification, section 7).
+This is release 1.1, which adds Sv57 and Sv57x4 to the HYP build. The
+BUILD register reads major version 1 and minor version 1, with a bit each
+for Sv57 and Sv57x4 (interface specification, section 7). Release 1.0 was
+signed off at commit 6d2d1f5, and its layout and equivalence figures below
+are of that RTL. The layout and the equivalence proofs of release 1.1 have
+not been made yet (see the known issues).
 
 ```
                hart 0 .. hart N-1
@@ -46,16 +50,17 @@ version 0 (interface specification, section 7).
 
 ## Features
 
-- ITLB of 32 and DTLB of 48 entries per hart, fully associative, 4 KiB,
-  2 MiB, 1 GiB and 512 GiB pages (256 TiB in the NATIVE build), ASID, VMID
-  and global tags, tree pseudo-LRU, two-cycle hit at one lookup per cycle,
-  four misses outstanding per TLB.
+- ITLB of 32 and DTLB of 48 entries per hart, fully associative, pages
+  of 4 KiB to 256 TiB in both builds, ASID, VMID and global tags, tree
+  pseudo-LRU, two-cycle hit at one lookup per cycle, four misses
+  outstanding per TLB.
 - L2 TLB slice per hart in single-port RAMs: 2,048 entries 8-way for 4 KiB
   pages and 256 entries 4-way for superpages, four pipeline stages, eight
   MSHRs with same-page merging.
-- One walker with eight walks in flight: Sv39 and Sv48, Sv57 in the NATIVE
-  build, and VS-stage over G-stage translation in the HYP build, every fault
-  check with the faulting guest address, hardware A/D update by AXI5
+- One walker with eight walks in flight: Sv39, Sv48 and Sv57, and in the
+  HYP build every VS-stage mode (Bare, Sv39, Sv48, Sv57) over every G-stage
+  mode (Bare, Sv39x4, Sv48x4, Sv57x4), up to 35 PTE reads per walk, every
+  fault check with the faulting guest address, hardware A/D update by AXI5
   AtomicCompare.
 - Walk caches per stage (32 VS, 32 G-stage, 16 nested entries), partitioned
   by VMID.
