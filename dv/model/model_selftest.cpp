@@ -1219,6 +1219,24 @@ void shadow_tag_width() {
     expect_true(wrapped.purged == 2, name + ": ADDR range wraps at the top of the tag");
     addr.pages = 1;
   }
+
+  // A slow answer inside a whole 256 TiB L1 entry may be a replay hit, so its
+  // L2 piece is only possible
+  WalkResult huge;
+  huge.vaddr = 0x0055'0000'0000'0010;
+  huge.page_shift = 48;
+  huge.asid = 3;
+  WalkResult other_gib = huge;
+  other_gib.vaddr = 0x0055'0001'0000'0010;
+  TlbShadow shadow(Build::Hyp, 1);
+  shadow.note_answer(0, 1, huge, false, false);
+  shadow.note_answer(0, 1, other_gib, false, false);
+  Action all;
+  all.kind = static_cast<uint8_t>(SdKind::All);
+  all.every = true;
+  const PurgeCount count = shadow.apply(0, all);
+  expect_true(count.purged == 2 && count.maybe_purged == 1 && count.overpurged == 0,
+              "slow answer inside a whole L1 entry leaves a possible L2 piece");
 }
 
 // =============================================================================

@@ -103,6 +103,9 @@ void TlbShadow::note_answer(unsigned hart, int port, const WalkResult& walk, boo
   tagged.vaddr &= tag_mask(build_);
   const ShadowEntry l1 = shadow_entry(tagged, vs_bare, false);
   std::vector<ShadowEntry>& first = array(hart, port == 0 ? TlbArray::Itlb : TlbArray::Dtlb);
+  const bool held = std::any_of(first.begin(), first.end(), [&](const ShadowEntry& entry) {
+    return same_context(entry, l1) && overlaps(entry, tagged.vaddr, tagged.vaddr);
+  });
   first.erase(std::remove_if(first.begin(), first.end(),
                              [&](const ShadowEntry& entry) {
                                return same_context(entry, l1) &&
@@ -113,13 +116,14 @@ void TlbShadow::note_answer(unsigned hart, int port, const WalkResult& walk, boo
 
   // A miss leaves the translation in the L2, in place of an entry of the same page
   if (!l1_hit) {
-    const ShadowEntry l2 = shadow_entry(tagged, vs_bare, true);
+    ShadowEntry l2 = shadow_entry(tagged, vs_bare, true);
     std::vector<ShadowEntry>& second = array(hart, TlbArray::L2);
-    second.erase(std::remove_if(second.begin(), second.end(),
-                                [&](const ShadowEntry& entry) {
-                                  return same_context(entry, l2) && entry.base == l2.base && entry.shift == l2.shift;
-                                }),
-                 second.end());
+    const auto same_page = [&](const ShadowEntry& entry) {
+      return same_context(entry, l2) && entry.base == l2.base && entry.shift == l2.shift;
+    };
+    const auto existing = std::find_if(second.begin(), second.end(), same_page);
+    l2.maybe = held && (existing == second.end() || existing->maybe);
+    second.erase(std::remove_if(second.begin(), second.end(), same_page), second.end());
     second.push_back(l2);
   }
   check_capacity(hart);
@@ -203,6 +207,11 @@ PurgeCount TlbShadow::apply(unsigned hart, const Action& requested, const Observ
       if (observer) observer(TlbArray(which), entry, action, result.removed);
       if (!result.removed) {
         kept.push_back(entry);
+        continue;
+      }
+      if (entry.maybe) {
+        ++count.maybe_purged;
+        count.maybe_overpurged += result.over;
         continue;
       }
       ++count.purged;

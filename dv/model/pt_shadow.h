@@ -31,15 +31,22 @@ struct ShadowEntry {
   unsigned g_shift = 64;       // G-stage leaf, 64 without a G-stage
   uint16_t asid = 0;
   uint16_t vmid = 0;
+  bool     maybe = false;      // the L2 may not hold it
 };
 
+// Removals of entries that the arrays may not hold are counted apart, so a
+// counter is checked against a range
 struct PurgeCount {
   uint64_t purged = 0;
   uint64_t overpurged = 0;
+  uint64_t maybe_purged = 0;
+  uint64_t maybe_overpurged = 0;
 
   PurgeCount& operator+=(const PurgeCount& other) {
     purged += other.purged;
     overpurged += other.overpurged;
+    maybe_purged += other.maybe_purged;
+    maybe_overpurged += other.maybe_overpurged;
     return *this;
   }
 };
@@ -61,7 +68,9 @@ class TlbShadow {
  public:
   TlbShadow(Build build, unsigned num_harts);
 
-  // A successful answer on a port (0 ITLB, 1 DTLB); an L1 hit leaves the L2 alone
+  // A successful answer on a port (0 ITLB, 1 DTLB); an L1 hit leaves the L2
+  // alone. A slower answer that an L1 entry already covered may have been a
+  // replay that hit it, so its L2 entry is only possible.
   void note_answer(unsigned hart, int port, const WalkResult& walk, bool vs_bare, bool l1_hit);
 
   // One executed action on one hart: removes the covered entries and counts them.

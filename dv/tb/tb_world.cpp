@@ -453,12 +453,18 @@ void World::check_purge_counts() {
   env.run(kCounterLatency + 2);
   const uint64_t purged = read_counter(kPurgedCounter);
   const uint64_t overpurged = read_counter(kOverpurgedCounter);
-  if (purged != purges_expected.purged || overpurged != purges_expected.overpurged) {
-    env.fail(format("after %d shootdowns PURGED reads %llu and OVERPURGED %llu, expected %llu and %llu",
+  const model::PurgeCount& expected = purges_expected;
+  const bool purged_ok = purged >= expected.purged && purged <= expected.purged + expected.maybe_purged;
+  const bool overpurged_ok =
+      overpurged >= expected.overpurged && overpurged <= expected.overpurged + expected.maybe_overpurged;
+  if (!purged_ok || !overpurged_ok) {
+    env.fail(format("after %d shootdowns PURGED reads %llu and OVERPURGED %llu, expected %llu (up to %llu more) and "
+                    "%llu (up to %llu more)",
                     int(std::count_if(shootdowns.begin(), shootdowns.end(),
                                       [](const Shootdown& shootdown) { return shootdown.completed; })),
-                    (unsigned long long)purged, (unsigned long long)overpurged,
-                    (unsigned long long)purges_expected.purged, (unsigned long long)purges_expected.overpurged));
+                    (unsigned long long)purged, (unsigned long long)overpurged, (unsigned long long)expected.purged,
+                    (unsigned long long)expected.maybe_purged, (unsigned long long)expected.overpurged,
+                    (unsigned long long)expected.maybe_overpurged));
   }
   env.note(format("PURGED %llu, OVERPURGED %llu", (unsigned long long)purged, (unsigned long long)overpurged));
   ++purge_checks;
