@@ -163,6 +163,22 @@ module pt_l2tlb_array
   assign s3_mid_plru_o = mid_plru_q[s3_mid_set_i];
 
   // ---------------------------------------------------------------------------
+  // Flop-wide clear of one entry
+  // ---------------------------------------------------------------------------
+  function automatic logic gpa_match(input logic virt, input logic gbig,
+                                     input logic [GHASH_W-1:0] ghash);
+    return virt && (gbig || ghash == gpa_hash_first_i || ghash == gpa_hash_last_i);
+  endfunction
+
+  function automatic logic wide_clear(input logic virt, input logic frag, input logic glb,
+                                      input logic gpa_hit);
+    logic scope;
+    scope = frag_scope_vs_i ? virt : !virt;
+    return flush_i || all_clear_i || (s_clear_i && !virt) || (gpa_clear_i && gpa_hit)
+        || (frag_clear_i && frag && scope && !(frag_keep_global_i && glb));
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Guest hash marks
   // ---------------------------------------------------------------------------
   if (HYP) begin : g_ghash
@@ -206,18 +222,14 @@ module pt_l2tlb_array
     always_comb begin
       for (int unsigned set = 0; set < L2_SETS; set++) begin
         for (int unsigned way = 0; way < L2_WAYS; way++) begin
-          small_gpa_hit[set][way] = small_virt_q[set][way]
-                                    && (small_gbig_q[set][way]
-                                        || small_ghash_q[set][way] == gpa_hash_first_i
-                                        || small_ghash_q[set][way] == gpa_hash_last_i);
+          small_gpa_hit[set][way] =
+              gpa_match(small_virt_q[set][way], small_gbig_q[set][way], small_ghash_q[set][way]);
         end
       end
       for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
         for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
-          sp_gpa_hit[set][way] = sp_virt_q[set][way]
-                                 && (sp_gbig_q[set][way]
-                                     || sp_ghash_q[set][way] == gpa_hash_first_i
-                                     || sp_ghash_q[set][way] == gpa_hash_last_i);
+          sp_gpa_hit[set][way] =
+              gpa_match(sp_virt_q[set][way], sp_gbig_q[set][way], sp_ghash_q[set][way]);
         end
       end
     end
@@ -241,44 +253,14 @@ module pt_l2tlb_array
   end
 
   // ---------------------------------------------------------------------------
-  // Flop-wide clear masks
-  // ---------------------------------------------------------------------------
-  function automatic logic [L2_WAYS-1:0] wide_clear_small(
-      input logic [L2_WAYS-1:0] virt, input logic [L2_WAYS-1:0] frag, input logic [L2_WAYS-1:0] glb,
-      input logic [L2_WAYS-1:0] gpa_hit);
-    logic [L2_WAYS-1:0] scope;
-    scope = frag_scope_vs_i ? virt : ~virt;
-    return {L2_WAYS{flush_i || all_clear_i}}
-         | (s_clear_i ? ~virt : '0)
-         | (gpa_clear_i ? gpa_hit : '0)
-         | (frag_clear_i ? frag & scope & ~(frag_keep_global_i ? glb : '0) : '0);
-  endfunction
-
-  function automatic logic [L2_SP_WAYS-1:0] wide_clear_sp(
-      input logic [L2_SP_WAYS-1:0] virt, input logic [L2_SP_WAYS-1:0] frag,
-      input logic [L2_SP_WAYS-1:0] glb, input logic [L2_SP_WAYS-1:0] gpa_hit);
-    logic [L2_SP_WAYS-1:0] scope;
-    scope = frag_scope_vs_i ? virt : ~virt;
-    return {L2_SP_WAYS{flush_i || all_clear_i}}
-         | (s_clear_i ? ~virt : '0)
-         | (gpa_clear_i ? gpa_hit : '0)
-         | (frag_clear_i ? frag & scope & ~(frag_keep_global_i ? glb : '0) : '0);
-  endfunction
-
-  function automatic logic wide_clear_way(input logic virt, input logic frag, input logic glb,
-                                          input logic gpa_hit);
-    logic scope;
-    scope = frag_scope_vs_i ? virt : !virt;
-    return flush_i || all_clear_i || (s_clear_i && !virt) || (gpa_clear_i && gpa_hit)
-        || (frag_clear_i && frag && scope && !(frag_keep_global_i && glb));
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // S2 select of the flop fields
   // ---------------------------------------------------------------------------
   // Each way's valid bit and marks are taken at its S2 set and registered
   // beside the RAM read. The valid bit is registered as it will be after this
   // cycle's S4 write and clears, so that S3 sees what the flops then hold.
+  // The current flops are selected first and this cycle's changes are applied
+  // to the selected bits, which keeps the S4 set decode and the per-set clear
+  // logic off the set mux.
   logic        [ALL_WAYS-1:0] rd_valid;
   logic        [ALL_WAYS-1:0] rd_here;
   pt_l2_mark_t [ALL_WAYS-1:0] rd_mark;
@@ -318,13 +300,11 @@ module pt_l2tlb_array
       logic gpa_hit;
       rd_mark[way].gbig = rd_gbig[way];
       rd_mark[way].ghash = rd_ghash[way];
-      gpa_hit = HYP && rd_mark[way].virt
-                && (rd_gbig[way] || rd_ghash[way] == gpa_hash_first_i
-                    || rd_ghash[way] == gpa_hash_last_i);
+      gpa_hit = HYP && gpa_match(rd_mark[way].virt, rd_gbig[way], rd_ghash[way]);
       s3_valid_d[way] = ((rd_valid[way] && !(rd_here[way] && clear_i[way]))
                          || (rd_here[way] && wr_onehot[way]))
-                        && !wide_clear_way(rd_mark[way].virt, rd_mark[way].frag, rd_mark[way].glb,
-                                           gpa_hit);
+                        && !wide_clear(rd_mark[way].virt, rd_mark[way].frag, rd_mark[way].glb,
+                                       gpa_hit);
       s3_mark_d[way] = rd_here[way] && wr_onehot[way] ? wr_mark : rd_mark[way];
     end
   end
@@ -352,6 +332,28 @@ module pt_l2tlb_array
   // ---------------------------------------------------------------------------
   // A fill sets its way and the wide clears are applied after it, so a flush in
   // the fill's cycle still leaves the array empty.
+  logic [   L2_WAYS-1:0] small_wide_clear[   L2_SETS];
+  logic [L2_SP_WAYS-1:0] sp_wide_clear   [L2_SP_SETS];
+
+  always_comb begin
+    for (int unsigned set = 0; set < L2_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_WAYS; way++) begin
+        small_wide_clear[set][way] = wide_clear(
+          small_virt_q[set][way],
+          small_frag_q[set][way],
+          small_glb_q[set][way],
+          small_gpa_hit[set][way]
+        );
+      end
+    end
+    for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
+      for (int unsigned way = 0; way < L2_SP_WAYS; way++) begin
+        sp_wide_clear[set][way] = wide_clear(sp_virt_q[set][way], sp_frag_q[set][way],
+                                             sp_glb_q[set][way], sp_gpa_hit[set][way]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned set = 0; set < L2_SETS; set++) begin
@@ -363,12 +365,10 @@ module pt_l2tlb_array
     end else begin
       for (int unsigned set = 0; set < L2_SETS; set++) begin
         small_valid_q[set] <= ((small_valid_q[set] & ~small_clear[set]) | small_write[set])
-                              & ~wide_clear_small(small_virt_q[set], small_frag_q[set],
-                                                  small_glb_q[set], small_gpa_hit[set]);
+                              & ~small_wide_clear[set];
       end
       for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
-        sp_valid_q[set] <= ((sp_valid_q[set] & ~sp_clear[set]) | sp_write[set]) & ~wide_clear_sp(
-            sp_virt_q[set], sp_frag_q[set], sp_glb_q[set], sp_gpa_hit[set]);
+        sp_valid_q[set] <= ((sp_valid_q[set] & ~sp_clear[set]) | sp_write[set]) & ~sp_wide_clear[set];
       end
     end
   end
