@@ -692,10 +692,11 @@ Walker result during a purge       A stale result is dropped at once and its
                                    MSHR retires through S1 as a retry. A
                                    fresh one waits in the result buffer
 Two hits, or a parity error        Ways cleared and logged, the lookup walks
-S4 clear beside an S2 flop select  S2 registers each valid bit and mark as
-                                   the flops will hold them after this
-                                   cycle's S4 write and clears, so S3 sees
-                                   the flops as they are then
+S4 clear beside an S2 flop select  S2 selects each way's valid bit and
+                                   marks from the flops, then applies this
+                                   cycle's S4 write and clears to the
+                                   selected bits, so S3 sees the flops as
+                                   they are after the edge
 Flush in the cycle of a fill       Clears apply after the write
 First cycle after reset            S1 issues nothing, purge port not ready
 =================================  ===========================================
@@ -745,9 +746,13 @@ arriving from the walker never decides an L1 grant, so the walker's wires
 reach the slice's RAM address and S2 registers but not the ready outputs.
 The MSHR join compare is registered in S3, which keeps it off the MSHR
 allocation in S4. The one-cycle GPA clear compares the hash of every entry,
-and the S4 set decode fans out to all 256 sets. The kind of a one-cycle clear
-is decoded and both GPA hashes are formed in the cycle of acceptance, so the
-clear of every valid flop starts from registers.
+and the S4 set decode fans out to all 256 sets. Neither sits in front of the
+S2 set select, because S2 selects the current flops first and repeats the
+write and clear of one entry on the selected bits, with the S4 write and
+single-set clears matched by comparing the registered S4 and S2 set numbers.
+The kind of a one-cycle clear is decoded and both GPA hashes are formed in
+the cycle of acceptance, so the clear of every valid flop starts from
+registers.
 
 6. Walker and walk caches
 =========================
