@@ -2810,6 +2810,158 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // Flop-wide clears in the cycle of an S2 read
+  // ===========================================================================
+  // A lookup of an entry is sent and, after a delay that is swept across the
+  // lookup's S2 cycle, an action whose flop-wide clear drops that entry. The
+  // answer is checked whichever way it goes, and the S2 select monitor checks
+  // the valid bits.
+  task automatic test_clear_beside_read();
+    vpn_t frag_page;
+    vpn_t guest;
+    vpn_t other;
+    int   latency;
+    begin_test("clear_beside_read");
+    pulse_flush();
+    frag_page = page(REG_512G, 'h2_3456);
+    guest     = page(REG_4K, 'h61);
+    other     = page(REG_4K, 'h5_0000);
+    for (int unsigned delay = 0; delay < 10; delay++) begin
+      fill_page(frag_page, ctx_a);
+      send(make_req(1, 0, frag_page, ACC_LOAD, 1'b0, ctx_a));
+      tick(delay);
+      do_purge(make_action(SD_ADDR, other, 1, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
+      wait_answer(1, 0);
+      settle();
+    end
+    if (HYP) begin
+      for (int unsigned delay = 0; delay < 10; delay++) begin
+        fill_page(guest, ctx_v);
+        send(make_req(1, 0, guest, ACC_LOAD, 1'b0, ctx_v));
+        tick(delay);
+        do_purge(make_action(SD_GPA, guest_page(guest), 1, 1'b1, 1'b0, 0, 32'(ctx_v.vmid), 1'b0), 1,
+                 latency);
+        wait_answer(1, 0);
+        settle();
+      end
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
+  // S2 select of the valid bits
+  // ===========================================================================
+  // The valid bits registered for S3 must equal the flops at the sets selected
+  // in S2 once the edge has applied that cycle's write and clears. They are
+  // registered in every cycle, so the check is made whether or not S2 reads.
+  // The corners count cycles whose selected bits are changed by each cause.
+  typedef enum int unsigned {
+    CORNER_FILL,
+    CORNER_CLEAR,
+    CORNER_FRAG,
+    CORNER_GPA,
+    CORNERS
+  } corner_e;
+
+  localparam string CornerName[CORNERS] = '{
+      "fill in S4 to the set selected in S2",
+      "single-set clear of a valid entry selected in S2",
+      "fragment clear of a valid entry selected in S2",
+      "guest address clear of a valid entry selected in S2"
+  };
+
+  logic                                select_armed;
+  logic   [   pt_l2tlb_pkg::SET_W-1:0] select_set;
+  logic   [pt_l2tlb_pkg::SP_SET_W-1:0] select_mid_set;
+  logic   [pt_l2tlb_pkg::SP_SET_W-1:0] select_big_set;
+  longint                              select_mismatches;
+  longint                              corner_count      [CORNERS];
+  longint                              corner_read_count [CORNERS];
+
+  initial begin
+    select_armed      = 1'b0;
+    select_mismatches = 0;
+    for (int unsigned corner = 0; corner < CORNERS; corner++) begin
+      corner_count[corner]      = 0;
+      corner_read_count[corner] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && select_armed) begin
+      for (int unsigned way = 0; way < pt_l2tlb_pkg::ALL_WAYS; way++) begin
+        logic flop;
+        if (way < L2_WAYS) begin
+          flop = dut.u_array.small_valid_q[select_set][way];
+        end else if (way == pt_l2tlb_pkg::BIG_INDEX) begin
+          flop = dut.u_array.sp_valid_q[select_big_set][way-L2_WAYS];
+        end else begin
+          flop = dut.u_array.sp_valid_q[select_mid_set][way-L2_WAYS];
+        end
+        if (dut.u_array.s3_valid_q[way] !== flop) begin
+          select_mismatches++;
+          fail($sformatf("S3 valid bit of way %0d differs from its flop", way));
+        end
+      end
+    end
+
+    select_armed   = rst_n;
+    select_set     = dut.u_array.rd_set_i;
+    select_mid_set = dut.u_array.rd_mid_set_i;
+    select_big_set = dut.u_array.rd_big_set_i;
+
+    if (rst_n) begin
+      logic only_frag;
+      logic only_gpa;
+      logic reached[CORNERS];
+      only_frag = dut.u_array.frag_clear_i && !dut.u_array.gpa_clear_i && !dut.u_array.flush_i
+                  && !dut.u_array.all_clear_i && !dut.u_array.s_clear_i;
+      only_gpa  = dut.u_array.gpa_clear_i && !dut.u_array.frag_clear_i && !dut.u_array.flush_i
+                  && !dut.u_array.all_clear_i && !dut.u_array.s_clear_i;
+      for (int unsigned corner = 0; corner < CORNERS; corner++) begin
+        reached[corner] = 1'b0;
+      end
+      for (int unsigned way = 0; way < pt_l2tlb_pkg::ALL_WAYS; way++) begin
+        logic here;
+        logic single;
+        logic dropped;
+        here    = dut.u_array.rd_here[way];
+        single  = here && dut.u_array.clear_i[way];
+        dropped = dut.u_array.rd_valid[way] && !dut.u_array.s3_valid_d[way];
+        reached[CORNER_FILL] |= here && dut.u_array.wr_onehot[way];
+        reached[CORNER_CLEAR] |= single && dut.u_array.rd_valid[way];
+        reached[CORNER_FRAG] |= only_frag && dropped && !single;
+        reached[CORNER_GPA] |= only_gpa && dropped && !single;
+      end
+      for (int unsigned corner = 0; corner < CORNERS; corner++) begin
+        if (reached[corner]) begin
+          corner_count[corner]++;
+          if (dut.u_array.rd_valid_i) corner_read_count[corner]++;
+        end
+      end
+    end
+  end
+
+  // Every corner must have been reached by the tests before it
+  task automatic test_select_corners();
+    begin_test("select_corners");
+    for (int unsigned corner = 0; corner < CORNERS; corner++) begin
+      logic unmet;
+      $display("select corner %0d: %0d cycles, %0d with a read (%s)", corner, corner_count[corner],
+               corner_read_count[corner], CornerName[corner]);
+      // A write never meets an S2 read, so the fill corner is counted without one
+      unmet = corner == CORNER_FILL ? corner_count[corner] == 0 : corner_read_count[corner] == 0;
+      if (unmet && (HYP || corner != CORNER_GPA)) begin
+        fail($sformatf("corner not reached: %s", CornerName[corner]));
+      end
+    end
+    if (select_mismatches != 0) begin
+      fail($sformatf("%0d S3 valid bits differed from their flops", select_mismatches));
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
   initial begin
@@ -2914,6 +3066,8 @@ module tb_l2tlb;
     end
     test_random(random_cycles);
     test_reset();
+    test_clear_beside_read();
+    test_select_corners();
 
     if (failed != 0) begin
       $fatal(1, "%0d passed, %0d failed", passed, failed);
