@@ -330,8 +330,6 @@ module pt_l2tlb_array
   // ---------------------------------------------------------------------------
   // Valid flops
   // ---------------------------------------------------------------------------
-  // A fill sets its way and the wide clears are applied after it, so a flush in
-  // the fill's cycle still leaves the array empty.
   logic [   L2_WAYS-1:0] small_wide_clear[   L2_SETS];
   logic [L2_SP_WAYS-1:0] sp_wide_clear   [L2_SP_SETS];
 
@@ -354,6 +352,8 @@ module pt_l2tlb_array
     end
   end
 
+  // A fill sets its way and the wide clears are applied after it, so a flush in
+  // the fill's cycle still leaves the array empty.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned set = 0; set < L2_SETS; set++) begin
