@@ -95,6 +95,7 @@ module pt_l2tlb
   logic                             s1_block;
   logic                             s2_writes_q;
   logic                             s3_writes_q;
+  logic                             s3_fill_op_q;
   logic                             purge_go;
   logic                             fill_room;
   logic                             s2_writes;
@@ -352,20 +353,23 @@ module pt_l2tlb
   // Pipeline registers
   // ===========================================================================
   // Writing fills are flagged as they enter S2, which keeps the op decode of
-  // S2 and S3 off the S1 grant
+  // S2 and S3 off the S1 grant. Fills are flagged again as they enter S3,
+  // which keeps the op kind off the S3 hit and answer select.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_kind_q   <= OP_NONE;
-      s3_kind_q   <= OP_NONE;
-      s4_kind_q   <= OP_NONE;
-      s2_writes_q <= 1'b0;
-      s3_writes_q <= 1'b0;
+      s2_kind_q    <= OP_NONE;
+      s3_kind_q    <= OP_NONE;
+      s4_kind_q    <= OP_NONE;
+      s2_writes_q  <= 1'b0;
+      s3_writes_q  <= 1'b0;
+      s3_fill_op_q <= 1'b0;
     end else begin
-      s2_kind_q   <= s1_op.kind;
-      s3_kind_q   <= s2_op.kind;
-      s4_kind_q   <= s3_op.kind;
-      s2_writes_q <= s1_op.kind == OP_FILL && s1_op.writes;
-      s3_writes_q <= s2_writes_q;
+      s2_kind_q    <= s1_op.kind;
+      s3_kind_q    <= s2_op.kind;
+      s4_kind_q    <= s3_op.kind;
+      s2_writes_q  <= s1_op.kind == OP_FILL && s1_op.writes;
+      s3_writes_q  <= s2_writes_q;
+      s3_fill_op_q <= s2_op.kind == OP_FILL;
     end
   end
 
@@ -430,18 +434,20 @@ module pt_l2tlb
   );
 
   pt_l2tlb_compare u_compare (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .op_i          (s3_op),
-      .fill_entry_i  (s3_fill_q.entry),
-      .entry_i       (s3_entry),
-      .valid_i       (s3_valid),
-      .probe_i       (probe),
-      .sweep_i       (sweep),
-      .hit_o         (s3_hit),
-      .same_o        (s3_same),
-      .cover_o       (s3_cover),
-      .parity_error_o(s3_perr)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .s2_op_i        (s2_op),
+      .s2_reads_i     (s2_reads),
+      .s2_fill_entry_i(s2_fill_q.entry),
+      .op_i           (s3_op),
+      .entry_i        (s3_entry),
+      .valid_i        (s3_valid),
+      .probe_i        (probe),
+      .sweep_i        (sweep),
+      .hit_o          (s3_hit),
+      .same_o         (s3_same),
+      .cover_o        (s3_cover),
+      .parity_error_o (s3_perr)
   );
 
   // ===========================================================================
@@ -496,7 +502,7 @@ module pt_l2tlb
   always_comb begin
     s3_answer     = s3_fill_q.entry;
     s3_answer.vpn = s3_op.miss.vpn[VPN_W-1:0];
-    if (s3_op.kind != OP_FILL) begin
+    if (!s3_fill_op_q) begin
       s3_answer.size = s3_hit[SP_BASE+:MID_WAYS] != '0 ? PG_2M : s3_hit[BIG_INDEX] ? PG_1G : PG_4K;
       s3_answer.asid = s3_hit_entry.asid;
       s3_answer.vmid = s3_hit_entry.vmid;
@@ -865,7 +871,8 @@ module pt_l2tlb
   `PT_ASSERT(l2_bubble_before_write, s4_write |-> s2_op.kind == OP_NONE)
   `PT_ASSERT(l2_writes_flagged,
              s2_writes_q == (s2_op.kind == OP_FILL && s2_op.writes)
-             && s3_writes_q == (s3_op.kind == OP_FILL && s3_op.writes))
+             && s3_writes_q == (s3_op.kind == OP_FILL && s3_op.writes)
+             && s3_fill_op_q == (s3_op.kind == OP_FILL))
 
   if (!HYP) begin : g_native_gperm
     `PT_ASSERT(l2_native_gperm, s3_op.kind == OP_FILL && s3_op.writes |-> s3_leaf.gperm == '1)

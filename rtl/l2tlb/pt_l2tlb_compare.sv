@@ -15,10 +15,12 @@ module pt_l2tlb_compare
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // The op, the fill's entry and the RAM entries are used in part
+    // The ops, the fill's entry and the RAM entries are used in part
     // verilator lint_off UNUSEDSIGNAL
+    input pt_l2_op_t                       s2_op_i,
+    input logic                            s2_reads_i,
+    input pt_tlb_entry_t                   s2_fill_entry_i,
     input pt_l2_op_t                       op_i,
-    input pt_tlb_entry_t                   fill_entry_i,
     // verilator lint_on UNUSEDSIGNAL
     input pt_l2_entry_t  [   ALL_WAYS-1:0] entry_i,
     input logic          [   ALL_WAYS-1:0] valid_i,
@@ -37,13 +39,16 @@ module pt_l2tlb_compare
   // verilator lint_off UNUSEDSIGNAL
   logic         [   VPN_W-1:0] vpn;
   // verilator lint_on UNUSEDSIGNAL
-  logic                        range_ok;
-  logic                        key_virt;
-  logic                        key_vs_bare;
-  logic         [  VMID_W-1:0] key_vmid;
-  logic         [  ASID_W-1:0] key_asid;
-  logic                        key_glb;
-  logic                        reads;
+  logic                        lookup_q;
+  logic                        fill_q;
+  logic                        probe_q;
+  logic                        sweep_q;
+  logic                        reads_q;
+  logic                        key_virt_q;
+  logic                        key_vs_bare_q;
+  logic         [  VMID_W-1:0] key_vmid_q;
+  logic         [  ASID_W-1:0] key_asid_q;
+  logic                        key_glb_q;
   logic         [ALL_WAYS-1:0] in_set;
   logic         [ALL_WAYS-1:0] good;
   logic         [ALL_WAYS-1:0] page;
@@ -54,25 +59,50 @@ module pt_l2tlb_compare
   pt_l2_probe_t                probe;
   assign probe = probe_i[op_i.probe_ctx];
 
-  assign vpn = op_i.miss.vpn[VPN_W-1:0];
+  assign vpn   = op_i.miss.vpn[VPN_W-1:0];
 
+  // ---------------------------------------------------------------------------
+  // S2 decode
+  // ---------------------------------------------------------------------------
+  // The op flags and the compare key are formed from the S2 op and registered,
+  // so that the S3 op kind does not head the compare and the answer select.
   // An address out of range for its modes never hits, which leaves it to the
   // walker to report the fault. Address bits above the tag are not compared.
-  assign range_ok = pt_vpn_in_range(op_i.miss.vpn, op_i.miss.ctx);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_q <= 1'b0;
+      fill_q   <= 1'b0;
+      probe_q  <= 1'b0;
+      sweep_q  <= 1'b0;
+      reads_q  <= 1'b0;
+    end else begin
+      lookup_q <= s2_op_i.kind == OP_LOOKUP && pt_vpn_in_range(s2_op_i.miss.vpn, s2_op_i.miss.ctx);
+      fill_q   <= s2_op_i.kind == OP_FILL;
+      probe_q  <= s2_op_i.kind == OP_PROBE;
+      sweep_q  <= s2_op_i.kind == OP_SWEEP;
+      reads_q  <= s2_reads_i;
+    end
+  end
 
   // A fill compares its own entry's context, so it finds what a lookup would
-  assign key_virt = op_i.kind == OP_FILL ? fill_entry_i.virt : op_i.miss.ctx.virt;
-  assign key_vs_bare = op_i.kind == OP_FILL ? fill_entry_i.vs_bare
-      : op_i.miss.ctx.virt && op_i.miss.ctx.s_mode == MODE_BARE;
-  assign key_vmid = op_i.kind == OP_FILL ? fill_entry_i.vmid : op_i.miss.ctx.vmid;
-  assign key_asid = op_i.kind == OP_FILL ? fill_entry_i.asid : op_i.miss.ctx.asid;
-  assign key_glb = op_i.kind == OP_FILL && fill_entry_i.glb;
-
-  assign reads = op_i.kind inside {OP_LOOKUP, OP_PROBE, OP_SWEEP}
-                 || (op_i.kind == OP_FILL && op_i.writes);
+  always_ff @(posedge clk_i) begin
+    if (s2_op_i.kind == OP_FILL) begin
+      key_virt_q    <= s2_fill_entry_i.virt;
+      key_vs_bare_q <= s2_fill_entry_i.vs_bare;
+      key_vmid_q    <= s2_fill_entry_i.vmid;
+      key_asid_q    <= s2_fill_entry_i.asid;
+      key_glb_q     <= s2_fill_entry_i.glb;
+    end else begin
+      key_virt_q    <= s2_op_i.miss.ctx.virt;
+      key_vs_bare_q <= s2_op_i.miss.ctx.virt && s2_op_i.miss.ctx.s_mode == MODE_BARE;
+      key_vmid_q    <= s2_op_i.miss.ctx.vmid;
+      key_asid_q    <= s2_op_i.miss.ctx.asid;
+      key_glb_q     <= 1'b0;
+    end
+  end
 
   always_comb begin
-    in_set = {ALL_WAYS{reads}};
+    in_set = {ALL_WAYS{reads_q}};
     if (!op_i.sp_enable) begin
       in_set[ALL_WAYS-1:SP_BASE] = '0;
     end
@@ -103,14 +133,13 @@ module pt_l2tlb_compare
       assign target_way[way] = op_i.target == ARR_BIG;
     end
 
-    assign context_ok[way] = entry_i[way].virt == key_virt && entry_i[way].vs_bare == key_vs_bare
-                             && (!key_virt || entry_i[way].vmid == key_vmid)
-                             && (entry_i[way].glb || key_glb || entry_i[way].asid == key_asid);
+    assign context_ok[way] = entry_i[way].virt == key_virt_q
+                             && entry_i[way].vs_bare == key_vs_bare_q
+                             && (!key_virt_q || entry_i[way].vmid == key_vmid_q)
+                             && (entry_i[way].glb || key_glb_q || entry_i[way].asid == key_asid_q);
 
-    assign hit_o[way]  = op_i.kind == OP_LOOKUP && range_ok && good[way] && page[way]
-                         && context_ok[way];
-    assign same_o[way] = op_i.kind == OP_FILL && target_way[way] && good[way] && page[way]
-                         && context_ok[way];
+    assign hit_o[way] = lookup_q && good[way] && page[way] && context_ok[way];
+    assign same_o[way] = fill_q && target_way[way] && good[way] && page[way] && context_ok[way];
   end
 
   // ---------------------------------------------------------------------------
@@ -163,11 +192,12 @@ module pt_l2tlb_compare
     end
 
     always_comb begin
-      unique case (op_i.kind)
-        OP_PROBE: cover_o[way] = good[way] && range_hit && probe_context(entry_i[way]);
-        OP_SWEEP: cover_o[way] = good[way] && sweep_covers(entry_i[way]);
-        default:  cover_o[way] = 1'b0;
-      endcase
+      cover_o[way] = 1'b0;
+      if (probe_q) begin
+        cover_o[way] = good[way] && range_hit && probe_context(entry_i[way]);
+      end else if (sweep_q) begin
+        cover_o[way] = good[way] && sweep_covers(entry_i[way]);
+      end
     end
   end
 
@@ -175,5 +205,9 @@ module pt_l2tlb_compare
   // Assertions
   // ---------------------------------------------------------------------------
   `PT_ASSERT_ONEHOT0(compare_fill_one_copy, same_o)
+  `PT_ASSERT(compare_lookup_flag, lookup_q |-> op_i.kind == OP_LOOKUP)
+  `PT_ASSERT(compare_fill_flag, fill_q == (op_i.kind == OP_FILL))
+  `PT_ASSERT(compare_purge_flags,
+             probe_q == (op_i.kind == OP_PROBE) && sweep_q == (op_i.kind == OP_SWEEP))
 
 endmodule
