@@ -569,11 +569,13 @@ S1       Arbitrate in the order purge step, buffered walk result,
          stale-MSHR retry, the DTLB and ITLB alternately, then a walk result
          arriving in this cycle. Form the set of each array.
 S2       Read all 12 way RAMs, each at its own array's set, and select
-         the flop fields of every way at the same set.
-S3       Compare tag, V, ``vs_bare``, VMID, ASID and G in all 12 ways,
-         check parity and check the VA range of the request's modes.
-         Select the hit, pick the fill's way and build the answer and the
-         RAM word. Compare probes and sweeps against their actions.
+         the flop fields of every way at the same set. Register the
+         compare key, the op flags and the VA range check of the
+         request's modes.
+S3       Compare tag, V, ``vs_bare``, VMID, ASID and G in all 12 ways
+         and check parity. Select the hit, pick the fill's way and build
+         the answer and the RAM word. Compare probes and sweeps against
+         their actions.
 S4       Answer a hit, or allocate or join an MSHR. Write a fill, update
          PLRU, and clear covered, parity-failed or doubly hit ways.
 Out      One answer register per L1 port, one answer per cycle.
@@ -769,8 +771,10 @@ cycles after acceptance for a one-cycle clear.
 The path to watch is S3, from the RAM outputs through the 12-way compare and
 parity of 125-bit words and their flop fields to the hit select, the victim
 pick and the S4 registers. The RAM word of a fill is built from the walker's leaf alone,
-which keeps the RAM read out of that path. In S1 the same-set check against a
-fill in S2 drives the RAM address for lookups only. A purge step waits for
+which keeps the RAM read out of that path. The compare key (the fill entry's
+context or the request's) and one flag per op kind are registered in S2, so
+the op kind steers neither the compare nor the answer select in S3. In S1 the
+same-set check against a fill in S2 drives the RAM address for lookups only. A purge step waits for
 any writing fill in S2, because its set comes from an adder that would
 otherwise sit in front of the purge engine's step counter. A result
 arriving from the walker never decides an L1 grant, so the walker's wires
