@@ -1090,6 +1090,54 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // A fill beside a lookup of the same page in the other context
+  // ===========================================================================
+  // A host fill and a guest lookup of the same VA, or the reverse, reach S3
+  // in adjacent cycles or together. Both contexts stay live, so both entries
+  // are written. The lookup must walk rather than hit the filled entry, and
+  // each context then hits its own.
+  task automatic test_fill_beside_other_context();
+    int unsigned walks_before;
+    begin_test("fill_beside_other_context");
+    for (int unsigned guest_fill = 0; guest_fill < 2; guest_fill++) begin
+      pt_wctx_t fill_ctx;
+      pt_wctx_t other_ctx;
+      fill_ctx  = guest_fill != 0 ? ctx_v : ctx_a;
+      other_ctx = guest_fill != 0 ? ctx_a : ctx_v;
+      for (longint delay = -1; delay <= 3; delay++) begin
+        vpn_t vpn;
+        vpn         = page(REG_4K, 'h6_00_17 + 'h10 * guest_fill + 'h100 * (delay + 2));
+        walker_auto = 1'b0;
+        send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, fill_ctx));
+        wait_walks(1);
+        walks_before = walks;
+        if (delay < 0) begin
+          send(make_req(0, 0, vpn, ACC_LOAD, 1'b0, other_ctx));
+          tick();
+          release_index = 0;
+        end else begin
+          release_index = 0;
+          tick(int'(delay));
+          send(make_req(0, 0, vpn, ACC_LOAD, 1'b0, other_ctx));
+        end
+        wait_answer(1, 0);
+        walker_auto = 1'b1;
+        wait_answer(0, 0);
+        if (walks == walks_before) begin
+          fail($sformatf("lookup %0d cycles behind a fill of the other context did not walk",
+                         delay));
+        end
+        if (answer[0][0].result != RES_LEAF || answer[1][0].result != RES_LEAF) begin
+          fail($sformatf("fill or lookup %0d cycles behind it not given the leaf", delay));
+        end
+        expect_lookup(vpn, fill_ctx, 1'b1, "filled page beside the other context");
+        expect_lookup(vpn, other_ctx, 1'b1, "page of the other context beside a fill");
+      end
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
   // Replacement order against a reference PLRU
   // ===========================================================================
   // One 4 KiB set and one 2 MiB set take random hits and fills from a pool of
@@ -2892,6 +2940,7 @@ module tb_l2tlb;
     test_addr_burst();
     test_addr_high_sets();
     if (HYP) begin
+      test_fill_beside_other_context();
       test_gpa();
       test_vs_bare();
       test_guest_tag_width();
