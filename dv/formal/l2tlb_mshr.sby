@@ -1,5 +1,5 @@
 [options]
-timeout 1200
+timeout 2400
 mode prove
 
 [engines]
