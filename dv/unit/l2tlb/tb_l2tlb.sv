@@ -3009,6 +3009,22 @@ module tb_l2tlb;
     frag_page = page(REG_512G, 'h2_3456);
     guest     = page(REG_4K, 'h61);
     other     = page(REG_4K, 'h5_0000);
+
+    // Probe clear of a page whose set a lookup of its neighbour reads
+    for (int unsigned delay = 0; delay < 16; delay++) begin
+      fill_page(other, ctx_a);
+      fill_page(other + vpn_t'(L2_SETS), ctx_a);
+      fork
+        do_purge(make_action(SD_ADDR, other, 1, 1'b0, 1'b0, 0, 0, 1'b0), 1, latency);
+        begin
+          tick(delay);
+          send(make_req(1, 0, other + vpn_t'(L2_SETS), ACC_LOAD, 1'b0, ctx_a));
+        end
+      join
+      wait_answer(1, 0);
+      settle();
+    end
+
     for (int unsigned delay = 0; delay < 10; delay++) begin
       fill_page(frag_page, ctx_a);
       send(make_req(1, 0, frag_page, ACC_LOAD, 1'b0, ctx_a));
