@@ -91,6 +91,7 @@ module pt_l2tlb_mshr
   localparam int unsigned STALE_CNT_W = $clog2(STALE_LIMIT + 1);
   localparam int unsigned PAGE_LEVELS = 5;
   localparam int unsigned LEVEL_BITS = 9;
+  localparam int unsigned LAST_LOW_W = 12;
 
   typedef struct packed {
     logic [FULL_VPN_W-1:0] vpn;
@@ -285,6 +286,7 @@ module pt_l2tlb_mshr
   logic                           range_addr_q;
   pt_action_t                     range_action_q;
   logic       [        VPN_W-1:0] range_last_q;
+  logic       [   LAST_LOW_W:0] last_low_q;
   logic       [     L2_MSHRS-1:0] range_hit;
   pt_pgsize_e [     L2_MSHRS-1:0] range_size;
   logic                           scope_busy;
@@ -308,11 +310,15 @@ module pt_l2tlb_mshr
     return scoped && (result != RES_LEAF || frag || size >= scope_size);
   endfunction
 
-  // Action taken, then its last page, then the compare with every MSHR
+  // Action taken, then its last page, then the compare with every MSHR. The
+  // last page's low bits and their carry are summed as the action is taken,
+  // so the second cycle only increments the upper bits. An ADDR action has at
+  // least one page, and no other kind reads the last page.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       action_valid_q <= 1'b0;
       action_q       <= '0;
+      last_low_q     <= '0;
       range_valid_q  <= 1'b0;
       range_addr_q   <= 1'b0;
       range_action_q <= '0;
@@ -321,12 +327,16 @@ module pt_l2tlb_mshr
       action_valid_q <= purge_valid_i;
       range_valid_q  <= action_valid_q;
       if (purge_valid_i) begin
-        action_q <= purge_action_i;
+        action_q   <= purge_action_i;
+        last_low_q <= (LAST_LOW_W + 1)'(purge_action_i.vpn[LAST_LOW_W-1:0])
+                    + (LAST_LOW_W + 1)'(purge_action_i.pages) - (LAST_LOW_W + 1)'(1);
       end
       if (action_valid_q) begin
         range_addr_q   <= action_q.kind == SD_ADDR;
         range_action_q <= action_q;
-        range_last_q   <= action_q.vpn[VPN_W-1:0] + VPN_W'(action_q.pages) - VPN_W'(1);
+        range_last_q   <= {action_q.vpn[VPN_W-1:LAST_LOW_W]
+                               + (VPN_W - LAST_LOW_W)'(last_low_q[LAST_LOW_W]),
+                           last_low_q[LAST_LOW_W-1:0]};
       end
     end
   end
@@ -595,6 +605,10 @@ module pt_l2tlb_mshr
   `PT_ASSERT(mshr_fill_has_waiter, fill_valid_i |-> (fill_iwait_o | fill_dwait_o) != '0)
   `PT_ASSERT(mshr_open_is_stale, (open_q & valid_q & ~stale_q) == '0)
   `PT_ASSERT(mshr_open_is_shut, (open_q & ~shut_q) == '0)
+  `PT_ASSERT(mshr_addr_has_pages, action_valid_q && action_q.kind == SD_ADDR |-> action_q.pages != '0)
+  `PT_ASSERT(mshr_last_page, range_valid_q && range_addr_q
+                             |-> range_last_q == range_action_q.vpn[VPN_W-1:0]
+                                 + VPN_W'(range_action_q.pages) - VPN_W'(1))
   `PT_COVER(mshr_walk_kept_past_window, (window_end & ranged_q & ~whole_q & issued_q) != '0)
   `PT_COVER(mshr_covered_result_dropped, drop_valid_i && !stale_q[drop_id_i])
   `PT_ASSERT(mshr_miss_or_fill, !(miss_valid_i && fill_valid_i))
