@@ -660,9 +660,11 @@ else. A result arriving while a lookup or a retry takes S1 is buffered and
 goes ahead of the lookups in the next cycle.
 
 The bump marks every valid MSHR stale, shut and open, before the window's
-actions reach the slice. Each action that the slice takes is registered, its
-last page is formed in the next cycle, and one cycle later it is compared with
-every open MSHR. An ADDR action in the MSHR's scope, VMID and, with
+actions reach the slice. Each action that the slice takes is registered
+with the sum of its low 12 page bits and its page count, the upper bits of
+its last page are incremented by that sum's carry in the next cycle, and one
+cycle later it is compared with every open MSHR. The split keeps the 47-bit
+sum out of one cycle, where the 16-hart synthesis found it late. An ADDR action in the MSHR's scope, VMID and, with
 ``use_asid``, ASID gives the smallest page size (4 KiB to 256 TiB) at which
 its range overlaps the MSHR's page, comparing the page numbers of the TLB tag.
 When the hold has fallen and no action is in these registers, the window of
