@@ -2715,6 +2715,93 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // Window of ADDR actions over a walk in flight
+  // ===========================================================================
+  // One window with a single ADDR action, opened while the walk of the miss on
+  // port 1 id 0 is held; the walk answers only after the hold has fallen
+  task automatic addr_window(input pt_action_t action);
+    int          latency;
+    int unsigned waited;
+    hold = 1'b1;
+    tick();
+    bump();
+    waited = 0;
+    while (!drained && waited < WAIT_LIMIT) begin
+      tick();
+      waited++;
+    end
+    do_purge(action, 1, latency);
+    hold = 1'b0;
+    tick(6);
+    walker_auto = 1'b1;
+    wait_answer(1, 0);
+  endtask
+
+  // A kept result answers the miss after one walk. A discarded one is walked
+  // again, either by the slice itself or by the miss that its retry answer
+  // sends back, so the miss ends with the same result after two walks.
+  task automatic expect_window_walks(input vpn_t vpn, input pt_wctx_t ctx, input pt_action_t action,
+                                     input bit kept, input pt_result_e result, input string what);
+    pt_result_e  final_result;
+    int          latency;
+    int unsigned walks_before;
+    int unsigned count;
+    walks_before = walks;
+    walker_auto  = 1'b0;
+    send(make_req(1, 0, vpn, ACC_LOAD, 1'b0, ctx));
+    wait_walks(1);
+    addr_window(action);
+    settle();
+    final_result = answer[1][0].result;
+    if (!kept && final_result == RES_RETRY && walks - walks_before == 1) begin
+      lookup(1, 0, vpn, ACC_LOAD, 1'b0, ctx, final_result, latency);
+    end
+    count = walks - walks_before;
+    if (final_result != result) begin
+      fail($sformatf("%s: answered %0d", what, final_result));
+    end
+    if (count != (kept ? 1 : 2)) begin
+      fail($sformatf("%s: %0d walks, expected %0d", what, count, kept ? 1 : 2));
+    end
+  endtask
+
+  task automatic test_window_scope();
+    pt_wctx_t   ctx_s57;
+    pt_action_t action;
+    vpn_t       vpn;
+    vpn_t       far;
+    begin_test("window_scope");
+    pulse_flush();
+    far    = page(REG_2M, 'he_0040);
+    action = make_action(SD_ADDR, far, 1, 1'b0, 1'b1, 32'(ctx_a.asid), 0, 1'b0);
+
+    // A 4 KiB leaf that the action misses is written and answered
+    vpn = page(REG_4K, 'he_0001);
+    expect_window_walks(vpn, ctx_a, action, 1'b1, RES_LEAF, "4 KiB leaf beside the action");
+    expect_lookup(vpn, ctx_a, 1'b1, "kept 4 KiB leaf");
+
+    // A leaf under an action on its own page is walked again
+    vpn = page(REG_4K, 'he_0002);
+    expect_window_walks(vpn, ctx_a, make_action(SD_ADDR, vpn, 1, 1'b0, 1'b1, 32'(ctx_a.asid), 0,
+                                                1'b0), 1'b0, RES_LEAF, "4 KiB leaf under the action");
+
+    // A fault of such a walk is dropped even where the action misses its page
+    vpn = page(REG_FAULT, 'he_0003);
+    expect_window_walks(vpn, ctx_a, action, 1'b0, RES_FAULT, "fault beside the action");
+
+    // A 256 TiB leaf is kept when the action lies in another 256 TiB region
+    huge_on        = 1'b1;
+    huge_base      = vpn_t'(1) << HUGE_SHIFT;
+    ctx_s57        = ctx_a;
+    ctx_s57.s_mode = MODE_SV57;
+    vpn            = huge_base + 'h15;
+    expect_window_walks(vpn, ctx_s57, action, 1'b1, RES_LEAF, "256 TiB leaf beside the action");
+    huge_on = 1'b0;
+    pulse_flush();
+    end_test();
+  endtask
+
+  // ===========================================================================
   // Random traffic
   // ===========================================================================
   vpn_t pool[$];
@@ -3263,6 +3350,7 @@ module tb_l2tlb;
     test_addr_parity_order();
     test_faults();
     test_hold();
+    test_window_scope();
     test_context_change();
     if (!$value$plusargs("random_cycles=%d", random_cycles)) begin
       random_cycles = 6000;
