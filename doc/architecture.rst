@@ -669,10 +669,12 @@ sum out of one cycle, where the 16-hart synthesis found it late. An ADDR action 
 its range overlaps the MSHR's page, comparing the page numbers of the TLB tag.
 When the hold has fallen and no action is in these registers, the window of
 the MSHR ends. If it held ADDR actions only, the stale mark is cleared unless
-the MSHR is already retiring or an earlier window had left it stale. A result
-of that MSHR is then dropped if it is a fault, a retry or a fragment, or if
-its page is at least the recorded size, because only such a page can hold a
-translation that the window covered. Any other result is written and answered.
+the MSHR is already retiring or an earlier window had left it stale. When
+an action recorded a size, a result of that MSHR is then dropped if it is a
+fault, a retry or a fragment, or if its page is at least the recorded size,
+because only such a page can hold a translation that the window covered. Any
+other result, and every result of an MSHR that no action overlapped at any
+size, is written and answered.
 A shut MSHR takes no new waiters until it is freed, since its walk may be
 older than the window. A new walk request clears the size mark. The following
 table lists the marks of each MSHR.

@@ -822,8 +822,10 @@ of the window is an ADDR action. Its result is kept if it reaches the hart's
 L2 TLB after the window and no action of the window, in the walk's scope and
 VMID and with ``use_asid`` in its ASID, has a range that overlaps the
 result's page at the result's page size. The miss that is asked again then
-finds it in the L2 TLB. Any other result of such a walk, a fault and a
-fragment (section 8.2) included, is discarded and the miss is walked again. The window closes only after the walker has applied every
+finds it in the L2 TLB. When an action of the window overlaps the walk's
+page at some page size, a fault and a fragment (section 8.2) of that walk are
+discarded too, whatever their size, and the miss is walked again. The window
+closes only after the walker has applied every
 request of the window, because a walk started earlier could otherwise read
 a walk-cache entry that the walker has yet to remove. A window stops
 admitting requests on a request boundary. The hold lasts about 15 cycles for a request with one ADDR
