@@ -160,21 +160,24 @@ measured again.
 | Single-page GPA shootdown to 16 harts | 40 cycles | 20 cycles | `make test` (review_gpa_single_page) |
 | Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 1.12% | `make test` (sd_throughput) |
 | The same under walker-bound two-stage traffic | 3% | -0.68% (4.58% in release 1.0) | `make test` (sd_throughput_walker_bound) |
-| Worst load latency under a stream of shootdowns from 8 harts | bounded | 482 cycles | `make test` (review_starvation) |
-| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 163 and 197 cycles (163 and 187 on the RTL before the timing fixes) | `make chip` (chip_eight_clusters) |
-| Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 91 cycles (90 on the RTL before the timing fixes) | `make test` (xc_silent_peer) |
+| Worst load latency under a stream of shootdowns from 8 harts | bounded | 78 cycles from presentation, 68 from acceptance (482 in release 1.0) | `make test` (review_starvation) |
+| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 169 and 194 cycles (163 and 197 in release 1.0) | `make chip` (chip_eight_clusters) |
+| Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 91 cycles | `make test` (xc_silent_peer) |
 | HELLO behind a flooded ACK channel, from its arrival at the block to its answer | 64 cycles to handle it | 8 to 11 cycles | `make test` (xc_hello_flood, xc_hello_flood_again, xc_hello_flood_timeout) |
-| Top-level runs, both builds | all pass | 389 runs in the run of `.ci/run`: 388 passed, and the known issue sd_throughput_walker_bound failed as listed | `make test` (top) |
+| Top-level runs, both builds | all pass | 444 of 444 in the run of `.ci/run` at 16 harts (the 4-hart runs of the coverage stage: 445 of 446, NATIVE random_reconfig seed 1 failed, now a known issue) | `make test` (top) |
 | Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once, and guest-scope actions checked for the removal of V=1 entries | all pass | 65 of 65 in the run of `.ci/run` | `make chip` |
 | Reference model against Spike, single-stage probes of Sv39, Sv48 and Sv57 and two-stage probes of every mode pair | all match | 18,986 of 18,986 | `make spike` |
-| Mutants | 30, half on control lines, at most 2 waived | 84 rows, 44 on control lines; 81 killed, 3 waived as proved equivalent, over the limit of 2 (known issue) | `make mutants` |
-| Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 952 s beside lint and the mutants in the CI run | `make formal` |
-| Protocol models, as one command | no error, each run decided in 5 minutes | every run decided with no error: shootdown messages at 3 harts 2,034,466 states in 70 s, window model 300 states, the 7 link runs up to 707,860 states in 74 s | `make model` |
-| Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 98.3% lines, 98.2% branches, every plan point hit, 2 RTL cover points unhit with their reasons (listed below) | `make coverage` (hyp half) |
-| Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 95.4% lines, 95.7% branches, every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
+| Mutants | 30, half on control lines, at most 2 waived | 117 rows, 60 on control lines; 115 killed, 2 waived as proved equivalent, on the final tree (the run of `.ci/run`, before the last 7 rows on the window scope: 108 killed, 2 waived) | `make mutants` |
+| Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 976 s beside lint and the mutants in the CI run; the MSHR proof with the window scope took about 16 minutes of it | `make formal` |
+| Protocol models, as one command | no error, each run decided in 5 minutes | every run decided with no error in release 1.0: shootdown messages at 3 harts 2,034,466 states in 70 s, the 7 link runs up to 707,860 states in 74 s; the window model with the second page of release 1.1 7,465 states in about 1 s (`make model-sd_window`, the other models not run again) | `make model` |
+| Line and branch coverage, HYP, 4 harts | 90% of lines and of branches | 98.7% lines, 98.2% branches, every plan point hit (82, the 42 of release 1.1 included), 1 RTL cover point unhit, listed with its reason below | `make coverage` (hyp half) |
+| Line and branch coverage, NATIVE, 4 harts | 90% of lines and of branches | 97.7% lines, 97.2% branches (the walker's step 100% with its two-stage paths left out of the build), every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat, release 1.0 | 1739 ps | met by 83 ps (estimate), 1,213,435 cells | `make synth-hyp SYNTH_HARTS=4` |
 | Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), release 1.0 | 1739 ps | missed by 15 ps (estimate; the layout's repair closes it), 1,227,987 cells | `make pnr` (its synthesis step) |
-@@SYNTH16@@
+| Synthesis, HYP, 16 harts, slow corner, release 1.1 | 1739 ps | met by 80 ps (estimate), 4,739,990 cells; whole-design report 7 late endpoints, worst -17.9 ps, all on the window scope's last-page sum in the L2 MSHRs, which was split over two cycles after this run and not synthesized again (the first run, on the first release 1.1 RTL: +3 ps, 1 late endpoint, -8.1 ps on the L2 S2 valid select, fixed since) | `make synth-hyp` |
+| Synthesis, NATIVE, 16 harts, slow corner, release 1.1 | 1739 ps | met by 56 ps (estimate), 2,861,385 cells; whole-design report over 1,000 late endpoints (the report lists the worst 1,000), worst -96.5 ps, nearly all the ITLB array's pair register into its entry registers, then the link unit's cluster pick into the distributor (-91.6 ps, logic unchanged since release 1.0) (the first run, on the RTL before the L2 S3 key change: +113 ps, 2,822,936 cells, 26 late endpoints, worst -46.4 ps, the S3 op kind into the L2 answer) | `make synth-native` |
+| Synthesis, HYP, 16 harts, slow corner, with the longer wires and deeper clock tree of OpenROAD, release 1.1 before the L2 S2 and S3 changes | reported beside the default | missed by 382 ps (estimate; -495 ps in release 1.0), 4,823,462 cells; whole-design report 350 late endpoints, worst -208.3 ps (the agent's offer into the DTLB purge's last-page register), then the window scope's last-page sum and the distributor's timeout | `make synth-hyp SYNTH_WIRES=longer` |
+| Synthesis, NATIVE, 16 harts, slow corner, with the longer wires and deeper clock tree of OpenROAD, release 1.0 | reported beside the default | met by 20 ps (estimate), 2,787,617 cells; whole-design report 7 late endpoints, worst -14.9 ps | `make synth-native SYNTH_WIRES=longer` |
 | Layout, HYP, 4 harts, whole cluster, WC and BC corners, release 1.0, each corner's ports timed against its own clock tree | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,610,844 signal nets), 0 DRC; setup +184.3 ps (WC), +708.7 ps (BC); hold +37.6 ps (WC), +21.5 ps (BC); no endpoint failing, no total negative slack | `make pnr` |
 | Layout size and run time, HYP, 4 harts, release 1.0 | none set | 1,595,607 cells with 115 RAM macros, 261,748 um2, 45.3% of a 764.0 x 764.0 um die; 81 minutes of flow steps on 6 threads (4,884 s), 16.3 GB peak, and 95 minutes for the whole target from an empty build folder, synthesis included, while other runs shared the machine | `make pnr` |
 | Cells from synthesis to the routed layout, HYP, 4 harts, release 1.0 | none set | netlist 1,227,987; floorplan 1,273,077; global placement 1,426,035; resize 1,387,856; detailed placement 1,387,856; clock tree 1,638,558; global route 1,640,845; routed 1,640,845 | `make pnr` (`syn/pnr_check.py`) |
@@ -214,9 +217,13 @@ No data corruption or hang is known in the RTL. Release 1.1 is not signed
 off. The layout of the 4-hart HYP cluster and the equivalence proofs of its
 netlists were made on the release 1.0 RTL (commit 6d2d1f5), where the
 layout passes at both corners and the routed netlist is proved against the
-RTL, and neither has been made on the release 1.1 RTL. @@SYNTHHEAD@@ The
-shootdown cost under walker-bound traffic, which release 1.0 missed, now
-meets its figure, and the mutant table is back within two waivers.
+RTL, and neither has been made on the release 1.1 RTL. One seeded random
+run gives a wrong answer at 4 harts (a page fault where the model gives a
+translation), found after the window scope of release 1.1 and listed
+below. The 16-hart whole-design reports are not yet clean on the final
+RTL. The shootdown cost under walker-bound traffic, which release 1.0
+missed, now meets its figure, and the mutant table is back within two
+waivers.
 
 - Release 1.1 has no layout and no equivalence proof yet. `make pnr` and
   `make eqcheck` were not run on its RTL, so the layout, hold-buffer,
@@ -256,7 +263,24 @@ meets its figure, and the mutant table is back within two waivers.
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
   on pt_top's resets are therefore not looked for.
-@@SYNTHITEM@@
+- `random_reconfig` seed 1 in the NATIVE build, run at 4 harts by the
+  coverage stage, answers an ITLB fetch accepted at cycle 7,782 with an
+  instruction page fault at cycle 10,419 where the model gives a
+  translation. The run passes on the release 1.1 RTL before the window
+  scope, and on the final RTL with the walker ending its walks at every
+  purge as in release 1.0 (both tried on copies), so the fault lies in
+  walks that go on across a window of ADDR actions. The cause was not
+  found. The run passes at 16 harts and every other run passes; it is
+  listed as a known issue in `dv/tests/cases/random.list`.
+- 16-hart synthesis of release 1.1 (`make synth-hyp`, `make synth-native`,
+  the synthesis tool's own layout figures) meets the clock by its estimate
+  in both builds, but the whole-design reports of the runs made were not
+  clean: HYP on the last RTL before the final change had 7 late endpoints
+  (worst -17.9 ps), all on the window scope's last-page sum, which was then
+  split over its two cycles; a HYP run of the final RTL was stopped by the
+  machine's memory limit beside the NATIVE run. NATIVE on the final RTL meets its estimate by 56 ps, but its report has over 1,000 late endpoints, worst -96.5 ps, nearly all from the ITLB array's pair register (the fill's overlap compare) into its entries, and 26 from the link unit's cluster pick into the distributor and trackers (-91.6 ps), whose logic has not changed since release 1.0, where the NATIVE report had no late endpoint. The earlier NATIVE run of release 1.1 had 26 late endpoints (the S3 op kind into the L2 answer, fixed since). These paths were found at the end and not worked on. The release 1.0
+  paths of this item (the L2 answer into the DTLB wait state, the L2 purge
+  clear into the valid bits) are gone.
 - The scoreboard takes as live, for an answer, every context that the
   hart's inputs held from 3 cycles before the request's acceptance to the
   cycle before the answer and that a request of the hart was accepted with.
@@ -297,7 +321,8 @@ meets its figure, and the mutant table is back within two waivers.
 - A window of ADDR actions keeps the walks it does not cover, but some of
   its drops are still conservative: a result that arrives while the window
   is open, a global result under an ASID-scoped action of the walk's own
-  ASID, and every fault and fragment are walked again. An MSHR that a
+  ASID, and a fault or fragment of a walk that an action overlaps at any
+  page size are walked again. An MSHR that a
   window has met takes no new waiters, so a second miss of its page can
   take a second MSHR and walk. Requests in the walker's skid buffers are
   still answered stale at a window and asked again through the L1.
@@ -319,15 +344,19 @@ meets its figure, and the mutant table is back within two waivers.
 - `dv/mutants/draw.sh` can exit with status 141 when one kind's count is
   zero (`shuf -n 0` under `pipefail`), after appending its rows, and it
   tells lines that already hold a mutant by line number, not by text.
-- Two figures without a target moved by one cycle and by ten since the
-  RTL before the timing fixes (`xc_silent_peer` from 90 to 91 cycles, and
-  `chip_eight_clusters` at 4 harts per cluster from 187 to 197). The
-  changes were meant to keep every cycle, and the cause was not looked for.
-- The run of `.ci/run` before landing, on a clean clone of the final RTL
-  and tests, passed in 82 minutes, over the half-hour aim. It shared the
-  machine with the layout for its first half. Lint and elaboration took
-  401 s, the mutants 226 s, the coverage model builds 294 s and the proofs
-  952 s beside them, `make test` 3,398 s and `make coverage` 541 s.
+- The eight-cluster figure without a target moved from 163 and 197 cycles
+  in release 1.0 to 169 and 194 in release 1.1 (2 and 4 harts per
+  cluster). Release 1.1 changes the L1 wait buffer and which walks a
+  shootdown ends, and which change moved it was not looked for.
+- The run of `.ci/run` before landing, on a clean clone of the release 1.1
+  tree before its last RTL commit (the split last-page sum) and the last
+  mutant rows, took 65 minutes, over the half-hour aim, and failed only in
+  its coverage stage on the run above (every coverage figure passed). Lint
+  and elaboration took 275 s, the mutants 209 s, the coverage model builds
+  180 s and the proofs 976 s beside them, `make test` 2,341 s and
+  `make coverage` 579 s. The final tree was checked with lint, the L2 unit
+  benches, the MSHR proof, the mutant rows and the review and Sv57 purge
+  lists at 4 harts, not with a whole run.
 - The bound of 64 cycles on handling a HELLO, plus one cycle for each
   timeout in that time, is derived by reasoning, not proved. The tests
   measure 8 to 11 cycles under a flooded ACK channel.
