@@ -43,11 +43,12 @@ accepted normally.
 The two resets differ only in the 4-bit link generation of section 9.5. The
 cold reset clears it, the cluster reset leaves it as it was, and the
 generation steps by one, modulo 16, each time the block leaves reset, so
-the block's first life after a cold reset has generation 1. A
-cluster reset of one cluster while the other clusters run is supported
-(section 9.5). A cold reset must be given to every cluster of the chip at
-once, together with the fabric, and a cold reset of one cluster alone while
-its peers run is not supported (section 9.6).
+the block's first life after a cold reset has generation 1. A life that
+ends within two cycles of leaving reset sends no HELLO and does not step the
+generation. A cluster reset of one cluster while the other clusters run is
+supported (section 9.5). A cold reset must be given to every cluster of the
+chip at once, together with the fabric, and a cold reset of one cluster
+alone while its peers run is not supported (section 9.6).
 
 The AXI interconnect and the APB manager must be reset together with the
 block. A response for a transaction issued before a reset must never reach
@@ -132,9 +133,10 @@ The context inputs of a hart are sampled in the cycle in which a request is
 accepted, and the sampled values apply to that request until it is answered.
 A change of ``satp``, ``vsatp`` or ``hgatp`` therefore never affects a request
 that was already accepted. Software must make a context change visible in
-the usual way of the privileged architecture: a new ASID or VMID needs no
-fence, a reused one needs a shootdown of that ASID or VMID, and a change of
-MODE needs one where section 4.5 says so.
+the usual way of the privileged architecture. A new ASID or VMID needs no
+fence. A reused ASID needs an ASID action or ALL in its scope, and a reused
+VMID needs a VMID action (ALL in scope VS keeps its G-stage walk-cache
+entries). A change of MODE needs a shootdown where section 4.5 says so.
 
 The fields used are MODE, ASID (or VMID) and PPN of the three address
 translation registers. The following table gives the MODE values that the
@@ -262,9 +264,9 @@ the old translation, including translations from walks that read their PTEs
 before the request.
 
 A cached entry keeps the permissions and the A and D state that the walk
-saw. A store that hits an entry with D clear, and a guest access whose
-G-stage permission is missing in a cached entry, are walked again, so that
-the fault or the A/D update is made against the current page tables.
+saw. A store that hits a writable entry with D clear, and a guest access
+whose G-stage permission is missing in a cached entry, are walked again, so
+that the fault or the A/D update is made against the current page tables.
 
 The L1 and L2 TLBs hold leaves of every size of section 4.2, 256 TiB
 included, in both builds. An entry of a two-stage translation has the size
@@ -295,14 +297,14 @@ shootdown, whatever was written to the register in between, so Sv39, then
 Bare, then Sv57 under one ASID needs one. ALL with ``every`` serves for
 every row.
 
-====================================  ======================================
-Change of MODE, for one ASID or VMID  Action of the shootdown
-====================================  ======================================
-satp, between paged modes             ASID or ALL, in scope S
-vsatp, between paged modes            ASID, VMID or ALL, in scope VS
-hgatp, any change, Bare included      VMID, or ALL in scope VS
-satp or vsatp, to or from Bare        none needed
-====================================  ======================================
+========================================  ======================================
+Change of MODE, for one ASID or VMID      Action of the shootdown
+========================================  ======================================
+satp, between paged modes                 ASID or ALL, in scope S
+vsatp, between paged modes                ASID, VMID or ALL, in scope VS
+hgatp, any change of MODE, Bare included  VMID, or ALL in scope VS
+satp or vsatp, to or from Bare            none needed
+========================================  ======================================
 
 Until the required shootdown has completed on a hart, a request of that hart
 under the new mode, whose address is in range for its new modes, may be
@@ -311,8 +313,8 @@ and no action has removed since, when the entry has the request's V, VMID,
 ``vsatp`` Bare state and ASID (or is global), and its page, at its cached
 size, holds the request's address. Such an answer is the entry's physical
 address, or the page fault that the entry's cached permissions give. A
-store to a clean page and a missing G-stage permission are walked again
-(section 4.4), so they give the outcome of the new mode. Every other
+store to a writable clean page and a missing G-stage permission are walked
+again (section 4.4), so they give the outcome of the new mode. Every other
 request is answered under the new mode as section 4.4 states.
 Global entries survive an ASID action, so a global entry of the earlier mode
 stays usable until an action without an ASID removes it.
