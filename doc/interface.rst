@@ -109,7 +109,8 @@ irq_o                      out    1         Error log not empty
 --------------------------
 
 A request is accepted in a cycle where its valid and ready are both high.
-Valid may be raised at any time and need not wait for ready. Each TLB
+Valid may be raised at any time and need not wait for ready. A request that
+has not been accepted may be withdrawn or changed. Each TLB
 accepts at most 8 requests that have not yet been answered, and the tag of
 an accepted request must not be reused until it has been answered. Every
 accepted request is answered exactly once by a one-cycle pulse on the
@@ -424,8 +425,10 @@ Any other address                  1      0
 
 An access to an unmapped address, a write to a read-only global register, or
 a refused doorbell completes with PSLVERR. Writes to the read-only words of a
-command page are ignored, and DOORBELL reads as zero. PSTRB is honoured byte
-by byte on writes. The following table lists the global registers.
+command page are ignored, and DOORBELL reads as zero. The other words of a
+present hart's command page are unmapped and take the command page's wait
+states. PSTRB is honoured byte by byte on writes. The following table lists
+the global registers.
 
 =============  ===================  ======  ====================================
 Offset         Name                 Access  Fields
@@ -436,7 +439,9 @@ Offset         Name                 Access  Fields
                                             cluster number, [27:24] minor
                                             version, [31:28] major version
 0x008          ONLINE               RW      bit h: hart h online. Reset: every
-                                            hart present is online
+                                            hart present is online. Bits of
+                                            absent harts read as zero and
+                                            ignore writes
 0x00C          SD_TIMEOUT           RW      shootdown timeout in cycles, 0
                                             disables it. Reset 0x0001_0000
 0x010          ERR_STATUS           RO      [4:0] log entries, [15:8] lost
@@ -444,7 +449,8 @@ Offset         Name                 Access  Fields
 0x014          ERR_LO               RO      bits 31:0 of the oldest entry
 0x018          ERR_HI               RO      bits 63:32 of the oldest entry.
                                             Reading pops the entry
-0x01C          ERR_CLEAR            WO      [0] clears the lost-entry count
+0x01C          ERR_CLEAR            WO      [0] clears the lost-entry count,
+                                            reads as zero
 0x040 + 16*i   PART_CTRL[i]         RW      [31] valid, [13:0] VMID. Reset 0
 0x044 + 16*i   PART_VS[i]           RW      VS walk-cache entry mask
 0x048 + 16*i   PART_G[i]            RW      G walk-cache entry mask
@@ -471,7 +477,8 @@ There are four partitions (i = 0 to 3). A walk of a VMID that matches a
 valid partition places new walk-cache entries only in the entries that the
 partition's masks select, and any other walk uses the default masks. A
 mask of zero falls back to the default mask. In the NATIVE build PART_G and
-PART_NEST read as zero and ignore writes.
+PART_NEST read as zero and ignore writes, and PART_G_DEFAULT and
+PART_NEST_DEFAULT keep their values and take writes, with no effect.
 
 For shootdown entries the hart field holds the initiating hart.
 
@@ -525,15 +532,16 @@ There are eight 48-bit event counters (n = 0 to 7). CNT_SEL[n] selects the
 event that counter n counts. For an event counted per hart, the counter
 counts the events of the hart in CNT_SEL[11:8], or of every hart of the
 cluster when CNT_SEL[12] is set. A hart number of NUM_HARTS or above counts
-nothing. Events counted per cluster ignore both fields. Event 0 counts
-nothing, and so does an event number above 21. A counter wraps to zero after
-2^48 - 1.
+nothing. With CNT_SEL[12] set the hart field is ignored. Events counted per
+cluster ignore both fields. Event 0 counts nothing, and so does an event
+number above 21. A counter wraps to zero after 2^48 - 1.
 
 A 48-bit counter is read with CNT_LO[n] and then CNT_HI[n]. The CNT_LO read
 latches the upper 16 bits of the same counter in the cycle that it samples
 the lower bits, so the pair is consistent even while the counter runs.
 CNT_HI returns the latch, whatever n is. Writing CNT_CTRL[1] clears every
-counter and the latch. While CNT_CTRL[0] is set no counter changes. An event
+counter and the latch. While CNT_CTRL[0] is set no counter changes. A write
+with both bits set clears every counter and leaves them frozen. An event
 is counted between 4 and 9 cycles after it occurs, so events that occurred
 within 9 cycles before a write of CNT_CTRL may be counted on either side of
 it. Changing CNT_SEL[n] takes effect for events from the same point. The following table lists the events. "Hart"
@@ -559,7 +567,8 @@ Event  Name           Counted  Counted when                                     
 11     STALE_FILL     Hart     the slice retires a miss that a shootdown made   1
                                stale, when its walk result arrives or, for a
                                walk not yet asked for, on its own
-12     SD_REQUEST     Cluster  the cluster dispatches a request                 1
+12     SD_REQUEST     Cluster  the cluster dispatches a request with a local    1
+                               target to its harts and walker
 13     SD_ACTION      Hart     an action is dispatched to the hart's agent      1
                                while the hart is online
 14     HOLD_CYCLES    Hart     each cycle the agent holds the hart's TLBs       1
@@ -599,13 +608,15 @@ Offset  Name          Access  Fields
 0x0C    TARGET1       RW      target mask bits 63:32
 0x10    TARGET2       RW      target mask bits 95:64
 0x14    TARGET3       RW      target mask bits 127:96
-0x18    DOORBELL      WO      [3:0] action count, 1 to 8
+0x18    DOORBELL      WO      [3:0] action count, 1 to 8. A write without
+                              PSTRB[0] gives an action count of 0
 0x1C    STATUS        RO      [15:0] sequence number of the last accepted
-                              doorbell, [18:16] reason the last doorbell was
-                              refused, [19] write error seen
+                              doorbell, [18:16] reason of the last refused
+                              doorbell, kept when later doorbells are
+                              accepted, [19] write error seen
 0x20    WERR          RO      [15:0] sequence number of the last request
                               whose status or completion write failed, [16]
-                              valid. Reading clears it and STATUS[19]
+                              valid. Reading clears [16] and STATUS[19]
 ======  ============  ======  =================================================
 
 Bit ``16 * c + h`` of the target mask selects hart ``h`` of cluster ``c``.
@@ -655,10 +666,10 @@ Bits       Field        Meaning
 Other bits are ignored. An action with a kind above 4, or an ADDR or GPA
 action with a page count of 0 or above 512, is malformed. In the NATIVE
 build GPA, VMID and every action in scope VS are malformed too. A malformed
-action is executed as ALL with ``every`` set, logged, and flagged in the
-completion record. When the payload read receives an error response, the
-request executes as one ALL action with ``every`` set on every target, is
-logged, and is flagged.
+action is executed as ALL with ``every`` set, logged once per request, and
+flagged in the completion record. When the payload read receives an error
+response, the request executes as one ALL action with ``every`` set on every
+target, is logged, and is flagged.
 
 8.2 Coverage
 ------------
@@ -804,14 +815,16 @@ A per-request timer starts at dispatch. When it reaches SD_TIMEOUT, every
 target that has not acknowledged is marked timed out, an error log entry is
 written, and the request completes. The slots are checked in turn, so the
 timeout takes effect between SD_TIMEOUT and SD_TIMEOUT + 35 cycles after
-dispatch. A request that times out sends none of its REQs that are still
-waiting (section 9.3), and a later acknowledgement for it is ignored. With
-SD_TIMEOUT at 0, a request with a target in a cluster that never answers
-never completes.
+dispatch. A new SD_TIMEOUT value applies to requests already dispatched, and
+one that has waited longer times out within 35 cycles. A request that times
+out sends none of its REQs that are still waiting (section 9.3), and a later
+acknowledgement for it is ignored. With SD_TIMEOUT at 0, a request with a
+target in a cluster that never answers never completes.
 
 An error response on the status vector or completion record write is
 logged, raises the interrupt, and is shown in the initiating hart's STATUS
-and WERR words. The slot is freed all the same.
+and WERR words. A request logs one entry however many of its writes fail.
+The slot is freed all the same.
 
 8.5 Effect on the harts
 -----------------------
@@ -854,13 +867,15 @@ cycles for joining plus the hold of each earlier request.
 
 Clearing a hart's bit in ONLINE takes the hart offline. The hart finishes
 the action it is applying, stops accepting requests, completes every request
-it has accepted, and then clears its TLBs. Its misses keep walking in this
-phase, so that every accepted request is answered. A request that the hart
-had applied in full when it started going offline is acknowledged as done.
-Requests dispatched to it meanwhile are acknowledged as skipped once its
-TLBs are clear and the walker has applied them. From then on the hart is
-skipped and accepts no request. A bit set again while the hart is going
-offline takes effect after its TLBs are clear.
+it has accepted, and then clears its TLBs. Its ports may still accept a
+request in the two cycles after the access cycle of the ONLINE write, and
+none later. Its misses keep walking in this phase, so that every accepted
+request is answered. A request that the hart had applied in full when it
+started going offline is acknowledged as done. Requests dispatched to it
+meanwhile are acknowledged as skipped once its TLBs are clear and the walker
+has applied them. From then on the hart is skipped and accepts no request. A
+bit set again while the hart is going offline takes effect after its TLBs
+are clear.
 
 Setting the bit again makes the hart a target of later requests. Its ports
 open once the walker has applied every request dispatched before that
