@@ -54,6 +54,8 @@
  * BUILD
  * -------------------------------------------------------------------------- */
 #define PT_BUILD_HYP              (1u << 0)
+#define PT_BUILD_SV57             (1u << 1)
+#define PT_BUILD_SV57X4           (1u << 2)
 #define PT_BUILD_HARTS_SHIFT      8u
 #define PT_BUILD_HARTS_MASK       (0xFFu << PT_BUILD_HARTS_SHIFT)
 #define PT_BUILD_CLUSTER_SHIFT    16u
@@ -63,7 +65,7 @@
 #define PT_BUILD_MAJOR_SHIFT      28u
 #define PT_BUILD_MAJOR_MASK       (0xFu << PT_BUILD_MAJOR_SHIFT)
 #define PT_BUILD_MAJOR            1u
-#define PT_BUILD_MINOR            0u
+#define PT_BUILD_MINOR            1u
 
 /* -----------------------------------------------------------------------------
  * Error log
@@ -90,6 +92,7 @@
 #define PT_ERR_SD_MALFORM         5u
 #define PT_ERR_SD_PAYLOAD         6u
 #define PT_ERR_SD_WRITE           7u
+#define PT_ERR_LATE_ACK           8u
 #define PT_ERR_L2_MULTIHIT        9u
 
 /* Array error detail */
@@ -115,7 +118,10 @@
 #define PT_CNT_CTRL_FREEZE        (1u << 0)
 #define PT_CNT_CTRL_CLEAR         (1u << 1)
 #define PT_CNT_WIDTH              48u
-#define PT_CNT_LATENCY            8u
+
+/* Cycles from an event to its count */
+#define PT_CNT_LATENCY_MIN        4u
+#define PT_CNT_LATENCY            9u
 
 #define PT_EV_NONE                0u
 #define PT_EV_ITLB_LOOKUP         1u
@@ -190,7 +196,7 @@ static inline uint32_t pt_cnt_sel(uint32_t event, uint32_t hart, int cluster)
 #define PT_REJECT_COUNT           2u
 #define PT_REJECT_TARGET          3u
 
-/* Reading WERR clears it and STATUS[19] */
+/* Reading WERR clears its valid bit and STATUS[19] */
 #define PT_WERR_SEQ_MASK          0xFFFFu
 #define PT_WERR_VALID             (1u << 16)
 
