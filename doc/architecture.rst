@@ -1559,23 +1559,26 @@ Cycle  Step
 0      Last payload beat into the beat buffer
 1      Beat written to the payload RAM
 3      Request handed off, first action read
-5      Action dispatched to the agents and the walker
-6      Window in SETTLE, hold and epoch bump
-8      Window in APPLY, action taken by the ITLB, DTLB and L2
-10     L1 done pulses
-14     L2 done pulses, the last probe has left S4
-16     Ack pulse, the window has closed
-18     Ack matched, request picked for completion
-21     Status vector AW valid
-22     Completion record AW valid
+5      Action sent on the dispatch bus
+6      Dispatch stage, action taken by the agents and the walker's purge queue
+7      Window in SETTLE, hold and epoch bump
+9      Window in APPLY, action taken by the ITLB, DTLB and L2
+11     L1 done pulses
+15     L2 done pulses, the last probe has left S4
+17     Ack pulse, the window has closed
+19     Ack matched
+20     Request picked for completion
+23     Status vector AW valid
+24     Completion record AW valid
 =====  ========================================================================
 
-The walker has passed the request by cycle 7, and the hold lasts from cycle 6
-to cycle 15. Drain takes longer when lookups, fills or replays are in flight
-as the hold rises. An ASID action instead spends 256 sweep steps from cycle
-9, its last step leaves S4 at cycle 267, and its completion record follows
-about 9 cycles later. A request queued behind others waits for their
-windows, as stated in the interface specification, section 8.6.
+The walker takes the action at cycle 7 and has passed the request by cycle
+9. The hold lasts from cycle 7 to cycle 16. Drain takes longer when lookups,
+fills or replays are in flight as the hold rises. An ASID action instead
+spends 256 sweep steps from cycle 10, its last step leaves S4 at cycle 268,
+and its completion record follows 10 cycles later. A request queued behind
+others waits for their windows, as stated in the interface specification,
+section 8.6.
 
 14. Build differences
 =====================
@@ -1683,12 +1686,13 @@ Cycle  Step
 1      Status word of the cluster written, pending bit hidden
 2      Pending bit visible
 3      Pending bit copied into the sender, age recorded
-4      Pick loaded
-5      Take: tracker allocated, status word read
-6      Head flit built, first action read
-7      Head flit taken by the link register
-8      Head flit on the link
-9      First action flit on the link, then one flit per cycle
+4      Destination chosen
+5      Oldest slot of the destination loaded into the pick register
+6      Take: tracker allocated, status word read
+7      Head flit built, first action read
+8      Head flit taken by the link register
+9      Head flit on the link
+10     First action flit on the link, then one flit per cycle
 =====  ========================================================================
 
 15.2 ACKs and trackers

@@ -989,7 +989,7 @@ requests waiting for one destination are sent in doorbell order. An ACK
 channel flit wins the transmit link over a REQ channel flit in every cycle
 in which it has a credit, also between the flits of one REQ, so ACKs never
 wait for REQ credits. On an
-idle link a REQ head is on the link 8 cycles after its request is handed off
+idle link a REQ head is on the link 9 cycles after its request is handed off
 for dispatch, and its actions follow at one flit per cycle while credits
 last.
 
