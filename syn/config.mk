@@ -46,10 +46,11 @@ export TNS_END_PERCENT      = 100
 export NUM_CORES           ?= 6
 
 # Hold is repaired on estimated wires. The repair after the clock tree and
-# after global route aims 40 ps past the requirement, so that the routed wires
-# do not take an endpoint below it, and any endpoint still short after
-# detailed routing is mended on the routed layout.
-export HOLD_SLACK_MARGIN    = 40
+# after global route aims 15 ps past the requirement, and any endpoint that
+# the routed wires take below it is mended on the routed layout. The margin
+# is small because the repair after the clock tree already comes close to its
+# buffer limit when it aims at 60 ps.
+export HOLD_SLACK_MARGIN    = 15
 
 # -----------------------------------------------------------------------------
 # Hooks

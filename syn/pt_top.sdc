@@ -23,8 +23,9 @@ set_clock_uncertainty -setup 50 [all_clocks]
 
 # Hold compares launch and capture on the same edge, so cycle-to-cycle jitter
 # does not apply to it, and from the clock tree on the skew is computed rather
-# than estimated. Its uncertainty is the remaining margin for variation.
-set_clock_uncertainty -hold  20 [all_clocks]
+# than estimated. Its uncertainty is the margin for on-chip variation, as no
+# derate is set and the RAM macros have one Liberty file for both corners.
+set_clock_uncertainty -hold  50 [all_clocks]
 
 # -----------------------------------------------------------------------------
 # Port budgets
