@@ -201,8 +201,6 @@ module fv_sd_dist
     .rmt_take_origin_o   (take_origin),
     .rmt_take_count_o    (take_count),
     .rmt_take_harts_o    (take_harts),
-    .rmt_hold_valid_i    (1'b0),
-    .rmt_hold_slot_i     ('0),
     .rmt_cancel_valid_o  (cancel_valid),
     .rmt_cancel_slot_o   (cancel_slot),
     .rmt_act_rd_valid_i  (1'b0),

@@ -53,8 +53,6 @@ module pt_sd_dist
   output logic [             3:0]                   rmt_take_origin_o,
   output logic [      ACT_IX_W:0]                   rmt_take_count_o,
   output logic [HARTS_PER_CL-1:0]                   rmt_take_harts_o,
-  input  logic                                      rmt_hold_valid_i,
-  input  logic [      SLOT_W-1:0]                   rmt_hold_slot_i,
   output logic                                      rmt_cancel_valid_o,
   output logic [      SLOT_W-1:0]                   rmt_cancel_slot_o,
   input  logic                                      rmt_act_rd_valid_i,
@@ -778,8 +776,7 @@ module pt_sd_dist
                                 !walker_pend_q[slot] &&
                                 (timed_out_q[slot] || (pend_q[slot] == '0 &&
                                                        rpend_q[slot] == '0)) &&
-                                !(words_busy && words_slot == SLOT_W'(slot)) &&
-                                !(rmt_hold_valid_i && rmt_hold_slot_i == SLOT_W'(slot));
+                                !(words_busy && words_slot == SLOT_W'(slot));
     end
   end
 
@@ -927,7 +924,6 @@ module pt_sd_dist
                                live_q[rmt_take_slot_i])
   `PT_ASSERT(dist_unsent_pend, (unsent_q & ~rpend_q) == '0)
   `PT_ASSERT(dist_hello_alone, rmt_hello_valid_i |-> !rmt_res_valid_i && !take)
-  `PT_ASSERT(dist_hold_live, rmt_hold_valid_i |-> live_q[rmt_hold_slot_i])
   `PT_ASSERT(dist_act_rd_one, !(own_read && rmt_act_rd_valid_i && rmt_act_rd_grant_o))
 
   `PT_COVER(dist_credit_wait, head_valid && !disp_ready)

@@ -48,6 +48,10 @@ module pt_sd_init
   input logic [SLOT_W-1:0] done_slot_i,
   input logic              done_wr_err_i,
 
+  // Slot whose actions the link still reads for a REQ
+  input logic              hold_valid_i,
+  input logic [SLOT_W-1:0] hold_slot_i,
+
   // Error log
   output logic    err_valid_o,
   input  logic    err_ready_i,
@@ -132,6 +136,10 @@ module pt_sd_init
 
   logic [SLOTS-1:0]  free_pick;
   logic [SLOT_W-1:0] new_slot;
+  logic              done_held;
+  logic              kept_valid_q;
+  logic [SLOT_W-1:0] kept_slot_q;
+  logic              kept_free;
 
   // Fetch and hand-off queues
   logic                       fetch_valid;
@@ -355,9 +363,31 @@ module pt_sd_init
         fetched_q[beat_slot]     <= pl_rsp_i.last;
       end
 
-      if (done_valid_i) begin
+      if (done_valid_i && !done_held) begin
         slot_free_q[done_slot_i] <= 1'b1;
       end
+      if (kept_free) begin
+        slot_free_q[kept_slot_q] <= 1'b1;
+      end
+    end
+  end
+
+  // A request that completes while the link still reads its actions, such as
+  // a timed-out one whose REQ waits for credits, keeps its slot until the last
+  // read, so that no doorbell overwrites the payload under the REQ. The link
+  // sends one REQ at a time, which leaves at most one slot kept.
+  assign done_held = done_valid_i && hold_valid_i && hold_slot_i == done_slot_i;
+  assign kept_free = kept_valid_q && !(hold_valid_i && hold_slot_i == kept_slot_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_valid_q <= 1'b0;
+      kept_slot_q  <= '0;
+    end else if (done_held) begin
+      kept_valid_q <= 1'b1;
+      kept_slot_q  <= done_slot_i;
+    end else if (kept_free) begin
+      kept_valid_q <= 1'b0;
     end
   end
 
@@ -540,8 +570,16 @@ module pt_sd_init
              act_rd_valid_i |-> !slot_free_q[act_rd_slot_i] && fetched_q[act_rd_slot_i])
   `PT_ASSERT(init_rq_owner, rq_load |-> !slot_free_q[hand_slot])
 
+  // A slot that the link reads is never free, nor handed to a doorbell
+  `PT_ASSERT(init_hold_owner, hold_valid_i |-> !slot_free_q[hold_slot_i])
+  `PT_ASSERT(init_bell_not_held, bell_accept |-> !(hold_valid_i && hold_slot_i == new_slot))
+  `PT_ASSERT(init_kept_owner, kept_valid_q |-> !slot_free_q[kept_slot_q])
+  `PT_ASSERT(init_one_kept, done_held |-> !kept_valid_q || kept_free)
+
   `PT_COVER(init_bell_refused, bell && !bell_accept)
   `PT_COVER(init_table_full, bell && slot_free_q == '0)
+  `PT_COVER(init_slot_kept, done_held)
+  `PT_COVER(init_full_with_kept, bell && slot_free_q == '0 && kept_valid_q)
 
   // Queue levels only feed the checks
   `PT_ASSERT(init_queue_levels,

@@ -819,6 +819,8 @@ module pt_top
     .done_valid_i   (done_valid),
     .done_slot_i    (done_slot),
     .done_wr_err_i  (done_wr_err),
+    .hold_valid_i   (rmt_hold_valid),
+    .hold_slot_i    (rmt_hold_slot),
     .err_valid_o    (err_valid[ERR_SRC_INIT]),
     .err_ready_i    (err_ready[ERR_SRC_INIT]),
     .err_o          (err[ERR_SRC_INIT])
@@ -861,8 +863,6 @@ module pt_top
     .rmt_take_origin_o  (rmt_take_origin),
     .rmt_take_count_o   (rmt_take_count),
     .rmt_take_harts_o   (rmt_take_harts),
-    .rmt_hold_valid_i   (rmt_hold_valid),
-    .rmt_hold_slot_i    (rmt_hold_slot),
     .rmt_cancel_valid_o (rmt_cancel_valid),
     .rmt_cancel_slot_o  (rmt_cancel_slot),
     .rmt_act_rd_valid_i (rmt_act_rd_valid),

@@ -140,6 +140,8 @@ module tb_sd
       .done_valid_i  (done_valid),
       .done_slot_i   (done_slot),
       .done_wr_err_i (done_wr_err),
+      .hold_valid_i  (1'b0),
+      .hold_slot_i   ('0),
       .err_valid_o   (err_valid[0]),
       .err_ready_i   (err_ready[0]),
       .err_o         (err[0])
@@ -182,8 +184,6 @@ module tb_sd
       .rmt_take_origin_o (rmt_take_origin),
       .rmt_take_count_o  (rmt_take_count),
       .rmt_take_harts_o  (rmt_take_harts),
-      .rmt_hold_valid_i  (1'b0),
-      .rmt_hold_slot_i   ('0),
       .rmt_cancel_valid_o(rmt_cancel_valid),
       .rmt_cancel_slot_o (rmt_cancel_slot),
       .rmt_act_rd_valid_i(1'b0),
