@@ -112,6 +112,26 @@ module tb_sd
   logic                                                 rmt_cancel_valid;
   logic          [        SLOT_W-1:0]                   rmt_cancel_slot;
   logic                                                 rmt_act_rd_grant;
+  logic                                                 rmt_take_valid;
+  logic          [        SLOT_W-1:0]                   rmt_take_slot;
+  logic          [               2:0]                   rmt_take_cluster;
+  logic                                                 rmt_hold_valid;
+  logic          [        SLOT_W-1:0]                   rmt_hold_slot;
+  logic                                                 rmt_act_rd_valid;
+  logic          [        SLOT_W-1:0]                   rmt_act_rd_slot;
+  logic          [      ACT_IX_W-1:0]                   rmt_act_rd_index;
+  logic          [  MAX_CLUSTERS-1:0]                   link_up;
+  logic                                                 req_valid;
+  logic                                                 req_ready;
+  logic          [     XC_FLIT_W-1:0]                   req_flit;
+  logic                                                 req_head;
+  logic                                                 req_tail;
+  logic                                                 xc_tx_valid;
+  logic          [     XC_FLIT_W-1:0]                   xc_tx_flit;
+  logic                                                 xc_tx_vc;
+  logic                                                 xc_tx_head;
+  logic                                                 xc_tx_tail;
+  logic          [               1:0]                   xc_tx_credit;
 
   pt_sd_init #(
       .NUM_HARTS(NUM_HARTS)
@@ -140,8 +160,8 @@ module tb_sd
       .done_valid_i  (done_valid),
       .done_slot_i   (done_slot),
       .done_wr_err_i (done_wr_err),
-      .hold_valid_i  (1'b0),
-      .hold_slot_i   ('0),
+      .hold_valid_i  (rmt_hold_valid),
+      .hold_slot_i   (rmt_hold_slot),
       .err_valid_o   (err_valid[0]),
       .err_ready_i   (err_ready[0]),
       .err_o         (err[0])
@@ -176,20 +196,20 @@ module tb_sd
       .rmt_ack_ctx_o     (rmt_ack_ctx),
       .rmt_ack_word_o    (rmt_ack_word),
       .rmt_pend_o        (rmt_pend),
-      .rmt_take_valid_i  (1'b0),
+      .rmt_take_valid_i  (rmt_take_valid),
       .rmt_take_ready_o  (rmt_take_ready),
-      .rmt_take_slot_i   ('0),
-      .rmt_take_cluster_i('0),
+      .rmt_take_slot_i   (rmt_take_slot),
+      .rmt_take_cluster_i(rmt_take_cluster),
       .rmt_take_seq_o    (rmt_take_seq),
       .rmt_take_origin_o (rmt_take_origin),
       .rmt_take_count_o  (rmt_take_count),
       .rmt_take_harts_o  (rmt_take_harts),
       .rmt_cancel_valid_o(rmt_cancel_valid),
       .rmt_cancel_slot_o (rmt_cancel_slot),
-      .rmt_act_rd_valid_i(1'b0),
+      .rmt_act_rd_valid_i(rmt_act_rd_valid),
       .rmt_act_rd_grant_o(rmt_act_rd_grant),
-      .rmt_act_rd_slot_i ('0),
-      .rmt_act_rd_index_i('0),
+      .rmt_act_rd_slot_i (rmt_act_rd_slot),
+      .rmt_act_rd_index_i(rmt_act_rd_index),
       .rmt_res_valid_i   (rmt_res_valid),
       .rmt_res_ready_o   (rmt_res_ready),
       .rmt_res_slot_i    (rmt_res_slot),
@@ -217,6 +237,70 @@ module tb_sd
       .err_valid_o       (err_valid[1]),
       .err_ready_i       (err_ready[1]),
       .err_o             (err[1])
+  );
+
+  // REQ sender and transmit link of the link unit. Only the clusters in
+  // link_up take REQs, each with a free tracker, so the other tests, which
+  // leave it clear, see no take.
+  pt_xc_send u_send (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cluster_id_i     (CLUSTER),
+      .gen_valid_i      (1'b1),
+      .gen_i            (XC_GEN_W'(1)),
+      .up_i             (link_up),
+      .free_i           ('1),
+      .resend_i         ('0),
+      .tracker_slot_i   ('0),
+      .again_valid_i    (1'b0),
+      .again_cluster_i  ('0),
+      .alloc_valid_o    (),
+      .alloc_cluster_o  (),
+      .alloc_slot_o     (),
+      .alloc_tracker_i  (1'b0),
+      .alloc_seq_valid_o(),
+      .alloc_seq_o      (),
+      .answer_wait_i    (1'b0),
+      .pend_i           (rmt_pend),
+      .take_valid_o     (rmt_take_valid),
+      .take_ready_i     (rmt_take_ready),
+      .take_slot_o      (rmt_take_slot),
+      .take_cluster_o   (rmt_take_cluster),
+      .seq_i            (rmt_take_seq),
+      .origin_i         (rmt_take_origin),
+      .count_i          (rmt_take_count),
+      .harts_i          (rmt_take_harts),
+      .hold_valid_o     (rmt_hold_valid),
+      .hold_slot_o      (rmt_hold_slot),
+      .act_rd_valid_o   (rmt_act_rd_valid),
+      .act_rd_grant_i   (rmt_act_rd_grant),
+      .act_rd_slot_o    (rmt_act_rd_slot),
+      .act_rd_index_o   (rmt_act_rd_index),
+      .act_rd_i         (act_rd),
+      .flit_valid_o     (req_valid),
+      .flit_ready_i     (req_ready),
+      .flit_o           (req_flit),
+      .flit_head_o      (req_head),
+      .flit_tail_o      (req_tail)
+  );
+
+  pt_xc_tx u_tx (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .xc_tx_valid_o (xc_tx_valid),
+      .xc_tx_flit_o  (xc_tx_flit),
+      .xc_tx_vc_o    (xc_tx_vc),
+      .xc_tx_head_o  (xc_tx_head),
+      .xc_tx_tail_o  (xc_tx_tail),
+      .xc_tx_credit_i(xc_tx_credit),
+      .ack_valid_i   (1'b0),
+      .ack_ready_o   (),
+      .ack_flit_i    ('0),
+      .req_valid_i   (req_valid),
+      .req_ready_o   (req_ready),
+      .req_flit_i    (req_flit),
+      .req_head_i    (req_head),
+      .req_tail_i    (req_tail)
   );
 
   // ===========================================================================
@@ -734,6 +818,65 @@ module tb_sd
       rmt_res_seq     = resolves[0].seq;
       rmt_res_cluster = resolves[0].cluster;
       rmt_res_word    = resolves[0].word;
+    end
+  end
+
+  // ===========================================================================
+  // Link model: fabric credits and the REQs on the transmit link
+  // ===========================================================================
+  // Every flit's credit comes back FABRIC_DELAY cycles after it leaves, one a
+  // cycle per channel. While credit_hold is set the fabric keeps the REQ
+  // channel's credits, as a backed-up fabric may.
+  localparam int unsigned FABRIC_DELAY = 3;
+
+  typedef logic [XC_FLIT_W-1:0] flits_t[$];
+
+  int unsigned credit_due[2][$];
+  bit          credit_hold;
+  flits_t      link_open;
+  bit          link_in_msg;
+  flits_t      link_reqs[$];
+
+  always @(posedge clk) begin
+    if (rst_n && xc_tx_valid) begin
+      credit_due[xc_tx_vc].push_back(cycle + FABRIC_DELAY);
+      if (xc_tx_vc == XC_VC_REQ) begin
+        if (xc_tx_head) begin
+          link_open   = {};
+          link_in_msg = 1'b1;
+        end
+        check(link_in_msg, "REQ channel flit inside a message");
+        link_open.push_back(xc_tx_flit);
+        if (xc_tx_tail) begin
+          link_in_msg = 1'b0;
+          if (link_open[0][3:0] == XC_MSG_REQ) begin
+            link_reqs.push_back(link_open);
+          end
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    xc_tx_credit = '0;
+    for (int vc = 0; vc < 2; vc++) begin
+      if (!(vc == XC_VC_REQ && credit_hold) && credit_due[vc].size() != 0 &&
+          credit_due[vc][0] <= cycle) begin
+        xc_tx_credit[vc] = 1'b1;
+        void'(credit_due[vc].pop_front());
+      end
+    end
+  end
+
+  // Dispatch cycle and slot of each request. A request without local
+  // targets is dispatched at hand-off.
+  int unsigned      handoff_cycle[logic [SEQ_W-1:0]];
+  logic [SLOT_W-1:0] handoff_slot [logic [SEQ_W-1:0]];
+
+  always @(posedge clk) begin
+    if (rst_n && rq_valid && rq_ready) begin
+      handoff_cycle[rq.seq] = cycle;
+      handoff_slot[rq.seq]  = rq.slot;
     end
   end
 
@@ -1696,6 +1839,170 @@ module tb_sd
     finish_test("stream", start_errors);
   endtask
 
+  // A REQ stopped by the fabric's credits past the timeout. The first request
+  // sends its head and three flits on the four credits and stops with actions
+  // still to read, and the second waits behind it. Both must complete on time.
+  // The first one's slot must stay taken, so that the table fills one slot
+  // short, until the link has read its last action, and its REQ must go on
+  // unchanged once the credits flow again.
+  task automatic test_held_req();
+    localparam logic [2:0]  PEER         = 3'd4;
+    localparam logic [2:0]  SILENT       = 3'd6;
+    localparam int unsigned HART         = 3;
+    localparam int unsigned ORIGIN       = 2;
+    localparam int unsigned LIMIT        = 200;
+    localparam int unsigned TIMEOUT_SPAN = 35;
+    localparam int unsigned HOLD         = 1_500;
+    int unsigned                    start_errors;
+    logic                           error;
+    logic              [ SEQ_W-1:0] seq_long;
+    logic              [ SEQ_W-1:0] seq_short;
+    logic              [ SEQ_W-1:0] seq;
+    logic              [ SEQ_W-1:0] fillers      [$];
+    logic              [SLOT_W-1:0] slot_long;
+    logic              [      31:0] status;
+    logic         [TARGETS-1:0]     peer_hart;
+    logic         [TARGETS-1:0]     silent_hart;
+    addr_t                          bases        [2];
+    logic              [ SEQ_W-1:0] seqs         [2];
+    pt_sd_raw_action_t              eight        [$];
+    pt_sd_raw_action_t              others       [$];
+    pt_xc_req_head_t                head;
+    int unsigned                    stall_cycle;
+    int unsigned                    waited;
+    int unsigned                    latency;
+
+    start_errors = checks_failed;
+    peer_hart = '0;
+    peer_hart[PEER*HARTS_PER_CL+HART] = 1'b1;
+    silent_hart = '0;
+    silent_hart[SILENT*HARTS_PER_CL+HART] = 1'b1;
+    eight = {};
+    for (int i = 0; i < MAX_ACTIONS; i++) begin
+      eight.push_back(raw_action(SD_ADDR, 64'h0000_5a00_0000 + 64'(i) * 64'h10_0000, i + 1,
+                                 16'(16'h30 + i)));
+    end
+    // Later doorbells bring other actions, which would show in the REQ if
+    // one of them took its slot
+    others = {};
+    for (int i = 0; i < MAX_ACTIONS; i++) begin
+      others.push_back(raw_action(SD_ASID, '0, 0, 16'(16'h50 + i)));
+    end
+    one_page = {raw_action(SD_ADDR, 64'h0000_5b00_0000, 1, 16'h3f)};
+    bases    = '{56'hd0_0000, 56'hd0_0100};
+    link_reqs.delete();
+
+    // Eight actions to one hart of the peer, then stop the REQ channel
+    @(negedge clk);
+    timeout       = LIMIT;
+    link_up       = '0;
+    link_up[PEER] = 1'b1;
+    credit_hold   = 1'b1;
+    ring(ORIGIN, bases[0], peer_hart, MAX_ACTIONS, eight, 1'b0, error, seq_long);
+    check(!error, "doorbell accepted");
+    waited = 0;
+    while (!(link_in_msg && link_open.size() == XC_RX_DEPTH) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < WAIT_LIMIT, "REQ head and three flits sent on the credits held");
+    stall_cycle = cycle;
+    slot_long   = handoff_slot[seq_long];
+
+    // One action to the same hart, behind the stopped REQ
+    ring(ORIGIN, bases[1], peer_hart, 1, one_page, 1'b0, error, seq_short);
+    check(!error, "doorbell accepted");
+    seqs = '{seq_long, seq_short};
+
+    idle(20);
+    check(rmt_hold_valid && rmt_hold_slot == slot_long, "link holds the slot of the stopped REQ");
+
+    // Both time out on time while the fabric keeps the credits
+    foreach (seqs[i]) begin
+      check_completion(bases[i], seqs[i], expand(peer_hart, ST_TIMEOUT), 1'b0, 1'b0);
+      check(err_logged(ERR_SD_TIMEOUT, seqs[i]), "timeout logged");
+      if (record_issue.exists(bases[i] + addr_t'(SD_COMPL_OFS))) begin
+        latency = record_issue[bases[i]+addr_t'(SD_COMPL_OFS)] - handoff_cycle[seqs[i]];
+        $display("held REQ: seq %0d completion record issued %0d cycles after dispatch", seqs[i],
+                 latency);
+        check(latency <= LIMIT + TIMEOUT_SPAN, $sformatf(
+              "seq %0d completes within SD_TIMEOUT + %0d cycles of dispatch", seqs[i],
+              TIMEOUT_SPAN));
+      end
+    end
+    check(link_in_msg && link_open.size() == XC_RX_DEPTH, "REQ still stopped");
+    check(!u_init.slot_free_q[slot_long], "slot of the stopped REQ still taken");
+
+    // Without a timer, requests to a cluster that never answered HELLO wait,
+    // so the doorbells fill every other slot and the next one is refused
+    @(negedge clk);
+    timeout = 0;
+    for (int n = 0; n < SLOTS; n++) begin
+      ring(n % NUM_HARTS, 56'he0_0000 + addr_t'(n) * 256, silent_hart, MAX_ACTIONS, others, 1'b0,
+           error, seq);
+      if (error) break;
+      fillers.push_back(seq);
+    end
+    check(fillers.size() == SLOTS - 1, $sformatf("%0d doorbells accepted beside the held slot",
+                                                 fillers.size()));
+    check(error, "doorbell refused while the held slot is taken");
+    cmd_read((SLOTS - 1) % NUM_HARTS, WORD_STATUS, status);
+    check(status[18:16] == 3'd1, "reject reason 1 with the held slot taken");
+    idle(40);
+    foreach (fillers[i]) begin
+      check(handoff_slot.exists(fillers[i]) && handoff_slot[fillers[i]] != slot_long,
+            $sformatf("seq %0d took another slot than the held one", fillers[i]));
+    end
+
+    // The fabric gives the credits back after the hold
+    while (cycle < stall_cycle + HOLD) begin
+      @(posedge clk);
+    end
+    check(link_in_msg && link_open.size() == XC_RX_DEPTH, "REQ stopped for the whole hold");
+    check(!u_init.slot_free_q[slot_long], "slot taken for the whole hold");
+    @(negedge clk);
+    credit_hold = 1'b0;
+    waited = 0;
+    while (link_reqs.size() == 0 && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(link_reqs.size() == 1, "stopped REQ finished");
+    if (link_reqs.size() != 0) begin
+      check(link_reqs[0].size() == 1 + 2 * MAX_ACTIONS, "REQ of 17 flits");
+      head = link_reqs[0][0];
+      check(head.msg == XC_MSG_REQ && head.src == CLUSTER && head.dst == PEER &&
+            head.seq == seq_long && head.count == 4'(MAX_ACTIONS) && head.origin == 4'(ORIGIN) &&
+            head.harts == HARTS_PER_CL'(1 << HART), "REQ head fields");
+      for (int i = 0; i < MAX_ACTIONS && 2 * i + 2 < link_reqs[0].size(); i++) begin
+        check({link_reqs[0][2*i+2], link_reqs[0][2*i+1]} == eight[i], $sformatf(
+              "action %0d of the REQ unchanged", i));
+      end
+    end
+    check(u_init.slot_free_q[slot_long], "slot freed once the link has read the last action");
+
+    // The freed slot is the only one, so the next doorbell takes it
+    ring(1, 56'he0_2000, silent_hart, MAX_ACTIONS, others, 1'b0, error, seq);
+    check(!error, "doorbell accepted once the slot is free");
+    fillers.push_back(seq);
+    idle(40);
+    check(handoff_slot.exists(seq) && handoff_slot[seq] == slot_long, "freed slot taken again");
+
+    @(negedge clk);
+    timeout = 1;
+    foreach (fillers[i]) begin
+      check_completion(i + 1 == fillers.size() ? 56'he0_2000 : 56'he0_0000 + addr_t'(i) * 256,
+                       fillers[i], expand(silent_hart, ST_TIMEOUT), 1'b0, 1'b0);
+    end
+    drain();
+    @(negedge clk);
+    timeout = 0;
+    link_up = '0;
+    idle(20);
+    check(link_reqs.size() == 1 && !link_in_msg, "no other REQ sent");
+    finish_test("held_req", start_errors);
+  endtask
+
   // One agent's FIFO is held full while the others are idle. The distributor
   // must stop on that agent's credits without losing an action, and every
   // agent, the held one included, must take every action once.
@@ -1823,6 +2130,9 @@ module tb_sd
     chaos_on         = 1'b0;
     xc_on            = 1'b0;
     xc_delay         = 0;
+    link_up          = '0;
+    credit_hold      = 1'b0;
+    link_in_msg      = 1'b0;
     seq_next         = SEQ_W'(1);
     bus_dseq         = '0;
     walker_done_dseq = '0;
@@ -1849,6 +2159,7 @@ module tb_sd
     test_walker_late();
     test_seq_wrap();
     test_remote_resolve();
+    test_held_req();
     test_held_fifo();
     test_held_walker();
     test_stream(24);
