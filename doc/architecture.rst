@@ -1068,8 +1068,12 @@ distributor reads the actions one per cycle, and each is decoded
 Each beat is also decoded to set the malformed flag and log it. A request
 whose payload read failed is handed off with a count of one, and its action
 is read as ALL with ``every``. Error entries pass through a 2-deep queue, and
-beats are not taken while it is full. The slot is freed by the distributor
-after both write responses of the request.
+beats are not taken while it is full. The slot is freed when the distributor
+reports both write responses of the request. When the link is still reading
+the request's actions for a REQ at that point (``hold_valid_i``), the slot
+number is kept in a register instead, and the slot is freed in the first
+cycle without that hold. One register is enough, because the link reads for
+one REQ at a time.
 
 9. Distributor
 ==============
@@ -1116,8 +1120,9 @@ RECORD     Offer the completion record (one beat) at base + 160. The next
 The status RAM holds one 32-bit word per slot and cluster. Each remote
 cluster with targets gets a word at hand-off with every target marked timed
 out, and an ACK from the link overwrites it. The same word gives the
-targeted harts of a REQ when the link takes it. The slot is released on the
-second B response of the request, whichever write it is for. The error queue
+targeted harts of a REQ when the link takes it. The request is done on the
+second B response, whichever write it is for, and ``pt_sd_init`` frees its
+slot unless the link still reads its actions (section 8). The error queue
 is 4 deep, with places reserved so that a timeout and a write error can
 always be logged. The remote-origin contexts (two per peer cluster, in
 ``pt_sd_dist_ctx``) collect the acks of remote-origin requests and hand each
@@ -1660,10 +1665,12 @@ head flit is built. The actions are read from the payload RAM through the
 distributor, which grants the port in every cycle that dispatch does not
 use it, and in every other cycle when dispatch reads too, so one action
 every two cycles keeps the link busy. Each read is re-encoded to the
-payload format into a 2-deep action queue that feeds two flits. The slot is
-held by ``req_hold_valid_o`` until its last action has been read, so its
-completion cannot free the payload RAM under the link. Only one REQ is in
-progress at a time.
+payload format into a 2-deep action queue that feeds two flits. The queue
+drains only with REQ channel credits, so the reads can stop for as long as
+the fabric keeps them. The slot is held by ``req_hold_valid_o`` until its
+last action has been read. The request can time out and complete meanwhile,
+but ``pt_sd_init`` keeps the slot until the hold falls, so no doorbell writes
+the payload RAM under the link. Only one REQ is in progress at a time.
 
 ``pt_xc_tx`` chooses the channel of every flit separately. A waiting ACK
 channel flit takes the link register whenever that channel has a credit,

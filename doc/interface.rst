@@ -763,7 +763,9 @@ A request is processed in these steps:
 5. When every target has acknowledged or timed out, and the walker has
    applied the request, the status vector is written and then the
    completion record.
-6. The slot is freed when the completion record's write response returns.
+6. The slot is freed when the completion record's write response returns,
+   or later if the inter-cluster link is still reading actions of the
+   request for a REQ (see below).
 
 The status vector holds 2 bits per target, for target bit ``t`` at bits
 ``2t+1:2t`` of the 32 bytes at base + 128. The completion record is 16 bytes
@@ -794,6 +796,15 @@ Bits       Completion record field
 Other bits are zero. A request whose target mask is empty completes with an
 all-zero status vector. Software detects completion by polling the valid bit
 of the completion record, which it must clear before ringing the doorbell.
+
+A REQ that has started is always sent in full, even when its request times
+out meanwhile. A request can therefore complete while the link still reads
+actions of one of its REQs, typically a timed-out request whose REQ waits for
+link credits. The slot holds those actions, so it is freed only once the
+link has read the last one, which can be any time after the completion
+record. Until then the slot is in use, and a doorbell that finds no other
+slot free is refused with reason 1 (section 7.2). The link sends one REQ at
+a time, so at most one slot is held in this way.
 
 8.4 Timeouts and errors
 -----------------------
