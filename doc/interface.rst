@@ -826,11 +826,14 @@ A per-request timer starts at dispatch. When it reaches SD_TIMEOUT, every
 target that has not acknowledged is marked timed out, an error log entry is
 written, and the request completes. The slots are checked in turn, so the
 timeout takes effect between SD_TIMEOUT and SD_TIMEOUT + 35 cycles after
-dispatch. A new SD_TIMEOUT value applies to requests already dispatched, and
-one that has waited longer times out within 35 cycles. A request that times
-out sends none of its REQs that are still waiting (section 9.3), and a later
-acknowledgement for it is ignored. With SD_TIMEOUT at 0, a request with a
-target in a cluster that never answers never completes.
+dispatch. The status vector and completion record follow as for any other
+completion, and with the AXI write channels idle the completion record is
+written by SD_TIMEOUT + 40 cycles after dispatch. A new SD_TIMEOUT value
+applies to requests already dispatched, and one that has waited longer times
+out within 35 cycles. A request that times out sends none of its REQs that
+are still waiting (section 9.3), and a later acknowledgement for it is
+ignored. With SD_TIMEOUT at 0, a request with a target in a cluster that
+never answers never completes.
 
 An error response on the status vector or completion record write is
 logged, raises the interrupt, and is shown in the initiating hart's STATUS
