@@ -602,7 +602,7 @@ task automatic test_budget();
   expect_leaf("cold walk", got, PG_4K);
   $display("[%0d] cold two-stage walk: %0d cycles, %0d reads", cycle, last_latency, reads);
   prior = reads;
-  walk_one(1, make_req(c, va + 64'h1000, ACC_LOAD, 1'b1, 0), got);
+  walk_one(0, make_req(c, va + 64'h1000, ACC_LOAD, 1'b1, 0), got);
   expect_leaf("warm walk", got, PG_4K);
   $display("[%0d] warm two-stage walk: %0d cycles, %0d PTE reads", cycle, last_latency,
            reads - prior);
