@@ -13,13 +13,14 @@ module pt_pwc
     input logic rst_ni,
 
     // Lookup key, compared in S1
-    input logic                  lookup_i,
+    input logic                      lookup_i,
     // Only the tag fields of the context and action are compared
     // verilator lint_off UNUSEDSIGNAL
-    input pt_wctx_t              key_ctx_i,
-    input logic     [ VPN_W-1:0] key_vpn_i,
-    input logic     [GPPN_W-1:0] key_gppn_i,
+    input pt_wctx_t                  key_ctx_i,
+    input logic     [     VPN_W-1:0] key_vpn_i,
+    input logic     [    GPPN_W-1:0] key_gppn_i,
     // verilator lint_on UNUSEDSIGNAL
+    input logic     [PWC_HART_W-1:0] key_hart_i,
 
     // First-stage cache, S2
     output logic              vs_hit_o,
@@ -43,10 +44,11 @@ module pt_pwc
     output logic [LEVELS-1:0] nest_level_hit_o,
 
     // Fill from S2, written one cycle later
-    input logic         fill_vs_i,
-    input logic         fill_g_i,
-    input logic         fill_nest_i,
-    input pt_pwc_fill_t fill_i,
+    input logic                          fill_vs_i,
+    input logic                          fill_g_i,
+    input logic                          fill_nest_i,
+    input pt_pwc_fill_t                  fill_i,
+    input logic         [PWC_HART_W-1:0] fill_hart_i,
 
     // One applied shootdown action
     input logic       purge_valid_i,
@@ -57,25 +59,27 @@ module pt_pwc
     input pt_part_cfg_t part_i
 );
 
-  logic                fill_vs_q;
-  logic         [31:0] vs_mask;
-  logic         [31:0] vs_mask_q;
+  logic                          fill_vs_q;
+  logic         [          31:0] vs_mask;
+  logic         [          31:0] vs_mask_q;
 
   // G-stage and nested fields, unread in the NATIVE build
   // verilator lint_off UNUSEDSIGNAL
-  pt_pwc_fill_t        fill_q;
-  logic                fill_g_q;
-  logic                fill_nest_q;
-  logic         [31:0] g_mask;
-  logic         [31:0] g_mask_q;
-  logic         [15:0] nest_mask;
-  logic         [15:0] nest_mask_q;
-  logic                g_kill;
-  logic                g_all;
-  logic                nest_kill;
-  logic                nest_all;
-  logic                nest_asid_care;
+  pt_pwc_fill_t                  fill_q;
+  logic                          fill_g_q;
+  logic                          fill_nest_q;
+  logic         [          31:0] g_mask;
+  logic         [          31:0] g_mask_q;
+  logic         [          15:0] nest_mask;
+  logic         [          15:0] nest_mask_q;
+  logic                          g_kill;
+  logic                          g_all;
+  logic                          nest_kill;
+  logic                          nest_all;
+  logic                          nest_asid_care;
   // verilator lint_on UNUSEDSIGNAL
+
+  logic         [PWC_HART_W-1:0] fill_hart_q;
 
   // ===========================================================================
   // Fill register
@@ -94,7 +98,8 @@ module pt_pwc
 
   always_ff @(posedge clk_i) begin
     if (fill_vs_i || fill_g_i || fill_nest_i) begin
-      fill_q <= fill_i;
+      fill_q      <= fill_i;
+      fill_hart_q <= fill_hart_i;
     end
   end
 
@@ -206,6 +211,7 @@ module pt_pwc
       .key_mode_i       ({2'b00, key_ctx_i.s_mode}),
       .key_vmid_i       (key_ctx_i.vmid),
       .key_asid_i       (key_ctx_i.asid),
+      .key_hart_i       (key_hart_i),
       .key_prefix_i     (key_vpn_i[PREFIX_LOW+:VS_PREFIX_W]),
       .hit_o            (vs_hit_o),
       .hit_level_o      (vs_level_o),
@@ -218,6 +224,7 @@ module pt_pwc
       .fill_mode_i      ({2'b00, fill_q.s_mode}),
       .fill_vmid_i      (fill_q.vmid),
       .fill_asid_i      (fill_q.asid),
+      .fill_hart_i      (fill_hart_q),
       .fill_glb_i       (fill_q.glb),
       .fill_level_i     (fill_q.level),
       .fill_prefix_i    (fill_q.vpn[PREFIX_LOW+:VS_PREFIX_W]),
@@ -251,6 +258,7 @@ module pt_pwc
         .key_mode_i       ({2'b00, key_ctx_i.g_mode}),
         .key_vmid_i       (key_ctx_i.vmid),
         .key_asid_i       ('0),
+        .key_hart_i       (key_hart_i),
         .key_prefix_i     (key_gppn_i[PREFIX_LOW+:G_PREFIX_W]),
         .hit_o            (g_hit_o),
         .hit_level_o      (g_level_o),
@@ -266,6 +274,7 @@ module pt_pwc
         .fill_mode_i      ({2'b00, fill_q.g_mode}),
         .fill_vmid_i      (fill_q.vmid),
         .fill_asid_i      ('0),
+        .fill_hart_i      (fill_hart_q),
         .fill_glb_i       (1'b0),
         .fill_level_i     (fill_q.level),
         .fill_prefix_i    (fill_q.gppn[PREFIX_LOW+:G_PREFIX_W]),
@@ -293,6 +302,7 @@ module pt_pwc
         .key_mode_i       ({key_ctx_i.g_mode, key_ctx_i.s_mode}),
         .key_vmid_i       (key_ctx_i.vmid),
         .key_asid_i       (key_ctx_i.asid),
+        .key_hart_i       (key_hart_i),
         .key_prefix_i     (key_vpn_i[PREFIX_LOW+:VS_PREFIX_W]),
         .hit_o            (nest_hit_o),
         .hit_level_o      (nest_level_o),
@@ -305,6 +315,7 @@ module pt_pwc
         .fill_mode_i      ({fill_q.g_mode, fill_q.s_mode}),
         .fill_vmid_i      (fill_q.vmid),
         .fill_asid_i      (fill_q.asid),
+        .fill_hart_i      (fill_hart_q),
         .fill_glb_i       (fill_q.glb),
         .fill_level_i     (fill_q.level),
         .fill_prefix_i    (fill_q.vpn[PREFIX_LOW+:VS_PREFIX_W]),

@@ -18,12 +18,13 @@ module pt_pwc_bank
     input logic rst_ni,
 
     // Lookup key, compared in S1
-    input logic                lookup_i,
-    input logic                key_virt_i,
-    input logic [         3:0] key_mode_i,
-    input logic [  VMID_W-1:0] key_vmid_i,
-    input logic [  ASID_W-1:0] key_asid_i,
-    input logic [PREFIX_W-1:0] key_prefix_i,
+    input logic                  lookup_i,
+    input logic                  key_virt_i,
+    input logic [           3:0] key_mode_i,
+    input logic [    VMID_W-1:0] key_vmid_i,
+    input logic [    ASID_W-1:0] key_asid_i,
+    input logic [PWC_HART_W-1:0] key_hart_i,
+    input logic [  PREFIX_W-1:0] key_prefix_i,
 
     // Deepest hit, chosen in S1 and read in S2
     output logic              hit_o,
@@ -33,16 +34,17 @@ module pt_pwc_bank
     output logic [LEVELS-1:0] level_hit_o,
 
     // Fill
-    input logic                fill_valid_i,
-    input logic [ ENTRIES-1:0] fill_mask_i,
-    input logic                fill_virt_i,
-    input logic [         3:0] fill_mode_i,
-    input logic [  VMID_W-1:0] fill_vmid_i,
-    input logic [  ASID_W-1:0] fill_asid_i,
-    input logic                fill_glb_i,
-    input logic [   LVL_W-1:0] fill_level_i,
-    input logic [PREFIX_W-1:0] fill_prefix_i,
-    input logic [  DATA_W-1:0] fill_data_i,
+    input logic                  fill_valid_i,
+    input logic [   ENTRIES-1:0] fill_mask_i,
+    input logic                  fill_virt_i,
+    input logic [           3:0] fill_mode_i,
+    input logic [    VMID_W-1:0] fill_vmid_i,
+    input logic [    ASID_W-1:0] fill_asid_i,
+    input logic [PWC_HART_W-1:0] fill_hart_i,
+    input logic                  fill_glb_i,
+    input logic [     LVL_W-1:0] fill_level_i,
+    input logic [  PREFIX_W-1:0] fill_prefix_i,
+    input logic [    DATA_W-1:0] fill_data_i,
 
     // Invalidation
     input logic              purge_valid_i,
@@ -56,14 +58,15 @@ module pt_pwc_bank
 );
 
   typedef struct packed {
-    logic                virt;
-    logic [3:0]          mode;
-    logic [VMID_W-1:0]   vmid;
-    logic [ASID_W-1:0]   asid;
-    logic                glb;
-    logic [LVL_W-1:0]    level;
-    logic [PREFIX_W-1:0] prefix;
-    logic [DATA_W-1:0]   data;
+    logic                  virt;
+    logic [3:0]            mode;
+    logic [VMID_W-1:0]     vmid;
+    logic [ASID_W-1:0]     asid;
+    logic [PWC_HART_W-1:0] hart;
+    logic                  glb;
+    logic [LVL_W-1:0]      level;
+    logic [PREFIX_W-1:0]   prefix;
+    logic [DATA_W-1:0]     data;
   } entry_t;
 
   logic   [ENTRIES-1:0]              valid_q;
@@ -111,6 +114,7 @@ module pt_pwc_bank
           && entry_q[i].virt == key_virt_i
           && entry_q[i].mode == key_mode_i
           && entry_q[i].vmid == key_vmid_i
+          && entry_q[i].hart == key_hart_i
           && (!USE_ASID || entry_q[i].glb || entry_q[i].asid == key_asid_i)
           && ((key_prefix_i ^ entry_q[i].prefix) & prefix_mask(entry_q[i].level)) == '0;
     end
@@ -234,6 +238,8 @@ module pt_pwc_bank
   // ===========================================================================
   // Invalidation
   // ===========================================================================
+  // The hart is not compared, so an action also clears the covered entries
+  // of harts that it does not target.
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       kill[i] = purge_valid_i && valid_q[i] && (purge_all_i
@@ -267,6 +273,7 @@ module pt_pwc_bank
         entry_q[i].mode   <= fill_mode_i;
         entry_q[i].vmid   <= fill_vmid_i;
         entry_q[i].asid   <= fill_asid_i;
+        entry_q[i].hart   <= fill_hart_i;
         entry_q[i].glb    <= fill_glb_i;
         entry_q[i].level  <= fill_level_i;
         entry_q[i].prefix <= fill_prefix_i & prefix_mask(fill_level_i);
@@ -282,6 +289,7 @@ module pt_pwc_bank
   `PT_ASSERT(pwc_fill_level_nonleaf,
              fill_valid_i |-> fill_level_i != '0 && fill_level_i <= LVL_W'(TOP_LEVEL))
   `PT_ASSERT_ONEHOT0(pwc_victim_onehot, victim)
+  `PT_ASSERT_KNOWN(pwc_fill_hart_known, fill_write ? fill_hart_i : '0)
   `PT_ASSERT(pwc_victim_in_mask, fill_write |-> (victim & ~fill_mask_i) == '0)
   `PT_ASSERT_KNOWN(pwc_match_known, level_match_q)
   `PT_ASSERT(pwc_deepest_matched, deepest_q == level_match_q[deepest_level_q])

@@ -469,6 +469,21 @@ module pt_walker
   logic [ PPN_W-1:0] nest_hppn;
   logic [LEVELS-1:0] nest_level_hit;
 
+  // Hart of the S1 key and of the S2 fill
+  logic [PWC_HART_W-1:0] key_hart;
+  logic [PWC_HART_W-1:0] fill_hart;
+
+  always_comb begin
+    key_hart  = '0;
+    fill_hart = '0;
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      key_hart  |= s1_key_pick_q[s] ? PWC_HART_W'(hart_q[s]) : '0;
+      fill_hart |= s2_pick_q[s] ? PWC_HART_W'(hart_q[s]) : '0;
+    end
+  end
+
+  `PT_STATIC_ASSERT(walk_harts_fit_pwc, NUM_HARTS <= (1 << PWC_HART_W))
+
   pt_pwc u_pwc (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -476,6 +491,7 @@ module pt_walker
       .key_ctx_i       (s1_key_state.req.ctx),
       .key_vpn_i       (s1_key_state.req.vpn[VPN_W-1:0]),
       .key_gppn_i      (key_gppn),
+      .key_hart_i      (key_hart),
       .vs_hit_o        (vs_hit),
       .vs_level_o      (vs_level),
       .vs_glb_o        (vs_glb),
@@ -495,6 +511,7 @@ module pt_walker
       .fill_g_i        (fill_ok && step_fill_g),
       .fill_nest_i     (fill_ok && step_fill_nest),
       .fill_i          (step_fill),
+      .fill_hart_i     (fill_hart),
       .purge_valid_i   (purge_fire),
       .purge_i         (purge_i.action),
       .part_i          (part_i)

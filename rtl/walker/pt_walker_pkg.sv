@@ -30,6 +30,9 @@ package pt_walker_pkg;
   localparam int unsigned VS_PREFIX_W = (VPN_W < SV57_VPN_W ? VPN_W : SV57_VPN_W) - PREFIX_LOW;
   localparam int unsigned G_PREFIX_W = HYP ? GPPN_W - PREFIX_LOW : 1;
 
+  // Hart of a walk-cache entry, wide enough for a full cluster
+  localparam int unsigned PWC_HART_W = $clog2(HARTS_PER_CL);
+
   // PTE fields
   localparam int unsigned PTE_V = 0;
   localparam int unsigned PTE_R = 1;
