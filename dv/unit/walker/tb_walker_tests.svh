@@ -2024,6 +2024,207 @@ task automatic test_cache_modes();
 endtask
 
 // ===========================================================================
+// Walk caches private to each hart
+// ===========================================================================
+
+// Page k of the shared pages: three 1 GiB regions, four 2 MiB tables in each
+function automatic logic [63:0] shared_page(input logic [63:0] base, input int k);
+  return base + 64'h4000_0000 * (k % 3) + 64'h20_0000 * ((k / 3) % 4) + 64'h1000 * k;
+endfunction
+
+function automatic int unsigned all_hits();
+  return vs_look_hits.sum() + nest_look_hits.sum() + g_start_hits.sum();
+endfunction
+
+// Walk of a hart over its own tables after a walk of another hart under the
+// same ASID and VMID. A hart's own entries can serve the later G-stage walks
+// of its walk, so the second walk must read and hit exactly as the first,
+// which found nothing of the other hart. The reference check catches a leaf
+// of the other tables.
+task automatic cross_hart_walks(input string what, input int first, input pt_wctx_t a,
+                                input int second, input pt_wctx_t b, input logic [63:0] va,
+                                input int unsigned cold_reads, input int unsigned warm_reads);
+  pt_fill_t    got;
+  int unsigned prior;
+  int unsigned hits;
+  int unsigned first_reads;
+  int unsigned first_hits;
+
+  hits  = all_hits();
+  prior = reads;
+  walk_one(first, make_req(a, va, ACC_LOAD, a.virt, 0), got);
+  expect_leaf($sformatf("%s, hart %0d", what, first), got, PG_4K);
+  first_reads = reads - prior;
+  first_hits  = all_hits() - hits;
+  if (first_reads != cold_reads) begin
+    fail($sformatf("%s: cold walk of hart %0d read %0d PTEs, expected %0d", what, first,
+                   first_reads, cold_reads));
+  end
+
+  hits  = all_hits();
+  prior = reads;
+  walk_one(second, make_req(b, va, ACC_LOAD, b.virt, 1), got);
+  expect_leaf($sformatf("%s, hart %0d", what, second), got, PG_4K);
+  if (reads - prior != first_reads || all_hits() - hits != first_hits) begin
+    fail($sformatf("%s: hart %0d read %0d PTEs with %0d hits, hart %0d read %0d with %0d",
+                   what, second, reads - prior, all_hits() - hits, first, first_reads,
+                   first_hits));
+  end
+
+  // Each hart still hits its own entries
+  prior = reads;
+  walk_one(second, make_req(b, va + 64'h1000, ACC_LOAD, b.virt, 2), got);
+  expect_leaf($sformatf("%s, warm walk of hart %0d", what, second), got, PG_4K);
+  if (reads - prior != warm_reads) begin
+    fail($sformatf("%s: warm walk of hart %0d read %0d PTEs, expected %0d", what, second,
+                   reads - prior, warm_reads));
+  end
+  prior = reads;
+  walk_one(first, make_req(a, va + 64'h1000, ACC_LOAD, a.virt, 3), got);
+  expect_leaf($sformatf("%s, warm walk of hart %0d", what, first), got, PG_4K);
+  if (reads - prior != warm_reads) begin
+    fail($sformatf("%s: warm walk of hart %0d read %0d PTEs, expected %0d", what, first,
+                   reads - prior, warm_reads));
+  end
+endtask
+
+// Two pages of a guest context: va to a fresh guest page, and va + 4 KiB to
+// the next guest page, so that both share every non-leaf level of both stages
+task automatic map_guest_pair(input pt_wctx_t c, input logic [63:0] va);
+  addr_t gpa;
+  gpa = map_guest(c, va, 0, V | R | W | U | A | D, 0, V | R | W | U | A | D);
+  map_s(c.s_root, c.s_mode, 1'b1, c.g_root, c.g_mode, va + 64'h1000, PPN_W'((gpa >> 12) + 1), 0,
+        V | R | W | U | A | D, '0);
+  map_g(c.g_root, c.g_mode, gpa + 56'h1000, random_ppn(0), 0, V | R | W | U | A | D);
+endtask
+
+// Several harts walk their own trees under one ASID (and one VMID) at the
+// same time, each to random pages of the same set
+task automatic shared_page_traffic(input pt_wctx_t ctxs[$], input int harts[$],
+                                   input logic [63:0] base, input int count);
+  for (int k = 0; k < count; k++) begin
+    foreach (harts[i]) begin
+      pt_walk_req_t r;
+      r = make_req(ctxs[i], shared_page(base, $urandom_range(23)) | 64'($urandom_range(4095)),
+                   $urandom_range(1) ? ACC_FETCH : ACC_LOAD, 1'b0, MSHR_ID_W'(k));
+      queue[harts[i]].push_back(r);
+    end
+  end
+  wait_idle(1_000_000);
+endtask
+
+task automatic test_private_caches();
+  int unsigned       mark;
+  pt_wctx_t          a;
+  pt_wctx_t          b;
+  pt_wctx_t          ctxs     [$];
+  int                harts    [$];
+  logic       [63:0] va;
+  pt_action_t        acts     [$];
+  logic [DSEQ_W-1:0] dseq;
+  pt_fill_t          got;
+  int unsigned       prior;
+  begin_test("walk caches private to each hart", mark);
+  do_reset();
+  dseq = '0;
+
+  // VS bank, V=0: one ASID over two trees
+  a        = single_ctx(MODE_SV48, 16'h4a0);
+  b        = a;
+  b.s_root = alloc_host(1, 1);
+  va       = 64'h0000_5a5a_4000_0000;
+  for (int page = 0; page < 3; page++) begin
+    map_s(a.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000 * page, random_ppn(0), 0,
+          V | R | A, '0);
+    map_s(b.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000 * page, random_ppn(0), 0,
+          V | R | A, '0);
+  end
+  cross_hart_walks("Sv48, one ASID", 0, a, 1, b, va, 4, 1);
+
+  // An ASID action to hart 0 removes the entries of its ASID that hart 1
+  // filled as well
+  acts = '{action(SD_ASID, 1'b0, 1'b0, 16'h4a0, 0)};
+  dseq++;
+  send_purge(dseq, acts, NUM_HARTS'(1));
+  wait_done(dseq, 40);
+  if (vs_entries(0, -1, 16'h4a0) != 0) fail("ASID action to hart 0 left entries of its ASID");
+  prior = reads;
+  walk_one(1, make_req(b, va + 64'h2000, ACC_LOAD, 1'b0, 4), got);
+  expect_leaf("walk of hart 1 after the ASID action", got, PG_4K);
+  if (reads - prior != 4) begin
+    fail($sformatf("walk of hart 1 after the ASID action read %0d PTEs", reads - prior));
+  end
+
+  // Global entries of one hart are not hit by another, whatever its ASID
+  a  = single_ctx(MODE_SV39, 16'h4a1);
+  b  = single_ctx(MODE_SV39, 16'h4a2);
+  va = 64'h0000_0012_3440_0000;
+  for (int page = 0; page < 2; page++) begin
+    map_s(a.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va + 64'h1000 * page, random_ppn(0), 0,
+          V | R | A | G, G);
+    map_s(b.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va + 64'h1000 * page, random_ppn(0), 0,
+          V | R | A, '0);
+  end
+  cross_hart_walks("Sv39, global tables of hart 2", 2, a, 6, b, va, 3, 1);
+
+  // Five harts at once, one per hart bit, one ASID, 24 shared pages
+  ctxs.delete();
+  harts = '{0, 1, 2, 4, 8};
+  foreach (harts[i]) begin
+    ctxs.push_back(single_ctx(MODE_SV39, 16'h4a3));
+    for (int k = 0; k < 24; k++) begin
+      map_s(ctxs[i].s_root, MODE_SV39, 1'b0, '0, MODE_BARE, shared_page(64'h20_0000_0000, k),
+            random_ppn(0), 0, V | R | W | X | A | D, '0);
+    end
+  end
+  shared_page_traffic(ctxs, harts, 64'h20_0000_0000, 60);
+
+  if (HYP) begin
+    // G bank: vsatp Bare, one VMID over two G-stage trees
+    a  = two_stage_ctx(MODE_BARE, MODE_SV48, 16'h4a4, 14'h33);
+    b  = two_stage_ctx(MODE_BARE, MODE_SV48, 16'h4a4, 14'h33);
+    va = 64'h0000_0067_8900_0000;
+    for (int page = 0; page < 2; page++) begin
+      map_g(a.g_root, MODE_SV48, va + 64'h1000 * page, random_ppn(0), 0, V | R | U | A | D);
+      map_g(b.g_root, MODE_SV48, va + 64'h1000 * page, random_ppn(0), 0, V | R | U | A | D);
+    end
+    cross_hart_walks("vsatp Bare over Sv48x4, one VMID", 4, a, 12, b, va, 4, 1);
+
+    // VS and nested banks: one ASID and VMID, two VS trees over one G stage
+    a        = two_stage_ctx(MODE_SV39, MODE_SV39, 16'h4a5, 14'h34);
+    b        = a;
+    b.s_root = alloc_guest(a.g_root, MODE_SV39);
+    va       = 64'h0000_0023_4560_0000;
+    map_guest_pair(a, va);
+    map_guest_pair(b, va);
+    cross_hart_walks("Sv39 over Sv39x4, one ASID and VMID", 5, a, 7, b, va, 11, 2);
+
+    // Five harts at once with vsatp Bare, one VMID
+    ctxs.delete();
+    foreach (harts[i]) begin
+      ctxs.push_back(two_stage_ctx(MODE_BARE, MODE_SV39, 16'h4a6, 14'h35));
+      for (int k = 0; k < 24; k++) begin
+        map_g(ctxs[i].g_root, MODE_SV39, shared_page(64'h1_0000_0000, k), random_ppn(0), 0,
+              V | R | W | X | U | A | D);
+      end
+    end
+    shared_page_traffic(ctxs, harts, 64'h1_0000_0000, 60);
+
+    // Five harts at once, Sv39 over Sv48x4, one ASID and VMID
+    ctxs.delete();
+    foreach (harts[i]) begin
+      ctxs.push_back(two_stage_ctx(MODE_SV39, MODE_SV48, 16'h4a7, 14'h36));
+      for (int k = 0; k < 24; k++) begin
+        void'(map_guest(ctxs[i], shared_page(64'h30_0000_0000, k), 0, V | R | W | X | A | D, 0,
+                        V | R | W | X | U | A | D));
+      end
+    end
+    shared_page_traffic(ctxs, harts, 64'h30_0000_0000, 60);
+  end
+  end_test("walk caches private to each hart", mark);
+endtask
+
+// ===========================================================================
 // Sequence
 // ===========================================================================
 initial begin
@@ -2077,6 +2278,7 @@ initial begin
   test_stale_epoch();
   test_credits();
   test_skid_purge();
+  test_private_caches();
   if (HYP) begin
     test_two_stage_faults();
     test_budget();
