@@ -900,8 +900,11 @@ The VS bank (32 entries) maps V, mode, VMID, ASID or G, a VA prefix and its
 level to the PPN of the next table, and also serves V=0 walks. The G bank (32
 entries) maps mode, VMID and a GPA prefix to the host PPN of the next G-stage
 table. The nested bank (16 entries) maps both modes, VMID, ASID or G and a VA
-prefix to the guest and host PPN of the next VS table. A lookup compares in
-S1 and registers the matches and the deepest of them. S2 reads the lowest
+prefix to the guest and host PPN of the next VS table. Every entry also
+records the hart whose walk filled it, and a lookup matches only the entries
+of its own hart, global entries included, so that each hart sees the walk
+caches as its own under any ASID or VMID. A lookup compares in S1 and
+registers the matches and the deepest of them. S2 reads the lowest
 deepest match that is still live, and misses if none is, rather than fall
 back to a shallower level. A fill is made in S2 only for a level that did
 not hit. It is registered and written in the next cycle into
@@ -923,14 +926,19 @@ The G prefix ends at GPA bit 58, the top of Sv57x4. The mode field holds
 the mode of the bank's stage, both modes in the nested bank, so a walk never
 hits an entry of another mode.
 
-=======  =======  ==========================================  ===========  ===============
-Bank     Entries  Key                                         Prefix       Data
-=======  =======  ==========================================  ===========  ===============
-VS       32       V, VS-stage mode, VMID, ASID, G, level      VA[56:21]    next table PPN
-G        32       G-stage mode, VMID, level                   GPA[58:21]   host PPN
-Nested   16       both modes, VMID, ASID, G, level            VA[56:21]    guest and host
-                                                                           PPN
-=======  =======  ==========================================  ===========  ===============
+=======  =======  ================================================  ===========  ===============
+Bank     Entries  Key                                               Prefix       Data
+=======  =======  ================================================  ===========  ===============
+VS       32       hart, V, VS-stage mode, VMID, ASID, G, level      VA[56:21]    next table PPN
+G        32       hart, G-stage mode, VMID, level                   GPA[58:21]   host PPN
+Nested   16       hart, both modes, VMID, ASID, G, level            VA[56:21]    guest and host
+                                                                                 PPN
+=======  =======  ================================================  ===========  ===============
+
+The hart is the walk slot's hart number within the cluster, held in 4 bits.
+A purge does not compare it and removes the covered entries of every hart.
+Partitions are chosen by VMID alone, and the harts that run one VMID share
+the entries of its mask.
 
 The NATIVE build has the VS bank only, with the same prefix. The deepest-hit
 select of each bank covers the four non-leaf levels of a five-level mode.
