@@ -288,7 +288,10 @@ entry filled with ``vsatp`` Bare is used only while ``vsatp`` is Bare, and an
 entry filled with ``vsatp`` paged only while it is paged. Translations with
 ``satp`` Bare, or with ``vsatp`` and ``hgatp`` both Bare, are never cached.
 Walk-cache entries do record the mode of their stage, and a nested entry
-both modes, so a walk never uses a walk-cache entry of another mode.
+both modes, so a walk never uses a walk-cache entry of another mode. They
+also record the hart whose walk filled them, and a walk uses only entries of
+its own hart, global entries included, so one ASID or VMID may name other
+tables on another hart.
 
 After each change of MODE in the following table, software must request a
 shootdown that targets the hart and wait for its completion. The rule holds
@@ -713,8 +716,9 @@ ALL    With ``every``: every entry. Scope S: every V=0 entry. Scope VS: every
 =====  ========================================================================
 
 The walk caches hold non-leaf entries only. The following table gives the
-walk-cache entries that each action removes. Global entries are kept by
-ASID actions.
+walk-cache entries that each action removes, whichever hart filled them, so
+an action also removes covered entries of harts that it does not target.
+Global entries are kept by ASID actions.
 
 =========  ===================================================================
 Kind       Walk-cache entries removed
