@@ -143,6 +143,7 @@ module pt_l1tlb
   logic                        s2_va_ok_q;
   logic                        s2_fault_q;
   logic                        s2_walk_q;
+  logic                        s2_gone_q;
   logic          [ENTRIES-1:0] s2_hit_q;
   logic          [ENTRIES-1:0] entry_kept;
 
@@ -167,6 +168,7 @@ module pt_l1tlb
       s2_va_ok_q  <= s1_va_ok;
       s2_fault_q  <= s1_fault;
       s2_walk_q   <= replay_valid && replay_walk;
+      s2_gone_q   <= replay_valid && !pt_ctx_live(replay_ctx, live_csr_i);
       s2_hit_q    <= s1_ident || s1_fault ? '0 : s1_hit & entry_kept;
     end
   end
@@ -244,6 +246,7 @@ module pt_l1tlb
       .sum_i       (s2_ctx_q.sum),
       .mxr_i       (s2_ctx_q.mxr),
       .g_mxr_i     (s2_ctx_q.g_mxr),
+      .gone_i      (s2_gone_q),
       .page_fault_o(hit_page_fault),
       .must_walk_o (hit_must_walk),
       .paddr_o     (hit_paddr)
@@ -259,6 +262,7 @@ module pt_l1tlb
   pt_miss_req_t                  owner_req;
   /* verilator lint_on UNUSEDSIGNAL */
   pt_miss_req_t  [L1_MISSES-1:0] miss_req;
+  logic          [L1_MISSES-1:0] miss_lost;
   logic          [L1_MISSES-1:0] owner_answers;
   logic          [    TAG_W-1:0] owner_tag;
   logic          [         11:0] owner_offset;
@@ -293,6 +297,7 @@ module pt_l1tlb
       .sum_i       (owner_req.ctx.sum),
       .mxr_i       (owner_req.ctx.mxr),
       .g_mxr_i     (owner_req.ctx.g_mxr),
+      .gone_i      (fill_lost && !owner_req.must_walk),
       .page_fault_o(fill_page_fault),
       .must_walk_o (fill_must_walk),
       .paddr_o     (fill_paddr)
@@ -317,11 +322,11 @@ module pt_l1tlb
 
   // The fill is checked against the request of every miss entry and the
   // answer's id selects the result, so the owner's fields are not selected
-  // ahead of the check. The addresses of these checks are not used.
+  // ahead of the check. Only the must-walk outcome of these checks is used.
   for (genvar id = 0; id < L1_MISSES; id++) begin : g_owner
-    logic            page_fault;
     logic            must_walk;
     /* verilator lint_off UNUSEDSIGNAL */
+    logic            page_fault;
     logic [PA_W-1:0] paddr;
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -339,12 +344,13 @@ module pt_l1tlb
         .sum_i       (miss_req[id].ctx.sum),
         .mxr_i       (miss_req[id].ctx.mxr),
         .g_mxr_i     (miss_req[id].ctx.g_mxr),
+        .gone_i      (miss_lost[id] && !miss_req[id].must_walk),
         .page_fault_o(page_fault),
         .must_walk_o (must_walk),
         .paddr_o     (paddr)
     );
 
-    assign owner_answers[id] = fill_i.result == RES_FAULT || page_fault || !must_walk;
+    assign owner_answers[id] = fill_i.result == RES_FAULT || !must_walk;
   end
 
   assign direct_answer = answer_valid && owner_answers[fill_id];
@@ -631,6 +637,7 @@ module pt_l1tlb
       .fill_tag_o     (owner_tag),
       .fill_offset_o  (owner_offset),
       .entry_req_o    (miss_req),
+      .entry_lost_o   (miss_lost),
       .hold_i         (hold_i),
       .epoch_bump_i   (epoch_bump_i),
       .busy_o         (miss_busy),
@@ -689,10 +696,10 @@ module pt_l1tlb
   `PT_ASSERT(l1_fill_id_range, fill_valid_i |-> int'(fill_i.id) < L1_MISSES)
   `PT_ASSERT(l1_put_not_answered, put_valid |-> !(rsp_valid_d && rsp_d.tag == s2_req_q.tag))
   `PT_ASSERT(l1_put_or_done, s2_valid_q |-> put_valid != s2_done)
-  `PT_ASSERT(
-      l1_owner_check,
-      answer_valid |-> direct_answer == (fill_i.result == RES_FAULT || fill_page_fault || !fill_must_walk))
+  `PT_ASSERT(l1_owner_check,
+             answer_valid |-> direct_answer == (fill_i.result == RES_FAULT || !fill_must_walk))
   `PT_ASSERT(l1_alloc_misses, alloc_valid |-> put_wait_fill && !join_valid)
+  `PT_ASSERT(l1_gone_no_entry_fault, s2_done && s2_gone_q && !no_lookup |-> !hit_page_fault)
   `PT_ASSERT_KNOWN(l1_rsp_valid_known, rsp_valid_o)
   `PT_ASSERT_KNOWN(l1_ready_known, req_ready_o)
   `PT_ASSERT(l1_rsp_known, rsp_valid_o |-> !$isunknown(rsp_o))

@@ -25,6 +25,10 @@ module pt_l1tlb_check
     input logic                  mxr_i,
     input logic                  g_mxr_i,
 
+    // The request's context is no longer live and the entry may be of the
+    // live tables under the same tag
+    input logic gone_i,
+
     // Result
     output logic            page_fault_o,
     output logic            must_walk_o,
@@ -90,7 +94,10 @@ module pt_l1tlb_check
   // page goes back to the walker, which sets D or faults on the PTE as it is
   // now, since another hart may have set D since this entry was filled.
   assign page_fault_o = !vs_bare_i && (!vs_allow || !vs_priv_ok);
-  assign must_walk_o = !page_fault_o && ((!vs_bare_i && store && !perm_i.d) || g_walk);
+
+  // A request of an earlier context may take the translation of an entry that
+  // the live tables filled, but not its fault, so it walks its own tables.
+  assign must_walk_o = page_fault_o ? gone_i : (!vs_bare_i && store && !perm_i.d) || g_walk;
 
   // ---------------------------------------------------------------------------
   // Physical address: the page offset grows with the page size

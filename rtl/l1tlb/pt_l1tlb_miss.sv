@@ -45,8 +45,10 @@ module pt_l1tlb_miss
     output logic         [    TAG_W-1:0] fill_tag_o,
     output logic         [         11:0] fill_offset_o,
 
-    // Every entry's request, for the answer checks made beside the lookup
+    // Every entry's request and context mark, for the answer checks made
+    // beside the lookup
     output pt_miss_req_t [L1_MISSES-1:0] entry_req_o,
+    output logic         [L1_MISSES-1:0] entry_lost_o,
 
     // Shootdown agent
     input  logic                 hold_i,
@@ -185,6 +187,7 @@ module pt_l1tlb_miss
   assign fill_tag_o    = tag_q[fill_id_i];
   assign fill_offset_o = offset_q[fill_id_i];
   assign entry_req_o   = req_q;
+  assign entry_lost_o  = lost_q;
 
   // ---------------------------------------------------------------------------
   // Entry state
