@@ -222,6 +222,10 @@ module tb_l1tlb
   int unsigned   answered = 0;
   int unsigned   hits_on_time = 0;
 
+  // Answer set by a directed case, for a request of tables the model lacks
+  bit            expect_forced    [L1_TAGS];
+  pt_xlate_rsp_t expect_force     [L1_TAGS];
+
   // Answer log for order checks
   int unsigned   rsp_log_tag      [      $];
   int unsigned   rsp_log_cycle    [      $];
@@ -256,6 +260,16 @@ module tb_l1tlb
   int unsigned  miss_count = 0;
   pt_miss_req_t last_miss;
   int           last_bump_cycle = -1;
+
+  // Leaf of the live tables for one page, given to the plain misses of the
+  // live context or, as an L2 entry of that context would be, to those of a
+  // context that is gone. Must-walk misses walk their own tables.
+  bit              live_leaf_on = 1'b0;
+  bit              live_leaf_gone = 1'b0;
+  longint unsigned live_leaf_vpn = 0;
+  longint unsigned live_leaf_ppn = 0;
+  pt_perm_t        live_leaf_perm = '0;
+  bit              l2_hold_gone = 1'b0;
 
   // ===========================================================================
   // Monitor: every handshake at the clock edge
@@ -320,6 +334,13 @@ module tb_l1tlb
           clean_since = int'(pending_cycle[rsp.tag]) - 4;
           clean_ok = same_rsp(rsp, expect_rsp(pending_req[rsp.tag]));
           use_clean = 1'b0;
+          if (expect_forced[rsp.tag]) begin
+            now_expect = expect_force[rsp.tag];
+            now_ok     = same_rsp(rsp, now_expect);
+            old_ok     = 1'b0;
+            clean_ok   = 1'b0;
+            expect_forced[rsp.tag] = 1'b0;
+          end
           if (!now_ok && !old_ok && !clean_ok) begin
             fail($sformatf(
                  "tag %0d va %h acc %0d ctx %0d: got fault %0d cause %0d pa %h tval2 %h imp %0d, want fault %0d cause %0d pa %h tval2 %h imp %0d",
@@ -413,10 +434,29 @@ module tb_l1tlb
   // ===========================================================================
   // Driver of the L2 side, at the falling edge
   // ===========================================================================
+  function automatic pt_fill_t live_leaf_fill(input pt_miss_req_t mr);
+    pt_fill_t f;
+    f               = '0;
+    f.id            = FILL_ID_W'(mr.id);
+    f.result        = RES_LEAF;
+    f.entry.vpn     = VPN_W'(mr.vpn);
+    f.entry.size    = PG_4K;
+    f.entry.asid    = mr.ctx.asid;
+    f.entry.vmid    = mr.ctx.virt ? mr.ctx.vmid : '0;
+    f.entry.virt    = mr.ctx.virt;
+    f.entry.ppn     = PPN_W'(live_leaf_ppn);
+    f.entry.perm    = live_leaf_perm;
+    f.entry.gperm   = '1;
+    f.entry.ghash   = mr.ctx.virt ? pt_ghash(FULL_VPN_W'(live_leaf_ppn)) : '0;
+    return f;
+  endfunction
+
   task automatic l2_step();
     int free_slot;
     int due_slot;
     bit live;
+    bit gone;
+    bit marked;
 
     // Misses accepted at the last rising edge
     while (inbox_miss.size() != 0) begin
@@ -448,7 +488,8 @@ module tb_l1tlb
     due_slot       = -1;
     if (!l2_hold_answers) begin
       for (int unsigned slot = 0; slot < L2_QUEUE; slot++) begin
-        if (l2_queue[slot].valid && l2_queue[slot].due <= cycle && due_slot < 0) begin
+        if (l2_queue[slot].valid && l2_queue[slot].due <= cycle && due_slot < 0
+            && !(l2_hold_gone && !pt_ctx_live(l2_queue[slot].miss.ctx, live_csr))) begin
           due_slot = int'(slot);
         end
       end
@@ -465,11 +506,21 @@ module tb_l1tlb
         fill.result    = RES_FAULT;
         fill.fault.dep = force_dep_fault != 0;
       end
+      gone = !pt_ctx_live(mr.ctx, live_csr);
+      if (live_leaf_on && mr.vpn == FULL_VPN_W'(live_leaf_vpn) && !mr.must_walk
+          && gone == live_leaf_gone) begin
+        fill         = live_leaf_fill(mr);
+        fill_map     = -1;
+        fill_dirtied = 1'b0;
+      end
       // Only a live miss with a clean check answers at once; a bump seen at or
       // after the cycle the miss was first shown made it stale
       live = int'(l2_queue[due_slot].shown) > last_bump_cycle;
       fill_live = live;
-      if (fill.result != RES_RETRY && live && owner_answers(mr, fill)) begin
+      // The entry's context mark stays until the entry is taken again, also
+      // when the context comes back, so the check reads the mark itself
+      marked = dut.u_miss.lost_q[mr.id];
+      if (fill.result != RES_RETRY && live && owner_answers(mr, fill, marked)) begin
         fill_owner_due  = 1'b1;
         fill_owner_miss = mr;
       end
@@ -721,7 +772,8 @@ module tb_l1tlb
   // ===========================================================================
   task automatic clear_model();
     for (int unsigned t = 0; t < L1_TAGS; t++) begin
-      pending[t] = 1'b0;
+      pending[t]       = 1'b0;
+      expect_forced[t] = 1'b0;
     end
     for (int unsigned slot = 0; slot < L2_QUEUE; slot++) begin
       l2_queue[slot].valid = 1'b0;
@@ -2213,6 +2265,108 @@ module tb_l1tlb
     test_end();
   endtask
 
+  // A request of an earlier context may take the translation of an entry that
+  // the live tables filled under its ASID and VMID, but never its fault. Its
+  // own page lets the supervisor fetch, and the live tables map the page for
+  // the user only, so the fault of their entry would be wrong. First the
+  // miss is answered with the live leaf, as an L2 entry of the live context
+  // would answer it. Then a waiter replays onto an L1 entry that a request of
+  // the live context wrote.
+  task automatic test_live_entry_fault(input int unsigned ctx);
+    int              index;
+    int unsigned     owner;
+    int unsigned     waiter;
+    int unsigned     live_tag;
+    int unsigned     misses;
+    tb_req_t         fetch;
+    tb_req_t         load;
+    pt_xlate_rsp_t   live_rsp;
+    test_begin($sformatf("no fault of a live entry for an earlier context, context %0d", ctx));
+    l2_retry_pct = 0;
+    l2_delay_max = 0;
+
+    index          = easy_map(ctx, 0, 12);
+    maps[index].perm = '{r: 1, w: 1, x: 1, u: 0, d: 1};
+    live_leaf_vpn  = maps[index].vpn;
+    live_leaf_ppn  = (maps[index].ppn ^ 64'h5_5000) & 64'hFFF_FFFF_FFFF;
+    live_leaf_perm = '{r: 1, w: 1, x: 1, u: 1, d: 1};
+    fetch          = req_at(ctx, maps[index].vpn, ACC_FETCH);
+    fetch.priv_u   = 1'b0;
+
+    // Fill path
+    flush_all();
+    l2_hold_answers = 1'b1;
+    send(fetch, owner);
+    wait_miss_taken();
+    move_live_context();
+    for (int unsigned n = 0; n < 4; n++) begin
+      step();
+    end
+    live_leaf_on    = 1'b1;
+    live_leaf_gone  = 1'b1;
+    misses          = miss_count;
+    l2_hold_answers = 1'b0;
+    wait_idle(300);
+    if (miss_count - misses != 1 || !last_miss.must_walk) begin
+      fail($sformatf("%0d misses after the live leaf, the last must-walk %0d",
+                     miss_count - misses, last_miss.must_walk));
+    end
+    live_leaf_on = 1'b0;
+    live_forced  = 1'b0;
+
+    // Hit path: the live request's miss is answered first and written, then
+    // the earlier context's miss with its own leaf, and its waiter replays
+    flush_all();
+    l2_hold_answers = 1'b1;
+    send(fetch, owner);
+    wait_miss_taken();
+    misses = miss_count;
+    send(fetch, waiter);
+    move_live_context();
+    for (int unsigned n = 0; n < 4; n++) begin
+      step();
+    end
+    load       = user_load(ctx, index);
+    moved_root = 1'b1;
+    send(load, live_tag);
+    moved_root = 1'b0;
+    live_rsp       = '0;
+    live_rsp.tag   = TAG_W'(live_tag);
+    live_rsp.paddr = PA_W'({live_leaf_ppn[PPN_W-1:0], load.va[11:0]});
+    expect_force[live_tag]  = live_rsp;
+    expect_forced[live_tag] = 1'b1;
+    for (int unsigned n = 0; n < 6; n++) begin
+      step();
+    end
+    if (miss_count - misses != 1) begin
+      fail($sformatf("%0d misses for the waiter and the live request", miss_count - misses));
+    end
+    live_leaf_on    = 1'b1;
+    live_leaf_gone  = 1'b0;
+    l2_hold_gone    = 1'b1;
+    l2_hold_answers = 1'b0;
+    for (int unsigned n = 0; n < 10; n++) begin
+      step();
+    end
+    if (page_copies(index) != 1) begin
+      fail("the live request's entry not written");
+    end
+    misses       = miss_count;
+    l2_hold_gone = 1'b0;
+    wait_idle(300);
+    if (miss_count - misses != 1 || !last_miss.must_walk) begin
+      fail($sformatf("%0d misses after the live entry, the last must-walk %0d",
+                     miss_count - misses, last_miss.must_walk));
+    end
+    live_leaf_on = 1'b0;
+    live_forced  = 1'b0;
+    flush_all();
+
+    l2_delay_max = 20;
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
   task automatic test_reset_mid_traffic();
     tb_req_t r;
     bit      taken;
@@ -2298,6 +2452,10 @@ module tb_l1tlb
       test_join_after_change(2, 3'b100, "hgatp");
     end else begin
       test_join_after_change(3, 3'b001, "satp");
+    end
+    test_live_entry_fault(0);
+    if (HYP) begin
+      test_live_entry_fault(2);
     end
     test_random(60);
     test_reset_mid_traffic();

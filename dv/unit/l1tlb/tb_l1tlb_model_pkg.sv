@@ -546,8 +546,9 @@ package tb_l1tlb_model_pkg;
   endfunction
 
   // Would the request that made this miss check clean against the entry, so
-  // that the fill answers it at once?
-  function automatic bit owner_answers(input pt_miss_req_t mr, input pt_fill_t f);
+  // that the fill answers it at once? A plain miss whose context is gone may
+  // have been given an entry of the live tables, so its page fault is walked.
+  function automatic bit owner_answers(input pt_miss_req_t mr, input pt_fill_t f, input bit gone);
     bit vs_fail;
     bit walk;
     pt_perm_t p;
@@ -571,7 +572,7 @@ package tb_l1tlb_model_pkg;
       vs_fail = 1'b0;
     end
     if (vs_fail) begin
-      return 1'b1;
+      return !gone || mr.must_walk;
     end
     walk = mr.access == ACC_STORE && !p.d && !f.entry.vs_bare;
     if (f.entry.virt) begin
