@@ -376,7 +376,9 @@ Out      Response register, one cycle after S2.
 =======  =====================================================================
 
 A hit whose permission check fails with a VS-stage or single-stage fault is
-answered as a page fault from the entry. A ``vs_bare`` entry has no VS-stage
+answered as a page fault from the entry, except for a replay whose context
+the live view no longer holds, which becomes a must-walk miss because the
+entry may be of the live tables. A ``vs_bare`` entry has no VS-stage
 checks, so only its G-stage checks apply. A G-stage permission failure, a
 G-stage page with D clear on a store, a store to a VS page with D clear
 (whatever ADUE holds, because another hart may have set D since the fill),
@@ -1436,10 +1438,13 @@ following table lists the mark that each array keeps and what it stops.
 ==========  ==============================  ==================================
 Array       Mark                            Effect
 ==========  ==============================  ==================================
-L1 TLB      ``lost_q``, one per miss        The entry write is suppressed,
-            entry, set from a registered    while the owner and the waiters
-            compare and cleared when the    are answered as before. No
-            entry is allocated again        request joins a marked entry
+L1 TLB      ``lost_q``, one per miss        The entry write is suppressed.
+            entry, set from a registered    A page fault of a leaf to a plain
+            compare and cleared when the    miss is walked again as a
+            entry is allocated again        must-walk miss, and the owner and
+                                            the waiters are otherwise
+                                            answered as before. No request
+                                            joins a marked entry
 L2 slice    ``lost_q``, one per MSHR, set   The S4 write is suppressed, both
             and cleared the same way        a new entry and the overwrite of
                                             a way holding the page. Every

@@ -174,7 +174,8 @@ are MODE, ASID and PPN of ``satp`` for V=0, and MODE, ASID and PPN of
 above. Such a request is still answered with its own translation or fault,
 with one exception: because TLB entries do not hold the root, an L1 or L2
 entry that a request of the live context filled under the same ASID or VMID
-may answer it too. A walk that is running when its hart's context changes
+may give it that entry's translation too, but never that entry's page fault.
+A walk that is running when its hart's context changes
 goes on, but neither uses nor writes a walk-cache entry from then on, and a
 walk asked for a context that is no longer live uses and writes none. The checks see a change of the context inputs at
 most 3 cycles after it. When the context changes and then changes back, a
