@@ -217,13 +217,10 @@ No data corruption or hang is known in the RTL. Release 1.1 is not signed
 off. The layout of the 4-hart HYP cluster and the equivalence proofs of its
 netlists were made on the release 1.0 RTL (commit 6d2d1f5), where the
 layout passes at both corners and the routed netlist is proved against the
-RTL, and neither has been made on the release 1.1 RTL. One seeded random
-run gives a wrong answer at 4 harts (a page fault where the model gives a
-translation), found after the window scope of release 1.1 and listed
-below. The 16-hart whole-design reports are not yet clean on the final
-RTL. The shootdown cost under walker-bound traffic, which release 1.0
-missed, now meets its figure, and the mutant table is back within two
-waivers.
+RTL, and neither has been made on the release 1.1 RTL. The 16-hart
+whole-design reports are not yet clean on the final RTL. The shootdown cost
+under walker-bound traffic, which release 1.0 missed, now meets its figure,
+and the mutant table is back within two waivers.
 
 - Release 1.1 has no layout and no equivalence proof yet. `make pnr` and
   `make eqcheck` were not run on its RTL, so the layout, hold-buffer,
@@ -263,15 +260,6 @@ waivers.
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
   on pt_top's resets are therefore not looked for.
-- `random_reconfig` seed 1 in the NATIVE build, run at 4 harts by the
-  coverage stage, answers an ITLB fetch accepted at cycle 7,782 with an
-  instruction page fault at cycle 10,419 where the model gives a
-  translation. The run passes on the release 1.1 RTL before the window
-  scope, and on the final RTL with the walker ending its walks at every
-  purge as in release 1.0 (both tried on copies), so the fault lies in
-  walks that go on across a window of ADDR actions. The cause was not
-  found. The run passes at 16 harts and every other run passes; it is
-  listed as a known issue in `dv/tests/cases/random.list`.
 - 16-hart synthesis of release 1.1 (`make synth-hyp`, `make synth-native`,
   the synthesis tool's own layout figures) meets the clock by its estimate
   in both builds, but the whole-design reports of the runs made were not
