@@ -535,3 +535,35 @@ runs as ``model-NAME``.
        sv57_purge_straddle_512g, sv57_purge_gpa_256t, sv57_purge_high_bits
        (all failed on the first release 1.1 RTL), unit-l2tlb
        (whole_leaf_fill).
+   * - 49
+     - Harts 0 and 1 run Sv39 under ASID 5 with roots A and B, both new to
+       them, and translate the same 24 pages. The walk caches matched an
+       entry on V, mode, VMID, ASID (or G) and prefix only, so a walk of one
+       hart used the non-leaf pointers that the other hart's walk had
+       cached, and up to half of the answers were the other hart's
+       translation. The same happened under one VMID with two G-stage
+       roots, and with global tables. The privileged architecture lets
+       software give one ASID or VMID other tables on another hart.
+     - Serious
+     - Every entry of the VS, G-stage and nested banks records the hart
+       whose walk filled it, and a lookup matches only its own hart's
+       entries, global ones included. Actions and partitions ignore the
+       hart, so an action still removes what it did before.
+     - private.list (the 15 runs failed on the earlier RTL with 228 to 300
+       wrong answers of 600), unit-walker (walk caches private to each hart).
+   * - 50
+     - SD_TIMEOUT is 200 and peer cluster c takes REQs but never acks. The
+       fabric stops returning REQ credits after the head and three flits of
+       an eight-action REQ to c, and holds them for 1,500 cycles. The
+       request timed out on time, but its slot could not complete while the
+       link still read its actions, so its status vector and completion
+       record came about 1,540 cycles after its last payload beat, and never
+       while the fabric stayed backed up.
+     - Serious
+     - A request completes on time whatever the link holds. The initiator
+       keeps the slot of a request that completed while the link still
+       reads its actions, and frees it once the last action is read, so no
+       doorbell can overwrite the payload under the REQ. At most one slot
+       is kept, as the link sends one REQ at a time.
+     - xc_timeout_req_held, xc_timeout_req_held_long (both failed on the
+       earlier RTL), unit-sd (held_req).
