@@ -940,7 +940,8 @@ Nested   16       hart, both modes, VMID, ASID, G, level            VA[56:21]   
 The hart is the walk slot's hart number within the cluster, held in 4 bits.
 A purge does not compare it and removes the covered entries of every hart.
 Partitions are chosen by VMID alone, and the harts that run one VMID share
-the entries of its mask.
+the entries of its mask. Harts that walk the same tables each fill their own
+copies of its non-leaf entries, so they divide the banks between them.
 
 The NATIVE build has the VS bank only, with the same prefix. The deepest-hit
 select of each bank covers the four non-leaf levels of a five-level mode.

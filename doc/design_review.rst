@@ -21,7 +21,11 @@ was run before their RTL. Row 45 was found by the seeded random family
 (random_walker_race) on the release 1.0 RTL, and row 46 by reasoning while
 the specification of release 1.1 was written. Row 47 was found by
 measuring the walker-bound shootdown cost, and row 48 by the shootdown
-tests of release 1.1. The following table lists every fault found, its severity, the change made, and
+tests of release 1.1. Rows 49 to 51 were found after release 1.1: row 49 by
+reading the privileged architecture's rule that an address-translation cache
+must appear private to its hart, row 50 by a case of the link's credits
+worked against the timeout rule, and row 51 by the seeded random family at 4
+harts. The following table lists every fault found, its severity, the change made, and
 the test or run that covers it. Tests are
 named as in the regression lists of the top-level testbench
 (``dv/tests/cases``), unit testbenches as ``unit-NAME``, and protocol model
@@ -567,3 +571,17 @@ runs as ``model-NAME``.
        is kept, as the link sends one REQ at a time.
      - xc_timeout_req_held, xc_timeout_req_held_long (both failed on the
        earlier RTL), unit-sd (held_req).
+   * - 51
+     - Hart 0 fetches page P in S-mode under ASID 1 and root R1, and a
+       second fetch of P waits on the same ITLB miss. The hart moves to root
+       R2 under the same ASID and an ASID action is completed. A load under
+       R2 fills the L2 with R2's leaf of P, which has U set. The waiting
+       fetch replays, hits that entry and took its permission fault as its
+       own answer, an instruction page fault where R1 gives a translation.
+     - Serious
+     - An entry of the live tables may give a request of an earlier context
+       its translation but never its page fault. A replay whose context is
+       no longer live, and the owner of a fill whose miss entry is marked
+       lost, walk their own tables instead of taking the entry's fault.
+     - random_reconfig seed 1 (NATIVE, failed at 4 harts on the earlier
+       RTL), review_gone_fault_l2 and review_gone_fault_l1 (both failed on the earlier RTL), unit-l1tlb (live entry fault).

@@ -95,7 +95,9 @@ TB_TEST(guest_faults) {
       }
     }
   }
-  world.drain(60000);
+  // Sixteen harts of one guest walk with walk caches of their own
+  env.watchdog = env.cycle() + 400000;
+  world.drain(300000);
   env.note(format("%llu responses: translations %d, guest faults 20:%d 21:%d 23:%d, implicit %d",
                   (unsigned long long)world.responses_checked, causes[0], causes[20], causes[21], causes[23],
                   implicit));

@@ -305,6 +305,9 @@ TB_TEST(sv57_mode_hgatp) {
   const uint16_t asid = 4;
   slow_memory(env);
 
+  // Sixteen harts of one guest walk with walk caches of their own
+  env.watchdog = env.cycle() + 400000;
+
   const int g48 = builder.new_space(Mode::Sv48x4);
   const int vs48 = builder.new_space(Mode::Sv48, g48, 0x1'0000'0000);
   std::vector<Target> targets;

@@ -476,6 +476,9 @@ TB_TEST(sv57_purge_gstage_combined) {
   Pages pages(world);
   const uint16_t vmid = 9;
 
+  // Sixteen harts of one guest walk with walk caches of their own
+  env.watchdog = env.cycle() + 400000;
+
   const int g_space = builder.new_space(Mode::Sv57x4);
   const int vs_space = builder.new_space(Mode::Sv57, g_space, 0x1'0000'0000);
   builder.map(g_space, 2 * kTera, 4 * kTera, 3, kGuestFlags);
