@@ -2,6 +2,7 @@
 // tests_xc_credit.cpp : timeouts of requests whose REQ lacks credits
 // =============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -238,6 +239,253 @@ void held_req(Env& env, const std::string& test, uint64_t hold, bool later_in_ho
   }
 }
 
+// =============================================================================
+// Full table behind a held slot
+// =============================================================================
+
+constexpr int      kTableSlots   = 32;
+constexpr uint64_t kRetimeBound  = 35;
+constexpr uint64_t kRecordAfter  = 40;
+constexpr uint64_t kRegisterSlip = 3;
+constexpr int      kLogEntries   = 16;
+constexpr uint64_t kWaitingSpell = 2000;
+
+// Status vector of a request to one remote hart: that target timed out, the
+// others not targeted
+void expect_one_timed_out(World& world, int index, int cluster, int hart) {
+  Env& env = world.env;
+  const Shootdown& shootdown = world.shootdowns[index];
+  if (shootdown.status_bytes.size() < 32) {
+    env.fail(format("request %u: status vector not seen", unsigned(shootdown.seq)));
+    return;
+  }
+  for (int target = 0; target < 8 * 16; ++target) {
+    const uint8_t seen = model::status_of(shootdown.status_bytes.data(), target);
+    const uint8_t expected = target == kClusterHarts * cluster + hart ? model::ST_TIMEOUT : 0;
+    if (seen != expected) {
+      env.fail(format("request %u: target %d has status %u, expected %u", unsigned(shootdown.seq), target,
+                      unsigned(seen), unsigned(expected)));
+    }
+  }
+}
+
+// Completion record as the specification lays it out
+void expect_record(World& world, int index, unsigned done, unsigned timed_out) {
+  Env& env = world.env;
+  const Shootdown& shootdown = world.shootdowns[index];
+  const uint64_t low = world.mem.read64(shootdown.base + 160);
+  const uint64_t high = world.mem.read64(shootdown.base + 168);
+  const uint64_t expected = uint64_t(shootdown.seq) | uint64_t(1) << 16 | uint64_t(done) << 32 |
+                            uint64_t(timed_out) << 48;
+  if (low != expected || high != 0) {
+    env.fail(format("request %u: completion record 0x%016llx_%016llx, expected 0x%016llx", unsigned(shootdown.seq),
+                    (unsigned long long)high, (unsigned long long)low, (unsigned long long)expected));
+  }
+}
+
+// The first REQ stops after its head and three flits and its request times
+// out, which leaves its slot held. The quiet peer answers it only after every
+// check of the test. With SD_TIMEOUT disabled the other 31
+// slots fill with requests to the same cluster, the next doorbell is refused,
+// and the timeout written again ends the 31 before their REQs start.
+void table_full(Env& env, const std::string& test) {
+  Bench bench = make_bench(env, {{kQuietPeer, slow_peer(kLateAckDelay, kLateAckDelay)}});
+  World& world = bench.world;
+  XcFabric& fabric = bench.fabric;
+  if (!fabric.present(kQuietPeer)) env.fail("the quiet peer is the block");
+  env.axi().cfg.latency_min = env.axi().cfg.latency_max = kMemoryLatency;
+  fabric.set_timeout(kTimeout);
+  Scene scene(world, 8);
+  const uint32_t local = world.all_harts_mask();
+  scene.warm(local);
+  fabric.wait_quiet(5000);
+
+  // First REQ out of credits
+  if (fabric.dut_credits(kVcReq) != kLinkBuffer) env.fail("REQ credits not all back before the first request");
+  fabric.credit_hold_until[kVcReq] = kForever;
+  const int first = ring_checked(world, 0, remote_targets(world, 0, kQuietPeer, kTargetHart), actions_of(scene, 0, 8));
+  env.run_until([&] { return fabric.dut_inside(kVcReq) && fabric.dut_credits(kVcReq) == 0; }, 1000,
+                "the first REQ to use up its credits");
+  const uint64_t stalled = env.cycle();
+
+  const TimedOut head{first, kQuietPeer, kTargetHart, payload_beat(world, first), "first"};
+  await_bound(world, head);
+  world.wait_complete(first, 2000);
+  check_written(world, head, test);
+  expect_record(world, first, 0, 1);
+  expect_timeout_entries(world, drain_log(world), {head});
+
+  // The slot stays in use until the link reads the last action, which the
+  // checker's count of slots does not know, so it is marked held here.
+  env.run_until([&] { return world.shootdowns[first].freed; }, 1000, "the first completion's write response");
+  world.shootdowns[first].freed = false;
+
+  // Every other slot taken, no timeout
+  fabric.set_timeout(0);
+  std::vector<int> waiting;
+  std::vector<int> waiting_hart;
+  std::vector<uint16_t> last_seq(kNumHarts, 0);
+  last_seq[0] = world.shootdowns[first].seq;
+  for (int request = 0; request < kTableSlots - 1; ++request) {
+    const int initiator = (request + 1) % kNumHarts;
+    const int hart = (request + 1) % kClusterHarts;
+    const int index = ring_checked(world, initiator, remote_targets(world, 0, kQuietPeer, 1u << hart),
+                                   actions_of(scene, request % 8, 1));
+    if (index < 0) return;
+    waiting.push_back(index);
+    waiting_hart.push_back(hart);
+    last_seq[initiator] = world.shootdowns[index].seq;
+  }
+
+  // Doorbell refused with reason 1, and nothing of it read
+  const uint64_t refused_base = world.alloc_payload();
+  bool refused_read = false;
+  env.axi().on_read_issue = [&](const ReadEvent& event) {
+    if (event.addr >= refused_base && event.addr < refused_base + 256) refused_read = true;
+  };
+  const int refuser = 1 % kNumHarts;
+  const RingResult refused = world.ring(refuser, remote_targets(world, 0, kQuietPeer, 0x0001),
+                                        actions_of(scene, 0, 1), refused_base);
+  if (refused.accepted) {
+    env.fail("doorbell accepted with every slot in use");
+  } else {
+    if ((refused.status >> 16 & 7) != 1) {
+      env.fail(format("refused doorbell: STATUS 0x%08x, expected reason 1", refused.status));
+    }
+    if ((refused.status & 0xFFFF) != last_seq[refuser]) {
+      env.fail(format("refused doorbell: STATUS 0x%08x, expected sequence %u of the hart's last request",
+                      refused.status, unsigned(last_seq[refuser])));
+    }
+  }
+  env.run(kWaitingSpell);
+  for (int index : waiting) {
+    if (world.shootdowns[index].status_written || world.shootdowns[index].completed) {
+      env.fail(format("request %u wrote its status with SD_TIMEOUT 0", unsigned(world.shootdowns[index].seq)));
+    }
+  }
+  if (fabric.dut_inside(kVcReq) == false || fabric.track(first, kQuietPeer)) {
+    env.fail("the first REQ is no longer held");
+  }
+
+  // Timeout written again, taking the waiting requests at once
+  const ApbResult retime = env.apb().write(kRegSdTimeout, kTimeout);
+  if (retime.error) env.fail("SD_TIMEOUT write refused");
+  fabric.timeout = kTimeout;
+  env.run_until([&] { return env.cycle() >= retime.cycle + kRetimeBound + kRegisterSlip; }, kRetimeBound + 20,
+                "the retimed bound");
+  const ApbResult log_status = env.apb().read(kRegErrStatus);
+  const uint32_t expected_status = uint32_t(kLogEntries) | uint32_t(kTableSlots - 1 - kLogEntries) << 8 | 1u << 16;
+  if (log_status.data != expected_status) {
+    env.fail_later(format("ERR_STATUS 0x%08x %llu cycles after SD_TIMEOUT was written, expected 0x%08x",
+                          log_status.data, (unsigned long long)(log_status.cycle - retime.cycle), expected_status));
+  }
+  ApbResult settled = log_status;
+  while (settled.data != expected_status && settled.cycle < retime.cycle + kWaitingSpell) {
+    settled = env.apb().read(kRegErrStatus);
+  }
+  report_figure(test + "_retime_to_full_log_count", double(settled.cycle - retime.cycle), "cycles");
+  if (settled.data != expected_status) {
+    env.fail(format("ERR_STATUS 0x%08x %llu cycles after SD_TIMEOUT was written, expected 0x%08x", settled.data,
+                    (unsigned long long)(settled.cycle - retime.cycle), expected_status));
+  }
+
+  // Statuses, records and the log
+  uint64_t first_record = kForever;
+  for (size_t request = 0; request < waiting.size(); ++request) {
+    const int index = waiting[request];
+    world.wait_complete(index, 5000);
+    const Shootdown& shootdown = world.shootdowns[index];
+    if (shootdown.status_aw_cycle < retime.cycle) {
+      env.fail(format("request %u wrote its status vector before SD_TIMEOUT was written", unsigned(shootdown.seq)));
+    }
+    first_record = std::min(first_record, shootdown.completion_aw_cycle);
+    expect_one_timed_out(world, index, kQuietPeer, waiting_hart[request]);
+    expect_record(world, index, 0, 1);
+  }
+  report_figure(test + "_retime_to_first_record", double(first_record - retime.cycle), "cycles");
+  if (first_record > retime.cycle + kRecordAfter) {
+    env.fail_later(format("first completion record %llu cycles after SD_TIMEOUT was written, expected at most %llu",
+                          (unsigned long long)(first_record - retime.cycle), (unsigned long long)kRecordAfter));
+  }
+
+  const std::vector<uint64_t> entries = drain_log(world, true);
+  if (int(entries.size()) != kLogEntries || count_kind(entries, kLogTimeout) != kLogEntries) {
+    env.fail(format("error log held %zu entries, %d of them timeouts, expected %d timeouts", entries.size(),
+                    count_kind(entries, kLogTimeout), kLogEntries));
+  }
+  std::vector<bool> logged(waiting.size(), false);
+  for (uint64_t entry : entries) {
+    bool matched = false;
+    for (size_t request = 0; request < waiting.size(); ++request) {
+      const Shootdown& shootdown = world.shootdowns[waiting[request]];
+      if ((entry & 0xFFFF) != shootdown.seq || logged[request]) continue;
+      matched = true;
+      logged[request] = true;
+      if (int(entry >> 56 & 0xF) != shootdown.initiator || (entry >> 24 & 0xFF) != (1u << kQuietPeer)) {
+        env.fail(format("timeout entry 0x%016llx of request %u, expected hart %d and clusters 0x%02x",
+                        (unsigned long long)entry, unsigned(shootdown.seq), shootdown.initiator, 1u << kQuietPeer));
+      }
+    }
+    if (!matched) env.fail(format("log entry 0x%016llx names no waiting request", (unsigned long long)entry));
+  }
+  if (env.apb().write(kRegErrClear, 1).error) env.fail("ERR_CLEAR write refused");
+  const ApbResult cleared = env.apb().read(kRegErrStatus);
+  if (cleared.data != 0) env.fail(format("ERR_STATUS 0x%08x after ERR_CLEAR, expected 0", cleared.data));
+
+  // Rest of the first REQ, and no REQ of the 31
+  fabric.credit_hold_until[kVcReq] = 0;
+  env.run_until([&] { return fabric.track(first, kQuietPeer) != nullptr; }, 2000, "the tail of the first REQ");
+  world.shootdowns[first].freed = true;
+  const XcFabric::RemoteTrack* sent = fabric.track(first, kQuietPeer);
+  if (sent->req_sent >= stalled) env.fail("the first REQ's head left after the credits ran out");
+  report_figure(test + "_first_head_to_tail", double(env.cycle() - sent->req_sent), "cycles");
+  env.run_until([&] { return fabric.peer(kQuietPeer).reqs_taken >= 1; }, 1000, "the quiet peer to take the REQ");
+  env.run(200);
+  for (int index : waiting) {
+    if (fabric.track(index, kQuietPeer)) {
+      env.fail(format("request %u sent its REQ after it timed out", unsigned(world.shootdowns[index].seq)));
+    }
+  }
+  if (fabric.peer(kQuietPeer).reqs_taken != 1) {
+    env.fail(format("cluster %d took %d REQs, expected 1", kQuietPeer, fabric.peer(kQuietPeer).reqs_taken));
+  }
+
+  // Local request afterwards
+  scene.remap(2);
+  const int after = ring_checked(world, refuser, world.own_targets(1), actions_of(scene, 2, 1));
+  if (after < 0) return;
+  world.wait_complete(after, 2000);
+  const Shootdown& done = world.shootdowns[after];
+  for (int target = 0; target < 8 * 16; ++target) {
+    const uint8_t seen = model::status_of(done.status_bytes.data(), target);
+    const uint8_t expected = target == int(kClusterHarts * world.cluster) ? model::ST_DONE : 0;
+    if (seen != expected) {
+      env.fail(format("local request %u: target %d has status %u, expected %u", unsigned(done.seq), target,
+                      unsigned(seen), unsigned(expected)));
+    }
+  }
+  expect_record(world, after, 1, 0);
+  if (done.seq != uint16_t(world.shootdowns[waiting.back()].seq + 1)) {
+    env.fail(format("request after the refusal got sequence %u, expected %u", unsigned(done.seq),
+                    unsigned(world.shootdowns[waiting.back()].seq + 1)));
+  }
+  env.axi().on_read_issue = nullptr;
+  if (refused_read) env.fail("the refused doorbell's payload was read");
+
+  // Late ACK on the first REQ's tracker
+  fabric.wait_quiet(kLateAckDelay + 4000);
+  env.run(20);
+  const std::vector<uint64_t> late = drain_log(world);
+  if (late.size() != 1 || count_kind(late, kLogBadAck) != 1) {
+    env.fail(format("error log holds %zu entries after the late ACK, expected one late-ACK entry", late.size()));
+  } else if (int(late[0] >> 17 & 7) != kQuietPeer || (late[0] >> 20 & 3) != kStaleTracker ||
+             (late[0] & 0xFFFF) != world.shootdowns[first].seq || int(late[0] >> 16 & 1) != sent->tracker) {
+    env.fail(format("late-ACK entry 0x%016llx, expected cluster %d, reason %llu, request %u on tracker %d",
+                    (unsigned long long)late[0], kQuietPeer, (unsigned long long)kStaleTracker,
+                    unsigned(world.shootdowns[first].seq), sent->tracker));
+  }
+}
+
 }  // namespace
 
 // =============================================================================
@@ -247,3 +495,5 @@ void held_req(Env& env, const std::string& test, uint64_t hold, bool later_in_ho
 TB_TEST(xc_timeout_req_held) { held_req(env, "xc_timeout_req_held", 1500, false); }
 
 TB_TEST(xc_timeout_req_held_long) { held_req(env, "xc_timeout_req_held_long", 5000, true); }
+
+TB_TEST(xc_timeout_table_full) { table_full(env, "xc_timeout_table_full"); }
