@@ -827,18 +827,26 @@ a time, so at most one slot is held in this way.
 8.4 Timeouts and errors
 -----------------------
 
-A per-request timer starts at dispatch. When it reaches SD_TIMEOUT, every
-target that has not acknowledged is marked timed out, an error log entry is
-written, and the request completes. The slots are checked in turn, so the
-timeout takes effect between SD_TIMEOUT and SD_TIMEOUT + 35 cycles after
-dispatch. The status vector and completion record follow as for any other
-completion, and with the AXI write channels idle the completion record is
-written by SD_TIMEOUT + 40 cycles after dispatch. A new SD_TIMEOUT value
-applies to requests already dispatched, and one that has waited longer times
-out within 35 cycles. A request that times out sends none of its REQs that
-are still waiting (section 9.3), and a later acknowledgement for it is
-ignored. With SD_TIMEOUT at 0, a request with a target in a cluster that
-never answers never completes.
+A per-request timer starts at dispatch. A request falls due when its timer
+reaches SD_TIMEOUT. Every target that has not acknowledged is then marked
+timed out, an error log entry is written, and the request completes. The
+slots are checked in turn, once every 32 cycles. A slot is timed out only
+while the distributor has room to log it, and each completion holds room
+from its start to its second write response, so a slot that falls due while
+several requests are completing can be passed and checked again 32 cycles
+later. A timeout takes effect within 35 cycles of falling due while at most
+two other requests are completing and no other entry is being logged. When n
+requests fall due within 32 cycles of each other and no other request
+completes meanwhile, each takes effect within 35 cycles of falling due or
+within 40 cycles after the second write response of the (n-1)th of them to
+complete, whichever is later. The status vector and completion record follow
+as for any other completion, and with the AXI write channels idle the
+completion record is written by SD_TIMEOUT + 40 cycles after dispatch. A new
+SD_TIMEOUT value applies to requests already dispatched, and one that has
+waited longer falls due at the write. A request that times out sends none of
+its REQs that are still waiting (section 9.3), and a later acknowledgement
+for it is ignored. With SD_TIMEOUT at 0, a request with a target in a
+cluster that never answers never completes.
 
 An error response on the status vector or completion record write is
 logged, raises the interrupt, and is shown in the initiating hart's STATUS

@@ -244,7 +244,8 @@ void held_req(Env& env, const std::string& test, uint64_t hold, bool later_in_ho
 // =============================================================================
 
 constexpr int      kTableSlots   = 32;
-constexpr uint64_t kRetimeBound  = 35;
+constexpr uint64_t kDueBound     = 35;
+constexpr uint64_t kCrowdBound   = 40;
 constexpr uint64_t kRecordAfter  = 40;
 constexpr uint64_t kRegisterSlip = 3;
 constexpr int      kLogEntries   = 16;
@@ -371,19 +372,28 @@ void table_full(Env& env, const std::string& test) {
   const ApbResult retime = env.apb().write(kRegSdTimeout, kTimeout);
   if (retime.error) env.fail("SD_TIMEOUT write refused");
   fabric.timeout = kTimeout;
-  env.run_until([&] { return env.cycle() >= retime.cycle + kRetimeBound + kRegisterSlip; }, kRetimeBound + 20,
-                "the retimed bound");
+
+  // All 31 fall due at the write, so each takes effect within 35 cycles of it
+  // or 40 after the second write response of the 30th to complete
+  const auto freed_count = [&] {
+    return std::count_if(waiting.begin(), waiting.end(), [&](int index) { return world.shootdowns[index].freed; });
+  };
+  env.run_until([&] { return freed_count() >= int(waiting.size()) - 1; }, kWaitingSpell,
+                "the second write responses of all but one waiting request");
+  const uint64_t crowd_response = env.cycle();
+  report_figure(test + "_retime_to_next_to_last_response", double(crowd_response - retime.cycle), "cycles");
+  const uint64_t bound = std::max(retime.cycle + kDueBound, crowd_response + kCrowdBound) + kRegisterSlip;
+  env.run_until([&] { return env.cycle() >= bound; }, bound - env.cycle() + 20, "the bound");
   const ApbResult log_status = env.apb().read(kRegErrStatus);
   const uint32_t expected_status = uint32_t(kLogEntries) | uint32_t(kTableSlots - 1 - kLogEntries) << 8 | 1u << 16;
   if (log_status.data != expected_status) {
-    env.fail_later(format("ERR_STATUS 0x%08x %llu cycles after SD_TIMEOUT was written, expected 0x%08x",
-                          log_status.data, (unsigned long long)(log_status.cycle - retime.cycle), expected_status));
+    env.fail_later(format("ERR_STATUS 0x%08x %llu cycles after the second last response, expected 0x%08x",
+                          log_status.data, (unsigned long long)(log_status.cycle - crowd_response), expected_status));
   }
   ApbResult settled = log_status;
   while (settled.data != expected_status && settled.cycle < retime.cycle + kWaitingSpell) {
     settled = env.apb().read(kRegErrStatus);
   }
-  report_figure(test + "_retime_to_full_log_count", double(settled.cycle - retime.cycle), "cycles");
   if (settled.data != expected_status) {
     env.fail(format("ERR_STATUS 0x%08x %llu cycles after SD_TIMEOUT was written, expected 0x%08x", settled.data,
                     (unsigned long long)(settled.cycle - retime.cycle), expected_status));

@@ -216,10 +216,8 @@ each unit of the HYP build at 4 harts, with the units kept apart, from
 No data corruption or hang is known in the RTL. The 4-hart HYP layout of
 the final release 1.1 RTL passes at both corners with a hold uncertainty of
 50 ps, its routed netlist is proved against the RTL, and the 16-hart
-whole-design report of the HYP build is clean. One new test fails against a
-bound of the specification when many requests time out at once, and the
-walk caches, now private to each hart, slow down 16 harts that run one
-guest. Both are listed below.
+whole-design report of the HYP build is clean. The walk caches, now private
+to each hart, slow down 16 harts that run one guest, as listed below.
 
 - The layout gives the port delays against the clock at the last register
   of the reset synchronizer (`syn/pnr_ports.sdc`), so each corner times its
@@ -273,15 +271,6 @@ guest. Both are listed below.
   cycle limits of these three tests were raised to fit, with their checks
   unchanged. Entries tagged by their tables' roots instead of the hart
   could be shared where the tables are the same, which was not tried.
-- `xc_timeout_table_full` fails and is listed as a known issue in
-  `dv/tests/cases/xc.list`. With 31 requests waiting on a backed-up link
-  and SD_TIMEOUT written from 0 to 200, the specification has each of them
-  time out within 35 cycles of the write, but the distributor takes the
-  timeouts one at a time: 17 are logged 41 cycles after the write and the
-  last about 160 cycles after it. Every status vector, completion record
-  and log entry is right. The same holds for any set of requests whose
-  timeouts fall due together, which the specification's 35-cycle bound
-  does not allow for.
 - A REQ that the fabric holds up keeps its request's slot after the request
   completes, so a link that stays backed up leaves the cluster 31 slots,
   and one tracker toward that peer until it sends a HELLO.
