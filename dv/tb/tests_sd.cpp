@@ -5,6 +5,7 @@
 #include <algorithm>
 
 #include "tb_test.h"
+#include "tb_traffic.h"
 #include "tb_world.h"
 
 using namespace tb;
@@ -63,32 +64,6 @@ struct Scene {
 
 uint64_t completion_latency(const Shootdown& shootdown) {
   return shootdown.completion_aw_cycle - shootdown.last_payload_beat;
-}
-
-// Steady full-rate traffic on every hart over a set of pages
-void start_traffic(World& world, const std::vector<uint64_t>& pages, double rate, uint64_t* issued,
-                   uint64_t limit) {
-  Env& env = world.env;
-  for (int hart = 0; hart < kNumHarts; ++hart) {
-    for (int port = 0; port < 2; ++port) {
-      CorePort& core = env.core(hart, port);
-      core.rate = rate;
-      core.source = [&env, &pages, issued, limit, port](XlateReq& req) {
-        if (*issued >= limit) return false;
-        ++*issued;
-        req.va = pages[env.random(0, pages.size() - 1)] + (env.random(0, 511) << 3);
-        req.access = port == kItlb ? kFetch : (env.chance(0.3) ? kStore : kLoad);
-        return true;
-      };
-    }
-  }
-}
-
-void stop_traffic(World& world) {
-  for (int hart = 0; hart < kNumHarts; ++hart) {
-    world.env.core(hart, kItlb).source = nullptr;
-    world.env.core(hart, kDtlb).source = nullptr;
-  }
 }
 
 }  // namespace
