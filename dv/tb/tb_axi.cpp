@@ -321,7 +321,8 @@ void AxiSub::finish_write(Write& write) {
       if (touched && event.resp == kRespOkay) memory->write64(block + 8 * half, word);
     }
   }
-  Bresp bresp{write.id, event.resp, now + latency_for(write.addr), seq_++};
+  const int b_delay = cfg.b_latency >= 0 ? cfg.b_latency : latency_for(write.addr);
+  Bresp bresp{write.id, event.resp, now + b_delay, seq_++};
   bresps_.push_back(bresp);
   if (on_write) on_write(event);
 }

@@ -29,6 +29,9 @@ struct AxiConfig {
   double r_gap    = 0.0;
   double b_gap    = 0.0;
   bool interleave = false;
+
+  // Cycles from the last write beat to its B response, the read latency when negative
+  int b_latency = -1;
 };
 
 // Error ranges live in the memory; these pick DECERR over SLVERR
