@@ -17,6 +17,7 @@ namespace {
 constexpr int      kPages      = 24;
 constexpr int      kRequests   = 300;
 constexpr int      kLatency    = 40;
+constexpr int      kSlowLatency = 200;
 constexpr uint16_t kAsid       = 5;
 constexpr uint16_t kOtherAsid  = 6;
 constexpr uint16_t kVmid       = 0x33;
@@ -34,18 +35,27 @@ enum class Layout {
   Single,
   GStage,
   VsTables,
-  GTables
+  GTables,
+  GRoot
 };
 
 // Single: a satp tree per hart. GStage: vsatp Bare over a G-stage tree per
 // hart. VsTables: a VS tree per hart over one G-stage tree. GTables: one
 // vsatp, its VS tables copied into a G-stage tree per hart and the copy's
-// leaves moved to other guest pages.
+// leaves moved to other guest pages. GRoot: the same copies with the same
+// leaves, each G-stage tree mapping the guest pages to frames of its own.
+enum class Timing {
+  Random,     // random pages on both harts, about one request a cycle
+  Together,   // one page at a time on both harts, up to 6 cycles apart
+  InTurn      // one page at a time, one hart after the other
+};
+
 struct Case {
   Layout   layout = Layout::Single;
   Mode     mode   = Mode::Sv39;
   bool     global = false;
   std::array<uint16_t, 2> asid = {kAsid, kAsid};
+  Timing   timing = Timing::Random;
 };
 
 model::HartCtx to_ctx(const HartCsr& csr) {
@@ -130,7 +140,8 @@ std::array<HartCsr, 2> build_tables(World& world, const Case& c) {
       break;
     }
 
-    case Layout::GTables: {
+    case Layout::GTables:
+    case Layout::GRoot: {
       const int g_first = builder.new_space(c.mode);
       const int vs_first = builder.new_space(vs_mode, g_first, kVsTables[0]);
       for (int page = 0; page < kPages; ++page) {
@@ -141,9 +152,10 @@ std::array<HartCsr, 2> build_tables(World& world, const Case& c) {
       // Same guest addresses of every VS table, other host pages and leaves
       const int g_second = builder.new_space(c.mode);
       const int vs_second = builder.copy_guest_space(vs_first, g_second);
+      const int guest = c.layout == Layout::GTables ? 1 : 0;
       for (int page = 0; page < kPages; ++page) {
-        builder.map(vs_second, page_va(vs_mode, page), guest_page(1, page), 0, model::PTE_LEAF_RWX);
-        builder.map(g_second, guest_page(1, page), frame(1, page), 0, g_leaf);
+        if (guest != 0) builder.map(vs_second, page_va(vs_mode, page), guest_page(1, page), 0, model::PTE_LEAF_RWX);
+        builder.map(g_second, guest_page(guest, page), frame(1, page), 0, g_leaf);
       }
       csr[0].vsatp = builder.satp(vs_first, c.asid[0]);
       csr[0].hgatp = builder.hgatp(g_first, kVmid);
@@ -225,15 +237,51 @@ std::shared_ptr<Tally> tally_answers(World& world, const std::array<HartCsr, 2>&
   return tally;
 }
 
+void finish_case(Env& env, const Tally& tally, int expected) {
+  env.note(format("%d answers, %d wrong, %d of them the other hart's translation", tally.answers, tally.wrong,
+                  tally.other_hart));
+  if (tally.answers != expected) env.fail(format("%d answers, expected %d", tally.answers, expected));
+  if (tally.wrong > 0) {
+    env.fail(format("%d of %d answers wrong, %d of them the other hart's translation; first on %s", tally.wrong,
+                    tally.answers, tally.other_hart, tally.first.c_str()));
+  }
+}
+
 // =============================================================================
 // Run
 // =============================================================================
+
+// Each page in turn, as a load and then as a fetch, from both harts: in the
+// same cycle or a few apart, or once the other hart's answer is back. The
+// leading hart alternates.
+void run_pairs(World& world, const Case& c) {
+  Env& env = world.env;
+  const Mode mode = request_mode(c);
+  const int skews[4] = {0, 1, 3, 6};
+  for (int round = 0; round < 2 * kPages; ++round) {
+    XlateReq req;
+    req.virt = c.layout != Layout::Single;
+    req.access = round < kPages ? kLoad : kFetch;
+    req.va = page_va(mode, round % kPages) + (env.random(0, 0x7FF) << 1);
+    const int port = req.access == kFetch ? kItlb : kDtlb;
+    const int lead = round % 2;
+    if (c.timing == Timing::InTurn) {
+      world.translate(lead, port, req);
+      world.translate(lead ^ 1, port, req);
+      continue;
+    }
+    env.core(lead, port).push(req);
+    env.run(skews[round / 2 % 4]);
+    env.core(lead ^ 1, port).push(req);
+    world.drain(40000);
+  }
+}
 
 void run_case(Env& env, const Case& c) {
   World& world = World::create(env);
   if (c.layout != Layout::Single && env.native()) env.fail("two-stage cases need the HYP build");
   env.axi().cfg.latency_min = kLatency;
-  env.axi().cfg.latency_max = kLatency;
+  env.axi().cfg.latency_max = c.timing == Timing::Random ? kLatency : kSlowLatency;
 
   const std::array<HartCsr, 2> csr = build_tables(world, c);
   check_tables(world, c, csr);
@@ -243,6 +291,12 @@ void run_case(Env& env, const Case& c) {
   env.csr[0] = csr[0];
   env.csr[1] = csr[1];
   env.run(2);
+
+  if (c.timing != Timing::Random) {
+    run_pairs(world, c);
+    finish_case(env, *tally, 4 * kPages);
+    return;
+  }
 
   // About one load or fetch a cycle on each hart
   const Mode mode = request_mode(c);
@@ -259,16 +313,7 @@ void run_case(Env& env, const Case& c) {
     }
   }
   world.drain(40000);
-
-  env.note(format("%d answers, %d wrong, %d of them the other hart's translation", tally->answers, tally->wrong,
-                  tally->other_hart));
-  if (tally->answers != 2 * kRequests) {
-    env.fail(format("%d answers, expected %d", tally->answers, 2 * kRequests));
-  }
-  if (tally->wrong > 0) {
-    env.fail(format("%d of %d answers wrong, %d of them the other hart's translation; first on %s", tally->wrong,
-                    tally->answers, tally->other_hart, tally->first.c_str()));
-  }
+  finish_case(env, *tally, 2 * kRequests);
 }
 
 }  // namespace
@@ -299,3 +344,38 @@ TB_TEST(private_vmid_sv48x4) { run_case(env, Case{Layout::GStage, Mode::Sv48x4})
 TB_TEST(private_vmid_sv57x4) { run_case(env, Case{Layout::GStage, Mode::Sv57x4}); }
 TB_TEST(private_vs_tables) { run_case(env, Case{Layout::VsTables, Mode::Sv39x4}); }
 TB_TEST(private_g_tables) { run_case(env, Case{Layout::GTables, Mode::Sv39x4}); }
+TB_TEST(private_g_root) { run_case(env, Case{Layout::GRoot, Mode::Sv39x4}); }
+
+// =============================================================================
+// Both harts on one page at a time
+// =============================================================================
+
+namespace {
+
+const std::array<uint16_t, 2> kOneAsid = {kAsid, kAsid};
+
+Case paired(Layout layout, Mode mode, bool global, Timing timing) {
+  return Case{layout, mode, global, kOneAsid, timing};
+}
+
+}  // namespace
+
+TB_TEST(private_asid_together) { run_case(env, paired(Layout::Single, Mode::Sv39, false, Timing::Together)); }
+TB_TEST(private_asid_in_turn) { run_case(env, paired(Layout::Single, Mode::Sv39, false, Timing::InTurn)); }
+TB_TEST(private_global_together) { run_case(env, paired(Layout::Single, Mode::Sv39, true, Timing::Together)); }
+TB_TEST(private_global_in_turn) { run_case(env, paired(Layout::Single, Mode::Sv39, true, Timing::InTurn)); }
+
+// The same cases under the names that the lists run at the product's hart count
+TB_TEST(private_hyp_asid_together) { run_case(env, paired(Layout::Single, Mode::Sv39, false, Timing::Together)); }
+TB_TEST(private_hyp_asid_in_turn) { run_case(env, paired(Layout::Single, Mode::Sv39, false, Timing::InTurn)); }
+TB_TEST(private_hyp_global_together) { run_case(env, paired(Layout::Single, Mode::Sv39, true, Timing::Together)); }
+TB_TEST(private_hyp_global_in_turn) { run_case(env, paired(Layout::Single, Mode::Sv39, true, Timing::InTurn)); }
+
+TB_TEST(private_vmid_together) { run_case(env, paired(Layout::GStage, Mode::Sv39x4, false, Timing::Together)); }
+TB_TEST(private_vmid_in_turn) { run_case(env, paired(Layout::GStage, Mode::Sv39x4, false, Timing::InTurn)); }
+TB_TEST(private_vs_tables_together) { run_case(env, paired(Layout::VsTables, Mode::Sv39x4, false, Timing::Together)); }
+TB_TEST(private_vs_tables_in_turn) { run_case(env, paired(Layout::VsTables, Mode::Sv39x4, false, Timing::InTurn)); }
+TB_TEST(private_g_tables_together) { run_case(env, paired(Layout::GTables, Mode::Sv39x4, false, Timing::Together)); }
+TB_TEST(private_g_tables_in_turn) { run_case(env, paired(Layout::GTables, Mode::Sv39x4, false, Timing::InTurn)); }
+TB_TEST(private_g_root_together) { run_case(env, paired(Layout::GRoot, Mode::Sv39x4, false, Timing::Together)); }
+TB_TEST(private_g_root_in_turn) { run_case(env, paired(Layout::GRoot, Mode::Sv39x4, false, Timing::InTurn)); }
