@@ -20,7 +20,14 @@ module pt_pwc
     input logic     [     VPN_W-1:0] key_vpn_i,
     input logic     [    GPPN_W-1:0] key_gppn_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic     [PWC_HART_W-1:0] key_hart_i,
+    input logic     [WALK_SLOTS-1:0] key_pick_i,
+
+    // Context of every walk slot, and of the walk that a free slot takes
+    // verilator lint_off UNUSEDSIGNAL
+    input pt_wctx_t [WALK_SLOTS-1:0] slot_ctx_i,
+    input pt_wctx_t                  accept_ctx_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic     [WALK_SLOTS-1:0] slot_free_i,
 
     // First-stage cache, S2
     output logic              vs_hit_o,
@@ -44,11 +51,10 @@ module pt_pwc
     output logic [LEVELS-1:0] nest_level_hit_o,
 
     // Fill from S2, written one cycle later
-    input logic                          fill_vs_i,
-    input logic                          fill_g_i,
-    input logic                          fill_nest_i,
-    input pt_pwc_fill_t                  fill_i,
-    input logic         [PWC_HART_W-1:0] fill_hart_i,
+    input logic         fill_vs_i,
+    input logic         fill_g_i,
+    input logic         fill_nest_i,
+    input pt_pwc_fill_t fill_i,
 
     // One applied shootdown action
     input logic       purge_valid_i,
@@ -59,27 +65,25 @@ module pt_pwc
     input pt_part_cfg_t part_i
 );
 
-  logic                          fill_vs_q;
-  logic         [          31:0] vs_mask;
-  logic         [          31:0] vs_mask_q;
+  logic                fill_vs_q;
+  logic         [31:0] vs_mask;
+  logic         [31:0] vs_mask_q;
 
   // G-stage and nested fields, unread in the NATIVE build
   // verilator lint_off UNUSEDSIGNAL
-  pt_pwc_fill_t                  fill_q;
-  logic                          fill_g_q;
-  logic                          fill_nest_q;
-  logic         [          31:0] g_mask;
-  logic         [          31:0] g_mask_q;
-  logic         [          15:0] nest_mask;
-  logic         [          15:0] nest_mask_q;
-  logic                          g_kill;
-  logic                          g_all;
-  logic                          nest_kill;
-  logic                          nest_all;
-  logic                          nest_asid_care;
+  pt_pwc_fill_t        fill_q;
+  logic                fill_g_q;
+  logic                fill_nest_q;
+  logic         [31:0] g_mask;
+  logic         [31:0] g_mask_q;
+  logic         [15:0] nest_mask;
+  logic         [15:0] nest_mask_q;
+  logic                g_kill;
+  logic                g_all;
+  logic                nest_kill;
+  logic                nest_all;
+  logic                nest_asid_care;
   // verilator lint_on UNUSEDSIGNAL
-
-  logic         [PWC_HART_W-1:0] fill_hart_q;
 
   // ===========================================================================
   // Fill register
@@ -98,8 +102,7 @@ module pt_pwc
 
   always_ff @(posedge clk_i) begin
     if (fill_vs_i || fill_g_i || fill_nest_i) begin
-      fill_q      <= fill_i;
-      fill_hart_q <= fill_hart_i;
+      fill_q <= fill_i;
     end
   end
 
@@ -198,10 +201,20 @@ module pt_pwc
   // ===========================================================================
   // First-stage cache, also used by V=0 walks
   // ===========================================================================
+  // A V=0 context has its G-stage fields clear, so its tag is the satp root
+  logic [WALK_SLOTS-1:0][VS_ROOT_W-1:0] vs_slot_root;
+
+  always_comb begin
+    for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
+      vs_slot_root[s] = pt_vs_tag(slot_ctx_i[s]);
+    end
+  end
+
   pt_pwc_bank #(
       .ENTRIES (PWC_VS),
       .PREFIX_W(VS_PREFIX_W),
       .DATA_W  (PPN_W),
+      .ROOT_W  (VS_ROOT_W),
       .USE_ASID(1'b1)
   ) u_vs (
       .clk_i            (clk_i),
@@ -211,8 +224,11 @@ module pt_pwc
       .key_mode_i       ({2'b00, key_ctx_i.s_mode}),
       .key_vmid_i       (key_ctx_i.vmid),
       .key_asid_i       (key_ctx_i.asid),
-      .key_hart_i       (key_hart_i),
       .key_prefix_i     (key_vpn_i[PREFIX_LOW+:VS_PREFIX_W]),
+      .key_pick_i       (key_pick_i),
+      .slot_root_i      (vs_slot_root),
+      .slot_free_i      (slot_free_i),
+      .accept_root_i    (pt_vs_tag(accept_ctx_i)),
       .hit_o            (vs_hit_o),
       .hit_level_o      (vs_level_o),
       .hit_glb_o        (vs_glb_o),
@@ -224,7 +240,7 @@ module pt_pwc
       .fill_mode_i      ({2'b00, fill_q.s_mode}),
       .fill_vmid_i      (fill_q.vmid),
       .fill_asid_i      (fill_q.asid),
-      .fill_hart_i      (fill_hart_q),
+      .fill_root_i      (VS_ROOT_W'({fill_q.g_mode, fill_q.g_root, fill_q.s_root})),
       .fill_glb_i       (fill_q.glb),
       .fill_level_i     (fill_q.level),
       .fill_prefix_i    (fill_q.vpn[PREFIX_LOW+:VS_PREFIX_W]),
@@ -243,12 +259,22 @@ module pt_pwc
   // G-stage and nested caches, HYP build only
   // ===========================================================================
   if (HYP) begin : g_hyp
-    logic [2*PPN_W-1:0] nest_data;
+    logic [   2*PPN_W-1:0]                  nest_data;
+    logic [WALK_SLOTS-1:0][   G_ROOT_W-1:0] g_slot_root;
+    logic [WALK_SLOTS-1:0][NEST_ROOT_W-1:0] nest_slot_root;
+
+    always_comb begin
+      for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
+        g_slot_root[s]    = pt_g_tag(slot_ctx_i[s]);
+        nest_slot_root[s] = pt_nest_tag(slot_ctx_i[s]);
+      end
+    end
 
     pt_pwc_bank #(
         .ENTRIES (PWC_G),
         .PREFIX_W(G_PREFIX_W),
         .DATA_W  (PPN_W),
+        .ROOT_W  (G_ROOT_W),
         .USE_ASID(1'b0)
     ) u_g (
         .clk_i            (clk_i),
@@ -258,8 +284,11 @@ module pt_pwc
         .key_mode_i       ({2'b00, key_ctx_i.g_mode}),
         .key_vmid_i       (key_ctx_i.vmid),
         .key_asid_i       ('0),
-        .key_hart_i       (key_hart_i),
         .key_prefix_i     (key_gppn_i[PREFIX_LOW+:G_PREFIX_W]),
+        .key_pick_i       (key_pick_i),
+        .slot_root_i      (g_slot_root),
+        .slot_free_i      (slot_free_i),
+        .accept_root_i    (pt_g_tag(accept_ctx_i)),
         .hit_o            (g_hit_o),
         .hit_level_o      (g_level_o),
         // G-stage entries carry no global bit
@@ -274,7 +303,7 @@ module pt_pwc
         .fill_mode_i      ({2'b00, fill_q.g_mode}),
         .fill_vmid_i      (fill_q.vmid),
         .fill_asid_i      ('0),
-        .fill_hart_i      (fill_hart_q),
+        .fill_root_i      (fill_q.g_root),
         .fill_glb_i       (1'b0),
         .fill_level_i     (fill_q.level),
         .fill_prefix_i    (fill_q.gppn[PREFIX_LOW+:G_PREFIX_W]),
@@ -293,6 +322,7 @@ module pt_pwc
         .ENTRIES (PWC_NEST),
         .PREFIX_W(VS_PREFIX_W),
         .DATA_W  (2 * PPN_W),
+        .ROOT_W  (NEST_ROOT_W),
         .USE_ASID(1'b1)
     ) u_nest (
         .clk_i            (clk_i),
@@ -302,8 +332,11 @@ module pt_pwc
         .key_mode_i       ({key_ctx_i.g_mode, key_ctx_i.s_mode}),
         .key_vmid_i       (key_ctx_i.vmid),
         .key_asid_i       (key_ctx_i.asid),
-        .key_hart_i       (key_hart_i),
         .key_prefix_i     (key_vpn_i[PREFIX_LOW+:VS_PREFIX_W]),
+        .key_pick_i       (key_pick_i),
+        .slot_root_i      (nest_slot_root),
+        .slot_free_i      (slot_free_i),
+        .accept_root_i    (pt_nest_tag(accept_ctx_i)),
         .hit_o            (nest_hit_o),
         .hit_level_o      (nest_level_o),
         .hit_glb_o        (nest_glb_o),
@@ -315,7 +348,7 @@ module pt_pwc
         .fill_mode_i      ({fill_q.g_mode, fill_q.s_mode}),
         .fill_vmid_i      (fill_q.vmid),
         .fill_asid_i      (fill_q.asid),
-        .fill_hart_i      (fill_hart_q),
+        .fill_root_i      ({fill_q.g_root, fill_q.s_root}),
         .fill_glb_i       (fill_q.glb),
         .fill_level_i     (fill_q.level),
         .fill_prefix_i    (fill_q.vpn[PREFIX_LOW+:VS_PREFIX_W]),

@@ -12,6 +12,7 @@ module pt_pwc_bank
     parameter int unsigned ENTRIES  = 32,
     parameter int unsigned PREFIX_W = VPN_W,
     parameter int unsigned DATA_W   = PPN_W,
+    parameter int unsigned ROOT_W   = PPN_W,
     parameter bit          USE_ASID = 1'b1
 ) (
     input logic clk_i,
@@ -23,8 +24,13 @@ module pt_pwc_bank
     input logic [           3:0] key_mode_i,
     input logic [    VMID_W-1:0] key_vmid_i,
     input logic [    ASID_W-1:0] key_asid_i,
-    input logic [PWC_HART_W-1:0] key_hart_i,
     input logic [  PREFIX_W-1:0] key_prefix_i,
+    input logic [WALK_SLOTS-1:0] key_pick_i,
+
+    // Root tag of every walk slot, and of the walk that a free slot takes
+    input logic [WALK_SLOTS-1:0][ROOT_W-1:0] slot_root_i,
+    input logic [WALK_SLOTS-1:0]             slot_free_i,
+    input logic [    ROOT_W-1:0]             accept_root_i,
 
     // Deepest hit, chosen in S1 and read in S2
     output logic              hit_o,
@@ -34,17 +40,17 @@ module pt_pwc_bank
     output logic [LEVELS-1:0] level_hit_o,
 
     // Fill
-    input logic                  fill_valid_i,
-    input logic [   ENTRIES-1:0] fill_mask_i,
-    input logic                  fill_virt_i,
-    input logic [           3:0] fill_mode_i,
-    input logic [    VMID_W-1:0] fill_vmid_i,
-    input logic [    ASID_W-1:0] fill_asid_i,
-    input logic [PWC_HART_W-1:0] fill_hart_i,
-    input logic                  fill_glb_i,
-    input logic [     LVL_W-1:0] fill_level_i,
-    input logic [  PREFIX_W-1:0] fill_prefix_i,
-    input logic [    DATA_W-1:0] fill_data_i,
+    input logic                fill_valid_i,
+    input logic [ ENTRIES-1:0] fill_mask_i,
+    input logic                fill_virt_i,
+    input logic [         3:0] fill_mode_i,
+    input logic [  VMID_W-1:0] fill_vmid_i,
+    input logic [  ASID_W-1:0] fill_asid_i,
+    input logic [  ROOT_W-1:0] fill_root_i,
+    input logic                fill_glb_i,
+    input logic [   LVL_W-1:0] fill_level_i,
+    input logic [PREFIX_W-1:0] fill_prefix_i,
+    input logic [  DATA_W-1:0] fill_data_i,
 
     // Invalidation
     input logic              purge_valid_i,
@@ -58,40 +64,46 @@ module pt_pwc_bank
 );
 
   typedef struct packed {
-    logic                  virt;
-    logic [3:0]            mode;
-    logic [VMID_W-1:0]     vmid;
-    logic [ASID_W-1:0]     asid;
-    logic [PWC_HART_W-1:0] hart;
-    logic                  glb;
-    logic [LVL_W-1:0]      level;
-    logic [PREFIX_W-1:0]   prefix;
-    logic [DATA_W-1:0]     data;
+    logic                virt;
+    logic [3:0]          mode;
+    logic [VMID_W-1:0]   vmid;
+    logic [ASID_W-1:0]   asid;
+    logic [ROOT_W-1:0]   root;
+    logic                glb;
+    logic [LVL_W-1:0]    level;
+    logic [PREFIX_W-1:0] prefix;
+    logic [DATA_W-1:0]   data;
   } entry_t;
 
-  logic   [ENTRIES-1:0]              valid_q;
-  entry_t [ENTRIES-1:0]              entry_q;
-  logic   [ENTRIES-1:0]              match;
-  logic   [ LEVELS-1:0][ENTRIES-1:0] level_match;
-  logic   [ LEVELS-1:0][ENTRIES-1:0] level_match_q;
-  logic   [ENTRIES-1:0]              written_q;
-  logic   [ENTRIES-1:0]              alive;
-  logic   [ LEVELS-1:0]              match_level;
-  logic   [  LVL_W-1:0]              deepest_level;
-  logic   [  LVL_W-1:0]              deepest_level_q;
-  logic   [ENTRIES-1:0]              deepest;
-  logic   [ENTRIES-1:0]              deepest_q;
-  logic   [ENTRIES-1:0]              deepest_live;
-  logic   [ENTRIES-1:0]              chosen;
-  logic   [ENTRIES-1:0]              live_below;
-  logic   [ENTRIES-1:0]              free_below;
-  logic   [ENTRIES-1:0]              kill;
-  logic   [ENTRIES-1:0]              victim;
-  logic   [ENTRIES-1:0]              free_in_mask;
-  logic   [ENTRIES-1:0]              rr_grant;
-  logic                              rr_advance;
-  logic                              fill_write;
-  logic   [ LEVELS-1:0]              deeper          [ENTRIES];
+  logic   [   ENTRIES-1:0]                 valid_q;
+  entry_t [   ENTRIES-1:0]                 entry_q;
+  logic   [   ENTRIES-1:0]                 match;
+  logic   [    LEVELS-1:0][   ENTRIES-1:0] level_match;
+  logic   [    LEVELS-1:0][   ENTRIES-1:0] level_match_q;
+  logic   [   ENTRIES-1:0]                 written_q;
+  logic   [   ENTRIES-1:0]                 alive;
+  logic   [    LEVELS-1:0]                 match_level;
+  logic   [     LVL_W-1:0]                 deepest_level;
+  logic   [     LVL_W-1:0]                 deepest_level_q;
+  logic   [   ENTRIES-1:0]                 deepest;
+  logic   [   ENTRIES-1:0]                 deepest_q;
+  logic   [   ENTRIES-1:0]                 deepest_live;
+  logic   [   ENTRIES-1:0]                 chosen;
+  logic   [   ENTRIES-1:0]                 live_below;
+  logic   [   ENTRIES-1:0]                 free_below;
+  logic   [   ENTRIES-1:0]                 kill;
+  logic   [   ENTRIES-1:0]                 victim;
+  logic   [   ENTRIES-1:0]                 load;
+  logic   [   ENTRIES-1:0][WALK_SLOTS-1:0] same_root_q;
+  logic   [   ENTRIES-1:0]                 root_ok;
+  logic   [   ENTRIES-1:0]                 entry_accept_same;
+  logic   [WALK_SLOTS-1:0]                 fill_slot_same;
+  logic                                    fill_accept_same;
+  logic   [   ENTRIES-1:0]                 free_in_mask;
+  logic   [   ENTRIES-1:0]                 rr_grant;
+  logic                                    rr_advance;
+  logic                                    fill_write;
+  logic   [    LEVELS-1:0]                 deeper            [ENTRIES];
 
   // Prefix bit 0 is address bit 21, the lowest that a level 1 entry compares
   function automatic logic [PREFIX_W-1:0] prefix_mask(input logic [LVL_W-1:0] level);
@@ -107,14 +119,16 @@ module pt_pwc_bank
   // ===========================================================================
   // A stored prefix is zero below its level, so the key is compared through
   // one XOR per entry and the level mask applied after, which keeps the load
-  // on each key bit to one gate per entry.
+  // on each key bit to one gate per entry. The root tag is not compared here
+  // but read as one bit per entry through the S1 slot select.
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
+      root_ok[i] = (same_root_q[i] & key_pick_i) != '0;
       match[i] = valid_q[i]
+          && root_ok[i]
           && entry_q[i].virt == key_virt_i
           && entry_q[i].mode == key_mode_i
           && entry_q[i].vmid == key_vmid_i
-          && entry_q[i].hart == key_hart_i
           && (!USE_ASID || entry_q[i].glb || entry_q[i].asid == key_asid_i)
           && ((key_prefix_i ^ entry_q[i].prefix) & prefix_mask(entry_q[i].level)) == '0;
     end
@@ -210,7 +224,7 @@ module pt_pwc_bank
   // Victim: first free entry of the mask, else round-robin inside it
   // ===========================================================================
   // The first free entry is found by a prefix OR rather than a carry chain,
-  // and the victim drives the entries' write enables without an index
+  // and the victim sets the valid and written bits without an index
   assign free_in_mask = fill_mask_i & ~valid_q;
   assign rr_advance   = fill_write && free_in_mask == '0;
 
@@ -235,11 +249,46 @@ module pt_pwc_bank
 
   assign fill_write = fill_valid_i && fill_mask_i != '0;
 
+  // Every free entry loads the fill with the victim, which keeps the first
+  // free select off the enables of the wide fields. A free entry is never
+  // matched, so the extra copies are harmless.
+  assign load = fill_write ? ~valid_q | (free_in_mask == '0 ? rr_grant : '0) : '0;
+
+  // ===========================================================================
+  // Root tag equality by slot
+  // ===========================================================================
+  // Each entry keeps one bit per walk slot, set while its root tag equals
+  // that of the slot's walk, so that S1 reads one bit instead of the tag. A
+  // loading entry forms its bits against every slot. A free slot forms its
+  // bits in every cycle against the walk that acceptance offers, taken or
+  // not, which keeps the grant and the epoch check off the enables.
+  always_comb begin
+    fill_accept_same = fill_root_i == accept_root_i;
+    for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
+      fill_slot_same[s] = fill_root_i == slot_root_i[s];
+    end
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      entry_accept_same[i] = entry_q[i].root == accept_root_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
+        if (slot_free_i[s]) begin
+          same_root_q[i][s] <= load[i] ? fill_accept_same : entry_accept_same[i];
+        end else if (load[i]) begin
+          same_root_q[i][s] <= fill_slot_same[s];
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Invalidation
   // ===========================================================================
-  // The hart is not compared, so an action also clears the covered entries
-  // of harts that it does not target.
+  // No root is compared, so an action also clears the covered entries that
+  // walks of harts outside its targets have filled.
   always_comb begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       kill[i] = purge_valid_i && valid_q[i] && (purge_all_i
@@ -268,12 +317,12 @@ module pt_pwc_bank
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      if (fill_write && victim[i]) begin
+      if (load[i]) begin
         entry_q[i].virt   <= fill_virt_i;
         entry_q[i].mode   <= fill_mode_i;
         entry_q[i].vmid   <= fill_vmid_i;
         entry_q[i].asid   <= fill_asid_i;
-        entry_q[i].hart   <= fill_hart_i;
+        entry_q[i].root   <= fill_root_i;
         entry_q[i].glb    <= fill_glb_i;
         entry_q[i].level  <= fill_level_i;
         entry_q[i].prefix <= fill_prefix_i & prefix_mask(fill_level_i);
@@ -289,8 +338,10 @@ module pt_pwc_bank
   `PT_ASSERT(pwc_fill_level_nonleaf,
              fill_valid_i |-> fill_level_i != '0 && fill_level_i <= LVL_W'(TOP_LEVEL))
   `PT_ASSERT_ONEHOT0(pwc_victim_onehot, victim)
-  `PT_ASSERT_KNOWN(pwc_fill_hart_known, fill_write ? fill_hart_i : '0)
+  `PT_ASSERT_KNOWN(pwc_fill_root_known, fill_write ? fill_root_i : '0)
   `PT_ASSERT(pwc_victim_in_mask, fill_write |-> (victim & ~fill_mask_i) == '0)
+  `PT_ASSERT(pwc_victim_loads,
+             fill_write |-> (victim & ~load) == '0 && (load & valid_q & ~victim) == '0)
   `PT_ASSERT_KNOWN(pwc_match_known, level_match_q)
   `PT_ASSERT(pwc_deepest_matched, deepest_q == level_match_q[deepest_level_q])
 

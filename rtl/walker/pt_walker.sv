@@ -469,20 +469,14 @@ module pt_walker
   logic [ PPN_W-1:0] nest_hppn;
   logic [LEVELS-1:0] nest_level_hit;
 
-  // Hart of the S1 key and of the S2 fill
-  logic [PWC_HART_W-1:0] key_hart;
-  logic [PWC_HART_W-1:0] fill_hart;
+  // Context of each slot's walk, for the root tags
+  pt_wctx_t [NSLOT-1:0] slot_ctx;
 
   always_comb begin
-    key_hart  = '0;
-    fill_hart = '0;
     for (int unsigned s = 0; s < NSLOT; s++) begin
-      key_hart  |= s1_key_pick_q[s] ? PWC_HART_W'(hart_q[s]) : '0;
-      fill_hart |= s2_pick_q[s] ? PWC_HART_W'(hart_q[s]) : '0;
+      slot_ctx[s] = slot_q[s].req.ctx;
     end
   end
-
-  `PT_STATIC_ASSERT(walk_harts_fit_pwc, NUM_HARTS <= (1 << PWC_HART_W))
 
   pt_pwc u_pwc (
       .clk_i           (clk_i),
@@ -491,7 +485,10 @@ module pt_walker
       .key_ctx_i       (s1_key_state.req.ctx),
       .key_vpn_i       (s1_key_state.req.vpn[VPN_W-1:0]),
       .key_gppn_i      (key_gppn),
-      .key_hart_i      (key_hart),
+      .key_pick_i      (s1_key_pick_q),
+      .slot_ctx_i      (slot_ctx),
+      .slot_free_i     (~busy_q),
+      .accept_ctx_i    (accept_req.ctx),
       .vs_hit_o        (vs_hit),
       .vs_level_o      (vs_level),
       .vs_glb_o        (vs_glb),
@@ -511,7 +508,6 @@ module pt_walker
       .fill_g_i        (fill_ok && step_fill_g),
       .fill_nest_i     (fill_ok && step_fill_nest),
       .fill_i          (step_fill),
-      .fill_hart_i     (fill_hart),
       .purge_valid_i   (purge_fire),
       .purge_i         (purge_i.action),
       .part_i          (part_i)

@@ -30,8 +30,14 @@ package pt_walker_pkg;
   localparam int unsigned VS_PREFIX_W = (VPN_W < SV57_VPN_W ? VPN_W : SV57_VPN_W) - PREFIX_LOW;
   localparam int unsigned G_PREFIX_W = HYP ? GPPN_W - PREFIX_LOW : 1;
 
-  // Hart of a walk-cache entry, wide enough for a full cluster
-  localparam int unsigned PWC_HART_W = $clog2(HARTS_PER_CL);
+  // Walk-cache root tags. A G-stage root leaves out the two bits below the
+  // 16 KiB alignment of an x4 root, which name no other table. The VS tag of
+  // a V=1 walk also holds the G-stage mode and root, because they map the
+  // guest pages of its tables. The NATIVE build tags the first root only,
+  // and its G field is only sized to be in range.
+  localparam int unsigned G_ROOT_W = HYP ? PPN_W - 2 : 1;
+  localparam int unsigned VS_ROOT_W = HYP ? PPN_W + $bits(pt_mode_e) + G_ROOT_W : PPN_W;
+  localparam int unsigned NEST_ROOT_W = PPN_W + G_ROOT_W;
 
   // PTE fields
   localparam int unsigned PTE_V = 0;
@@ -95,22 +101,40 @@ package pt_walker_pkg;
 
   // One walk-cache fill
   typedef struct packed {
-    logic              virt;
-    pt_mode_e          s_mode;
-    pt_mode_e          g_mode;
-    logic [VMID_W-1:0] vmid;
-    logic [ASID_W-1:0] asid;
-    logic              glb;
-    logic [LVL_W-1:0]  level;
-    logic [VPN_W-1:0]  vpn;
-    logic [GPPN_W-1:0] gppn;
-    logic [PPN_W-1:0]  ppn;
-    logic [PPN_W-1:0]  hppn;
+    logic                virt;
+    pt_mode_e            s_mode;
+    pt_mode_e            g_mode;
+    logic [VMID_W-1:0]   vmid;
+    logic [ASID_W-1:0]   asid;
+    logic [PPN_W-1:0]    s_root;
+    logic [G_ROOT_W-1:0] g_root;
+    logic                glb;
+    logic [LVL_W-1:0]    level;
+    logic [VPN_W-1:0]    vpn;
+    logic [GPPN_W-1:0]   gppn;
+    logic [PPN_W-1:0]    ppn;
+    logic [PPN_W-1:0]    hppn;
   } pt_pwc_fill_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
+
+  // Root tags of a walk context. The first-stage root sits in the low bits,
+  // so the NATIVE build keeps it alone.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [VS_ROOT_W-1:0] pt_vs_tag(input pt_wctx_t ctx);
+    return VS_ROOT_W'({ctx.g_mode, ctx.g_root[PPN_W-1:2], ctx.s_root});
+  endfunction
+
+  function automatic logic [G_ROOT_W-1:0] pt_g_tag(input pt_wctx_t ctx);
+    return G_ROOT_W'(ctx.g_root >> 2);
+  endfunction
+
+  function automatic logic [NEST_ROOT_W-1:0] pt_nest_tag(input pt_wctx_t ctx);
+    return NEST_ROOT_W'({ctx.g_root[PPN_W-1:2], ctx.s_root});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // Level of the root table
   function automatic logic [LVL_W-1:0] pt_top_level(input pt_mode_e mode);

@@ -95,6 +95,8 @@ module pt_walker_step
     fill_base.g_mode            = ctx.g_mode;
     fill_base.vmid              = ctx.vmid;
     fill_base.asid              = ctx.asid;
+    fill_base.s_root            = ctx.s_root;
+    fill_base.g_root            = G_ROOT_W'(ctx.g_root >> 2);
     fill_base.vpn               = req.vpn[VPN_W-1:0];
   end
 
