@@ -370,6 +370,98 @@ module tb_walker
   endfunction
 
   // ===========================================================================
+  // Walk-cache roots
+  // ===========================================================================
+  // The context of the walk that filled each entry, taken from its slot in
+  // S2 and kept when the fill is written in the next cycle. Every hit read in
+  // S2 must come from a walk with the roots of the walk that reads it, and
+  // the root bits that S1 reads must agree with the stored tags.
+  pt_wctx_t    fill_ctx;
+  pt_wctx_t    vs_filled   [PWC_VS];
+  int unsigned root_checks;
+  int unsigned root_bits;
+
+  function automatic bit same_g_root(input pt_wctx_t a, input pt_wctx_t b);
+    return a.g_mode == b.g_mode && a.g_root[PPN_W-1:2] == b.g_root[PPN_W-1:2];
+  endfunction
+
+  // A VS entry of a V=1 walk also depends on the G stage of its tables
+  function automatic bit vs_roots_match(input pt_wctx_t entry, input pt_wctx_t walk);
+    return entry.virt == walk.virt && entry.s_root == walk.s_root
+        && (!walk.virt || same_g_root(entry, walk));
+  endfunction
+
+  function automatic void check_roots(input string bank, input int index, input bit same);
+    root_checks++;
+    if (!same) begin
+      fail($sformatf("slot %0d hit %s entry %0d of a walk under other roots", dut.s2_slot_q,
+                     bank, index));
+    end
+  endfunction
+
+`ifndef PT_NATIVE
+  pt_wctx_t g_filled    [PWC_G];
+  pt_wctx_t nest_filled [PWC_NEST];
+`endif
+
+  // Each valid entry's root bit of the S1 slot must equal a compare of the
+  // whole tag
+  function automatic void check_root_bit(input string bank, input int index, input bit bit_ok,
+                                         input bit tag_same);
+    root_bits++;
+    if (bit_ok != tag_same) begin
+      fail($sformatf("%s entry %0d root bit %0d for slot %0d, tag compare %0d", bank, index,
+                     bit_ok, dut.s1_slot_q, tag_same));
+    end
+  endfunction
+
+  // Hits are checked before the writes of the same edge, which land after
+  // the S2 read
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < PWC_VS; i++) begin
+        if (dut.s1_valid_q && dut.u_pwc.u_vs.valid_q[i]) begin
+          check_root_bit("VS", i, dut.u_pwc.u_vs.root_ok[i], dut.u_pwc.u_vs.entry_q[i].root
+                         == pt_walker_pkg::pt_vs_tag(dut.s1_key_state.req.ctx));
+        end
+        if (dut.s2_valid_q && dut.vs_hit && dut.u_pwc.u_vs.chosen[i]) begin
+          check_roots("VS", i, vs_roots_match(vs_filled[i], dut.s2_state.req.ctx));
+        end
+        if (dut.u_pwc.u_vs.fill_write && dut.u_pwc.u_vs.victim[i]) vs_filled[i] = fill_ctx;
+      end
+`ifndef PT_NATIVE
+      for (int i = 0; i < PWC_G; i++) begin
+        if (dut.s1_valid_q && dut.u_pwc.g_hyp.u_g.valid_q[i]) begin
+          check_root_bit("G", i, dut.u_pwc.g_hyp.u_g.root_ok[i], dut.u_pwc.g_hyp.u_g.entry_q[i].root
+                         == pt_walker_pkg::pt_g_tag(dut.s1_key_state.req.ctx));
+        end
+        if (dut.s2_valid_q && dut.g_hit && dut.u_pwc.g_hyp.u_g.chosen[i]) begin
+          check_roots("G", i, same_g_root(g_filled[i], dut.s2_state.req.ctx));
+        end
+        if (dut.u_pwc.g_hyp.u_g.fill_write && dut.u_pwc.g_hyp.u_g.victim[i]) g_filled[i] = fill_ctx;
+      end
+      for (int i = 0; i < PWC_NEST; i++) begin
+        if (dut.s1_valid_q && dut.u_pwc.g_hyp.u_nest.valid_q[i]) begin
+          check_root_bit("nested", i, dut.u_pwc.g_hyp.u_nest.root_ok[i],
+                         dut.u_pwc.g_hyp.u_nest.entry_q[i].root
+                         == pt_walker_pkg::pt_nest_tag(dut.s1_key_state.req.ctx));
+        end
+        if (dut.s2_valid_q && dut.nest_hit && dut.u_pwc.g_hyp.u_nest.chosen[i]) begin
+          check_roots("nested", i, nest_filled[i].s_root == dut.s2_state.req.ctx.s_root
+                      && same_g_root(nest_filled[i], dut.s2_state.req.ctx));
+        end
+        if (dut.u_pwc.g_hyp.u_nest.fill_write && dut.u_pwc.g_hyp.u_nest.victim[i]) begin
+          nest_filled[i] = fill_ctx;
+        end
+      end
+`endif
+      if (dut.u_pwc.fill_vs_i || dut.u_pwc.fill_g_i || dut.u_pwc.fill_nest_i) begin
+        fill_ctx = dut.s2_state.req.ctx;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Response check against the reference walk
   // ===========================================================================
   function automatic void check_result(input int h, input pt_walk_req_t req, input pt_fill_t got);

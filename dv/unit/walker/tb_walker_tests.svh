@@ -2024,7 +2024,7 @@ task automatic test_cache_modes();
 endtask
 
 // ===========================================================================
-// Walk caches private to each hart
+// Walk caches tagged by root
 // ===========================================================================
 
 // Page k of the shared pages: three 1 GiB regions, four 2 MiB tables in each
@@ -2036,12 +2036,12 @@ function automatic int unsigned all_hits();
   return vs_look_hits.sum() + nest_look_hits.sum() + g_start_hits.sum();
 endfunction
 
-// Walk of a hart over its own tables after a walk of another hart under the
+// Walk of a hart over other tables after a walk of another hart under the
 // same ASID and VMID. A hart's own entries can serve the later G-stage walks
 // of its walk, so the second walk must read and hit exactly as the first,
-// which found nothing of the other hart. The reference check catches a leaf
-// of the other tables.
-task automatic cross_hart_walks(input string what, input int first, input pt_wctx_t a,
+// which found nothing of the other tables. The reference check catches a
+// leaf of the other tables.
+task automatic other_root_walks(input string what, input int first, input pt_wctx_t a,
                                 input int second, input pt_wctx_t b, input logic [63:0] va,
                                 input int unsigned cold_reads, input int unsigned warm_reads);
   pt_fill_t    got;
@@ -2071,7 +2071,7 @@ task automatic cross_hart_walks(input string what, input int first, input pt_wct
                    first_hits));
   end
 
-  // Each hart still hits its own entries
+  // Each hart still hits the entries of its own tables
   prior = reads;
   walk_one(second, make_req(b, va + 64'h1000, ACC_LOAD, b.virt, 2), got);
   expect_leaf($sformatf("%s, warm walk of hart %0d", what, second), got, PG_4K);
@@ -2088,6 +2088,34 @@ task automatic cross_hart_walks(input string what, input int first, input pt_wct
   end
 endtask
 
+// Walk of a hart to the page after the one that another hart walked over
+// the same roots. Every non-leaf level of both pages is shared, so the
+// second walk reads only its leaves.
+task automatic same_root_walks(input string what, input int first, input pt_wctx_t a,
+                               input int second, input pt_wctx_t b, input logic [63:0] va,
+                               input int unsigned cold_reads, input int unsigned warm_reads);
+  pt_fill_t    got;
+  int unsigned prior;
+  int unsigned hits;
+
+  prior = reads;
+  walk_one(first, make_req(a, va, ACC_LOAD, a.virt, 0), got);
+  expect_leaf($sformatf("%s, hart %0d", what, first), got, PG_4K);
+  if (reads - prior != cold_reads) begin
+    fail($sformatf("%s: cold walk of hart %0d read %0d PTEs, expected %0d", what, first,
+                   reads - prior, cold_reads));
+  end
+
+  hits  = all_hits();
+  prior = reads;
+  walk_one(second, make_req(b, va + 64'h1000, ACC_LOAD, b.virt, 1), got);
+  expect_leaf($sformatf("%s, hart %0d", what, second), got, PG_4K);
+  if (reads - prior != warm_reads || all_hits() == hits) begin
+    fail($sformatf("%s: hart %0d read %0d PTEs with %0d hits, expected %0d reads", what,
+                   second, reads - prior, all_hits() - hits, warm_reads));
+  end
+endtask
+
 // Two pages of a guest context: va to a fresh guest page, and va + 4 KiB to
 // the next guest page, so that both share every non-leaf level of both stages
 task automatic map_guest_pair(input pt_wctx_t c, input logic [63:0] va);
@@ -2098,8 +2126,36 @@ task automatic map_guest_pair(input pt_wctx_t c, input logic [63:0] va);
   map_g(c.g_root, c.g_mode, gpa + 56'h1000, random_ppn(0), 0, V | R | W | U | A | D);
 endtask
 
-// Several harts walk their own trees under one ASID (and one VMID) at the
-// same time, each to random pages of the same set
+// Map under the G stage of b every guest page that a walk of a to va reads:
+// the VS tables at their fixed host offset, and the leaf's page to a new host
+// page. The VS tables are then those of a, seen through another G stage.
+function automatic void map_g_like(input pt_wctx_t b, input pt_wctx_t a, input logic [63:0] va);
+  logic  [PPN_W-1:0] table_ppn;
+  logic  [     63:0] entry;
+  addr_t             gpa;
+  table_ppn = a.s_root;
+  for (int i = top_of(a.s_mode); i >= 0; i--) begin
+    gpa = addr_t'(table_ppn) << 12;
+    map_g(b.g_root, b.g_mode, gpa, PPN_W'((gpa + GUEST_TABLE_OFS) >> 12), 0, V | R | W | U | A | D);
+    entry     = rd(gpa + GUEST_TABLE_OFS + addr_t'(((va >> (12 + 9 * i)) & 64'h1ff) * 8));
+    table_ppn = entry[10+:PPN_W];
+  end
+  map_g(b.g_root, b.g_mode, addr_t'(table_ppn) << 12, random_ppn(0), 0, V | R | W | U | A | D);
+endfunction
+
+// Removes the nested entries of a VMID, so that the next walk can only take
+// a VS entry
+task automatic drop_nested(inout logic [DSEQ_W-1:0] dseq, input int vmid);
+  pt_action_t acts[$];
+  acts = '{action(SD_GPA, 1'b1, 1'b0, 0, vmid)};
+  dseq++;
+  send_purge(dseq, acts, '0);
+  wait_done(dseq, 40);
+  if (nest_entries(vmid) != 0) fail($sformatf("GPA action left nested entries of VMID %0d", vmid));
+endtask
+
+// Several harts walk under one ASID (and one VMID) at the same time, each to
+// random pages of the same set
 task automatic shared_page_traffic(input pt_wctx_t ctxs[$], input int harts[$],
                                    input logic [63:0] base, input int count);
   for (int k = 0; k < count; k++) begin
@@ -2113,10 +2169,11 @@ task automatic shared_page_traffic(input pt_wctx_t ctxs[$], input int harts[$],
   wait_idle(1_000_000);
 endtask
 
-task automatic test_private_caches();
+task automatic test_root_tags();
   int unsigned       mark;
   pt_wctx_t          a;
   pt_wctx_t          b;
+  pt_wctx_t          c;
   pt_wctx_t          ctxs     [$];
   int                harts    [$];
   logic       [63:0] va;
@@ -2124,7 +2181,9 @@ task automatic test_private_caches();
   logic [DSEQ_W-1:0] dseq;
   pt_fill_t          got;
   int unsigned       prior;
-  begin_test("walk caches private to each hart", mark);
+  int unsigned       vs_before;
+  int unsigned       nest_before;
+  begin_test("walk caches tagged by root", mark);
   do_reset();
   dseq = '0;
 
@@ -2139,7 +2198,7 @@ task automatic test_private_caches();
     map_s(b.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000 * page, random_ppn(0), 0,
           V | R | A, '0);
   end
-  cross_hart_walks("Sv48, one ASID", 0, a, 1, b, va, 4, 1);
+  other_root_walks("Sv48, one ASID", 0, a, 1, b, va, 4, 1);
 
   // An ASID action to hart 0 removes the entries of its ASID that hart 1
   // filled as well
@@ -2155,7 +2214,16 @@ task automatic test_private_caches();
     fail($sformatf("walk of hart 1 after the ASID action read %0d PTEs", reads - prior));
   end
 
-  // Global entries of one hart are not hit by another, whatever its ASID
+  // VS bank, V=0: one ASID and root on two harts
+  a  = single_ctx(MODE_SV48, 16'h4a8);
+  va = 64'h0000_3c3c_0000_0000;
+  for (int page = 0; page < 2; page++) begin
+    map_s(a.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va + 64'h1000 * page, random_ppn(0), 0,
+          V | R | A, '0);
+  end
+  same_root_walks("Sv48, one ASID and root", 0, a, 1, a, va, 4, 1);
+
+  // Global entries are not hit under other roots, whatever the ASID
   a  = single_ctx(MODE_SV39, 16'h4a1);
   b  = single_ctx(MODE_SV39, 16'h4a2);
   va = 64'h0000_0012_3440_0000;
@@ -2165,9 +2233,20 @@ task automatic test_private_caches();
     map_s(b.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va + 64'h1000 * page, random_ppn(0), 0,
           V | R | A, '0);
   end
-  cross_hart_walks("Sv39, global tables of hart 2", 2, a, 6, b, va, 3, 1);
+  other_root_walks("Sv39, global tables of hart 2", 2, a, 6, b, va, 3, 1);
 
-  // Five harts at once, one per hart bit, one ASID, 24 shared pages
+  // Global entries are hit under the same root by another ASID
+  a      = single_ctx(MODE_SV39, 16'h4a9);
+  b      = a;
+  b.asid = 16'h4aa;
+  va     = 64'h0000_0021_4300_0000;
+  for (int page = 0; page < 2; page++) begin
+    map_s(a.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va + 64'h1000 * page, random_ppn(0), 0,
+          V | R | A | G, G);
+  end
+  same_root_walks("Sv39, global tables under one root", 2, a, 6, b, va, 3, 1);
+
+  // Five harts at once, one ASID, a tree each, 24 shared pages
   ctxs.delete();
   harts = '{0, 1, 2, 4, 8};
   foreach (harts[i]) begin
@@ -2179,6 +2258,15 @@ task automatic test_private_caches();
   end
   shared_page_traffic(ctxs, harts, 64'h20_0000_0000, 60);
 
+  // The same five harts over one tree
+  a = single_ctx(MODE_SV39, 16'h4ab);
+  for (int k = 0; k < 24; k++) begin
+    map_s(a.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, shared_page(64'h28_0000_0000, k),
+          random_ppn(0), 0, V | R | W | X | A | D, '0);
+  end
+  ctxs = '{a, a, a, a, a};
+  shared_page_traffic(ctxs, harts, 64'h28_0000_0000, 60);
+
   if (HYP) begin
     // G bank: vsatp Bare, one VMID over two G-stage trees
     a  = two_stage_ctx(MODE_BARE, MODE_SV48, 16'h4a4, 14'h33);
@@ -2188,18 +2276,111 @@ task automatic test_private_caches();
       map_g(a.g_root, MODE_SV48, va + 64'h1000 * page, random_ppn(0), 0, V | R | U | A | D);
       map_g(b.g_root, MODE_SV48, va + 64'h1000 * page, random_ppn(0), 0, V | R | U | A | D);
     end
-    cross_hart_walks("vsatp Bare over Sv48x4, one VMID", 4, a, 12, b, va, 4, 1);
+    other_root_walks("vsatp Bare over Sv48x4, one VMID", 4, a, 12, b, va, 4, 1);
 
-    // VS and nested banks: one ASID and VMID, two VS trees over one G stage
+    // G bank: vsatp Bare, one VMID and G-stage root
+    a  = two_stage_ctx(MODE_BARE, MODE_SV48, 16'h4ac, 14'h37);
+    va = 64'h0000_0045_6700_0000;
+    for (int page = 0; page < 2; page++) begin
+      map_g(a.g_root, MODE_SV48, va + 64'h1000 * page, random_ppn(0), 0, V | R | U | A | D);
+    end
+    same_root_walks("vsatp Bare over Sv48x4, one VMID and root", 4, a, 12, a, va, 4, 1);
+
+    // Nested bank, then the VS bank alone: one ASID and VMID, three VS trees
+    // over one G stage. The G-stage entries are shared, so only the starts
+    // are compared.
     a        = two_stage_ctx(MODE_SV39, MODE_SV39, 16'h4a5, 14'h34);
     b        = a;
     b.s_root = alloc_guest(a.g_root, MODE_SV39);
+    c        = a;
+    c.s_root = alloc_guest(a.g_root, MODE_SV39);
     va       = 64'h0000_0023_4560_0000;
     map_guest_pair(a, va);
     map_guest_pair(b, va);
-    cross_hart_walks("Sv39 over Sv39x4, one ASID and VMID", 5, a, 7, b, va, 11, 2);
+    map_guest_pair(c, va);
+    walk_one(5, make_req(a, va, ACC_LOAD, 1'b1, 0), got);
+    expect_leaf("Sv39 over Sv39x4, first VS tree", got, PG_4K);
+    vs_before   = vs_look_hits.sum();
+    nest_before = nest_look_hits.sum();
+    walk_one(7, make_req(b, va, ACC_LOAD, 1'b1, 1), got);
+    expect_leaf("Sv39 over Sv39x4, second VS tree", got, PG_4K);
+    if (vs_look_hits.sum() != vs_before || nest_look_hits.sum() != nest_before) begin
+      fail("walk of another VS tree hit a VS or nested entry at its start");
+    end
+    drop_nested(dseq, 14'h34);
+    walk_one(9, make_req(c, va, ACC_LOAD, 1'b1, 2), got);
+    expect_leaf("Sv39 over Sv39x4, third VS tree", got, PG_4K);
+    if (vs_look_hits.sum() != vs_before) begin
+      fail("walk of a third VS tree hit a VS entry at its start");
+    end
+    walk_one(7, make_req(b, va + 64'h1000, ACC_LOAD, 1'b1, 3), got);
+    expect_leaf("Sv39 over Sv39x4, second VS tree, next page", got, PG_4K);
+    walk_one(5, make_req(a, va + 64'h1000, ACC_LOAD, 1'b1, 4), got);
+    expect_leaf("Sv39 over Sv39x4, first VS tree, next page", got, PG_4K);
+    if (vs_look_hits.sum() != vs_before + 2 || nest_look_hits.sum() != nest_before) begin
+      fail($sformatf("walks over two VS trees after the GPA action took %0d VS and %0d nested hits",
+                     vs_look_hits.sum() - vs_before, nest_look_hits.sum() - nest_before));
+    end
 
-    // Five harts at once with vsatp Bare, one VMID
+    // Nested bank: one ASID, VMID and both roots
+    a  = two_stage_ctx(MODE_SV39, MODE_SV39, 16'h4ad, 14'h38);
+    va = 64'h0000_0031_2340_0000;
+    map_guest_pair(a, va);
+    nest_before = nest_look_hits.sum();
+    same_root_walks("Sv39 over Sv39x4, one ASID, VMID and roots", 5, a, 7, a, va, 11, 2);
+    if (nest_look_hits.sum() != nest_before + 1) begin
+      fail("walk under the same roots missed the nested bank");
+    end
+
+    // VS bank alone, V=1: the same roots, with the nested entries removed.
+    // The next page reads its VS leaf and one G-stage leaf for the table and
+    // for the leaf's page.
+    a  = two_stage_ctx(MODE_SV39, MODE_SV39, 16'h4ae, 14'h39);
+    va = 64'h0000_0032_5670_0000;
+    map_guest_pair(a, va);
+    walk_one(5, make_req(a, va, ACC_LOAD, 1'b1, 0), got);
+    expect_leaf("Sv39 over Sv39x4, VS bank alone, first walk", got, PG_4K);
+    drop_nested(dseq, 14'h39);
+    vs_before = vs_look_hits.sum();
+    prior     = reads;
+    walk_one(7, make_req(a, va + 64'h1000, ACC_LOAD, 1'b1, 1), got);
+    expect_leaf("Sv39 over Sv39x4, VS bank alone, second walk", got, PG_4K);
+    if (reads - prior != 3 || vs_look_hits.sum() != vs_before + 1) begin
+      fail($sformatf("walk under the same roots read %0d PTEs with %0d VS hits, expected 3 and 1",
+                     reads - prior, vs_look_hits.sum() - vs_before));
+    end
+
+    // One VMID and vsatp root over two G-stage roots. The VS tables are the
+    // same pages through either G stage, so only the tags tell them apart.
+    a        = two_stage_ctx(MODE_SV39, MODE_SV39, 16'h4af, 14'h3a);
+    b        = a;
+    b.g_root = alloc_host(4, 4);
+    va       = 64'h0000_0033_7890_0000;
+    map_guest_pair(a, va);
+    map_g_like(b, a, va);
+    map_g_like(b, a, va + 64'h1000);
+    other_root_walks("Sv39 over two Sv39x4 roots, one VMID and vsatp root", 5, a, 7, b, va, 11, 2);
+
+    // The same with the nested entries removed before the second G stage
+    a        = two_stage_ctx(MODE_SV39, MODE_SV39, 16'h4b0, 14'h3b);
+    b        = a;
+    b.g_root = alloc_host(4, 4);
+    va       = 64'h0000_0034_9ab0_0000;
+    map_guest_pair(a, va);
+    map_g_like(b, a, va);
+    walk_one(5, make_req(a, va, ACC_LOAD, 1'b1, 0), got);
+    expect_leaf("Sv39 over the first Sv39x4 root", got, PG_4K);
+    drop_nested(dseq, 14'h3b);
+    vs_before = vs_look_hits.sum();
+    prior     = reads;
+    walk_one(7, make_req(b, va, ACC_LOAD, 1'b1, 1), got);
+    expect_leaf("Sv39 over the second Sv39x4 root", got, PG_4K);
+    if (vs_look_hits.sum() != vs_before || reads - prior != 11) begin
+      fail($sformatf("walk over the second G-stage root read %0d PTEs with %0d VS hits",
+                     reads - prior, vs_look_hits.sum() - vs_before));
+    end
+
+    // Five harts at once with vsatp Bare, one VMID, a G-stage tree each
     ctxs.delete();
     foreach (harts[i]) begin
       ctxs.push_back(two_stage_ctx(MODE_BARE, MODE_SV39, 16'h4a6, 14'h35));
@@ -2210,7 +2391,7 @@ task automatic test_private_caches();
     end
     shared_page_traffic(ctxs, harts, 64'h1_0000_0000, 60);
 
-    // Five harts at once, Sv39 over Sv48x4, one ASID and VMID
+    // Five harts at once, Sv39 over Sv48x4, one ASID and VMID, a tree each
     ctxs.delete();
     foreach (harts[i]) begin
       ctxs.push_back(two_stage_ctx(MODE_SV39, MODE_SV48, 16'h4a7, 14'h36));
@@ -2220,8 +2401,17 @@ task automatic test_private_caches();
       end
     end
     shared_page_traffic(ctxs, harts, 64'h30_0000_0000, 60);
+
+    // The same five harts over one pair of trees
+    a = two_stage_ctx(MODE_SV39, MODE_SV48, 16'h4b1, 14'h3c);
+    for (int k = 0; k < 24; k++) begin
+      void'(map_guest(a, shared_page(64'h38_0000_0000, k), 0, V | R | W | X | A | D, 0,
+                      V | R | W | X | U | A | D));
+    end
+    ctxs = '{a, a, a, a, a};
+    shared_page_traffic(ctxs, harts, 64'h38_0000_0000, 60);
   end
-  end_test("walk caches private to each hart", mark);
+  end_test("walk caches tagged by root", mark);
 endtask
 
 // ===========================================================================
@@ -2238,6 +2428,8 @@ initial begin
   rsp_take_pct         = 80;
   reads                 = 0;
   atomics               = 0;
+  root_checks           = 0;
+  root_bits             = 0;
   answered              = 0;
   retries               = 0;
   check_ref             = 1'b1;
@@ -2278,7 +2470,7 @@ initial begin
   test_stale_epoch();
   test_credits();
   test_skid_purge();
-  test_private_caches();
+  test_root_tags();
   if (HYP) begin
     test_two_stage_faults();
     test_budget();
@@ -2299,6 +2491,8 @@ initial begin
     $display("results checked against the reference: %0d %s", kinds[k], k);
   end
   $display("%0d walks answered, %0d PTE reads, %0d AtomicCompares", answered, reads, atomics);
+  $display("%0d walk-cache hits checked against the roots of their fill", root_checks);
+  $display("%0d walk-cache root bits checked against the tags", root_bits);
   $display("%0d passed, %0d failed", passed, failed);
   if (failed != 0) begin
     $fatal(1, "%0d walker tests failed", failed);
