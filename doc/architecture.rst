@@ -897,51 +897,78 @@ the VS-stage is below 2^56.
 6.2 Walk caches
 ---------------
 
-``pt_pwc`` holds three fully associative banks (``pt_pwc_bank``) in flops.
-The VS bank (32 entries) maps V, mode, VMID, ASID or G, a VA prefix and its
-level to the PPN of the next table, and also serves V=0 walks. The G bank (32
+``pt_pwc`` holds three fully associative banks (``pt_pwc_bank``) in flops. The
+VS bank (32 entries) maps V, mode, VMID, ASID or G, a VA prefix and its level
+to the PPN of the next table, and also serves V=0 walks. The G bank (32
 entries) maps mode, VMID and a GPA prefix to the host PPN of the next G-stage
 table. The nested bank (16 entries) maps both modes, VMID, ASID or G and a VA
-prefix to the guest and host PPN of the next VS table. Every entry also
-records the hart whose walk filled it, and a lookup matches only the entries
-of its own hart, global entries included, so that each hart sees the walk
-caches as its own under any ASID or VMID. A lookup compares in S1 and
-registers the matches and the deepest of them. S2 reads the lowest
-deepest match that is still live, and misses if none is, rather than fall
-back to a shallower level. A fill is made in S2 only for a level that did
-not hit. It is registered and written in the next cycle into
+prefix to the guest and host PPN of the next VS table. Every entry also holds
+a root tag, the roots of the tables that its walk read, and a lookup matches
+only the entries whose tag equals its own, global entries included. Harts that
+walk the same tables therefore share entries, and an ASID or VMID that another
+hart uses for other tables never matches.
+
+A lookup compares in S1 and registers the matches and the deepest of them. S2
+reads the lowest deepest match that is still live, and misses if none is,
+rather than fall back to a shallower level. A fill is made in S2 only for a
+level that did not hit. It is registered and written in the next cycle into
 the first free entry of the partition's mask, else round-robin inside the
 mask. The mask is that of the first valid partition holding the walk's VMID,
 else the default, and a V=0 walk always takes the default. It is looked up in
 the fill's S2 cycle and registered with the fill, so a fill in S2 when a
 partition register changes keeps the old mask. S2 takes the hit levels from
-S1's registers rather than decoding each entry's level. An entry written
-since the compare does not count as a hit. A fill race can leave two equal
-entries, and the lowest index then wins.
+S1's registers rather than decoding each entry's level. An entry written since
+the compare does not count as a hit. A fill race can leave two equal entries,
+and the lowest index then wins.
 
-The following table lists the key and data of an entry of each bank. An
-entry of level n (1 to 4) holds a non-leaf PTE of a level-n table and
-compares its prefix from bit 12+9n upward, so no prefix needs bits below
-21. The VS and nested prefixes end at VA bit 56, because every VS-stage and
-single-stage mode takes only addresses sign extended from bit 56 or below.
-The G prefix ends at GPA bit 58, the top of Sv57x4. The mode field holds
-the mode of the bank's stage, both modes in the nested bank, so a walk never
-hits an entry of another mode.
+The following table lists the key, root tag and data of an entry of each bank.
+An entry of level n (1 to 4) holds a non-leaf PTE of a level-n table and
+compares its prefix from bit 12+9n upward, so no prefix needs bits below 21.
+The VS and nested prefixes end at VA bit 56, because every VS-stage and
+single-stage mode takes only addresses sign extended from bit 56 or below. The
+G prefix ends at GPA bit 58, the top of Sv57x4. The mode field holds the mode
+of the bank's stage, both modes in the nested bank, so a walk never hits an
+entry of another mode.
 
-=======  =======  ================================================  ===========  ===============
-Bank     Entries  Key                                               Prefix       Data
-=======  =======  ================================================  ===========  ===============
-VS       32       hart, V, VS-stage mode, VMID, ASID, G, level      VA[56:21]    next table PPN
-G        32       hart, G-stage mode, VMID, level                   GPA[58:21]   host PPN
-Nested   16       hart, both modes, VMID, ASID, G, level            VA[56:21]    guest and host
-                                                                                 PPN
-=======  =======  ================================================  ===========  ===============
+=======  =======  ====================================  ========================  ===========  ===============
+Bank     Entries  Key                                   Root tag                  Prefix       Data
+=======  =======  ====================================  ========================  ===========  ===============
+VS       32       V, VS-stage mode, VMID, ASID, G,      ``satp`` PPN (V=0), or    VA[56:21]    next table PPN
+                  level                                 ``vsatp`` PPN with
+                                                        ``hgatp`` MODE and PPN
+G        32       G-stage mode, VMID, level             ``hgatp`` PPN             GPA[58:21]   host PPN
+Nested   16       both modes, VMID, ASID, G, level      ``vsatp`` and ``hgatp``   VA[56:21]    guest and host
+                                                        PPN                                    PPN
+=======  =======  ====================================  ========================  ===========  ===============
 
-The hart is the walk slot's hart number within the cluster, held in 4 bits.
-A purge does not compare it and removes the covered entries of every hart.
-Partitions are chosen by VMID alone, and the harts that run one VMID share
-the entries of its mask. Harts that walk the same tables each fill their own
-copies of its non-leaf entries, so they divide the banks between them.
+The root tag is taken from the walk's request context, which holds the
+registers sampled when the request was made, and never from the hart's live
+registers. An ``hgatp`` PPN is held without bits 1:0, which the 16 KiB
+alignment of an x4 root leaves out of every table address. A V=0 context has
+its G-stage fields clear, so its VS tag holds the ``satp`` PPN alone. In the
+HYP build the VS tag is 88 bits, the G tag 42 and the nested tag 86. The
+NATIVE build holds the 44-bit ``satp`` PPN alone. A VS entry of a V=1 walk
+holds the G stage in its tag because its next table PPN is a guest page, which
+another G stage maps to other memory. A purge does not compare the tag and
+removes the covered entries whatever roots they hold. A walk whose context is
+no longer live still reads no entry (section 12.1), because new tables can sit
+at the old roots under a reused ASID or VMID. Partitions are chosen by VMID
+alone, and the harts that run one VMID share the entries of its mask.
+
+S1 does not compare the root tag itself, to keep its width off the key path.
+Each entry keeps one bit per walk slot, set while its tag equals the tag of
+the slot's walk, and a lookup reads the bit of its own slot through the one-
+hot S1 select. An entry forms its bits against every slot when it loads a
+fill. A free slot forms its bits against every entry in each cycle, from the
+walk that acceptance offers, so that they are ready when the slot takes the
+walk and neither the grant nor the epoch check reaches their enables. An entry
+that loads in the cycle of an acceptance takes the compare of the fill's tag.
+A slot's tag does not change while it holds a walk.
+
+Every free entry loads the fields of a fill along with the chosen one, so the
+first-free select drives only the valid and written bits and the wide fields
+load on a shallower enable. The extra copies sit in free entries and are never
+matched.
 
 The NATIVE build has the VS bank only, with the same prefix. The deepest-hit
 select of each bank covers the four non-leaf levels of a five-level mode.

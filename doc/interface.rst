@@ -290,9 +290,13 @@ entry filled with ``vsatp`` paged only while it is paged. Translations with
 ``satp`` Bare, or with ``vsatp`` and ``hgatp`` both Bare, are never cached.
 Walk-cache entries do record the mode of their stage, and a nested entry
 both modes, so a walk never uses a walk-cache entry of another mode. They
-also record the hart whose walk filled them, and a walk uses only entries of
-its own hart, global entries included, so one ASID or VMID may name other
-tables on another hart.
+also record the roots of the tables that their walk read: the PPN of
+``satp`` for V=0, and for V=1 the PPN of ``vsatp`` with the MODE and PPN of
+``hgatp`` in a VS-stage entry, the PPN of ``hgatp`` in a G-stage entry and
+both PPNs in a nested entry. A walk uses only entries with its own roots, so
+harts that run the same tables share entries, and one ASID or VMID may name
+other tables on another hart. A global entry matches any ASID, but only
+under the same roots.
 
 After each change of MODE in the following table, software must request a
 shootdown that targets the hart and wait for its completion. The rule holds
@@ -717,9 +721,9 @@ ALL    With ``every``: every entry. Scope S: every V=0 entry. Scope VS: every
 =====  ========================================================================
 
 The walk caches hold non-leaf entries only. The following table gives the
-walk-cache entries that each action removes, whichever hart filled them, so
-an action also removes covered entries of harts that it does not target.
-Global entries are kept by ASID actions.
+walk-cache entries that each action removes, whatever roots they hold and
+whichever hart's walk filled them, so an action also removes covered entries
+that harts outside its targets use. Global entries are kept by ASID actions.
 
 =========  ===================================================================
 Kind       Walk-cache entries removed
