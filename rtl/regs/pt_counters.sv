@@ -37,7 +37,7 @@ module pt_counters
   localparam int unsigned PAIR_SUM_W = 2 + HART_W;
   localparam int unsigned WIDE_SUM_W = PURGE_CNT_W + HART_W;
   localparam int unsigned INC_W      = WIDE_SUM_W;
-  localparam int unsigned FLIGHT_MAX = WALK_SLOTS + 1 + WALK_SKID * NUM_HARTS;
+  localparam int unsigned FLIGHT_MAX = WALK_SLOTS + 1 + (WALK_SKID + 1) * NUM_HARTS;
   localparam int unsigned FLIGHT_W   = $clog2(FLIGHT_MAX + 1);
   localparam int unsigned LOW_W      = COUNTER_W / 2;
   localparam int unsigned HIGH_W     = COUNTER_W - LOW_W;
@@ -191,7 +191,7 @@ module pt_counters
   // ===========================================================================
   // Walks in flight rise with each walk the walker accepts and fall with each
   // result a slice takes. Both sums come through the same two stages. A walk
-  // is in a skid buffer, a walker slot or the result register.
+  // is in a skid buffer, a walker slot, a join record or the result register.
   logic [FLIGHT_W-1:0] flight_q;
   logic                restart_q;
   logic                request_q;

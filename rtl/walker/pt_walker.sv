@@ -72,6 +72,8 @@ module pt_walker
   logic         [    NSLOT-1:0] ended_q;
   logic         [    NSLOT-1:0] fill_right_q;
   logic         [    NSLOT-1:0] ctx_live_q;
+  logic         [    NSLOT-1:0] lead_q;
+  logic         [    NSLOT-1:0] answered_q;
 
   // ===========================================================================
   // Skid buffers, one per hart
@@ -271,6 +273,95 @@ module pt_walker
   assign check_lost = check_valid_q && !pt_ctx_live(check_ctx_q, check_csr_q);
 
   // ===========================================================================
+  // Walk join
+  // ===========================================================================
+  // A new walk is compared in the cycle after its acceptance with every busy
+  // slot. It reads its own request back from its slot and its context from
+  // the check register, so that the compare loads neither the acceptance
+  // select nor the S1 key. Its first S2 joins a matching slot that has become
+  // a lead walk by then. A waiting walk can reach its first S2 much later, so
+  // a slot's column is cleared while the slot is free, which it is for at
+  // least one cycle before it takes another walk.
+  // The id and epoch take no part
+  // verilator lint_off UNUSEDSIGNAL
+  pt_walk_req_t                        check_req;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [    NSLOT-1:0]                join_match;
+  logic [    NSLOT-1:0]                join_cand_q [NSLOT];
+  logic [    NSLOT-1:0]                join_row;
+  logic [    NSLOT-1:0]                join_target;
+  logic [    NSLOT-1:0]                join_pick;
+  logic [NUM_HARTS-1:0]                s2_hart_pick;
+  logic                                s2_join;
+
+  // Join records, one per hart
+  logic [NUM_HARTS-1:0]                join_valid_q;
+  logic [NUM_HARTS-1:0][    NSLOT-1:0] join_pick_q;
+  logic [NUM_HARTS-1:0][MSHR_ID_W-1:0] join_id_q;
+  logic [NUM_HARTS-1:0]                join_retry_q;
+  logic [NUM_HARTS-1:0]                join_ready_q;
+  logic [NUM_HARTS-1:0]                join_grant;
+  logic [    NSLOT-1:0]                join_pending;
+  logic [    NSLOT-1:0]                join_shared;
+  logic [    NSLOT-1:0]                join_sent;
+
+  // The NATIVE build walks without the G-stage fields, so it leaves them out
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic same_walk(input pt_walk_req_t a, input pt_walk_req_t b);
+    logic same_stage;
+    logic same_guest;
+    same_stage = a.vpn == b.vpn && a.access == b.access && a.priv_u == b.priv_u
+        && a.hlvx == b.hlvx && a.ctx.virt == b.ctx.virt && a.ctx.s_mode == b.ctx.s_mode
+        && a.ctx.asid == b.ctx.asid && a.ctx.s_root == b.ctx.s_root && a.ctx.sum == b.ctx.sum
+        && a.ctx.mxr == b.ctx.mxr && a.ctx.adue == b.ctx.adue;
+    same_guest = a.ctx.g_mode == b.ctx.g_mode && a.ctx.vmid == b.ctx.vmid
+        && a.ctx.g_root == b.ctx.g_root && a.ctx.g_mxr == b.ctx.g_mxr
+        && a.ctx.g_adue == b.ctx.g_adue;
+    return same_stage && (!HYP || same_guest);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    check_req = '0;
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      check_req |= check_pick_q[s] ? slot_q[s].req : '0;
+    end
+    check_req.ctx = check_ctx_q;
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      join_match[s] = busy_q[s] && !check_pick_q[s] && same_walk(slot_q[s].req, check_req);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned r = 0; r < NSLOT; r++) begin
+        join_cand_q[r] <= '0;
+      end
+    end else begin
+      for (int unsigned r = 0; r < NSLOT; r++) begin
+        join_cand_q[r] <= (check_valid_q && check_pick_q[r] ? join_match : join_cand_q[r])
+            & busy_q;
+      end
+    end
+  end
+
+  // Records on each slot
+  always_comb begin
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      logic seen;
+      seen            = 1'b0;
+      join_shared[s]  = 1'b0;
+      join_sent[s]    = 1'b0;
+      for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+        join_shared[s] |= seen && join_valid_q[h] && join_pick_q[h][s];
+        seen           |= join_valid_q[h] && join_pick_q[h][s];
+        join_sent[s]   |= join_grant[h] && join_pick_q[h][s];
+      end
+      join_pending[s] = seen;
+    end
+  end
+
+  // ===========================================================================
   // Step pipeline: S1 check and compare, S2 decide and write back
   // ===========================================================================
   logic                         s1_valid_q;
@@ -323,7 +414,7 @@ module pt_walker
   // ---------------------------------------------------------------------------
   assign pass_cand = pass_q & ~ended_q & ~pipe_q;
   assign s2_live = s2_valid_q && !ended_q[s2_slot_q];
-  assign loop_take = !mem_rsp_valid_i && s2_live && step_pass;
+  assign loop_take = !mem_rsp_valid_i && s2_live && step_pass && !s2_join;
   assign pass_take = !mem_rsp_valid_i && !loop_take && pass_cand != '0;
   assign new_take  = accept && !mem_rsp_valid_i && !loop_take && pass_cand == '0
       && !(purge_fire && (purge_targets_i & accept_grant) != '0);
@@ -573,7 +664,57 @@ module pt_walker
   );
 
   // A walk that a purge has met may not fill, and no fill lands with a purge
-  assign fill_ok = s2_live && fill_right_q[s2_slot_q] && !purge_fire;
+  assign fill_ok = s2_live && fill_right_q[s2_slot_q] && !purge_fire && !s2_join;
+
+  // ---------------------------------------------------------------------------
+  // S2 join decision, at the first S2 of a walk
+  // ---------------------------------------------------------------------------
+  // Only a lead walk is a target, so two new walks never join each other. A
+  // purge in this cycle stops the join, which keeps the record's retry mark
+  // off the purge path.
+  always_comb begin
+    join_row     = '0;
+    s2_hart_pick = '0;
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      join_row     |= s2_pick_q[s] ? join_cand_q[s] : '0;
+      s2_hart_pick |= s2_pick_q[s] ? hart_pick_q[s] : '0;
+    end
+  end
+
+  assign join_target = join_row & busy_q & lead_q & ~ended_q & ~done_q & fill_right_q;
+  assign join_pick   = join_target & ~(join_target - 1'b1);
+  assign s2_join     = s2_live && (s2_pick_q & lead_q) == '0 && join_target != '0
+      && (join_valid_q & s2_hart_pick) == '0 && !purge_fire;
+
+  // A record is ready in the cycle after its slot is done. The mark is
+  // registered so that the result arbiter sees no slot select. A purge that
+  // ends walks marks the record of a targeted hart, and the record of a hart
+  // that waits on a walk of a targeted hart, whose result the purge turns to
+  // RETRY one cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_valid_q <= '0;
+      join_pick_q  <= '0;
+      join_id_q    <= '0;
+      join_retry_q <= '0;
+      join_ready_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+        join_ready_q[h] <= join_valid_q[h] && (join_pick_q[h] & done_q) != '0 && !join_grant[h];
+        if (join_grant[h]) begin
+          join_valid_q[h] <= 1'b0;
+        end else if (purge_ends && (purge_targets_i[h] || (join_pick_q[h] & targeted) != '0)) begin
+          join_retry_q[h] <= 1'b1;
+        end
+        if (s2_join && s2_hart_pick[h]) begin
+          join_valid_q[h] <= 1'b1;
+          join_pick_q[h]  <= join_pick;
+          join_id_q[h]    <= s2_state.req.id;
+          join_retry_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Memory requests, one outstanding per slot
@@ -661,6 +802,8 @@ module pt_walker
   logic [ RSP_CAND-1:0]               rsp_cand;
   logic [ RSP_CAND-1:0]               rsp_grant;
   logic [    NSLOT-1:0]               slot_grant;
+  logic [NUM_HARTS-1:0]               hart_grant;
+  logic [    NSLOT-1:0]               rsp_pick;
   logic                               rsp_send;
   logic [NUM_HARTS-1:0]               rsp_hart;
   pt_fill_t                           rsp_d;
@@ -670,12 +813,13 @@ module pt_walker
       credit_ok[h] = credit_q[h][0];
     end
     for (int unsigned s = 0; s < NSLOT; s++) begin
-      slot_cand[s] = done_q[s] && (credit_ok & hart_pick_q[s]) != '0;
+      slot_cand[s] = done_q[s] && !answered_q[s] && (credit_ok & hart_pick_q[s]) != '0;
     end
   end
 
-  // Finished walks and stale requests share one arbiter
-  assign rsp_cand = {head_valid & head_stale & credit_ok, slot_cand};
+  // Finished walks and the harts' joined walks and stale requests share one
+  // arbiter. A hart's joined walk goes ahead of its stale request.
+  assign rsp_cand = {(head_valid & head_stale | join_ready_q) & credit_ok, slot_cand};
 
   pt_rr_pick #(
       .N(RSP_CAND)
@@ -688,26 +832,48 @@ module pt_walker
   );
 
   assign slot_grant  = rsp_grant[NSLOT-1:0];
-  assign stale_grant = rsp_grant[RSP_CAND-1:NSLOT];
+  assign hart_grant  = rsp_grant[RSP_CAND-1:NSLOT];
+  assign join_grant  = hart_grant & join_ready_q;
+  assign stale_grant = hart_grant & ~join_ready_q;
   assign rsp_send    = rsp_cand != '0;
 
-  // The result is ORed from the one-hot grant. A stale request answers
-  // RETRY with its own id.
-  logic [MSHR_ID_W-1:0] stale_id;
+  // The result is ORed through a one-hot slot, the grant's own or the slot
+  // of the joined walk. A joined walk answers with its own id, and RETRY if
+  // its record is marked. A stale request answers RETRY with its own id.
+  // Each hart's slot, id and RETRY are formed before its grant arrives.
+  logic [NUM_HARTS-1:0][    NSLOT-1:0] hart_slot;
+  logic [NUM_HARTS-1:0][MSHR_ID_W-1:0] hart_rsp_id;
+  logic [NUM_HARTS-1:0]                hart_rsp_retry;
+  logic                [MSHR_ID_W-1:0] hart_id;
+  logic                                hart_retry;
 
   always_comb begin
-    rsp_hart = stale_grant;
-    rsp_d    = '0;
-    stale_id = '0;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      hart_slot[h]      = join_ready_q[h] ? join_pick_q[h] : '0;
+      hart_rsp_id[h]    = join_ready_q[h] ? join_id_q[h] : head_req[h].id;
+      hart_rsp_retry[h] = !join_ready_q[h] || join_retry_q[h];
+    end
+  end
+
+  always_comb begin
+    rsp_pick   = slot_grant;
+    rsp_hart   = hart_grant;
+    rsp_d      = '0;
+    hart_id    = '0;
+    hart_retry = 1'b0;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      rsp_pick   |= hart_grant[h] ? hart_slot[h] : '0;
+      hart_id    |= hart_grant[h] ? hart_rsp_id[h] : '0;
+      hart_retry |= hart_grant[h] && hart_rsp_retry[h];
+    end
     for (int unsigned s = 0; s < NSLOT; s++) begin
       rsp_hart |= slot_grant[s] ? hart_pick_q[s] : '0;
-      rsp_d    |= slot_grant[s] ? result_q[s] : '0;
+      rsp_d    |= rsp_pick[s] ? result_q[s] : '0;
     end
-    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
-      stale_id |= stale_grant[h] ? head_req[h].id : '0;
+    if (hart_grant != '0) begin
+      rsp_d.id = hart_id;
     end
-    if (stale_grant != '0) begin
-      rsp_d.id     = stale_id;
+    if (hart_retry) begin
       rsp_d.result = RES_RETRY;
     end
   end
@@ -773,6 +939,8 @@ module pt_walker
       ended_q      <= '0;
       fill_right_q <= '0;
       ctx_live_q   <= '0;
+      lead_q       <= '0;
+      answered_q   <= '0;
       slot_q       <= '0;
       result_q     <= '0;
       for (int unsigned s = 0; s < NSLOT; s++) begin
@@ -781,17 +949,21 @@ module pt_walker
       end
     end else begin
 
-      // S2 write back
+      // S2 write back. A joining walk is freed at once.
       if (s2_valid_q) begin
         slot_q[s2_slot_q] <= step_slot;
         pipe_q[s2_slot_q] <= 1'b0;
+        lead_q[s2_slot_q] <= !s2_join;
         if (!ended_q[s2_slot_q]) begin
-          mem_pend_q[s2_slot_q] <= step_issue;
-          pass_q[s2_slot_q]     <= step_pass && !loop_take;
-          done_q[s2_slot_q]     <= step_done;
+          mem_pend_q[s2_slot_q] <= step_issue && !s2_join;
+          pass_q[s2_slot_q]     <= step_pass && !loop_take && !s2_join;
+          done_q[s2_slot_q]     <= step_done && !s2_join;
           if (step_done) begin
             result_q[s2_slot_q] <= step_result;
           end
+        end
+        if (s2_join) begin
+          busy_q[s2_slot_q] <= 1'b0;
         end
       end
 
@@ -840,12 +1012,18 @@ module pt_walker
         end
       end
 
-      // Result sent
+      // Result sent. A slot stays busy until its own result and every
+      // joined result have left.
       for (int unsigned s = 0; s < NSLOT; s++) begin
-        if (slot_grant[s]) begin
-          busy_q[s]  <= 1'b0;
-          done_q[s]  <= 1'b0;
-          ended_q[s] <= 1'b0;
+        if (slot_grant[s] && join_pending[s]) begin
+          answered_q[s] <= 1'b1;
+        end
+        if (slot_grant[s] && !join_pending[s]
+            || join_sent[s] && answered_q[s] && !join_shared[s]) begin
+          busy_q[s]     <= 1'b0;
+          done_q[s]     <= 1'b0;
+          ended_q[s]    <= 1'b0;
+          answered_q[s] <= 1'b0;
         end
       end
 
@@ -857,6 +1035,7 @@ module pt_walker
         ended_q[free_slot]      <= purge_ends && (purge_targets_i & accept_grant) != '0;
         fill_right_q[free_slot] <= (head_fill_right & accept_grant) != '0 && !purge_fire;
         ctx_live_q[free_slot]   <= 1'b1;
+        lead_q[free_slot]       <= 1'b0;
         hart_q[free_slot]       <= accept_hart;
         hart_pick_q[free_slot]  <= accept_grant;
         slot_q[free_slot]       <= '0;
@@ -911,6 +1090,25 @@ module pt_walker
     end
   end
   assign fill_context_live = pt_ctx_live(s2_state.req.ctx, fill_prev_csr);
+
+  // Each valid join record on one busy slot, and a record answered once
+  logic [NUM_HARTS-1:0] join_record_bad;
+  logic [NUM_HARTS-1:0] join_grant_q;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      join_record_bad[h] = join_valid_q[h]
+          && !($onehot(join_pick_q[h]) && (join_pick_q[h] & busy_q) != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_grant_q <= '0;
+    end else begin
+      join_grant_q <= join_grant;
+    end
+  end
 `endif
 
   `PT_ASSERT_ONEHOT0(walk_rsp_onehot, walk_rsp_valid_o)
@@ -943,12 +1141,25 @@ module pt_walker
   `PT_ASSERT(walk_hart_pick, hart_pick_wrong == '0)
   `PT_ASSERT(ended_no_issue, mem_valid_o && !mem_lock_q |-> !ended_q[mem_sel])
   `PT_ASSERT(mem_pick_matches_sel, mem_valid_o |-> mem_pick == NSLOT'(1) << mem_sel)
+  `PT_ASSERT(join_record_slot_busy, join_record_bad == '0)
+  `PT_ASSERT(join_answer_after_done, (rsp_pick & ~(busy_q & done_q)) == '0)
+  `PT_ASSERT(join_answer_once, (join_grant & ~join_valid_q) == '0
+             && (join_grant_q & join_valid_q) == '0)
+  `PT_ASSERT(join_pick_onehot, $onehot0(rsp_pick))
+  `PT_ASSERT(join_into_lead, s2_join |-> $onehot(join_pick) && (join_pick & lead_q & busy_q
+             & ~done_q & ~ended_q & ~s2_pick_q) == join_pick)
+  `PT_ASSERT(join_first_step, s2_join |-> s2_state.phase == PH_LOOK && !pwc_fill)
+  `PT_ASSERT(join_answered_waits, (answered_q & ~(busy_q & done_q & join_pending)) == '0)
   `PT_COVER(walk_restarted, s2_live && step_restart)
   `PT_COVER(walk_ended_in_flight, purge_ends && (busy_q & targeted & mem_out_q) != '0)
   `PT_COVER(walk_past_addr_purge, purge_fire && !purge_ends && (busy_q & targeted & mem_out_q) != '0)
   `PT_COVER(walk_answered_stale, stale_grant != '0)
   `PT_COVER(walk_stale_beside_walk, stale_grant != '0 && accept)
   `PT_COVER(walk_waits_for_credit, done_q != '0 && slot_cand == '0)
+  `PT_COVER(walk_joined, s2_join)
+  `PT_COVER(walk_join_shared, join_shared != '0)
+  `PT_COVER(walk_joined_answer_first, (join_sent & ~answered_q) != '0)
+  `PT_COVER(walk_joined_retry, (join_grant & join_retry_q) != '0)
   `PT_ASSERT_STABLE(mem_req_stable, mem_valid_o, mem_ready_i, mem_o)
   `PT_ASSERT_KNOWN(walk_rsp_known, walk_rsp_valid_o != '0 ? walk_rsp_o : '0)
   `PT_ASSERT_KNOWN(mem_req_known, mem_valid_o ? mem_o : '0)

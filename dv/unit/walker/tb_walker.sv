@@ -643,22 +643,34 @@ module tb_walker
         end
       end
 
-      // Purge port: walks in a slot end unless the action is ADDR, requests
-      // in a skid buffer do not.
+      // Purge port: walks in a slot or a join record end unless the action
+      // is ADDR, requests in a skid buffer do not. A joined walk also ends
+      // when the purge targets the hart of the walk it waits on. A slot kept
+      // only for joined results holds no walk of its own hart.
       // A result picked in the purge cycle leaves as it is.
       if (purge_valid && purge_ready) begin
         for (int h = 0; h < NUM_HARTS; h++) begin
           bit in_slot;
           bit picked;
-          in_slot = dut.accept && dut.accept_hart == HART_W'(h);
-          picked  = 0;
+          bit owner_ended;
+          in_slot     = dut.accept && dut.accept_hart == HART_W'(h);
+          picked      = 0;
+          owner_ended = 0;
           for (int s = 0; s < WALK_SLOTS; s++) begin
-            if (dut.busy_q[s] && dut.hart_q[s] == HART_W'(h)) begin
+            if (dut.busy_q[s] && !dut.answered_q[s] && dut.hart_q[s] == HART_W'(h)) begin
               in_slot = 1;
               picked |= dut.slot_grant[s];
             end
           end
-          if (purge_targets[h] && busy[h] && in_slot && purge.action.kind != SD_ADDR) begin
+          if (dut.join_valid_q[h]) begin
+            in_slot = 1;
+            picked |= dut.join_grant[h];
+            for (int s = 0; s < WALK_SLOTS; s++) begin
+              owner_ended |= dut.join_pick_q[h][s] && purge_targets[dut.hart_q[s]];
+            end
+          end
+          if ((purge_targets[h] || owner_ended) && busy[h] && in_slot
+              && purge.action.kind != SD_ADDR) begin
             if (!must_retry[h]) begin
               may_leaf[h] = picked;
             end
@@ -842,6 +854,7 @@ module tb_walker
     return $countones(v);
   endfunction
 
+  `include "tb_walker_join.svh"
   `include "tb_walker_tests.svh"
 
 endmodule

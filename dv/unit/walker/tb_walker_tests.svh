@@ -2274,6 +2274,7 @@ initial begin
   test_purge_random();
   test_context_change();
   test_context_reuse_hits();
+  test_join();
   test_skid_throughput();
   test_stale_epoch();
   test_credits();
