@@ -15,7 +15,8 @@ const
   WQDEPTH     : 1;      -- walker purge queue, credits of the walker
   STALE_LIMIT : 1;      -- 2 in the design; 1 lets two requests reach it
   TOGGLES     : 2;      -- online bit changes in one run, all harts
-  MISSES      : 1;      -- new misses in one run, all harts
+  MISSES      : 2;      -- new misses in one run, all harts
+  EVENTS      : 3;      -- new misses and online bit changes together
 
   FIX_EPOCH     : true;   -- window bumps the walk epoch before applying
   FIX_KILL      : true;   -- walker purge ends walks of the targeted harts
@@ -30,6 +31,8 @@ const
   FIX_OFF_HOLD  : true;   -- going offline keeps an open window's hold
   FIX_CREDIT    : true;   -- dispatch by credits, not by the registered room
   FIX_SNAP_STAGE: true;   -- snapshot waits for last_dseq to pass the stage
+  FIX_JOIN_RIGHT: true;   -- a miss joins only a walk that holds its fill right
+  FIX_JOIN_END  : true;   -- a purge that ends walks answers its joiners RETRY
 
 type
   hart_t  : scalarset(HARTS);
@@ -46,7 +49,7 @@ type
   window_t    : enum {W_NONE, W_APPLY};
   entry_t     : enum {E_WAIT, E_APPLIED, E_DISCARD};
   miss_t      : enum {S_IDLE, S_OUT, S_STALE, S_REASK};
-  walk_t      : enum {K_NONE, K_RUN, K_READ};
+  walk_t      : enum {K_NONE, K_RUN, K_READ, K_JOIN, K_SEND};
 
   request_t : record
     state  : req_state_t;
@@ -78,16 +81,17 @@ type
     ver    : ver_t;
     miss   : miss_t;
     marks  : stale_t;
-    walk   : walk_t;
+    walk   : walk_t;     -- own walk, or a join record (JOIN, SEND)
     wver   : ver_t;
     wright : boolean;    -- walk may fill the walk cache
+    host   : hart_t;     -- walk that a join record waits on
   end;
 
 var
   pte       : ver_t;
   toggles   : 0 .. TOGGLES;
   misses    : 0 .. MISSES;
-  wc_valid  : boolean;
+  wc_valid  : boolean;   -- one walk-cache entry, shared by every hart
   wc_ver    : ver_t;
   req       : array [req_t] of request_t;
   order     : array [0 .. INITS - 1] of req_t;
@@ -145,6 +149,11 @@ end;
 function busy(h : hart_t) : boolean;
 begin
   return hart[h].miss != S_IDLE;
+end;
+
+function may_miss() : boolean;
+begin
+  return misses < MISSES & misses + toggles < EVENTS;
 end;
 
 function waiting_in_window(h : hart_t) : boolean;
@@ -264,6 +273,15 @@ end;
 -- hart's misses) move earlier, which those can decline. The rules stay
 -- for any other enabling step. Without credits, dispatch and the stage
 -- read the room in the FIFO, so acks keep a step of their own there.
+--
+-- A completion is taken at once too. Its only other reader is running(),
+-- so the last completion stops traffic early. Once every request is acked
+-- and finished by the walker, the walk cache holds nothing older than the
+-- last PTE write, which the invariant checks in that state, and a walk
+-- that still holds its fill right began after the last purge. A new miss
+-- then reads nothing old, joined or not, and an online change only flushes
+-- or returns a hart that holds nothing. Walks already in flight still
+-- answer.
 
 function ackable(h : hart_t) : boolean;
 begin
@@ -296,6 +314,21 @@ begin
   agent[h].credit := agent[h].credit + 1;
 end;
 
+function completable(r : req_t) : boolean;
+begin
+  return req[r].state = R_WAIT & req[r].dseq <= done_dseq &
+         forall h : hart_t do req[r].acked[h] = req[r].live[h] end;
+end;
+
+-- Only the targets and the version are checked after completion
+procedure complete(r : req_t);
+begin
+  req[r].state := R_DONE;
+  undefine req[r].live;
+  undefine req[r].acked;
+  undefine req[r].dseq;
+end;
+
 procedure settle();
 begin
   for h : hart_t do
@@ -309,6 +342,11 @@ begin
       undefine agent[h].snap;
     end;
   end;
+  for r : req_t do
+    if completable(r) then
+      complete(r);
+    end;
+  end;
 end;
 
 procedure end_walk(h : hart_t);
@@ -316,6 +354,7 @@ begin
   hart[h].walk := K_NONE;
   undefine hart[h].wver;
   undefine hart[h].wright;
+  undefine hart[h].host;
 end;
 
 procedure start_walk(h : hart_t);
@@ -323,6 +362,73 @@ begin
   hart[h].miss   := S_OUT;
   hart[h].walk   := K_RUN;
   hart[h].wright := true;
+end;
+
+-- ---------------------------------------------------------------------------
+-- Walk join
+-- ---------------------------------------------------------------------------
+-- Every hart runs the same tables here, so every walk in flight equals a
+-- new request. A join and a purge are separate steps, in either order.
+
+function in_flight(a : hart_t) : boolean;
+begin
+  return hart[a].walk = K_RUN | hart[a].walk = K_READ;
+end;
+
+function joinable(h : hart_t; a : hart_t) : boolean;
+begin
+  return h != a & in_flight(a) & (!FIX_JOIN_RIGHT | hart[a].wright);
+end;
+
+function joins(h : hart_t; a : hart_t) : boolean;
+begin
+  if hart[h].walk = K_JOIN then
+    return hart[h].host = a;
+  end;
+  return false;
+end;
+
+procedure join_walk(h : hart_t; a : hart_t);
+begin
+  hart[h].miss := S_OUT;
+  hart[h].walk := K_JOIN;
+  hart[h].host := a;
+end;
+
+-- The RETRY answer of an ended walk carries no data, so it is delivered in
+-- the same step, to the walk's own hart and to each hart that joined it.
+procedure retry_walk(h : hart_t);
+begin
+  hart[h].miss := S_REASK;
+  end_walk(h);
+end;
+
+procedure kill_walk(a : hart_t);
+begin
+  for j : hart_t do
+    if joins(j, a) then
+      retry_walk(j);
+    end;
+  end;
+  retry_walk(a);
+end;
+
+-- A leaf answer is tested against the miss's stale bit where it would be
+-- written.
+procedure answer(h : hart_t);
+begin
+  if hart[h].miss != S_OUT & hart[h].miss != S_STALE then
+    error "walk answer without an outstanding miss";
+  end;
+  if hart[h].miss = S_STALE then
+    hart[h].miss := S_REASK;
+  else
+    hart[h].valid := true;
+    hart[h].ver   := hart[h].wver;
+    hart[h].miss  := S_IDLE;
+    hart[h].marks := 0;
+  end;
+  end_walk(h);
 end;
 
 -- With the snapshot waiting for the stage, the stage is read only when it
@@ -555,15 +661,10 @@ end;
 ruleset r : req_t do
   rule "complete"
     quiet() &
-    req[r].state = R_WAIT & req[r].dseq <= done_dseq &
-    forall h : hart_t do req[r].acked[h] = req[r].live[h] end
+    completable(r)
   ==>
   begin
-    req[r].state := R_DONE;
-    -- Only the targets and the version are checked after completion
-    undefine req[r].live;
-    undefine req[r].acked;
-    undefine req[r].dseq;
+    complete(r);
   end;
 end;
 
@@ -581,15 +682,21 @@ begin
   wc_valid := false;
   undefine wc_ver;
   for h : hart_t do
-    if hart[h].walk = K_RUN | hart[h].walk = K_READ then
+    if in_flight(h) then
       if FIX_FILLRIGHT then
         hart[h].wright := false;
       end;
-      -- The RETRY answer of an ended walk carries no data, so it is
-      -- delivered in the same step.
       if FIX_KILL & req[r].target[h] then
-        hart[h].miss := S_REASK;
-        end_walk(h);
+        kill_walk(h);
+      end;
+    end;
+  end;
+
+  -- Join records of targeted harts
+  for h : hart_t do
+    if hart[h].walk = K_JOIN | hart[h].walk = K_SEND then
+      if FIX_KILL & FIX_JOIN_END & req[r].target[h] then
+        retry_walk(h);
       end;
     end;
   end;
@@ -619,29 +726,32 @@ ruleset h : hart_t do
     hart[h].walk := K_READ;
   end;
 
-  -- The walk result returns to the slice in one step, tested against the
-  -- miss's stale bit where it would be written.
+  -- The walk result returns to the slice in one step. Each joined result
+  -- waits in the slot for its hart's credit and leaves in a step of its own.
   rule "walk answers"
     quiet() &
     hart[h].walk = K_READ
   ==>
   begin
-    if hart[h].miss != S_OUT & hart[h].miss != S_STALE then
-      error "walk answer without an outstanding miss";
-    end;
     if hart[h].wright then
       wc_valid := true;
       wc_ver   := hart[h].wver;
     end;
-    if hart[h].miss = S_STALE then
-      hart[h].miss := S_REASK;
-    else
-      hart[h].valid := true;
-      hart[h].ver   := hart[h].wver;
-      hart[h].miss  := S_IDLE;
-      hart[h].marks := 0;
+    for j : hart_t do
+      if joins(j, h) then
+        hart[j].walk := K_SEND;
+        hart[j].wver := hart[h].wver;
+      end;
     end;
-    end_walk(h);
+    answer(h);
+  end;
+
+  rule "joined result answers"
+    quiet() &
+    hart[h].walk = K_SEND
+  ==>
+  begin
+    answer(h);
   end;
 
 -- ---------------------------------------------------------------------------
@@ -651,7 +761,7 @@ ruleset h : hart_t do
   rule "hart misses"
     quiet() &
     running() & !closed(h) & !hart[h].valid & hart[h].miss = S_IDLE &
-    misses < MISSES
+    may_miss()
   ==>
   begin
     misses := misses + 1;
@@ -666,9 +776,30 @@ ruleset h : hart_t do
     start_walk(h);
   end;
 
+  -- Joining is a choice, so that walking alone beside the walk is explored
+  ruleset a : hart_t do
+    rule "hart misses and joins a walk"
+      quiet() &
+      running() & !closed(h) & !hart[h].valid & hart[h].miss = S_IDLE &
+      may_miss() & joinable(h, a)
+    ==>
+    begin
+      misses := misses + 1;
+      join_walk(h, a);
+    end;
+
+    rule "stale miss joins a walk"
+      quiet() &
+      hart[h].miss = S_REASK & !hold(h) & joinable(h, a)
+    ==>
+    begin
+      join_walk(h, a);
+    end;
+  end;
+
   rule "online bit toggles"
     quiet() &
-    running() & toggles < TOGGLES
+    running() & toggles < TOGGLES & misses + toggles < EVENTS
   ==>
   begin
     agent[h].online := !agent[h].online;
@@ -858,6 +989,11 @@ invariant "skipped only when offline at dispatch or discarded"
     forall h : hart_t do
       req[r].acked[h] -> req[r].live[h]
     end
+  end;
+
+invariant "a join waits on a walk in flight"
+  forall h : hart_t do
+    hart[h].walk = K_JOIN -> in_flight(hart[h].host)
   end;
 
 invariant "offline hart holds nothing"
