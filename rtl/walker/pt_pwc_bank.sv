@@ -101,6 +101,8 @@ module pt_pwc_bank
   logic                                    fill_accept_same;
   logic   [   ENTRIES-1:0]                 free_in_mask;
   logic   [   ENTRIES-1:0]                 rr_grant;
+  logic   [   ENTRIES-1:0]                 upper_in_mask;
+  logic   [   ENTRIES-1:0]                 evict_pool;
   logic                                    rr_advance;
   logic                                    fill_write;
   logic   [    LEVELS-1:0]                 deeper            [ENTRIES];
@@ -224,16 +226,26 @@ module pt_pwc_bank
   // Victim: first free entry of the mask, else round-robin inside it
   // ===========================================================================
   // The first free entry is found by a prefix OR rather than a carry chain,
-  // and the victim sets the valid and written bits without an index
+  // and the victim sets the valid and written bits without an index. A full
+  // mask gives up an entry of the fill's own level or above where it holds
+  // one, so that the pointers nearest the leaves outlast the upper ones.
   assign free_in_mask = fill_mask_i & ~valid_q;
   assign rr_advance   = fill_write && free_in_mask == '0;
+
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      upper_in_mask[i] = fill_valid_i && fill_mask_i[i] && valid_q[i] && entry_q[i].level >= fill_level_i;
+    end
+  end
+
+  assign evict_pool = upper_in_mask != '0 ? upper_in_mask : fill_mask_i;
 
   pt_rr_pick #(
       .N(ENTRIES)
   ) u_victim_rr (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (fill_mask_i),
+      .req_i    (evict_pool),
       .advance_i(rr_advance),
       .grant_o  (rr_grant)
   );

@@ -2288,7 +2288,12 @@ task automatic test_root_tags();
 
     // Nested bank, then the VS bank alone: one ASID and VMID, three VS trees
     // over one G stage. The G-stage entries are shared, so only the starts
-    // are compared.
+    // are compared. The banks start empty, so that no victim choice decides
+    // which entries are left.
+    acts = '{action(SD_ALL, 1'b0, 1'b1, 0, 0)};
+    dseq++;
+    send_purge(dseq, acts, '0);
+    wait_done(dseq, 40);
     a        = two_stage_ctx(MODE_SV39, MODE_SV39, 16'h4a5, 14'h34);
     b        = a;
     b.s_root = alloc_guest(a.g_root, MODE_SV39);
