@@ -299,7 +299,6 @@ module pt_walker
   logic [NUM_HARTS-1:0][    NSLOT-1:0] join_pick_q;
   logic [NUM_HARTS-1:0][MSHR_ID_W-1:0] join_id_q;
   logic [NUM_HARTS-1:0]                join_retry_q;
-  logic [NUM_HARTS-1:0]                join_ready_q;
   logic [NUM_HARTS-1:0]                join_grant;
   logic [    NSLOT-1:0]                join_pending;
   logic [    NSLOT-1:0]                join_shared;
@@ -351,11 +350,9 @@ module pt_walker
       logic seen;
       seen            = 1'b0;
       join_shared[s]  = 1'b0;
-      join_sent[s]    = 1'b0;
       for (int unsigned h = 0; h < NUM_HARTS; h++) begin
         join_shared[s] |= seen && join_valid_q[h] && join_pick_q[h][s];
         seen           |= join_valid_q[h] && join_pick_q[h][s];
-        join_sent[s]   |= join_grant[h] && join_pick_q[h][s];
       end
       join_pending[s] = seen;
     end
@@ -686,21 +683,17 @@ module pt_walker
   assign s2_join     = s2_live && (s2_pick_q & lead_q) == '0 && join_target != '0
       && (join_valid_q & s2_hart_pick) == '0 && !purge_fire;
 
-  // A record is ready in the cycle after its slot is done. The mark is
-  // registered so that the result arbiter sees no slot select. A purge that
-  // ends walks marks the record of a targeted hart, and the record of a hart
-  // that waits on a walk of a targeted hart, whose result the purge turns to
-  // RETRY one cycle later.
+  // A purge that ends walks marks the record of a targeted hart, and the
+  // record of a hart that waits on a walk of a targeted hart, whose result
+  // the purge turns to RETRY one cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       join_valid_q <= '0;
       join_pick_q  <= '0;
       join_id_q    <= '0;
       join_retry_q <= '0;
-      join_ready_q <= '0;
     end else begin
       for (int unsigned h = 0; h < NUM_HARTS; h++) begin
-        join_ready_q[h] <= join_valid_q[h] && (join_pick_q[h] & done_q) != '0 && !join_grant[h];
         if (join_grant[h]) begin
           join_valid_q[h] <= 1'b0;
         end else if (purge_ends && (purge_targets_i[h] || (join_pick_q[h] & targeted) != '0)) begin
@@ -792,7 +785,7 @@ module pt_walker
   // ===========================================================================
   // Results: one per cycle, registered before the fan-out to the slices
   // ===========================================================================
-  localparam int unsigned RSP_CAND = NSLOT + NUM_HARTS;
+  localparam int unsigned RSP_CAND = NSLOT + NUM_HARTS + 1;
 
   // Each hart's credits are counted as a thermometer code, bit i set while
   // more than i credits are left, so that a send or a return only shifts it
@@ -802,8 +795,8 @@ module pt_walker
   logic [ RSP_CAND-1:0]               rsp_cand;
   logic [ RSP_CAND-1:0]               rsp_grant;
   logic [    NSLOT-1:0]               slot_grant;
-  logic [NUM_HARTS-1:0]               hart_grant;
-  logic [    NSLOT-1:0]               rsp_pick;
+  logic                               join_cand;
+  logic                               join_granted;
   logic                               rsp_send;
   logic [NUM_HARTS-1:0]               rsp_hart;
   pt_fill_t                           rsp_d;
@@ -817,9 +810,75 @@ module pt_walker
     end
   end
 
-  // Finished walks and the harts' joined walks and stale requests share one
-  // arbiter. A hart's joined walk goes ahead of its stale request.
-  assign rsp_cand = {(head_valid & head_stale | join_ready_q) & credit_ok, slot_cand};
+  // ---------------------------------------------------------------------------
+  // Joined result, chosen one cycle ahead
+  // ---------------------------------------------------------------------------
+  // The joined walks of all harts share one candidate of the result arbiter.
+  // It is chosen round-robin among the records whose slot is done and whose
+  // hart has a credit, and its slot, id and hart are registered, so that the
+  // grant selects the joined result beside the slot results and never reaches
+  // a slot select through a record. The hart chosen for this cycle sits out
+  // the next choice, because its record may leave in this cycle.
+  logic [NUM_HARTS-1:0] join_ready;
+  logic [NUM_HARTS-1:0] join_choice;
+  logic [    NSLOT-1:0] join_choice_slot;
+  logic [MSHR_ID_W-1:0] join_choice_id;
+  logic [NUM_HARTS-1:0] join_next_q;
+  logic [    NSLOT-1:0] join_next_slot_q;
+  logic [MSHR_ID_W-1:0] join_next_id_q;
+  pt_fill_t             join_d;
+
+  always_comb begin
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      join_ready[h] = join_valid_q[h] && (join_pick_q[h] & done_q) != '0 && credit_ok[h]
+          && !join_next_q[h];
+    end
+    join_choice_slot = '0;
+    join_choice_id   = '0;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      join_choice_slot |= join_choice[h] ? join_pick_q[h] : '0;
+      join_choice_id   |= join_choice[h] ? join_id_q[h] : '0;
+    end
+  end
+
+  pt_rr_pick #(
+      .N(NUM_HARTS)
+  ) u_join_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (join_ready),
+      .advance_i(1'b1),
+      .grant_o  (join_choice)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      join_next_q      <= '0;
+      join_next_slot_q <= '0;
+      join_next_id_q   <= '0;
+    end else begin
+      join_next_q      <= join_choice;
+      join_next_slot_q <= join_choice_slot;
+      join_next_id_q   <= join_choice_id;
+    end
+  end
+
+  always_comb begin
+    join_d = '0;
+    for (int unsigned s = 0; s < NSLOT; s++) begin
+      join_d |= join_next_slot_q[s] ? result_q[s] : '0;
+    end
+    join_d.id = join_next_id_q;
+    if ((join_next_q & join_retry_q) != '0) begin
+      join_d.result = RES_RETRY;
+    end
+  end
+
+  // The hart's own result can take its last credit in the cycle of the choice
+  assign join_cand = (join_next_q & credit_ok) != '0;
+
+  // Finished walks, the joined walk and stale requests share one arbiter
+  assign rsp_cand = {join_cand, head_valid & head_stale & credit_ok, slot_cand};
 
   pt_rr_pick #(
       .N(RSP_CAND)
@@ -831,49 +890,30 @@ module pt_walker
       .grant_o  (rsp_grant)
   );
 
-  assign slot_grant  = rsp_grant[NSLOT-1:0];
-  assign hart_grant  = rsp_grant[RSP_CAND-1:NSLOT];
-  assign join_grant  = hart_grant & join_ready_q;
-  assign stale_grant = hart_grant & ~join_ready_q;
-  assign rsp_send    = rsp_cand != '0;
+  assign slot_grant   = rsp_grant[NSLOT-1:0];
+  assign stale_grant  = rsp_grant[NSLOT+:NUM_HARTS];
+  assign join_granted = rsp_grant[RSP_CAND-1];
+  assign join_grant   = join_granted ? join_next_q : '0;
+  assign join_sent    = join_granted ? join_next_slot_q : '0;
+  assign rsp_send     = rsp_cand != '0;
 
-  // The result is ORed through a one-hot slot, the grant's own or the slot
-  // of the joined walk. A joined walk answers with its own id, and RETRY if
-  // its record is marked. A stale request answers RETRY with its own id.
-  // Each hart's slot, id and RETRY are formed before its grant arrives.
-  logic [NUM_HARTS-1:0][    NSLOT-1:0] hart_slot;
-  logic [NUM_HARTS-1:0][MSHR_ID_W-1:0] hart_rsp_id;
-  logic [NUM_HARTS-1:0]                hart_rsp_retry;
-  logic                [MSHR_ID_W-1:0] hart_id;
-  logic                                hart_retry;
+  // The result is ORed from the one-hot grant, the joined result among the
+  // slot results. A stale request answers RETRY with its own id.
+  logic [MSHR_ID_W-1:0] stale_id;
 
   always_comb begin
-    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
-      hart_slot[h]      = join_ready_q[h] ? join_pick_q[h] : '0;
-      hart_rsp_id[h]    = join_ready_q[h] ? join_id_q[h] : head_req[h].id;
-      hart_rsp_retry[h] = !join_ready_q[h] || join_retry_q[h];
-    end
-  end
-
-  always_comb begin
-    rsp_pick   = slot_grant;
-    rsp_hart   = hart_grant;
-    rsp_d      = '0;
-    hart_id    = '0;
-    hart_retry = 1'b0;
-    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
-      rsp_pick   |= hart_grant[h] ? hart_slot[h] : '0;
-      hart_id    |= hart_grant[h] ? hart_rsp_id[h] : '0;
-      hart_retry |= hart_grant[h] && hart_rsp_retry[h];
-    end
+    rsp_hart = stale_grant | join_grant;
+    rsp_d    = join_granted ? join_d : '0;
+    stale_id = '0;
     for (int unsigned s = 0; s < NSLOT; s++) begin
       rsp_hart |= slot_grant[s] ? hart_pick_q[s] : '0;
-      rsp_d    |= rsp_pick[s] ? result_q[s] : '0;
+      rsp_d    |= slot_grant[s] ? result_q[s] : '0;
     end
-    if (hart_grant != '0) begin
-      rsp_d.id = hart_id;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      stale_id |= stale_grant[h] ? head_req[h].id : '0;
     end
-    if (hart_retry) begin
+    if (stale_grant != '0) begin
+      rsp_d.id     = stale_id;
       rsp_d.result = RES_RETRY;
     end
   end
@@ -1091,14 +1131,22 @@ module pt_walker
   end
   assign fill_context_live = pt_ctx_live(s2_state.req.ctx, fill_prev_csr);
 
-  // Each valid join record on one busy slot, and a record answered once
+  // Each valid join record on one busy slot, a record answered once, and the
+  // chosen joined walk a valid record on a done slot
   logic [NUM_HARTS-1:0] join_record_bad;
   logic [NUM_HARTS-1:0] join_grant_q;
+  logic                 join_next_bad;
 
   always_comb begin
     for (int unsigned h = 0; h < NUM_HARTS; h++) begin
       join_record_bad[h] = join_valid_q[h]
           && !($onehot(join_pick_q[h]) && (join_pick_q[h] & busy_q) != '0);
+    end
+    join_next_bad = (join_next_q & ~join_valid_q) != '0
+        || (join_next_slot_q & ~(busy_q & done_q)) != '0;
+    for (int unsigned h = 0; h < NUM_HARTS; h++) begin
+      join_next_bad |= join_next_q[h]
+          && (join_next_slot_q != join_pick_q[h] || join_next_id_q != join_id_q[h]);
     end
   end
 
@@ -1142,10 +1190,11 @@ module pt_walker
   `PT_ASSERT(ended_no_issue, mem_valid_o && !mem_lock_q |-> !ended_q[mem_sel])
   `PT_ASSERT(mem_pick_matches_sel, mem_valid_o |-> mem_pick == NSLOT'(1) << mem_sel)
   `PT_ASSERT(join_record_slot_busy, join_record_bad == '0)
-  `PT_ASSERT(join_answer_after_done, (rsp_pick & ~(busy_q & done_q)) == '0)
+  `PT_ASSERT(join_answer_after_done, join_next_bad == 0)
   `PT_ASSERT(join_answer_once, (join_grant & ~join_valid_q) == '0
              && (join_grant_q & join_valid_q) == '0)
-  `PT_ASSERT(join_pick_onehot, $onehot0(rsp_pick))
+  `PT_ASSERT(join_next_onehot, $onehot0(join_next_q) && $onehot0(join_next_slot_q)
+             && (join_next_q == '0) == (join_next_slot_q == '0))
   `PT_ASSERT(join_into_lead, s2_join |-> $onehot(join_pick) && (join_pick & lead_q & busy_q
              & ~done_q & ~ended_q & ~s2_pick_q) == join_pick)
   `PT_ASSERT(join_first_step, s2_join |-> s2_state.phase == PH_LOOK && !pwc_fill)

@@ -7,6 +7,7 @@
 // ===========================================================================
 int unsigned joins = 0;
 int unsigned fresh_matches = 0;
+int unsigned chosen_without_credit = 0;
 
 // Joins, and first steps that match a slot still before its own first step.
 // Such a slot is no target, because it may join another walk and leave.
@@ -17,6 +18,9 @@ always @(posedge clk) begin
   if (rst_n && dut.s2_live && (dut.s2_pick_q & dut.lead_q) == '0
       && (dut.join_row & dut.busy_q & ~dut.lead_q) != '0) begin
     fresh_matches++;
+  end
+  if (rst_n && (dut.join_next_q & ~dut.credit_ok) != '0) begin
+    chosen_without_credit++;
   end
 end
 
@@ -482,11 +486,151 @@ task automatic test_join_random();
   end_test("random joins against random purges", mark);
 endtask
 
+// An ending purge of the leading hart near the cycle in which a joined result
+// leaves. Its own credit returns at a fixed cycle, and the purge fires at
+// each offset from it in turn, so that one run meets the cycle between the
+// purge and the RETRY that it writes into the lead slot.
+task automatic test_join_purge_window();
+  int unsigned       mark;
+  pt_wctx_t          c;
+  logic       [63:0] va;
+  pt_action_t        acts[$];
+  logic [DSEQ_W-1:0] dseq;
+  begin_test("ending purge of the leading hart as a joined result leaves", mark);
+  do_reset();
+  dseq         = '0;
+  rsp_take_pct = 100;
+  c            = single_ctx(MODE_SV39, 16'h5f0);
+  acts         = '{action(SD_ASID, 1'b0, 1'b0, 16'h5f0, 0)};
+  for (int offset = 0; offset < 8; offset++) begin
+    rsp_hold[3] = 1;
+    rsp_hold[7] = 1;
+    for (int i = 0; i < WALK_RSP_BUF; i++) begin
+      va = 64'h0000_0031_0000_0000 + 64'h4000_0000 * i;
+      map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+      queue[3].push_back(make_req(c, va, ACC_LOAD, 1'b0, MSHR_ID_W'(i)));
+      queue[7].push_back(make_req(c, va, ACC_LOAD, 1'b0, MSHR_ID_W'(i)));
+    end
+    wait_idle();
+    va = 64'h0000_0032_0000_0000 + 64'h1000 * offset;
+    map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[3].push_back(make_req(c, va, ACC_LOAD, 1'b0, 5));
+    wait_slot(3, "purge window");
+    queue[7].push_back(make_req(c, va, ACC_LOAD, 1'b0, 6));
+    wait_record(7, "purge window");
+    while ((dut.done_q & dut.busy_q) == '0) @(posedge clk);
+    rsp_hold[7] = 0;
+    repeat (offset) @(posedge clk);
+    dseq++;
+    send_purge(dseq, acts, NUM_HARTS'(1) << 3);
+    wait_done(dseq, 40);
+    rsp_hold[3] = 0;
+    wait_idle();
+  end
+  rsp_take_pct = 80;
+  end_test("ending purge of the leading hart as a joined result leaves", mark);
+endtask
+
+// A hart without credits whose own walk and joined walk are both done gets
+// one credit back. Its own result takes it in the cycle that its joined
+// result is chosen, and the joined result must then wait.
+task automatic test_join_credit_race();
+  int unsigned mark;
+  pt_wctx_t    c;
+  logic [63:0] va;
+  logic [63:0] vb;
+  int unsigned prior;
+  begin_test("own result takes the last credit as the joined result is chosen", mark);
+  do_reset();
+  prior        = chosen_without_credit;
+  burst_mode   = 1;
+  rsp_take_pct = 100;
+  c            = single_ctx(MODE_SV39, 16'h5f4);
+
+  // No credit left for hart 7
+  rsp_hold[7] = 1;
+  for (int i = 0; i < WALK_RSP_BUF; i++) begin
+    va = 64'h0000_0034_0000_0000 + 64'h4000_0000 * i;
+    map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+    queue[7].push_back(make_req(c, va, ACC_LOAD, 1'b0, MSHR_ID_W'(i)));
+  end
+  repeat (400) @(posedge clk);
+
+  // Hart 7 joins the walk of hart 3 and walks another page of its own
+  va = 64'h0000_0035_0000_0000;
+  vb = 64'h0000_0036_0000_0000;
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, V | R | A, '0);
+  map_s(c.s_root, MODE_SV39, 1'b0, '0, MODE_BARE, vb, random_ppn(0), 0, V | R | A, '0);
+  queue[3].push_back(make_req(c, va, ACC_LOAD, 1'b0, 1));
+  wait_slot(3, "credit race");
+  queue[7].push_back(make_req(c, va, ACC_LOAD, 1'b0, 2));
+  queue[7].push_back(make_req(c, vb, ACC_LOAD, 1'b0, 3));
+  wait_record(7, "credit race");
+  repeat (400) @(posedge clk);
+  if ($countones(dut.done_q & dut.busy_q) != 2) fail("credit race: walks of hart 7 not done");
+
+  // One credit back, then the rest
+  @(negedge clk);
+  rsp_hold[7] = 0;
+  @(negedge clk);
+  rsp_hold[7] = 1;
+  repeat (20) @(posedge clk);
+  rsp_hold[7] = 0;
+  wait_idle();
+  if (chosen_without_credit == prior) fail("credit race: the chosen joined result kept its credit");
+  burst_mode   = 0;
+  rsp_take_pct = 80;
+  end_test("own result takes the last credit as the joined result is chosen", mark);
+endtask
+
+// Every hart keeps up to four requests in flight, drawn from a few requests,
+// while the slices take their results slowly
+task automatic test_join_burst();
+  int unsigned  mark;
+  pt_wctx_t     c;
+  pt_walk_req_t requests [6];
+  int unsigned  prior;
+  begin_test("random joins in bursts against slow slices", mark);
+  do_reset();
+  prior        = joins;
+  burst_mode   = 1;
+  rsp_take_pct = 20;
+  c            = single_ctx(MODE_SV48, 16'h5f2);
+  foreach (requests[i]) begin
+    logic [63:0] va;
+    va = 64'h0000_0a0a_0000_0000 + 64'h20_1000 * i;
+    map_s(c.s_root, MODE_SV48, 1'b0, '0, MODE_BARE, va, random_ppn(0), 0, random_flags(1'b0), '0);
+    requests[i] = make_req(c, va, random_access(), 1'($urandom_range(1)), 0);
+  end
+  for (int round = 0; round < 30; round++) begin
+    for (int h = 0; h < NUM_HARTS; h++) begin
+      int unsigned count;
+      count = $urandom_range(4);
+      for (int i = 0; i < count; i++) begin
+        pt_walk_req_t r;
+        r    = requests[$urandom_range(5)];
+        r.id = MSHR_ID_W'(i);
+        queue[h].push_back(r);
+      end
+    end
+    wait_idle(1_000_000);
+  end
+  if (joins == prior) fail("no request joined a walk");
+  $display("[%0d] %0d joins, %0d cycles with the chosen joiner out of credits", cycle,
+           joins - prior, chosen_without_credit);
+  burst_mode   = 0;
+  rsp_take_pct = 80;
+  end_test("random joins in bursts against slow slices", mark);
+endtask
+
 task automatic test_join();
   test_join_same();
   test_join_differ();
   test_join_purge();
   test_join_credits();
   test_join_record_busy();
+  test_join_purge_window();
+  test_join_credit_race();
+  test_join_burst();
   test_join_random();
 endtask
