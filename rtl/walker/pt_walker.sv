@@ -411,7 +411,7 @@ module pt_walker
   // ---------------------------------------------------------------------------
   assign pass_cand = pass_q & ~ended_q & ~pipe_q;
   assign s2_live = s2_valid_q && !ended_q[s2_slot_q];
-  assign loop_take = !mem_rsp_valid_i && s2_live && step_pass && !s2_join;
+  assign loop_take = !mem_rsp_valid_i && s2_live && step_pass && !(HYP && s2_join);
   assign pass_take = !mem_rsp_valid_i && !loop_take && pass_cand != '0;
   assign new_take  = accept && !mem_rsp_valid_i && !loop_take && pass_cand == '0
       && !(purge_fire && (purge_targets_i & accept_grant) != '0);
@@ -989,15 +989,18 @@ module pt_walker
       end
     end else begin
 
-      // S2 write back. A joining walk is freed at once.
+      // S2 write back. A joining walk is freed at once. Its first step never
+      // finishes the walk, because the lead walk would have finished in its
+      // own first step and is no target, and in the NATIVE build a first
+      // step never passes, so those two writes need no join term.
       if (s2_valid_q) begin
         slot_q[s2_slot_q] <= step_slot;
         pipe_q[s2_slot_q] <= 1'b0;
         lead_q[s2_slot_q] <= !s2_join;
         if (!ended_q[s2_slot_q]) begin
           mem_pend_q[s2_slot_q] <= step_issue && !s2_join;
-          pass_q[s2_slot_q]     <= step_pass && !loop_take && !s2_join;
-          done_q[s2_slot_q]     <= step_done && !s2_join;
+          pass_q[s2_slot_q]     <= step_pass && !loop_take && !(HYP && s2_join);
+          done_q[s2_slot_q]     <= step_done;
           if (step_done) begin
             result_q[s2_slot_q] <= step_result;
           end
@@ -1197,7 +1200,8 @@ module pt_walker
              && (join_next_q == '0) == (join_next_slot_q == '0))
   `PT_ASSERT(join_into_lead, s2_join |-> $onehot(join_pick) && (join_pick & lead_q & busy_q
              & ~done_q & ~ended_q & ~s2_pick_q) == join_pick)
-  `PT_ASSERT(join_first_step, s2_join |-> s2_state.phase == PH_LOOK && !pwc_fill)
+  `PT_ASSERT(join_first_step, s2_join |-> s2_state.phase == PH_LOOK && !pwc_fill && !step_done
+             && (HYP || !step_pass))
   `PT_ASSERT(join_answered_waits, (answered_q & ~(busy_q & done_q & join_pending)) == '0)
   `PT_COVER(walk_restarted, s2_live && step_restart)
   `PT_COVER(walk_ended_in_flight, purge_ends && (busy_q & targeted & mem_out_q) != '0)
