@@ -817,11 +817,13 @@ S1       Check the PTE and address of the step (``pt_walker_check``).
          deepest matches of each.
 S2       Read the chosen entry of each cache and decide the next step
          (``pt_walker_step``). Write the slot state back. Fill a walk cache.
+         In a walk's first S2, join an equal walk in flight (section 6.5).
 Memory   Round-robin over slots with a request pending. A request shown to
          the AXI manager is held until taken.
-Result   Round-robin over finished slots and stale requests at the head of a
-         skid buffer, among harts with a credit. The result is registered
-         before it fans out to the slices.
+Result   Round-robin over finished slots, one joined walk chosen in the
+         cycle before and stale requests at the head of a skid buffer, among
+         harts with a credit. The result is registered before it fans out to
+         the slices.
 =======  =====================================================================
 
 A slot's phase names what its next pass or memory answer means: the start
@@ -952,19 +954,20 @@ select of each bank covers the four non-leaf levels of a five-level mode.
 Every action on the purge port clears the covered walk-cache entries (see the
 interface specification, section 8.2) in that cycle, withdraws the walk-cache
 fill right of every walk in flight and of every request in a skid buffer. An
-action other than ADDR also ends every walk of a targeted hart. An ADDR action
-removes no walk-cache entry, so its targets' walks go on and their slices
-judge the results (section 5.3). A walk accepted in the same cycle gets no
-fill right and is ended if an action other than ADDR targets its hart. A
-request in a skid buffer is not ended, because it has read nothing yet. An
-ended walk issues no new memory request and answers ``RES_RETRY`` once nothing
-of it is in the pipeline or at the AXI port. A result already picked for the
-result register leaves as it is. A fill in the cycle of a purge is dropped. A
-change of a hart's address translation registers withdraws the fill right of
-that hart's walks in the same way (section 12.1). After the last action of a
-request, ``purge_done_dseq_o`` takes its ``dseq`` in the next cycle, unless a
-memory request of an ended walk is still held at the AXI port, which cannot be
-withdrawn. The port is not ready until then.
+action other than ADDR also ends every walk of a targeted hart, joined walks
+included (section 6.5). An ADDR action removes no walk-cache entry, so its
+targets' walks go on and their slices judge the results (section 5.3). A walk
+accepted in the same cycle gets no fill right and is ended if an action other
+than ADDR targets its hart. A request in a skid buffer is not ended, because
+it has read nothing yet. An ended walk issues no new memory request and
+answers ``RES_RETRY`` once nothing of it is in the pipeline or at the AXI
+port. A result already picked for the result register leaves as it is. A fill
+in the cycle of a purge is dropped. A change of a hart's address translation
+registers withdraws the fill right of that hart's walks in the same way
+(section 12.1). After the last action of a request, ``purge_done_dseq_o``
+takes its ``dseq`` in the next cycle, unless a memory request of an ended walk
+is still held at the AXI port, which cannot be withdrawn. The port is not
+ready until then.
 
 The paths to watch are S1, where the PTE check, the compare of the 80
 walk-cache entries and the deepest-level select end in the match registers,
@@ -981,22 +984,24 @@ by the context change rule above. The memory port's request goes on to the
 AXI AR outputs in the same cycle, and the memory port holds a granted request
 in a lock register, so no arbiter feeds a ready combinationally.
 
-The walker alone with five levels in each stage was synthesized at 4 harts.
-It meets 1739 ps at the slow corner by the synthesis estimate in both
-builds, HYP by 7.7 ps and NATIVE by 16.6 ps, each on the S1 walk-cache key
-through the slot select and a cache compare into the deepest-level
-register. The netlist report without layout buffers gives +74.8 ps for
-NATIVE and -34.5 ps for HYP, on the key into the G-stage cache, whose bits
-each drive the compare of every entry and are buffered only in layout. The
-walker has not been synthesized at 16 harts in this form. With four levels
-in each HYP stage, the walker alone at 16 harts met 1739 ps in both builds
-by the estimate (NATIVE by 4.8 ps) and in the netlist report (NATIVE +23.6
-ps, HYP +80.8 ps). Its memory request reaches the port with the last 20 %
-of the clock left for the wires to the AXI manager, so the walker to AXI
-manager path has no register stage, and a warm two-stage walk pays no extra
-cycle for its two PTE reads. The leaf result of a step is built from the
-slot state and the read data only, so no walk-cache output reaches the
-result registers.
+The walker alone with five levels in each stage was synthesized at 4 harts. It
+meets 1739 ps at the slow corner by the synthesis estimate in both builds, HYP
+by 11.7 ps on the S1 walk-cache key through the slot select and a nested-cache
+compare into the deepest-level register, and NATIVE by 15.9 ps on a skid
+head's acceptance into the slot state. The netlist report without layout
+buffers gives +83.5 ps for HYP, on the key into the G-stage cache, whose bits
+each drive the compare of every entry and are buffered only in layout, and
+-29.9 ps for NATIVE, on the result arbiter into a credit count. Edits that
+leave the logic as it is move these figures by some 6 ps, and by more in the
+netlist report. The walker has not been synthesized at 16 harts in this form.
+With four levels in each HYP stage, the walker alone at 16 harts met 1739 ps
+in both builds by the estimate (NATIVE by 4.8 ps) and in the netlist report
+(NATIVE +23.6 ps, HYP +80.8 ps). Its memory request reaches the port with the
+last 20 % of the clock left for the wires to the AXI manager, so the walker to
+AXI manager path has no register stage, and a warm two-stage walk pays no
+extra cycle for its two PTE reads. The leaf result of a step is built from the
+slot state and the read data only, so no walk-cache output reaches the result
+registers.
 
 6.4 Skid buffers, stale requests and credits
 --------------------------------------------
@@ -1017,11 +1022,11 @@ slot. It enters the result arbiter beside the finished slots, answers
 mark is sticky, a request held across four bumps, which bring the 2-bit
 count back to its own value, is still answered stale.
 
-The credit counters sit beside the result register. A hart's finished slots
-and its stale head compete for the result register only while its count is
-not zero, so a hart without credits holds its own results in their slots and
-in its buffer, and other harts go on. The following table lists the state
-kept per hart.
+The credit counters sit beside the result register. A hart's finished slots,
+its joined walk and its stale head compete for the result register only while
+its count is not zero, so a hart without credits holds its own results in
+their slots, its join record and its buffer, and other harts go on. The
+following table lists the state kept per hart.
 
 ==================================  ================  ===================================
 Register                            Width             Function
@@ -1035,6 +1040,81 @@ Register                            Width             Function
 ``ready_q``                         1                 ``walk_ready_o``
 ``credit_q``                        ``WALK_RSP_BUF``  Credits left, as a thermometer code
 ==================================  ================  ===================================
+
+6.5 Walk join
+-------------
+
+A walk request that equals a walk in flight in another slot takes that
+walk's result instead of walking. Two requests are equal when they agree in
+every field but ``id`` and ``epoch``: the VPN, ``access``, ``priv_u``,
+``hlvx`` and the whole walk context, roots included. The NATIVE build leaves
+the G-stage fields out of the compare, because its walks never read them.
+Below, the walk that is joined is the lead walk and the request that joins
+it is the joiner.
+
+A new walk is compared with every busy slot in the cycle after its
+acceptance. It reads its own request back from its slot and its context
+from the acceptance check register, so the compare loads neither the
+acceptance select nor the walk-cache key of S1. The matches are registered
+as the walk's row of ``join_cand_q``, and a slot's column is cleared while
+the slot is free, which it is for at least one cycle before each new walk.
+The walk joins in its first S2 when a matching slot is a lead walk that is
+not ended, not done and still holds its fill right, the hart's join record
+is free, and no purge fires in that cycle. The joiner's slot then issues
+nothing, fills nothing and is freed in the same cycle, and the record takes
+the lead slot and the joiner's ``id``. A walk that does not join becomes a
+lead walk (``lead_q``). Only lead walks are joined, so two new walks never
+join each other and a record never waits on a slot that leaves by joining.
+A walk that waits for a pass can reach its first S2 after a later walk, and
+its row may then hold a slot that is not yet a lead walk, which it does not
+join.
+
+Each hart has one join record. The following table lists its registers.
+
+==================  =====  =================================================
+Register            Width  Function
+==================  =====  =================================================
+``join_valid_q``    1      The hart waits on a lead walk
+``join_pick_q``     8      One-hot lead slot
+``join_id_q``       3      MSHR number of the joiner
+``join_retry_q``    1      Answer ``RES_RETRY``
+==================  =====  =================================================
+
+A joining walk's first step never finishes the walk, because the lead walk
+took the same first step and would then be done, and in the NATIVE build a
+first step never passes. The join therefore holds back only the memory
+request of that step and, in the HYP build, its pass.
+
+A record is ready when its lead slot is done and its hart has a credit. The
+joined walks of all harts share one input of the result arbiter. In each cycle
+one ready record is chosen round-robin for the next cycle, and its hart, slot
+and ``id`` are registered (``join_next_q``, ``join_next_slot_q``,
+``join_next_id_q``), so the grant of that input selects the joined result
+beside the slot results and no grant reaches a slot select through a record.
+The hart chosen for a cycle sits out the next choice, because its record may
+leave in that cycle, and a chosen record waits when the hart's own result has
+taken its last credit in the meantime. A joined result thus leaves one cycle
+after its lead slot is done at the earliest. It carries the joiner's ``id``,
+uses the joiner's credit and is ``RES_RETRY`` when the record is marked or the
+lead result is. A slot whose own result has left while records still wait on
+it stays busy with ``answered_q`` set, and it is freed in the cycle that sends
+its last result, own or joined. A walk that nobody joins is freed with its own
+result, so the join costs it no cycle.
+
+A purge that ends walks marks the record of every targeted hart, and the
+record of every hart that waits on a walk of a targeted hart, whose result
+turns to ``RES_RETRY`` one cycle later. An ADDR action marks nothing, and
+the joiner's slice judges the result as it would judge a walk of its own. A
+context change of the joiner marks nothing either. Its own walk would go on
+with the context it was asked with and give the same result, without
+walk-cache fills, and the lead walk has the same context. A context change
+of the lead hart withdraws the lead walk's fill right, so no later request
+joins it, while a record already taken keeps waiting on it for the same
+reason.
+
+Each record is a walk in flight of its hart for WALK_CYCLES, beside the skid
+buffers, the slots and the result register, so the count of walks in flight
+reaches 3N + 9 at N harts.
 
 7. AXI manager
 ==============

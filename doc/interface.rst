@@ -348,7 +348,19 @@ Two misses have the same context when their sampled contexts (section 4.2)
 agree in V and in MODE, ASID or VMID and PPN of every address translation
 register that the translation uses, so a request accepted after a context
 change never waits for a walk of the earlier context, whatever the cycle of
-the change. With every non-leaf level of both
+the change.
+
+A walk of one hart also serves another hart whose miss reaches the walker
+while the walk is in flight, when the two misses agree in the page, the
+access type, the privilege, HLVX and the whole sampled context, its roots
+and its SUM, MXR and ADUE bits included. The walk must have met no
+shootdown action and no change of its hart's address translation registers
+since it began. The other hart then reads no PTE for that miss and takes
+the walk's result as its own. A shootdown action other than ADDR that
+targets either hart before the result is returned makes the other hart's
+L2 TLB ask for the walk again.
+
+With every non-leaf level of both
 stages in the walk caches and A and D already set, a two-stage miss finishes
 within 96 cycles at 40-cycle memory latency, measured from the walk request
 leaving the hart's L2 TLB to the walk result returning to it. The figure
@@ -564,7 +576,7 @@ Event  Name           Counted  Counted when                                     
 7      MERGED_MISS    Hart     an L2 miss joins a miss already waiting for a    1
                                walk of the same page
 8      WALK           Hart     the walker accepts a walk request of the slice   1
-9      WALK_CYCLES    Cluster  each cycle, by the number of walks accepted by   2N+9
+9      WALK_CYCLES    Cluster  each cycle, by the number of walks accepted by   3N+9
                                the walker whose result the slice has not yet
                                taken
 10     WALK_RESTART   Cluster  a walk restarts after a failed A/D update         1
