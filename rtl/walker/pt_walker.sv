@@ -890,12 +890,13 @@ module pt_walker
       .grant_o  (rsp_grant)
   );
 
-  assign slot_grant   = rsp_grant[NSLOT-1:0];
-  assign stale_grant  = rsp_grant[NSLOT+:NUM_HARTS];
+  assign slot_grant  = rsp_grant[NSLOT-1:0];
+  assign stale_grant = rsp_grant[NSLOT+:NUM_HARTS];
+  assign rsp_send    = rsp_cand != '0;
+
   assign join_granted = rsp_grant[RSP_CAND-1];
   assign join_grant   = join_granted ? join_next_q : '0;
   assign join_sent    = join_granted ? join_next_slot_q : '0;
-  assign rsp_send     = rsp_cand != '0;
 
   // The result is ORed from the one-hot grant, the joined result among the
   // slot results. A stale request answers RETRY with its own id.
