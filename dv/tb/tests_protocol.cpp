@@ -3,10 +3,12 @@
 // =============================================================================
 
 #include <algorithm>
+#include <memory>
 #include <string>
 #include <utility>
 #include <vector>
 
+#include "tb_access.h"
 #include "tb_test.h"
 #include "tb_world.h"
 
@@ -701,4 +703,293 @@ TB_TEST(review_partial_offline) {
   }
 
   if (skipped == 0) env.fail("the hart was never skipped by the second request, so the case was not reached");
+}
+
+// =============================================================================
+// Walk handshakes at the walker
+// =============================================================================
+
+namespace {
+
+constexpr uint64_t kNever = ~uint64_t{0};
+
+// Walk requests taken and walk results of each hart, and the walker's purges
+struct WalkTrace {
+  std::vector<std::vector<uint64_t>> requests = std::vector<std::vector<uint64_t>>(kNumHarts);
+  std::vector<std::vector<uint64_t>> results = std::vector<std::vector<uint64_t>>(kNumHarts);
+  std::vector<uint64_t> purges;
+
+  static uint64_t first_from(const std::vector<uint64_t>& cycles, uint64_t from) {
+    for (uint64_t cycle : cycles) {
+      if (cycle >= from) return cycle;
+    }
+    return kNever;
+  }
+
+  static uint64_t last_until(const std::vector<uint64_t>& cycles, uint64_t until) {
+    uint64_t found = kNever;
+    for (uint64_t cycle : cycles) {
+      if (cycle <= until) found = cycle;
+    }
+    return found;
+  }
+};
+
+std::shared_ptr<WalkTrace> trace_walks(Env& env) {
+  auto trace = std::make_shared<WalkTrace>();
+  auto valid = std::make_shared<Signal>("walk_valid");
+  auto ready = std::make_shared<Signal>("walk_ready");
+  auto result = std::make_shared<Signal>("walk_rsp_valid");
+  auto purge = std::make_shared<Signal>("u_walker.purge_fire");
+  env.monitors.push_back([&env, trace, valid, ready, result, purge] {
+    env.dut().eval();
+    for (int hart = 0; hart < kNumHarts; ++hart) {
+      if (valid->bit(hart) && ready->bit(hart)) trace->requests[hart].push_back(env.cycle());
+      if (result->bit(hart)) trace->results[hart].push_back(env.cycle());
+    }
+    if (purge->bit(0)) trace->purges.push_back(env.cycle());
+  });
+  return trace;
+}
+
+// The host's walk that read the old PTE, and the joiner's first walk request
+// after its load was pushed
+struct Meeting {
+  uint64_t host_taken = kNever;
+  uint64_t host_answered = kNever;
+  uint64_t joiner_taken = kNever;
+  uint64_t purge = kNever;
+
+  bool reached() const { return joiner_taken != kNever && host_answered != kNever && joiner_taken < host_answered; }
+  bool after_purge() const { return purge != kNever && purge <= joiner_taken; }
+};
+
+Meeting meet(const WalkTrace& trace, int host, uint64_t held, int joiner, uint64_t pushed) {
+  Meeting meeting;
+  meeting.host_taken = WalkTrace::last_until(trace.requests[host], held);
+  if (meeting.host_taken == kNever) return meeting;
+  meeting.host_answered = WalkTrace::first_from(trace.results[host], meeting.host_taken + 1);
+  meeting.joiner_taken = WalkTrace::first_from(trace.requests[joiner], pushed);
+  meeting.purge = WalkTrace::first_from(trace.purges, meeting.host_taken);
+  return meeting;
+}
+
+std::string describe(const Meeting& meeting) {
+  auto cycle = [](uint64_t value) { return value == kNever ? std::string("none") : format("%llu", (unsigned long long)value); };
+  return format("host walk taken %s answered %s, joiner taken %s, walker purge %s", cycle(meeting.host_taken).c_str(),
+                cycle(meeting.host_answered).c_str(), cycle(meeting.joiner_taken).c_str(), cycle(meeting.purge).c_str());
+}
+
+// Leaf rewritten in place, so the walk caches stay valid
+void move_leaf(World& world, const Tables& tables, int slot) {
+  world.builder.map(tables.space, Tables::va(slot), Tables::new_pa(slot), 0, model::PTE_LEAF_RWX);
+  world.commit_tables();
+}
+
+// The racing load itself must give the new address
+void expect_new_answer(World& world, int hart, int slot, const std::string& where) {
+  const XlateRsp& rsp = world.env.core(hart, kDtlb).last_rsp;
+  const uint64_t want = Tables::new_pa(slot) + kOffset;
+  if (rsp.fault || rsp.pa != want) {
+    world.env.fail_later(format("%s: racing load of hart %d gives %s0x%llx, expected 0x%llx", where.c_str(), hart,
+                                rsp.fault ? "fault " : "", (unsigned long long)rsp.pa, (unsigned long long)want));
+  }
+}
+
+void wait_answer(Env& env, int hart, uint64_t before, uint64_t limit, const char* what) {
+  CorePort& core = env.core(hart, kDtlb);
+  env.run_until([&] { return core.answered > before; }, limit, what);
+}
+
+// =============================================================================
+// C13: join of a walk whose fill right a purge has withdrawn
+// =============================================================================
+
+enum class Change { kPointer, kLeaf };
+
+// The host is not targeted and the joiner alone is. Every point must finish
+// the request while the host's leaf read is held, then the joiner loads the
+// page at a swept offset from the completion.
+void fill_right_case(Env& env, Change change) {
+  World& world = World::create(env);
+  const int host = 1 % kNumHarts;
+  const int joiner = 2 % kNumHarts;
+  const std::vector<int> latencies = {300, 500, 700, 900, 1100, 1300, 1500};
+  const std::vector<int> offsets = {0, 1, 2, 4, 8, 16, 32, 64, 128, 256};
+  Tables tables(world, static_cast<int>(latencies.size() * offsets.size()));
+  const std::shared_ptr<WalkTrace> trace = trace_walks(env);
+  const char* name = change == Change::kPointer ? "C13 ASID" : "C13 ADDR";
+  int held = 0;
+  int reached = 0;
+  int host_old = 0;
+
+  for (size_t step = 0; step < latencies.size() * offsets.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    const int latency = latencies[step / offsets.size()];
+    const int offset = offsets[step % offsets.size()];
+    const std::string where = format("%s latency %d offset %d", name, latency, offset);
+    CorePort& host_core = env.core(host, kDtlb);
+    CorePort& joiner_core = env.core(joiner, kDtlb);
+    const uint64_t host_before = host_core.answered;
+
+    hold_read(world, host, slot, tables.leaf(slot), latency);
+    const uint64_t issued = env.cycle();
+
+    int index = -1;
+    if (change == Change::kPointer) {
+      tables.relink(slot);
+      index = purge_asid(world, 1u << joiner);
+    } else {
+      move_leaf(world, tables, slot);
+      index = ring_checked(world, 0, 1u << joiner, {World::addr_action(Tables::va(slot), 1)});
+    }
+    world.wait_complete(index, 20000);
+    const uint64_t completed = world.shootdowns[index].completion_cycle;
+    const bool open = host_core.answered == host_before;
+
+    env.run(offset);
+    const uint64_t pushed = env.cycle();
+    const uint64_t joiner_before = joiner_core.answered;
+    push_load(env, joiner, slot);
+    wait_answer(env, joiner, joiner_before, 20000, "joiner load");
+    world.drain(20000);
+
+    const Meeting meeting = meet(*trace, host, issued, joiner, pushed);
+    const bool hit = open && meeting.reached() && meeting.host_answered > completed;
+    held += open;
+    reached += hit;
+    host_old += !host_core.last_rsp.fault && host_core.last_rsp.pa == Tables::old_pa(slot) + kOffset;
+    if (env.options.verbose) env.note(where + ": " + describe(meeting));
+    expect_new_answer(world, joiner, slot, where);
+    expect_new(world, joiner, slot, where);
+  }
+
+  env.note(format("%s: %zu points, host read held at completion in %d, joiner at the walker in the host's walk in %d, "
+                  "host old in %d",
+                  name, latencies.size() * offsets.size(), held, reached, host_old));
+  if (reached == 0) env.fail("the joiner never reached the walker while the host's walk was in flight");
+}
+
+}  // namespace
+
+TB_TEST(proto_c13) { fill_right_case(env, Change::kPointer); }
+TB_TEST(proto_c13_leaf) { fill_right_case(env, Change::kLeaf); }
+
+// =============================================================================
+// C10 through a join: hart back online while the host's walk holds the old PTE
+// =============================================================================
+
+// As C10, but the slow walk is the host's own walk of the page, which reads
+// the old leaf. The joiner is offline and flushed when the ASID request to
+// every hart is rung, comes back at a swept offset and loads the page at once.
+TB_TEST(proto_c10_join) {
+  World& world = World::create(env);
+  const uint32_t harts = world.all_harts_mask();
+  const int joiner = 14 % kNumHarts;
+  const int host = 0;
+
+  // One cycle a step across the dispatch and the walker purge
+  std::vector<Point> points;
+  for (int offset : {0, 8, 16}) points.push_back({0, offset});
+  for (int offset = 24; offset <= 56; ++offset) points.push_back({0, offset});
+  for (int offset : {64, 128, 256, 512}) points.push_back({0, offset});
+  for (int offset = kPayloadDelay - 16; offset <= kPayloadDelay + 16; ++offset) points.push_back({kPayloadDelay, offset});
+  Tables tables(world, static_cast<int>(points.size()));
+  const std::shared_ptr<WalkTrace> trace = trace_walks(env);
+  int early = 0;
+  int reached = 0;
+  int joinable = 0;
+
+  for (size_t step = 0; step < points.size(); ++step) {
+    const int slot = static_cast<int>(step);
+    const std::string where = format("C10 join payload delay %d offset %d", points[step].delay, points[step].offset);
+    world.set_online(harts & ~(1u << joiner));
+    env.run(kFlushGap);
+
+    hold_read(world, host, slot, tables.leaf(slot), 1000 + points[step].delay);
+    const uint64_t issued = env.cycle();
+
+    tables.relink(slot);
+    hold_payload(env, points[step].delay);
+    const int index = purge_asid(world, harts);
+    env.run(points[step].offset);
+    const uint64_t back = env.cycle();
+    world.set_online(harts);
+    push_load(env, joiner, slot);
+
+    settle(world, index);
+    hold_payload(env, 0);
+    // Skipped and back before the walker purge is the case of C10
+    const Meeting meeting = meet(*trace, host, issued, joiner, back);
+    const bool skipped = model::status_of(world.shootdowns[index].status_bytes.data(), joiner) == 2;
+    const bool early_back = skipped && (meeting.purge == kNever || back < meeting.purge);
+    early += early_back;
+    reached += early_back && meeting.reached();
+    joinable += meeting.reached() && !meeting.after_purge() && skipped;
+    if (env.options.verbose) env.note(format("%s: %s, back %llu, %s", where.c_str(), describe(meeting).c_str(), (unsigned long long)back, skipped ? "skipped" : "done"));
+    note_race(world, joiner, where);
+    expect_done_or_skipped(world, index, joiner, where);
+    expect_new_answer(world, joiner, slot, where);
+    expect_new(world, joiner, slot, where);
+  }
+
+  env.note(format("C10 join: %zu points, skipped and back online before the walker purge in %d, of them at the "
+                  "walker in the host's walk in %d, skipped and at the walker before the walker purge in %d",
+                  points.size(), early, reached, joinable));
+  if (reached == 0) env.fail("the skipped joiner never came back before the walker purge and met the host's walk");
+}
+
+// =============================================================================
+// Joined miss marked for retry by an ASID action of its own hart
+// =============================================================================
+
+// The leaf stays slow until the purge, so that a joiner that walks alone is
+// held as well and cannot be answered before the request.
+TB_TEST(proto_join_retry) {
+  World& world = World::create(env);
+  const int host = 3 % kNumHarts;
+  const int joiner = 1 % kNumHarts;
+  const std::vector<int> latencies = {400, 800, 1500};
+  const std::vector<int> gaps = {0, 2, 8, 32, 128};
+  const int steps = static_cast<int>(latencies.size() * gaps.size());
+  Tables tables(world, steps);
+  const std::shared_ptr<WalkTrace> trace = trace_walks(env);
+  int joinable = 0;
+
+  for (int step = 0; step < steps; ++step) {
+    const int slot = step;
+    const int latency = latencies[step / gaps.size()];
+    const int gap = gaps[step % gaps.size()];
+    const std::string where = format("join retry latency %d gap %d", latency, gap);
+    const uint64_t leaf = tables.leaf(slot);
+    CorePort& joiner_core = env.core(joiner, kDtlb);
+
+    hold_read(world, host, slot, leaf, latency);
+    const uint64_t issued = env.cycle();
+    env.axi().slow.push_back({leaf, leaf + 8, latency});
+
+    // The joiner's walk request, then the request after gap cycles
+    const uint64_t pushed = env.cycle();
+    const uint64_t before = joiner_core.answered;
+    const size_t taken = trace->requests[joiner].size();
+    push_load(env, joiner, slot);
+    env.run_until([&] { return trace->requests[joiner].size() > taken; }, 400, "joiner walk request");
+    env.run(gap);
+    tables.relink(slot);
+    const int index = purge_asid(world, 1u << joiner);
+    env.axi().slow.clear();
+
+    wait_answer(env, joiner, before, latency + 8000, "joined load");
+    settle(world, index);
+    const Meeting meeting = meet(*trace, host, issued, joiner, pushed);
+    joinable += meeting.reached() && !meeting.after_purge();
+    if (env.options.verbose) env.note(where + ": " + describe(meeting));
+    expect_status(world, index, joiner, false, where);
+    expect_new_answer(world, joiner, slot, where);
+    expect_new(world, joiner, slot, where);
+  }
+
+  env.note(format("join retry: %d points, joiner at the walker in the host's walk before any purge in %d", steps,
+                  joinable));
+  if (joinable == 0) env.fail("the joiner never reached the walker while the host's walk held its fill right");
 }
