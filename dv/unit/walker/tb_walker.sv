@@ -415,6 +415,54 @@ module tb_walker
     end
   endfunction
 
+  // A fill into a full mask gives up an entry of its own level or above when
+  // the mask holds one
+  int unsigned victim_checks;
+  int unsigned victim_choices;
+
+  function automatic void check_victim(input string bank, input bit write, input int entries,
+                                       input logic [31:0] mask, input logic [31:0] valid,
+                                       input logic [31:0] victim, input logic [31:0] upper);
+    if (!write) return;
+    victim_checks++;
+    if (victim == '0) fail($sformatf("%s fill without a victim", bank));
+    if ((mask & ~valid) != '0) return;
+    if ((upper & mask) != '0 && (upper & mask) != mask) victim_choices++;
+    if ((upper & mask) != '0 && (victim & upper) == '0) begin
+      fail($sformatf("%s fill of level %0d gave up a deeper entry (victim 0x%08x, level or above 0x%08x)",
+                     bank, dut.u_pwc.fill_q.level, victim, upper & mask));
+    end
+  endfunction
+
+  function automatic logic [31:0] upper_entries(input int entries, input logic [2:0] levels[32],
+                                                input logic [2:0] fill_level);
+    logic [31:0] upper;
+    upper = '0;
+    for (int i = 0; i < entries; i++) upper[i] = levels[i] >= fill_level;
+    return upper;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic [2:0] levels[32];
+      for (int i = 0; i < PWC_VS; i++) levels[i] = dut.u_pwc.u_vs.entry_q[i].level;
+      check_victim("VS", dut.u_pwc.u_vs.fill_write, PWC_VS, 32'(dut.u_pwc.u_vs.fill_mask_i),
+                   32'(dut.u_pwc.u_vs.valid_q), 32'(dut.u_pwc.u_vs.victim),
+                   upper_entries(PWC_VS, levels, dut.u_pwc.u_vs.fill_level_i));
+`ifndef PT_NATIVE
+      for (int i = 0; i < PWC_G; i++) levels[i] = dut.u_pwc.g_hyp.u_g.entry_q[i].level;
+      check_victim("G", dut.u_pwc.g_hyp.u_g.fill_write, PWC_G, 32'(dut.u_pwc.g_hyp.u_g.fill_mask_i),
+                   32'(dut.u_pwc.g_hyp.u_g.valid_q), 32'(dut.u_pwc.g_hyp.u_g.victim),
+                   upper_entries(PWC_G, levels, dut.u_pwc.g_hyp.u_g.fill_level_i));
+      for (int i = 0; i < PWC_NEST; i++) levels[i] = dut.u_pwc.g_hyp.u_nest.entry_q[i].level;
+      check_victim("nested", dut.u_pwc.g_hyp.u_nest.fill_write, PWC_NEST,
+                   32'(dut.u_pwc.g_hyp.u_nest.fill_mask_i), 32'(dut.u_pwc.g_hyp.u_nest.valid_q),
+                   32'(dut.u_pwc.g_hyp.u_nest.victim),
+                   upper_entries(PWC_NEST, levels, dut.u_pwc.g_hyp.u_nest.fill_level_i));
+`endif
+    end
+  end
+
   // Hits are checked before the writes of the same edge, which land after
   // the S2 read
   always @(posedge clk) begin
@@ -752,6 +800,10 @@ module tb_walker
             if (dut.busy_q[s] && !dut.answered_q[s] && dut.hart_q[s] == HART_W'(h)) begin
               in_slot = 1;
               picked |= dut.slot_grant[s];
+              // A last step in the purge's cycle writes its result, and the
+              // slice drops it as the result of a stale MSHR
+              picked |= dut.s2_valid_q && dut.s2_slot_q == SLOT_ID_W'(s) && !dut.ended_q[s]
+                  && dut.step_done;
             end
           end
           if (dut.join_valid_q[h]) begin

@@ -2435,6 +2435,8 @@ initial begin
   atomics               = 0;
   root_checks           = 0;
   root_bits             = 0;
+  victim_checks         = 0;
+  victim_choices        = 0;
   answered              = 0;
   retries               = 0;
   check_ref             = 1'b1;
@@ -2499,6 +2501,8 @@ initial begin
   $display("%0d walks answered, %0d PTE reads, %0d AtomicCompares", answered, reads, atomics);
   $display("%0d walk-cache hits checked against the roots of their fill", root_checks);
   $display("%0d walk-cache root bits checked against the tags", root_bits);
+  $display("%0d walk-cache victims checked, %0d of them with the level rule choosing", victim_checks,
+           victim_choices);
   $display("%0d passed, %0d failed", passed, failed);
   if (failed != 0) begin
     $fatal(1, "%0d walker tests failed", failed);
