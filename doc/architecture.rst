@@ -914,8 +914,11 @@ A lookup compares in S1 and registers the matches and the deepest of them. S2
 reads the lowest deepest match that is still live, and misses if none is,
 rather than fall back to a shallower level. A fill is made in S2 only for a
 level that did not hit. It is registered and written in the next cycle into
-the first free entry of the partition's mask, else round-robin inside the
-mask. The mask is that of the first valid partition holding the walk's VMID,
+the first free entry of the partition's mask. A full mask gives up an entry
+of the fill's own level or above, round-robin, where it holds one, and else
+any of its entries, so the pointers nearest the leaves are not pushed out by
+the upper pointers of a cold walk. With 24 random pages of one Sv48 space,
+the walk after a single-page shootdown then reads the leaf only. The mask is that of the first valid partition holding the walk's VMID,
 else the default, and a V=0 walk always takes the default. It is looked up in
 the fill's S2 cycle and registered with the fill, so a fill in S2 when a
 partition register changes keeps the old mask. S2 takes the hit levels from
