@@ -25,7 +25,10 @@ tests of release 1.1. Rows 49 to 51 were found after release 1.1: row 49 by
 reading the privileged architecture's rule that an address-translation cache
 must appear private to its hart, row 50 by a case of the link's credits
 worked against the timeout rule, and row 51 by the seeded random family at 4
-harts. The following table lists every fault found, its severity, the change made, and
+harts. Row 52 was found by measuring the shootdown cost at full
+translation rate after the walk caches became private, and row 53 by a case
+of many timeouts falling due at once worked against the timeout rule. The
+following table lists every fault found, its severity, the change made, and
 the test or run that covers it. Tests are
 named as in the regression lists of the top-level testbench
 (``dv/tests/cases``), unit testbenches as ``unit-NAME``, and protocol model
@@ -585,3 +588,33 @@ runs as ``model-NAME``.
        lost, walk their own tables instead of taking the entry's fault.
      - random_reconfig seed 1 (NATIVE, failed at 4 harts on the earlier
        RTL), review_gone_fault_l2 and review_gone_fault_l1 (both failed on the earlier RTL), unit-l1tlb (live entry fault).
+   * - 52
+     - 16 harts run one Sv48 space of 24 random 4 KiB pages at full rate
+       with 40-cycle memory, and every 2,000 cycles a remapped page is shot
+       down on every hart with one ADDR action. With each walk-cache entry
+       private to its hart, each hart walked the page from near the root
+       and 16 long walks filled the eight slots, so the TLBs stalled and the
+       shootdowns cost 5.3 to 6.5% of the accepted requests against the 3%
+       of the requirements, with 54 to 64 PTE reads per shootdown.
+     - Serious
+     - Walk-cache entries record the roots of their tables instead of the
+       hart, so harts of the same tables share them and an ASID or VMID of
+       other tables never hits. A walk request equal to a walk in flight of
+       another hart that has met no purge takes that walk's result. A full
+       mask gives up an entry of the fill's level or above, so the pointers
+       nearest the leaves stay.
+     - sd_rate_cost seeds 1 to 8 (all failed on the earlier RTL), join.list,
+       join_proto.list (the join cases of the shootdown messages model),
+       unit-walker (root tags, joins and the victim level), model-sd_messages
+       with the join.
+   * - 53
+     - SD_TIMEOUT is written over 31 requests that have waited longer. The
+       specification gave each a timeout within 35 cycles, but the
+       distributor times out a slot only while it has room to log it, and
+       each completion holds room until its second write response, so the
+       last was logged about 154 cycles after the write.
+     - Minor
+     - The specification gives requests that fall due together a bound of
+       40 cycles after the second write response of the one before the last
+       to complete. The RTL is unchanged.
+     - xc_timeout_table_full (checks that bound, both builds).

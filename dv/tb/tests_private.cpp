@@ -1,5 +1,5 @@
 // =============================================================================
-// tests_private.cpp : walk caches private to each hart
+// tests_private.cpp : walk caches that each hart sees as its own
 // =============================================================================
 
 #include <array>
