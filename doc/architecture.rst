@@ -817,11 +817,13 @@ S1       Check the PTE and address of the step (``pt_walker_check``).
          deepest matches of each.
 S2       Read the chosen entry of each cache and decide the next step
          (``pt_walker_step``). Write the slot state back. Fill a walk cache.
+         In a walk's first S2, join an equal walk in flight (section 6.5).
 Memory   Round-robin over slots with a request pending. A request shown to
          the AXI manager is held until taken.
-Result   Round-robin over finished slots and stale requests at the head of a
-         skid buffer, among harts with a credit. The result is registered
-         before it fans out to the slices.
+Result   Round-robin over finished slots, one joined walk chosen in the
+         cycle before and stale requests at the head of a skid buffer, among
+         harts with a credit. The result is registered before it fans out to
+         the slices.
 =======  =====================================================================
 
 A slot's phase names what its next pass or memory answer means: the start
@@ -897,51 +899,81 @@ the VS-stage is below 2^56.
 6.2 Walk caches
 ---------------
 
-``pt_pwc`` holds three fully associative banks (``pt_pwc_bank``) in flops.
-The VS bank (32 entries) maps V, mode, VMID, ASID or G, a VA prefix and its
-level to the PPN of the next table, and also serves V=0 walks. The G bank (32
+``pt_pwc`` holds three fully associative banks (``pt_pwc_bank``) in flops. The
+VS bank (32 entries) maps V, mode, VMID, ASID or G, a VA prefix and its level
+to the PPN of the next table, and also serves V=0 walks. The G bank (32
 entries) maps mode, VMID and a GPA prefix to the host PPN of the next G-stage
 table. The nested bank (16 entries) maps both modes, VMID, ASID or G and a VA
-prefix to the guest and host PPN of the next VS table. Every entry also
-records the hart whose walk filled it, and a lookup matches only the entries
-of its own hart, global entries included, so that each hart sees the walk
-caches as its own under any ASID or VMID. A lookup compares in S1 and
-registers the matches and the deepest of them. S2 reads the lowest
-deepest match that is still live, and misses if none is, rather than fall
-back to a shallower level. A fill is made in S2 only for a level that did
-not hit. It is registered and written in the next cycle into
-the first free entry of the partition's mask, else round-robin inside the
-mask. The mask is that of the first valid partition holding the walk's VMID,
+prefix to the guest and host PPN of the next VS table. Every entry also holds
+a root tag, the roots of the tables that its walk read, and a lookup matches
+only the entries whose tag equals its own, global entries included. Harts that
+walk the same tables therefore share entries, and an ASID or VMID that another
+hart uses for other tables never matches.
+
+A lookup compares in S1 and registers the matches and the deepest of them. S2
+reads the lowest deepest match that is still live, and misses if none is,
+rather than fall back to a shallower level. A fill is made in S2 only for a
+level that did not hit. It is registered and written in the next cycle into
+the first free entry of the partition's mask. A full mask gives up an entry
+of the fill's own level or above, round-robin, where it holds one, and else
+any of its entries, so the pointers nearest the leaves are not pushed out by
+the upper pointers of a cold walk. With 24 random pages of one Sv48 space,
+the walk after a single-page shootdown then reads the leaf only. The mask is that of the first valid partition holding the walk's VMID,
 else the default, and a V=0 walk always takes the default. It is looked up in
 the fill's S2 cycle and registered with the fill, so a fill in S2 when a
 partition register changes keeps the old mask. S2 takes the hit levels from
-S1's registers rather than decoding each entry's level. An entry written
-since the compare does not count as a hit. A fill race can leave two equal
-entries, and the lowest index then wins.
+S1's registers rather than decoding each entry's level. An entry written since
+the compare does not count as a hit. A fill race can leave two equal entries,
+and the lowest index then wins.
 
-The following table lists the key and data of an entry of each bank. An
-entry of level n (1 to 4) holds a non-leaf PTE of a level-n table and
-compares its prefix from bit 12+9n upward, so no prefix needs bits below
-21. The VS and nested prefixes end at VA bit 56, because every VS-stage and
-single-stage mode takes only addresses sign extended from bit 56 or below.
-The G prefix ends at GPA bit 58, the top of Sv57x4. The mode field holds
-the mode of the bank's stage, both modes in the nested bank, so a walk never
-hits an entry of another mode.
+The following table lists the key, root tag and data of an entry of each bank.
+An entry of level n (1 to 4) holds a non-leaf PTE of a level-n table and
+compares its prefix from bit 12+9n upward, so no prefix needs bits below 21.
+The VS and nested prefixes end at VA bit 56, because every VS-stage and
+single-stage mode takes only addresses sign extended from bit 56 or below. The
+G prefix ends at GPA bit 58, the top of Sv57x4. The mode field holds the mode
+of the bank's stage, both modes in the nested bank, so a walk never hits an
+entry of another mode.
 
-=======  =======  ================================================  ===========  ===============
-Bank     Entries  Key                                               Prefix       Data
-=======  =======  ================================================  ===========  ===============
-VS       32       hart, V, VS-stage mode, VMID, ASID, G, level      VA[56:21]    next table PPN
-G        32       hart, G-stage mode, VMID, level                   GPA[58:21]   host PPN
-Nested   16       hart, both modes, VMID, ASID, G, level            VA[56:21]    guest and host
-                                                                                 PPN
-=======  =======  ================================================  ===========  ===============
+=======  =======  ====================================  ========================  ===========  ===============
+Bank     Entries  Key                                   Root tag                  Prefix       Data
+=======  =======  ====================================  ========================  ===========  ===============
+VS       32       V, VS-stage mode, VMID, ASID, G,      ``satp`` PPN (V=0), or    VA[56:21]    next table PPN
+                  level                                 ``vsatp`` PPN with
+                                                        ``hgatp`` MODE and PPN
+G        32       G-stage mode, VMID, level             ``hgatp`` PPN             GPA[58:21]   host PPN
+Nested   16       both modes, VMID, ASID, G, level      ``vsatp`` and ``hgatp``   VA[56:21]    guest and host
+                                                        PPN                                    PPN
+=======  =======  ====================================  ========================  ===========  ===============
 
-The hart is the walk slot's hart number within the cluster, held in 4 bits.
-A purge does not compare it and removes the covered entries of every hart.
-Partitions are chosen by VMID alone, and the harts that run one VMID share
-the entries of its mask. Harts that walk the same tables each fill their own
-copies of its non-leaf entries, so they divide the banks between them.
+The root tag is taken from the walk's request context, which holds the
+registers sampled when the request was made, and never from the hart's live
+registers. An ``hgatp`` PPN is held without bits 1:0, which the 16 KiB
+alignment of an x4 root leaves out of every table address. A V=0 context has
+its G-stage fields clear, so its VS tag holds the ``satp`` PPN alone. In the
+HYP build the VS tag is 88 bits, the G tag 42 and the nested tag 86. The
+NATIVE build holds the 44-bit ``satp`` PPN alone. A VS entry of a V=1 walk
+holds the G stage in its tag because its next table PPN is a guest page, which
+another G stage maps to other memory. A purge does not compare the tag and
+removes the covered entries whatever roots they hold. A walk whose context is
+no longer live still reads no entry (section 12.1), because new tables can sit
+at the old roots under a reused ASID or VMID. Partitions are chosen by VMID
+alone, and the harts that run one VMID share the entries of its mask.
+
+S1 does not compare the root tag itself, to keep its width off the key path.
+Each entry keeps one bit per walk slot, set while its tag equals the tag of
+the slot's walk, and a lookup reads the bit of its own slot through the one-
+hot S1 select. An entry forms its bits against every slot when it loads a
+fill. A free slot forms its bits against every entry in each cycle, from the
+walk that acceptance offers, so that they are ready when the slot takes the
+walk and neither the grant nor the epoch check reaches their enables. An entry
+that loads in the cycle of an acceptance takes the compare of the fill's tag.
+A slot's tag does not change while it holds a walk.
+
+Every free entry loads the fields of a fill along with the chosen one, so the
+first-free select drives only the valid and written bits and the wide fields
+load on a shallower enable. The extra copies sit in free entries and are never
+matched.
 
 The NATIVE build has the VS bank only, with the same prefix. The deepest-hit
 select of each bank covers the four non-leaf levels of a five-level mode.
@@ -952,19 +984,20 @@ select of each bank covers the four non-leaf levels of a five-level mode.
 Every action on the purge port clears the covered walk-cache entries (see the
 interface specification, section 8.2) in that cycle, withdraws the walk-cache
 fill right of every walk in flight and of every request in a skid buffer. An
-action other than ADDR also ends every walk of a targeted hart. An ADDR action
-removes no walk-cache entry, so its targets' walks go on and their slices
-judge the results (section 5.3). A walk accepted in the same cycle gets no
-fill right and is ended if an action other than ADDR targets its hart. A
-request in a skid buffer is not ended, because it has read nothing yet. An
-ended walk issues no new memory request and answers ``RES_RETRY`` once nothing
-of it is in the pipeline or at the AXI port. A result already picked for the
-result register leaves as it is. A fill in the cycle of a purge is dropped. A
-change of a hart's address translation registers withdraws the fill right of
-that hart's walks in the same way (section 12.1). After the last action of a
-request, ``purge_done_dseq_o`` takes its ``dseq`` in the next cycle, unless a
-memory request of an ended walk is still held at the AXI port, which cannot be
-withdrawn. The port is not ready until then.
+action other than ADDR also ends every walk of a targeted hart, joined walks
+included (section 6.5). An ADDR action removes no walk-cache entry, so its
+targets' walks go on and their slices judge the results (section 5.3). A walk
+accepted in the same cycle gets no fill right and is ended if an action other
+than ADDR targets its hart. A request in a skid buffer is not ended, because
+it has read nothing yet. An ended walk issues no new memory request and
+answers ``RES_RETRY`` once nothing of it is in the pipeline or at the AXI
+port. A result already picked for the result register leaves as it is. A fill
+in the cycle of a purge is dropped. A change of a hart's address translation
+registers withdraws the fill right of that hart's walks in the same way
+(section 12.1). After the last action of a request, ``purge_done_dseq_o``
+takes its ``dseq`` in the next cycle, unless a memory request of an ended walk
+is still held at the AXI port, which cannot be withdrawn. The port is not
+ready until then.
 
 The paths to watch are S1, where the PTE check, the compare of the 80
 walk-cache entries and the deepest-level select end in the match registers,
@@ -981,22 +1014,24 @@ by the context change rule above. The memory port's request goes on to the
 AXI AR outputs in the same cycle, and the memory port holds a granted request
 in a lock register, so no arbiter feeds a ready combinationally.
 
-The walker alone with five levels in each stage was synthesized at 4 harts.
-It meets 1739 ps at the slow corner by the synthesis estimate in both
-builds, HYP by 7.7 ps and NATIVE by 16.6 ps, each on the S1 walk-cache key
-through the slot select and a cache compare into the deepest-level
-register. The netlist report without layout buffers gives +74.8 ps for
-NATIVE and -34.5 ps for HYP, on the key into the G-stage cache, whose bits
-each drive the compare of every entry and are buffered only in layout. The
-walker has not been synthesized at 16 harts in this form. With four levels
-in each HYP stage, the walker alone at 16 harts met 1739 ps in both builds
-by the estimate (NATIVE by 4.8 ps) and in the netlist report (NATIVE +23.6
-ps, HYP +80.8 ps). Its memory request reaches the port with the last 20 %
-of the clock left for the wires to the AXI manager, so the walker to AXI
-manager path has no register stage, and a warm two-stage walk pays no extra
-cycle for its two PTE reads. The leaf result of a step is built from the
-slot state and the read data only, so no walk-cache output reaches the
-result registers.
+The walker alone with five levels in each stage was synthesized at 4 harts. It
+meets 1739 ps at the slow corner by the synthesis estimate in both builds, HYP
+by 11.7 ps on the S1 walk-cache key through the slot select and a nested-cache
+compare into the deepest-level register, and NATIVE by 15.9 ps on a skid
+head's acceptance into the slot state. The netlist report without layout
+buffers gives +83.5 ps for HYP, on the key into the G-stage cache, whose bits
+each drive the compare of every entry and are buffered only in layout, and
+-29.9 ps for NATIVE, on the result arbiter into a credit count. Edits that
+leave the logic as it is move these figures by some 6 ps, and by more in the
+netlist report. The walker has not been synthesized at 16 harts in this form.
+With four levels in each HYP stage, the walker alone at 16 harts met 1739 ps
+in both builds by the estimate (NATIVE by 4.8 ps) and in the netlist report
+(NATIVE +23.6 ps, HYP +80.8 ps). Its memory request reaches the port with the
+last 20 % of the clock left for the wires to the AXI manager, so the walker to
+AXI manager path has no register stage, and a warm two-stage walk pays no
+extra cycle for its two PTE reads. The leaf result of a step is built from the
+slot state and the read data only, so no walk-cache output reaches the result
+registers.
 
 6.4 Skid buffers, stale requests and credits
 --------------------------------------------
@@ -1017,11 +1052,11 @@ slot. It enters the result arbiter beside the finished slots, answers
 mark is sticky, a request held across four bumps, which bring the 2-bit
 count back to its own value, is still answered stale.
 
-The credit counters sit beside the result register. A hart's finished slots
-and its stale head compete for the result register only while its count is
-not zero, so a hart without credits holds its own results in their slots and
-in its buffer, and other harts go on. The following table lists the state
-kept per hart.
+The credit counters sit beside the result register. A hart's finished slots,
+its joined walk and its stale head compete for the result register only while
+its count is not zero, so a hart without credits holds its own results in
+their slots, its join record and its buffer, and other harts go on. The
+following table lists the state kept per hart.
 
 ==================================  ================  ===================================
 Register                            Width             Function
@@ -1035,6 +1070,81 @@ Register                            Width             Function
 ``ready_q``                         1                 ``walk_ready_o``
 ``credit_q``                        ``WALK_RSP_BUF``  Credits left, as a thermometer code
 ==================================  ================  ===================================
+
+6.5 Walk join
+-------------
+
+A walk request that equals a walk in flight in another slot takes that
+walk's result instead of walking. Two requests are equal when they agree in
+every field but ``id`` and ``epoch``: the VPN, ``access``, ``priv_u``,
+``hlvx`` and the whole walk context, roots included. The NATIVE build leaves
+the G-stage fields out of the compare, because its walks never read them.
+Below, the walk that is joined is the lead walk and the request that joins
+it is the joiner.
+
+A new walk is compared with every busy slot in the cycle after its
+acceptance. It reads its own request back from its slot and its context
+from the acceptance check register, so the compare loads neither the
+acceptance select nor the walk-cache key of S1. The matches are registered
+as the walk's row of ``join_cand_q``, and a slot's column is cleared while
+the slot is free, which it is for at least one cycle before each new walk.
+The walk joins in its first S2 when a matching slot is a lead walk that is
+not ended, not done and still holds its fill right, the hart's join record
+is free, and no purge fires in that cycle. The joiner's slot then issues
+nothing, fills nothing and is freed in the same cycle, and the record takes
+the lead slot and the joiner's ``id``. A walk that does not join becomes a
+lead walk (``lead_q``). Only lead walks are joined, so two new walks never
+join each other and a record never waits on a slot that leaves by joining.
+A walk that waits for a pass can reach its first S2 after a later walk, and
+its row may then hold a slot that is not yet a lead walk, which it does not
+join.
+
+Each hart has one join record. The following table lists its registers.
+
+==================  =====  =================================================
+Register            Width  Function
+==================  =====  =================================================
+``join_valid_q``    1      The hart waits on a lead walk
+``join_pick_q``     8      One-hot lead slot
+``join_id_q``       3      MSHR number of the joiner
+``join_retry_q``    1      Answer ``RES_RETRY``
+==================  =====  =================================================
+
+A joining walk's first step never finishes the walk, because the lead walk
+took the same first step and would then be done, and in the NATIVE build a
+first step never passes. The join therefore holds back only the memory
+request of that step and, in the HYP build, its pass.
+
+A record is ready when its lead slot is done and its hart has a credit. The
+joined walks of all harts share one input of the result arbiter. In each cycle
+one ready record is chosen round-robin for the next cycle, and its hart, slot
+and ``id`` are registered (``join_next_q``, ``join_next_slot_q``,
+``join_next_id_q``), so the grant of that input selects the joined result
+beside the slot results and no grant reaches a slot select through a record.
+The hart chosen for a cycle sits out the next choice, because its record may
+leave in that cycle, and a chosen record waits when the hart's own result has
+taken its last credit in the meantime. A joined result thus leaves one cycle
+after its lead slot is done at the earliest. It carries the joiner's ``id``,
+uses the joiner's credit and is ``RES_RETRY`` when the record is marked or the
+lead result is. A slot whose own result has left while records still wait on
+it stays busy with ``answered_q`` set, and it is freed in the cycle that sends
+its last result, own or joined. A walk that nobody joins is freed with its own
+result, so the join costs it no cycle.
+
+A purge that ends walks marks the record of every targeted hart, and the
+record of every hart that waits on a walk of a targeted hart, whose result
+turns to ``RES_RETRY`` one cycle later. An ADDR action marks nothing, and
+the joiner's slice judges the result as it would judge a walk of its own. A
+context change of the joiner marks nothing either. Its own walk would go on
+with the context it was asked with and give the same result, without
+walk-cache fills, and the lead walk has the same context. A context change
+of the lead hart withdraws the lead walk's fill right, so no later request
+joins it, while a record already taken keeps waiting on it for the same
+reason.
+
+Each record is a walk in flight of its hart for WALK_CYCLES, beside the skid
+buffers, the slots and the result register, so the count of walks in flight
+reaches 3N + 9 at N harts.
 
 7. AXI manager
 ==============

@@ -290,9 +290,13 @@ entry filled with ``vsatp`` paged only while it is paged. Translations with
 ``satp`` Bare, or with ``vsatp`` and ``hgatp`` both Bare, are never cached.
 Walk-cache entries do record the mode of their stage, and a nested entry
 both modes, so a walk never uses a walk-cache entry of another mode. They
-also record the hart whose walk filled them, and a walk uses only entries of
-its own hart, global entries included, so one ASID or VMID may name other
-tables on another hart.
+also record the roots of the tables that their walk read: the PPN of
+``satp`` for V=0, and for V=1 the PPN of ``vsatp`` with the MODE and PPN of
+``hgatp`` in a VS-stage entry, the PPN of ``hgatp`` in a G-stage entry and
+both PPNs in a nested entry. A walk uses only entries with its own roots, so
+harts that run the same tables share entries, and one ASID or VMID may name
+other tables on another hart. A global entry matches any ASID, but only
+under the same roots.
 
 After each change of MODE in the following table, software must request a
 shootdown that targets the hart and wait for its completion. The rule holds
@@ -348,7 +352,19 @@ Two misses have the same context when their sampled contexts (section 4.2)
 agree in V and in MODE, ASID or VMID and PPN of every address translation
 register that the translation uses, so a request accepted after a context
 change never waits for a walk of the earlier context, whatever the cycle of
-the change. With every non-leaf level of both
+the change.
+
+A walk of one hart also serves another hart whose miss reaches the walker
+while the walk is in flight, when the two misses agree in the page, the
+access type, the privilege, HLVX and the whole sampled context, its roots
+and its SUM, MXR and ADUE bits included. The walk must have met no
+shootdown action and no change of its hart's address translation registers
+since it began. The other hart then reads no PTE for that miss and takes
+the walk's result as its own. A shootdown action other than ADDR that
+targets either hart before the result is returned makes the other hart's
+L2 TLB ask for the walk again.
+
+With every non-leaf level of both
 stages in the walk caches and A and D already set, a two-stage miss finishes
 within 96 cycles at 40-cycle memory latency, measured from the walk request
 leaving the hart's L2 TLB to the walk result returning to it. The figure
@@ -564,7 +580,7 @@ Event  Name           Counted  Counted when                                     
 7      MERGED_MISS    Hart     an L2 miss joins a miss already waiting for a    1
                                walk of the same page
 8      WALK           Hart     the walker accepts a walk request of the slice   1
-9      WALK_CYCLES    Cluster  each cycle, by the number of walks accepted by   2N+9
+9      WALK_CYCLES    Cluster  each cycle, by the number of walks accepted by   3N+9
                                the walker whose result the slice has not yet
                                taken
 10     WALK_RESTART   Cluster  a walk restarts after a failed A/D update         1
@@ -717,9 +733,9 @@ ALL    With ``every``: every entry. Scope S: every V=0 entry. Scope VS: every
 =====  ========================================================================
 
 The walk caches hold non-leaf entries only. The following table gives the
-walk-cache entries that each action removes, whichever hart filled them, so
-an action also removes covered entries of harts that it does not target.
-Global entries are kept by ASID actions.
+walk-cache entries that each action removes, whatever roots they hold and
+whichever hart's walk filled them, so an action also removes covered entries
+that harts outside its targets use. Global entries are kept by ASID actions.
 
 =========  ===================================================================
 Kind       Walk-cache entries removed
