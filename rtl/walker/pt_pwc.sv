@@ -22,12 +22,13 @@ module pt_pwc
     // verilator lint_on UNUSEDSIGNAL
     input logic     [WALK_SLOTS-1:0] key_pick_i,
 
-    // Context of every walk slot, and of the walk that a free slot takes
+    // Context of every walk slot, and the slot that took a walk in the cycle
+    // before, with that walk's context from a register
     // verilator lint_off UNUSEDSIGNAL
     input pt_wctx_t [WALK_SLOTS-1:0] slot_ctx_i,
-    input pt_wctx_t                  accept_ctx_i,
+    input pt_wctx_t                  new_ctx_i,
     // verilator lint_on UNUSEDSIGNAL
-    input logic     [WALK_SLOTS-1:0] slot_free_i,
+    input logic     [WALK_SLOTS-1:0] new_pick_i,
 
     // First-stage cache, S2
     output logic              vs_hit_o,
@@ -227,8 +228,8 @@ module pt_pwc
       .key_prefix_i     (key_vpn_i[PREFIX_LOW+:VS_PREFIX_W]),
       .key_pick_i       (key_pick_i),
       .slot_root_i      (vs_slot_root),
-      .slot_free_i      (slot_free_i),
-      .accept_root_i    (pt_vs_tag(accept_ctx_i)),
+      .new_pick_i       (new_pick_i),
+      .new_root_i       (pt_vs_tag(new_ctx_i)),
       .hit_o            (vs_hit_o),
       .hit_level_o      (vs_level_o),
       .hit_glb_o        (vs_glb_o),
@@ -287,8 +288,8 @@ module pt_pwc
         .key_prefix_i     (key_gppn_i[PREFIX_LOW+:G_PREFIX_W]),
         .key_pick_i       (key_pick_i),
         .slot_root_i      (g_slot_root),
-        .slot_free_i      (slot_free_i),
-        .accept_root_i    (pt_g_tag(accept_ctx_i)),
+        .new_pick_i       (new_pick_i),
+        .new_root_i       (pt_g_tag(new_ctx_i)),
         .hit_o            (g_hit_o),
         .hit_level_o      (g_level_o),
         // G-stage entries carry no global bit
@@ -335,8 +336,8 @@ module pt_pwc
         .key_prefix_i     (key_vpn_i[PREFIX_LOW+:VS_PREFIX_W]),
         .key_pick_i       (key_pick_i),
         .slot_root_i      (nest_slot_root),
-        .slot_free_i      (slot_free_i),
-        .accept_root_i    (pt_nest_tag(accept_ctx_i)),
+        .new_pick_i       (new_pick_i),
+        .new_root_i       (pt_nest_tag(new_ctx_i)),
         .hit_o            (nest_hit_o),
         .hit_level_o      (nest_level_o),
         .hit_glb_o        (nest_glb_o),

@@ -27,10 +27,11 @@ module pt_pwc_bank
     input logic [  PREFIX_W-1:0] key_prefix_i,
     input logic [WALK_SLOTS-1:0] key_pick_i,
 
-    // Root tag of every walk slot, and of the walk that a free slot takes
+    // Root tag of every walk slot, and the slot that took a walk in the
+    // cycle before, with that walk's tag from a register
     input logic [WALK_SLOTS-1:0][ROOT_W-1:0] slot_root_i,
-    input logic [WALK_SLOTS-1:0]             slot_free_i,
-    input logic [    ROOT_W-1:0]             accept_root_i,
+    input logic [WALK_SLOTS-1:0]             new_pick_i,
+    input logic [    ROOT_W-1:0]             new_root_i,
 
     // Deepest hit, chosen in S1 and read in S2
     output logic              hit_o,
@@ -96,13 +97,18 @@ module pt_pwc_bank
   logic   [   ENTRIES-1:0]                 load;
   logic   [   ENTRIES-1:0][WALK_SLOTS-1:0] same_root_q;
   logic   [   ENTRIES-1:0]                 root_ok;
-  logic   [   ENTRIES-1:0]                 entry_accept_same;
+  logic   [   ENTRIES-1:0]                 entry_new_same;
   logic   [WALK_SLOTS-1:0]                 fill_slot_same;
-  logic                                    fill_accept_same;
   logic   [   ENTRIES-1:0]                 free_in_mask;
-  logic   [   ENTRIES-1:0]                 rr_grant;
+  logic   [    LEVELS-1:0]                 level_ge_q        [ENTRIES];
+  logic   [    LEVELS-1:0]                 fill_level_pick;
   logic   [   ENTRIES-1:0]                 upper_in_mask;
+  logic   [   ENTRIES-1:0]                 rr_above_q;
+  logic   [   ENTRIES-1:0]                 upper_above;
+  logic   [   ENTRIES-1:0]                 mask_above;
   logic   [   ENTRIES-1:0]                 evict_pool;
+  logic   [   ENTRIES-1:0]                 evict_below;
+  logic   [   ENTRIES-1:0]                 rr_grant;
   logic                                    rr_advance;
   logic                                    fill_write;
   logic   [    LEVELS-1:0]                 deeper            [ENTRIES];
@@ -228,27 +234,45 @@ module pt_pwc_bank
   // The first free entry is found by a prefix OR rather than a carry chain,
   // and the victim sets the valid and written bits without an index. A full
   // mask gives up an entry of the fill's own level or above where it holds
-  // one, so that the pointers nearest the leaves outlast the upper ones.
+  // one, so that the pointers nearest the leaves outlast the upper ones. Each
+  // entry keeps its level also as a thermometer code, so that the level test
+  // is one AND-OR on registers. The round-robin pool is the first non-empty
+  // one of the upper entries past the pointer, the upper entries, the mask
+  // past the pointer and the mask, whose four tests run side by side.
   assign free_in_mask = fill_mask_i & ~valid_q;
   assign rr_advance   = fill_write && free_in_mask == '0;
 
   always_comb begin
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      fill_level_pick[level] = fill_level_i == LVL_W'(level);
+    end
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      upper_in_mask[i] = fill_valid_i && fill_mask_i[i] && valid_q[i] && entry_q[i].level >= fill_level_i;
+      upper_in_mask[i] = fill_mask_i[i] && valid_q[i] && (level_ge_q[i] & fill_level_pick) != '0;
     end
   end
 
-  assign evict_pool = upper_in_mask != '0 ? upper_in_mask : fill_mask_i;
+  assign upper_above = upper_in_mask & rr_above_q;
+  assign mask_above  = fill_mask_i & rr_above_q;
+  assign evict_pool  = upper_above != '0 ? upper_above
+      : upper_in_mask != '0 ? upper_in_mask : mask_above != '0 ? mask_above : fill_mask_i;
 
-  pt_rr_pick #(
+  pt_prefix_or #(
       .N(ENTRIES)
-  ) u_victim_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (evict_pool),
-      .advance_i(rr_advance),
-      .grant_o  (rr_grant)
+  ) u_evict_below (
+      .bits_i (evict_pool),
+      .below_o(evict_below)
   );
+
+  assign rr_grant = evict_pool & ~evict_below;
+
+  // The pointer is the mask of the entries above the last round-robin victim
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_above_q <= '0;
+    end else if (rr_advance) begin
+      rr_above_q <= evict_below;
+    end
+  end
 
   pt_prefix_or #(
       .N(ENTRIES)
@@ -271,26 +295,26 @@ module pt_pwc_bank
   // ===========================================================================
   // Each entry keeps one bit per walk slot, set while its root tag equals
   // that of the slot's walk, so that S1 reads one bit instead of the tag. A
-  // loading entry forms its bits against every slot. A free slot forms its
-  // bits in every cycle against the walk that acceptance offers, taken or
-  // not, which keeps the grant and the epoch check off the enables.
+  // loading entry forms its bits against every slot. In the cycle after a
+  // slot takes a walk, every other entry forms its bit of that slot against
+  // the walk's registered tag, which keeps the acceptance select off the
+  // compare. The walk's first lookup comes one cycle later.
   always_comb begin
-    fill_accept_same = fill_root_i == accept_root_i;
     for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
       fill_slot_same[s] = fill_root_i == slot_root_i[s];
     end
     for (int unsigned i = 0; i < ENTRIES; i++) begin
-      entry_accept_same[i] = entry_q[i].root == accept_root_i;
+      entry_new_same[i] = entry_q[i].root == new_root_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < ENTRIES; i++) begin
       for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
-        if (slot_free_i[s]) begin
-          same_root_q[i][s] <= load[i] ? fill_accept_same : entry_accept_same[i];
-        end else if (load[i]) begin
+        if (load[i]) begin
           same_root_q[i][s] <= fill_slot_same[s];
+        end else if (new_pick_i[s]) begin
+          same_root_q[i][s] <= entry_new_same[i];
         end
       end
     end
@@ -339,6 +363,9 @@ module pt_pwc_bank
         entry_q[i].level  <= fill_level_i;
         entry_q[i].prefix <= fill_prefix_i & prefix_mask(fill_level_i);
         entry_q[i].data   <= fill_data_i;
+        for (int unsigned level = 0; level < LEVELS; level++) begin
+          level_ge_q[i][level] <= fill_level_i >= LVL_W'(level);
+        end
       end
     end
   end
@@ -356,5 +383,22 @@ module pt_pwc_bank
              fill_write |-> (victim & ~load) == '0 && (load & valid_q & ~victim) == '0)
   `PT_ASSERT_KNOWN(pwc_match_known, level_match_q)
   `PT_ASSERT(pwc_deepest_matched, deepest_q == level_match_q[deepest_level_q])
+`ifdef PT_ASSERTIONS_ON
+  // The thermometer code of every valid entry agrees with its level
+  logic [ENTRIES-1:0] level_code_bad;
+
+  always_comb begin
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      level_code_bad[i] = 1'b0;
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        level_code_bad[i] |= valid_q[i] && level_ge_q[i][level] != (entry_q[i].level >= LVL_W'(level));
+      end
+    end
+  end
+`endif
+
+  `PT_ASSERT(pwc_level_code, level_code_bad == '0)
+  `PT_ASSERT_ONEHOT0(pwc_new_pick_onehot, new_pick_i)
+  `PT_ASSERT_KNOWN(pwc_new_root_known, new_pick_i != '0 ? new_root_i : '0)
 
 endmodule

@@ -400,22 +400,22 @@ module pt_walker
   logic         [SLOT_ID_W-1:0] pass_slot;
   logic                         loop_take;
   logic                         pass_take;
-  logic                         new_take;
   logic                         s1_load;
   logic         [SLOT_ID_W-1:0] s1_load_slot;
   logic         [    NSLOT-1:0] s1_load_pick;
 
   // ---------------------------------------------------------------------------
   // S1 entry: a memory answer, else the walk that S2 sends round again, else
-  // a waiting pass, else a walk accepted in this cycle
+  // a waiting pass
   // ---------------------------------------------------------------------------
+  // A new walk waits as a pass from the cycle after its acceptance, in which
+  // the walk caches form its root-tag bits, so its first S1 is two cycles
+  // after acceptance at the earliest.
   assign pass_cand = pass_q & ~ended_q & ~pipe_q;
   assign s2_live = s2_valid_q && !ended_q[s2_slot_q];
   assign loop_take = !mem_rsp_valid_i && s2_live && step_pass && !(HYP && s2_join);
   assign pass_take = !mem_rsp_valid_i && !loop_take && pass_cand != '0;
-  assign new_take  = accept && !mem_rsp_valid_i && !loop_take && pass_cand == '0
-      && !(purge_fire && (purge_targets_i & accept_grant) != '0);
-  assign s1_load = mem_rsp_valid_i || loop_take || pass_take || new_take;
+  assign s1_load = mem_rsp_valid_i || loop_take || pass_take;
 
   // The slot is also kept one-hot, so that S1 and S2 read the slot state
   // through an AND-OR rather than behind a decoder
@@ -426,12 +426,9 @@ module pt_walker
     end else if (loop_take) begin
       s1_load_slot = s2_slot_q;
       s1_load_pick = s2_pick_q;
-    end else if (pass_take) begin
+    end else begin
       s1_load_slot = pass_slot;
       s1_load_pick = pass_grant;
-    end else begin
-      s1_load_slot = free_slot;
-      s1_load_pick = free_pick;
     end
   end
 
@@ -575,8 +572,8 @@ module pt_walker
       .key_gppn_i      (key_gppn),
       .key_pick_i      (s1_key_pick_q),
       .slot_ctx_i      (slot_ctx),
-      .slot_free_i     (~busy_q),
-      .accept_ctx_i    (accept_req.ctx),
+      .new_pick_i      (check_valid_q ? check_pick_q : '0),
+      .new_ctx_i       (check_ctx_q),
       .vs_hit_o        (vs_hit),
       .vs_level_o      (vs_level),
       .vs_glb_o        (vs_glb),
@@ -1070,7 +1067,7 @@ module pt_walker
       // New walk
       if (accept) begin
         busy_q[free_slot]       <= 1'b1;
-        pass_q[free_slot]       <= !new_take;
+        pass_q[free_slot]       <= 1'b1;
         done_q[free_slot]       <= 1'b0;
         ended_q[free_slot]      <= purge_ends && (purge_targets_i & accept_grant) != '0;
         fill_right_q[free_slot] <= (head_fill_right & accept_grant) != '0 && !purge_fire;
