@@ -810,8 +810,8 @@ that is not stale (section 6.4). The following table lists the pipeline.
 Stage    Work
 =======  =====================================================================
 Entry    Take a memory answer, else the walk that S2 sends round again, else
-         a waiting pass (round-robin over slots), else a walk accepted in
-         this cycle.
+         a waiting pass (round-robin over slots). A new walk waits as a pass
+         from the cycle after its acceptance.
 S1       Check the PTE and address of the step (``pt_walker_check``).
          Compare the key against the VS, G and nested caches and mark the
          deepest matches of each.
@@ -917,7 +917,8 @@ level that did not hit. It is registered and written in the next cycle into
 the first free entry of the partition's mask. A full mask gives up an entry
 of the fill's own level or above, round-robin, where it holds one, and else
 any of its entries, so the pointers nearest the leaves are not pushed out by
-the upper pointers of a cold walk. With 24 random pages of one Sv48 space,
+the upper pointers of a cold walk. Each entry also holds its level as a
+thermometer code for this test. With 24 random pages of one Sv48 space,
 the walk after a single-page shootdown then reads the leaf only. The mask is that of the first valid partition holding the walk's VMID,
 else the default, and a V=0 walk always takes the default. It is looked up in
 the fill's S2 cycle and registered with the fill, so a fill in S2 when a
@@ -964,11 +965,11 @@ S1 does not compare the root tag itself, to keep its width off the key path.
 Each entry keeps one bit per walk slot, set while its tag equals the tag of
 the slot's walk, and a lookup reads the bit of its own slot through the one-
 hot S1 select. An entry forms its bits against every slot when it loads a
-fill. A free slot forms its bits against every entry in each cycle, from the
-walk that acceptance offers, so that they are ready when the slot takes the
-walk and neither the grant nor the epoch check reaches their enables. An entry
-that loads in the cycle of an acceptance takes the compare of the fill's tag.
-A slot's tag does not change while it holds a walk.
+fill. In the cycle after a slot takes a walk, every other entry forms its bit
+of that slot against the tag of the walk's context in the acceptance check
+register. The acceptance select and grant therefore reach no tag compare, and
+the walk's first S1 comes two cycles after its acceptance at the earliest. A
+slot's tag does not change while it holds a walk.
 
 Every free entry loads the fields of a fill along with the chosen one, so the
 first-free select drives only the valid and written bits and the wide fields
@@ -1007,31 +1008,24 @@ one-hot slot registers, and the walk-cache key has its own copy of the S1
 select. Each entry of a walk cache compares the key by XOR before its level
 mask and finds the deepest match by comparing its own level with the levels
 that matched. The victim, result and acceptance arbiters pick by prefix ORs
-rather than carry chains.
+rather than carry chains. The victim pick of a full mask tests its four
+pools side by side (the upper entries past the round-robin pointer, the upper
+entries, the mask past the pointer and the mask) and takes the first that is
+not empty, so the fill's level reaches the entries' enables through one
+AND-OR, one prefix OR and the pool select.
 The walker's acceptance check compares the request's context with the hart's
 registers of the acceptance cycle. A change in the following cycle is caught
 by the context change rule above. The memory port's request goes on to the
 AXI AR outputs in the same cycle, and the memory port holds a granted request
 in a lock register, so no arbiter feeds a ready combinationally.
 
-The walker alone with five levels in each stage was synthesized at 4 harts. It
-meets 1739 ps at the slow corner by the synthesis estimate in both builds, HYP
-by 11.7 ps on the S1 walk-cache key through the slot select and a nested-cache
-compare into the deepest-level register, and NATIVE by 15.9 ps on a skid
-head's acceptance into the slot state. The netlist report without layout
-buffers gives +83.5 ps for HYP, on the key into the G-stage cache, whose bits
-each drive the compare of every entry and are buffered only in layout, and
--29.9 ps for NATIVE, on the result arbiter into a credit count. Edits that
-leave the logic as it is move these figures by some 6 ps, and by more in the
-netlist report. The walker has not been synthesized at 16 harts in this form.
-With four levels in each HYP stage, the walker alone at 16 harts met 1739 ps
-in both builds by the estimate (NATIVE by 4.8 ps) and in the netlist report
-(NATIVE +23.6 ps, HYP +80.8 ps). Its memory request reaches the port with the
-last 20 % of the clock left for the wires to the AXI manager, so the walker to
-AXI manager path has no register stage, and a warm two-stage walk pays no
-extra cycle for its two PTE reads. The leaf result of a step is built from the
-slot state and the read data only, so no walk-cache output reaches the result
-registers.
+The walker's paths are timed in the whole-design reports of the 16-hart
+cluster syntheses, whose figures the README gives. Its memory request reaches
+the port with the last 20 % of the clock left for the wires to the AXI
+manager, so the walker to AXI manager path has no register stage, and a warm
+two-stage walk pays no extra cycle for its two PTE reads. The leaf result of a
+step is built from the slot state and the read data only, so no walk-cache
+output reaches the result registers.
 
 6.4 Skid buffers, stale requests and credits
 --------------------------------------------
