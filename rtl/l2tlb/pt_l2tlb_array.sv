@@ -401,8 +401,15 @@ module pt_l2tlb_array
   // ---------------------------------------------------------------------------
   // PLRU
   // ---------------------------------------------------------------------------
-  // Each set updates from its own tree, with no read of the set through a mux,
-  // and the touch's valid comes last because it waits on the MSHR's state.
+  // The touch of S4 is registered and applied in the next cycle, so neither the
+  // op kind nor the MSHR's stale decision reaches the enables of every set's
+  // tree. An S3 fill in that cycle picks its victim from the tree before the
+  // touch. Each set updates from its own tree, with no read of the set through
+  // a mux.
+  logic                  touch_valid_q;
+  logic [ ALL_WAY_W-1:0] touch_way_q;
+  logic [     SET_W-1:0] touch_set_q;
+  logic [  SP_SET_W-1:0] touch_mid_set_q;
   logic                  touch_small;
   logic                  touch_mid;
   logic [     WAY_W-1:0] touch_small_way;
@@ -410,17 +417,31 @@ module pt_l2tlb_array
   logic [   L2_SETS-1:0] small_touch;
   logic [L2_SP_SETS-1:0] mid_touch;
 
-  assign touch_small     = touch_way_i < ALL_WAY_W'(SP_BASE);
-  assign touch_mid       = !touch_small && touch_way_i < ALL_WAY_W'(BIG_INDEX);
-  assign touch_small_way = WAY_W'(touch_way_i);
-  assign touch_mid_way   = 2'(touch_way_i - ALL_WAY_W'(SP_BASE));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touch_valid_q <= 1'b0;
+    end else begin
+      touch_valid_q <= touch_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    touch_way_q     <= touch_way_i;
+    touch_set_q     <= s4_set_i;
+    touch_mid_set_q <= s4_mid_set_i;
+  end
+
+  assign touch_small     = touch_way_q < ALL_WAY_W'(SP_BASE);
+  assign touch_mid       = !touch_small && touch_way_q < ALL_WAY_W'(BIG_INDEX);
+  assign touch_small_way = WAY_W'(touch_way_q);
+  assign touch_mid_way   = 2'(touch_way_q - ALL_WAY_W'(SP_BASE));
 
   always_comb begin
     for (int unsigned set = 0; set < L2_SETS; set++) begin
-      small_touch[set] = touch_small && set == int'(s4_set_i);
+      small_touch[set] = touch_valid_q && touch_small && set == int'(touch_set_q);
     end
     for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
-      mid_touch[set] = touch_mid && set == int'(s4_mid_set_i);
+      mid_touch[set] = touch_valid_q && touch_mid && set == int'(touch_mid_set_q);
     end
   end
 
@@ -434,12 +455,12 @@ module pt_l2tlb_array
       end
     end else begin
       for (int unsigned set = 0; set < L2_SETS; set++) begin
-        if (touch_valid_i && small_touch[set]) begin
+        if (small_touch[set]) begin
           plru_q[set] <= plru8_touch(plru_q[set], touch_small_way);
         end
       end
       for (int unsigned set = 0; set < L2_SP_SETS; set++) begin
-        if (touch_valid_i && mid_touch[set]) begin
+        if (mid_touch[set]) begin
           mid_plru_q[set] <= plru3_touch(mid_plru_q[set], touch_mid_way);
         end
       end
