@@ -36,11 +36,11 @@ module pt_l1tlb_purge
   // ---------------------------------------------------------------------------
   logic                       accept;
   logic      [           9:0] low_sum;
-  logic      [     VPN_W-1:0] last_page;
   logic                       crosses;
   logic                       a_valid_q;
   pt_purge_t                  a_purge_q;
-  logic      [     VPN_W-1:0] a_last_q;
+  logic      [    VPN_W-10:0] a_next_frame_q;
+  logic      [           8:0] a_last_low_q;
   logic                       a_crosses_q;
   logic      [   GHASH_W-1:0] a_first_hash_q;
 
@@ -51,17 +51,18 @@ module pt_l1tlb_purge
   // most two 2 MiB frames: the first page's and the last page's. The low nine
   // bits of the last page are summed apart and their carry is the crossing,
   // so its upper bits are the first frame's or the next one's and no wide add
-  // is needed. The increment wraps at the tag width. The hashes take the tag
-  // bits of the address alone, as the page compares do. The last frame's hash
-  // is formed in stage B from the registered last page, which keeps it off
-  // the increment.
+  // is needed. The next frame is registered apart from the crossing, and
+  // stage B reads it only for a range that crosses, so the low sum and the
+  // increment stay two separate paths. The increment wraps at the tag width.
+  // The hashes take the tag bits of the address alone, as the page compares
+  // do. The last frame's hash is formed in stage B, which keeps it off the
+  // increment.
   logic [ VPN_W-10:0] next_frame;
   logic [GHASH_W-1:0] first_hash;
 
   assign next_frame = purge_i.action.vpn[VPN_W-1:9] + 1'b1;
   assign low_sum    = {1'b0, purge_i.action.vpn[8:0]} + {1'b0, 9'(purge_i.action.pages - 1'b1)};
   assign crosses    = low_sum[9];
-  assign last_page  = {crosses ? next_frame : purge_i.action.vpn[VPN_W-1:9], low_sum[8:0]};
   assign first_hash = pt_ghash(FULL_VPN_W'(purge_i.action.vpn[VPN_W-1:0]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,7 +76,8 @@ module pt_l1tlb_purge
   always_ff @(posedge clk_i) begin
     if (accept) begin
       a_purge_q      <= purge_i;
-      a_last_q       <= last_page;
+      a_next_frame_q <= next_frame;
+      a_last_low_q   <= low_sum[8:0];
       a_crosses_q    <= crosses;
       a_first_hash_q <= first_hash;
     end
@@ -89,12 +91,14 @@ module pt_l1tlb_purge
   pt_action_t               action;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [  VPN_W-1:0] first_vpn;
+  logic       [  VPN_W-1:0] cross_vpn;
   logic       [GHASH_W-1:0] last_hash;
   logic       [ENTRIES-1:0] covered;
 
   assign action    = a_purge_q.action;
   assign first_vpn = action.vpn[VPN_W-1:0];
-  assign last_hash = pt_ghash(FULL_VPN_W'(a_last_q));
+  assign cross_vpn = {a_next_frame_q, a_last_low_q};
+  assign last_hash = pt_ghash(FULL_VPN_W'(cross_vpn));
 
   always_comb begin
     for (int unsigned index = 0; index < ENTRIES; index++) begin
@@ -117,19 +121,20 @@ module pt_l1tlb_purge
       for (int unsigned chunk = 1; chunk < CHUNKS; chunk++) begin
         first_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(first_vpn, chunk) ||
             int'(entry.size) > int'(chunk);
-        last_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(a_last_q, chunk) ||
+        last_eq[chunk] = pt_vpn_chunk(entry.vpn, chunk) == pt_vpn_chunk(cross_vpn, chunk) ||
             int'(entry.size) > int'(chunk);
       end
       first_frame = &first_eq[CHUNKS-1:1];
       last_frame  = &last_eq[CHUNKS-1:1];
 
-      // Range overlap at the entry's own size
+      // Range overlap at the entry's own size. The last frame counts only for
+      // a range that crosses into it.
       if (entry.size == PG_4K) begin
         in_range = (first_frame && entry.vpn[8:0] >= first_vpn[8:0]
-                    && (a_crosses_q || entry.vpn[8:0] <= a_last_q[8:0]))
-                || (a_crosses_q && last_frame && entry.vpn[8:0] <= a_last_q[8:0]);
+                    && (a_crosses_q || entry.vpn[8:0] <= a_last_low_q))
+                || (a_crosses_q && last_frame && entry.vpn[8:0] <= a_last_low_q);
       end else begin
-        in_range = first_frame || last_frame;
+        in_range = first_frame || (a_crosses_q && last_frame);
       end
 
       vmid_eq = entry.vmid == action.vmid;
@@ -216,8 +221,8 @@ module pt_l1tlb_purge
 
   `PT_ASSERT_STABLE(purge_handshake_stable, purge_valid_i, purge_ready_o, purge_i)
   `PT_ASSERT(purge_last_page, accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA})
-                             |-> last_page == VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
-  `PT_ASSERT(purge_one_frame, a_valid_q && !a_crosses_q |-> last_hash == a_first_hash_q)
+             |-> {crosses ? next_frame : purge_i.action.vpn[VPN_W-1:9], low_sum[8:0]}
+                 == VPN_W'(purge_i.action.vpn + FULL_VPN_W'(purge_i.action.pages) - 1'b1))
   `PT_ASSERT(
       purge_range_pages,
       accept && (purge_i.action.kind inside {SD_ADDR, SD_GPA}) |-> purge_i.action.pages != '0 && purge_i.action.pages <= 10'(MAX_PAGES))
