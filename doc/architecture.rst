@@ -1654,21 +1654,23 @@ to Sv57 over Sv57x4.
 =====  ========================================================================
 Cycle  Step
 =====  ========================================================================
-1      S1 PH_LOOK, walk-cache compare
-2      S2 nested hit, VS leaf PTE address
-3      AR handshake, from the memory port
-43     R beat, taken into S1
-44     S1 PH_VS_PTE check, G-stage cache compare of the leaf's guest page
-45     S2 VS leaf and G-cache hit, G leaf PTE address
-46     AR handshake
-86     R beat
-87     S1 PH_G_PTE check
-88     S2 G leaf, result built
-89     Result valid at the slice
+1      Root-tag bits of the walk's slot formed, walk waits as a pass
+2      S1 PH_LOOK, walk-cache compare
+3      S2 nested hit, VS leaf PTE address
+4      AR handshake, from the memory port
+44     R beat, taken into S1
+45     S1 PH_VS_PTE check, G-stage cache compare of the leaf's guest page
+46     S2 VS leaf and G-cache hit, G leaf PTE address
+47     AR handshake
+87     R beat
+88     S1 PH_G_PTE check
+89     S2 G leaf, result built
+90     Result valid at the slice
 =====  ========================================================================
 
-The logic takes 9 of the 89 cycles, so the path has 7 spare cycles against
-the specification's 96.
+The logic takes 10 of the 90 cycles. The walker's skid buffer and its result
+register add one cycle each at the slice's ports, so the path has 4 spare
+cycles against the specification's 96.
 
 13.3 Shootdown
 --------------
