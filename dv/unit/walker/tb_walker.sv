@@ -307,6 +307,9 @@ module tb_walker
 
   mem_op_t                      mem_ops         [        $];
 
+  // Answers to the held slots wait, so that a test can time a walk's fill
+  bit          [WALK_SLOTS-1:0] mem_hold;
+
   // Requests per hart, one walk outstanding per hart, or several in burst
   // mode, where the answers are matched by id
   pt_walk_req_t                 queue           [NUM_HARTS] [$];
@@ -753,7 +756,7 @@ module tb_walker
         pick      = -1;
         due_count = 0;
         foreach (mem_ops[i]) begin
-          if (mem_ops[i].due <= cycle) begin
+          if (mem_ops[i].due <= cycle && !mem_hold[mem_ops[i].slot]) begin
             due_count++;
             if ($urandom_range(due_count - 1) == 0) begin
               pick = i;
@@ -1000,5 +1003,9 @@ module tb_walker
 
   `include "tb_walker_join.svh"
   `include "tb_walker_tests.svh"
+
+  // Included last, because a process declared ahead of the sequence moves
+  // the random seeds of the sequence and of the clocked models
+  `include "tb_walker_race.svh"
 
 endmodule

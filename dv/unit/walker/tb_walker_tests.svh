@@ -2494,6 +2494,7 @@ initial begin
     test_cache_levels();
     test_cache_modes();
   end
+  test_root_race();
 
   foreach (kinds[k]) begin
     $display("results checked against the reference: %0d %s", kinds[k], k);
