@@ -472,9 +472,9 @@ All four miss entries busy         The request waits for any miss answer
 --------------------------
 
 The purge compare has two stages. The cycle of acceptance registers the
-action, its last page, whether the range crosses into the next 2 MiB frame,
-and the guest hash of its first frame. The next cycle hashes the last
-page's frame, compares every entry against the coverage rule and clears the
+action, the low nine bits of its last page, the next 2 MiB frame, whether
+the range crosses into that frame, and the guest hash of its first frame.
+The next cycle hashes the last page of a crossing range, compares every entry against the coverage rule and clears the
 covered valid bits, and ``purge_done_o`` pulses one cycle later. A range of
 at most 512 pages touches at most two 2 MiB frames, which keeps the compare
 to the first frame and, for a crossing range, the next one.
@@ -518,8 +518,10 @@ write enables start from flops while the victim is still that of the tree's
 current state. The first overlapping and the first free entry are found by
 prefix ORs.
 The last page is formed from a 9-bit sum and the next-frame step, with no
-full-width add, and its frame is hashed after the register, so the hash
-does not follow the increment. The removal counts are taken a cycle after
+full-width add. The two are registered apart, because the compare reads the
+next frame only when the sum carries, so the carry never steers the
+increment. The last page is hashed after the register, so the hash does not
+follow the increment. The removal counts are taken a cycle after
 the clear from registered clear vectors, so they reach a counter 6 cycles
 after the clear for a hart filter and 7 for the cluster.
 
@@ -578,8 +580,9 @@ S3       Compare tag, V, ``vs_bare``, VMID, ASID and G in all 12 ways
          and check parity. Select the hit, pick the fill's way and build
          the answer and the RAM word. Compare probes and sweeps against
          their actions.
-S4       Answer a hit, or allocate or join an MSHR. Write a fill, update
-         PLRU, and clear covered, parity-failed or doubly hit ways.
+S4       Answer a hit, or allocate or join an MSHR. Write a fill, register
+         the PLRU touch, and clear covered, parity-failed or doubly hit
+         ways. The touch updates the tree in the next cycle.
 Out      One answer register per L1 port, one answer per cycle.
 =======  =====================================================================
 
@@ -726,6 +729,9 @@ Read of the set a fill writes      A lookup whose set matches a writing fill
                                    step or another fill always waits
 Fill for a page already in a set   Written to that way, else the first
                                    invalid way, else the PLRU victim
+PLRU touch of the op ahead         A fill in S3 picks its victim from the tree
+                                   before the touch of the op one cycle ahead
+                                   of it, which is applied a cycle after S4
 Stale or covered fill              No write, every waiter gets ``RES_RETRY``
 MSHR fill of an earlier context    Answered, not written (section 12.1)
 Walker result during a purge       A stale result is dropped at once and its
