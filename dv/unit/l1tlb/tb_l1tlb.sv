@@ -1923,6 +1923,158 @@ module tb_l1tlb
     test_end();
   endtask
 
+  // ===========================================================================
+  // Ranges at the end of a 2 MiB frame
+  // ===========================================================================
+  // Page number of a tag as the context forms it, sign extended in the modes
+  // that have an upper half
+  function automatic longint unsigned tag_page(input int unsigned ctx,
+                                               input longint unsigned tag);
+    longint unsigned page;
+    int              sign;
+    page = tag & ((64'd1 << VPN_W) - 1);
+    unique case (contexts[ctx].s_mode)
+      MODE_SV39: sign = 26;
+      MODE_SV48: sign = 35;
+      MODE_SV57: sign = 44;
+      default:   sign = -1;
+    endcase
+    if (sign >= 0 && page[sign]) begin
+      page |= (64'd1 << 52) - (64'd1 << sign);
+    end
+    return page;
+  endfunction
+
+  // Valid entry of one size that holds a tag, or -1
+  function automatic int entry_slot(input longint unsigned tag, input int unsigned size);
+    longint unsigned want;
+    want = (tag & ((64'd1 << VPN_W) - 1)) >> (9 * size);
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (dut.u_array.valid_q[e] && int'(dut.u_array.entry_q[e].size) == size
+          && 64'(dut.u_array.entry_q[e].vpn) >> (9 * size) == want) begin
+        return int'(e);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Entries of one size lie in the range's first frame, the next frame and
+  // the frame after. The range starts at page 500 of the first frame and
+  // ends at its page 511 or, one page longer, at page 0 of the next frame.
+  // Each entry is expected kept or removed from where it lies, and then
+  // found there or missed.
+  task automatic frame_purge(input pt_sd_kind_e kind, input string kind_name,
+                             input int unsigned ctx, input longint unsigned frame,
+                             input int unsigned size, input bit crosses);
+    longint unsigned  mask;
+    longint unsigned  tags      [$];
+    int unsigned      near      [$];
+    int unsigned      low       [$];
+    bit               gone      [$];
+    int               slot      [$];
+    bit [GHASH_W-1:0] hash      [3];
+    int unsigned      first_new;
+    int               index;
+    pt_action_t       list      [$];
+    string            what;
+
+    mask = (64'd1 << VPN_W) - 1;
+    what = $sformatf("%s of %0d pages from frame %h, %s entries", kind_name, crosses ? 13 : 12,
+                     frame, size == 0 ? "4 KiB" : size == 1 ? "2 MiB" : "1 GiB");
+
+    // Entry pages, each with the first of the three frames it lies in
+    if (size == 0) begin
+      int unsigned frame_index[6] = '{0, 0, 0, 1, 1, 2};
+      int unsigned frame_page [6] = '{499, 505, 511, 0, 1, 0};
+      foreach (frame_index[p]) begin
+        tags.push_back((((frame + frame_index[p]) << 9) + frame_page[p]) & mask);
+        near.push_back(frame_index[p]);
+        low.push_back(frame_page[p]);
+      end
+    end else begin
+      for (int unsigned k = 0; k < 3; k++) begin
+        longint unsigned tag;
+        bit              seen;
+        tag  = ((frame + k) << 9) & mask & ~(pages_of(size) - 1);
+        seen = 1'b0;
+        foreach (tags[p]) begin
+          seen |= tags[p] == tag;
+        end
+        if (!seen) begin
+          tags.push_back(tag);
+          near.push_back(k);
+          low.push_back(0);
+        end
+      end
+    end
+
+    // ADDR removes what overlaps the range. GPA removes every entry of a
+    // frame the range touches, and a 1 GiB entry always (gbig).
+    foreach (tags[p]) begin
+      if (kind == SD_GPA && size >= 2) begin
+        gone.push_back(1'b1);
+      end else if (kind == SD_ADDR && size == 0) begin
+        gone.push_back(near[p] == 0 ? low[p] >= 500 : near[p] == 1 && crosses && low[p] == 0);
+      end else begin
+        gone.push_back(near[p] == 0 || (near[p] == 1 && crosses));
+      end
+    end
+
+    // The three frames must differ in their guest hash, or a kept entry
+    // would be an allowed overpurge
+    if (kind == SD_GPA) begin
+      for (int unsigned k = 0; k < 3; k++) begin
+        hash[k] = pt_ghash(FULL_VPN_W'(((frame + k) << 9) & mask));
+      end
+      if (hash[0] == hash[1] || hash[1] == hash[2] || hash[0] == hash[2]) begin
+        fail($sformatf("%s: frames share a guest hash", what));
+      end
+    end
+
+    first_new = map_count;
+    foreach (tags[p]) begin
+      index = sv57_map(ctx, tag_page(ctx, tags[p]), size);
+      maps[index].gbig = contexts[ctx].virt && size >= 2;
+    end
+    flush_all();
+    foreach (tags[p]) begin
+      load_page(ctx, tag_page(ctx, tags[p]), 1'b0, 1'b0, $sformatf("%s: page %h", what, tags[p]));
+      slot.push_back(entry_slot(tags[p], size));
+      if (slot[p] < 0) begin
+        fail($sformatf("%s: no entry written for page %h", what, tags[p]));
+      end
+    end
+
+    list.push_back(action_of(kind, contexts[ctx].virt, 1'b0, 1'b0, ctx,
+                             tag_page(ctx, (frame << 9) + 500), crosses ? 13 : 12));
+    apply_actions(list, 1'b0);
+    foreach (tags[p]) begin
+      if (slot[p] >= 0 && dut.u_array.valid_q[slot[p]] == gone[p]) begin
+        fail($sformatf("%s: entry of page %h %s", what, tags[p], gone[p] ? "kept" : "removed"));
+      end
+    end
+    foreach (tags[p]) begin
+      load_page(ctx, tag_page(ctx, tags[p]), !gone[p], 1'b0,
+                $sformatf("%s: page %h after the action", what, tags[p]));
+    end
+
+    drop_maps(first_new);
+    flush_all();
+  endtask
+
+  task automatic test_frame_end(input pt_sd_kind_e kind, input string kind_name,
+                                input int unsigned ctx, input longint unsigned frame,
+                                input string where);
+    test_begin($sformatf("%s range to or across the end of %s", kind_name, where));
+    l2_retry_pct = 0;
+    for (int unsigned size = 0; size < 3; size++) begin
+      frame_purge(kind, kind_name, ctx, frame, size, 1'b0);
+      frame_purge(kind, kind_name, ctx, frame, size, 1'b1);
+    end
+    l2_retry_pct = 8;
+    test_end();
+  endtask
+
   task automatic test_purge_kinds();
     test_begin("purge of every kind and flush");
     for (int unsigned round = 0; round < 40; round++) begin
@@ -2436,6 +2588,20 @@ module tb_l1tlb
       test_huge_page(0);
       test_huge_page(2);
       test_sv57_range();
+    end
+
+    // First frames: inside a 1 GiB page, at the end of one, and the top of the tag
+    test_frame_end(SD_ADDR, "ADDR", 0, 64'h2_8123, "a 2 MiB frame");
+    test_frame_end(SD_ADDR, "ADDR", 0, 64'h3_FFFF, "a 1 GiB page, a carry into VA bit 39");
+    test_frame_end(SD_ADDR, "ADDR", 0, (64'd1 << (VPN_W - 9)) - 1,
+                   "the top frame of the tag, wrapping to frame 0");
+    if (HYP) begin
+      test_frame_end(SD_GPA, "GPA", 6, 64'h2_8123, "a 2 MiB guest frame");
+      test_frame_end(SD_GPA, "GPA", 6, 64'h3_FFFF, "a 1 GiB guest page, a carry into GPA bit 39");
+      contexts[6].g_mode = MODE_SV57;
+      test_frame_end(SD_GPA, "GPA", 6, (64'd1 << (VPN_W - 9)) - 1,
+                     "the top guest frame of the tag, wrapping to frame 0");
+      contexts[6].g_mode = MODE_SV48;
     end
     test_purge_kinds();
     test_context_change(0);

@@ -512,7 +512,7 @@ package tb_l1tlb_model_pkg;
     if (vs_ok && !g_ok && (mr.must_walk || chance(50) || force_fault)) begin
       f.fault.dep  = 1'b1;
       f.fault.kind = FLT_GUEST;
-      f.fault.gpa  = PA_W'(guest_addr(r, m) | longint'(rnd(4096)));
+      f.fault.gpa  = XLEN'(guest_addr(r, m) | longint'(rnd(4096)));
       return f;
     end
     if (vs_ok && g_ok && r.access == ACC_STORE && (mr.must_walk || chance(50))) begin
