@@ -1258,6 +1258,190 @@ module tb_l2tlb;
   endtask
 
   // ===========================================================================
+  // Fill behind a hit to the same full set
+  // ===========================================================================
+  // The touch of a hit reaches its tree in the cycle after S4, so a fill whose
+  // S3 is that cycle, or S4 itself, takes the victim of the tree before the
+  // touch. The hit is on the way that tree would replace, so a fill that saw
+  // the touch would pick another way. The 4 KiB, 2 MiB and 1 GiB pages of the
+  // case all index the same 4 KiB set and the same 2 MiB set, so a touch sent
+  // to the wrong tree shows in the other one.
+  localparam int unsigned RACE_SET     = 'h35;
+  localparam int unsigned RACE_MID_SET = 'h1a;
+
+  longint      race_hit_cycle;
+  longint      race_fill_cycle;
+  int unsigned race_fill_way;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.s4_answer_hit) begin
+      race_hit_cycle = cycle;
+    end
+    if (rst_n && dut.s3_writes_q) begin
+      race_fill_cycle = cycle;
+      race_fill_way   = int'(dut.s3_victim);
+    end
+  end
+
+  // Both trees against the reference. The 2 MiB tree holds the way-2 node in
+  // bit 1.
+  function automatic void check_trees(input ref_set_t small_set, input ref_set_t mid_set,
+                                      input string what);
+    logic [pt_l2tlb_pkg::PLRU_W-1:0] small_tree;
+    logic [                     1:0] mid_tree;
+    small_tree = dut.u_array.plru_q[RACE_SET];
+    mid_tree   = dut.u_array.mid_plru_q[RACE_MID_SET];
+    for (int unsigned node = 0; node < pt_l2tlb_pkg::PLRU_W; node++) begin
+      if (small_tree[node] != small_set.node[node]) begin
+        fail($sformatf("%s: 4 KiB tree %b, node %0d differs from the reference", what, small_tree,
+                       node));
+      end
+    end
+    if (mid_tree[1] != mid_set.node[0] || mid_tree[0] != mid_set.node[1]) begin
+      fail($sformatf("%s: 2 MiB tree %b, the reference has %b%b", what, mid_tree, mid_set.node[0],
+                     mid_set.node[1]));
+    end
+  endfunction
+
+  // A held walk for a pool page that the set lacks is released delay cycles
+  // after the hit is sent. Returns the cycles from the hit's S4 to the fill's
+  // S3.
+  task automatic touch_race(inout ref_set_t set, input vpn_t pool[], input int unsigned first_way,
+                            input int unsigned delay, input string what, output int gap);
+    int unsigned hit_way;
+    int unsigned victim;
+    int unsigned walks_before;
+    int unsigned start;
+    int          latency;
+    vpn_t        fresh;
+    bit          held;
+    ref_set_t    touched;
+
+    hit_way = ref_victim(set);
+    start   = $urandom_range(pool.size() - 1);
+    fresh   = '0;
+    for (int unsigned n = 0; n < pool.size(); n++) begin
+      vpn_t candidate;
+      candidate = pool[(start+n)%pool.size()];
+      held      = 1'b0;
+      for (int unsigned way = 0; way < set.ways; way++) begin
+        held |= set.valid[way] && set.held[way] == candidate;
+      end
+      if (!held && fresh == '0) begin
+        fresh = candidate;
+      end
+    end
+
+    settle();
+    walker_auto = 1'b0;
+    send(make_req(0, 0, fresh, ACC_LOAD, 1'b0, ctx_a));
+    wait_walks(1);
+    race_hit_cycle  = -1;
+    race_fill_cycle = -1;
+    walks_before    = walks;
+    send(make_req(1, 0, set.held[hit_way], ACC_LOAD, 1'b0, ctx_a));
+    tick(int'(delay));
+    release_index = 0;
+    wait_answer(1, 0);
+    wait_answer(0, 0);
+    walker_auto = 1'b1;
+    tick(2);
+
+    latency = int'(answer_cycle[1][0] - accept_cycle[1][0]);
+    if (latency != HIT_CYCLES || walks != walks_before || answer[1][0].result != RES_LEAF) begin
+      fail($sformatf("%s: page %h in way %0d did not hit (%0d cycles)", what, set.held[hit_way],
+                     hit_way, latency));
+    end
+    if (answer[0][0].result != RES_LEAF) begin
+      fail($sformatf("%s: fill of %h answered %0d", what, fresh, answer[0][0].result));
+    end
+    gap = int'(race_fill_cycle - race_hit_cycle);
+    if (race_hit_cycle < 0 || race_fill_cycle < 0 || gap < 0) begin
+      fail($sformatf("%s: hit in S4 at %0d, fill in S3 at %0d", what, race_hit_cycle,
+                     race_fill_cycle));
+      gap = -1;
+    end
+
+    touched = set;
+    ref_touch(touched, hit_way);
+    victim = gap >= 0 && gap <= 1 ? hit_way : ref_victim(touched);
+    if (race_fill_way != first_way + victim) begin
+      fail($sformatf("%s: fill %0d cycles after the hit's S4 took way %0d, want way %0d", what, gap,
+                     race_fill_way, first_way + victim));
+    end
+    set               = touched;
+    set.held[victim]  = fresh;
+    set.valid[victim] = 1'b1;
+    ref_touch(set, victim);
+  endtask
+
+  task automatic test_touch_before_fill();
+    ref_set_t small_set;
+    ref_set_t mid_set;
+    vpn_t     small_pool[12];
+    vpn_t     mid_pool  [6];
+    vpn_t     big_page;
+    int       gap;
+    int       gap_count [4];
+    begin_test("touch_before_fill");
+    pulse_flush();
+    settle();
+    small_set      = '{default: 0};
+    mid_set        = '{default: 0};
+    small_set.ways = L2_WAYS;
+    mid_set.ways   = L2_SP_WAYS - 1;
+    gap_count      = '{default: 0};
+    foreach (small_pool[i]) begin
+      small_pool[i] = page(REG_4K, longint'(i + 1) << 15 | RACE_MID_SET << 9 | RACE_SET);
+    end
+    foreach (mid_pool[i]) begin
+      mid_pool[i] = page(REG_2M, longint'(i + 1) << 15 | RACE_MID_SET << 9 | RACE_SET);
+    end
+    big_page = page(REG_1G, RACE_MID_SET << 9 | RACE_SET);
+
+    // Fills into the empty ways fix both trees, and the 1 GiB way touches neither
+    for (int unsigned i = 0; i < small_set.ways; i++) begin
+      ref_lookup(small_set, small_pool[i], "4K");
+    end
+    for (int unsigned i = 0; i < mid_set.ways; i++) begin
+      ref_lookup(mid_set, mid_pool[i], "2M");
+    end
+    expect_lookup(big_page, ctx_a, 1'b0, "1 GiB page");
+    expect_lookup(big_page, ctx_a, 1'b1, "1 GiB page");
+    tick(2);
+    check_trees(small_set, mid_set, "after the first fills");
+
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned delay = 0; delay < 5; delay++) begin
+        touch_race(small_set, small_pool, 0, delay, $sformatf("4K race, delay %0d", delay), gap);
+        gap_count[gap < 0 || gap > 3 ? 3 : gap]++;
+        check_trees(small_set, mid_set, $sformatf("after a 4K race %0d cycles apart", gap));
+        touch_race(mid_set, mid_pool, pt_l2tlb_pkg::SP_BASE, delay,
+                   $sformatf("2M race, delay %0d", delay), gap);
+        gap_count[gap < 0 || gap > 3 ? 3 : gap]++;
+        check_trees(small_set, mid_set, $sformatf("after a 2M race %0d cycles apart", gap));
+
+        // Hits and misses of every size between the races
+        repeat (4) begin
+          ref_lookup(small_set, small_pool[$urandom_range(11)], "4K");
+          ref_lookup(mid_set, mid_pool[$urandom_range(5)], "2M");
+          expect_lookup(big_page, ctx_a, 1'b1, "1 GiB page");
+        end
+        tick(2);
+        check_trees(small_set, mid_set, "after hits of every size");
+      end
+    end
+    $display("touch_before_fill: fills 0, 1, 2 and more cycles after the hit's S4: %0d %0d %0d %0d",
+             gap_count[0], gap_count[1], gap_count[2], gap_count[3]);
+    for (int unsigned n = 0; n < 3; n++) begin
+      if (gap_count[n] == 0) begin
+        fail($sformatf("no fill reached S3 %0d cycles after a hit's S4", n));
+      end
+    end
+    end_test();
+  endtask
+
+  // ===========================================================================
   // D-bit upgrade overwrites the entry in place
   // ===========================================================================
   task automatic test_dirty_upgrade();
@@ -3320,6 +3504,7 @@ module tb_l2tlb;
     test_fill_then_lookup();
     test_fill_pair();
     test_replacement(200);
+    test_touch_before_fill();
     test_dirty_upgrade();
     test_stale();
     test_rsp_buffer();
