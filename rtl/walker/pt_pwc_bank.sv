@@ -101,12 +101,11 @@ module pt_pwc_bank
   logic   [WALK_SLOTS-1:0]                 fill_slot_same;
   logic   [   ENTRIES-1:0]                 free_in_mask;
   logic   [    LEVELS-1:0]                 level_ge_q        [ENTRIES];
-  logic   [    LEVELS-1:0]                 fill_level_pick;
-  logic   [   ENTRIES-1:0]                 upper_in_mask;
+  logic   [ TOP_LEVEL:1]                   fill_level_pick;
   logic   [   ENTRIES-1:0]                 rr_above_q;
-  logic   [   ENTRIES-1:0]                 upper_above;
   logic   [   ENTRIES-1:0]                 mask_above;
-  logic   [   ENTRIES-1:0]                 evict_pool;
+  logic   [ TOP_LEVEL:1][   ENTRIES-1:0]   level_pool;
+  logic   [ TOP_LEVEL:1][   ENTRIES-1:0]   level_below;
   logic   [   ENTRIES-1:0]                 evict_below;
   logic   [   ENTRIES-1:0]                 rr_grant;
   logic                                    rr_advance;
@@ -235,35 +234,49 @@ module pt_pwc_bank
   // and the victim sets the valid and written bits without an index. A full
   // mask gives up an entry of the fill's own level or above where it holds
   // one, so that the pointers nearest the leaves outlast the upper ones. Each
-  // entry keeps its level also as a thermometer code, so that the level test
-  // is one AND-OR on registers. The round-robin pool is the first non-empty
-  // one of the upper entries past the pointer, the upper entries, the mask
-  // past the pointer and the mask, whose four tests run side by side.
+  // entry keeps its level also as a thermometer code, and the round-robin
+  // pick is made for every fill level from registers alone. The fill's level
+  // then selects one of those picks, so it reaches the entries' enables
+  // through one AND-OR. Each pick's pool is the first non-empty one of the
+  // upper entries past the pointer, the upper entries, the mask past the
+  // pointer and the mask.
   assign free_in_mask = fill_mask_i & ~valid_q;
   assign rr_advance   = fill_write && free_in_mask == '0;
+  assign mask_above   = fill_mask_i & rr_above_q;
 
   always_comb begin
-    for (int unsigned level = 0; level < LEVELS; level++) begin
-      fill_level_pick[level] = fill_level_i == LVL_W'(level);
-    end
-    for (int unsigned i = 0; i < ENTRIES; i++) begin
-      upper_in_mask[i] = fill_mask_i[i] && valid_q[i] && (level_ge_q[i] & fill_level_pick) != '0;
+    for (int unsigned level = 1; level <= TOP_LEVEL; level++) begin
+      logic [ENTRIES-1:0] upper;
+      logic [ENTRIES-1:0] upper_above;
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        upper[i] = fill_mask_i[i] && valid_q[i] && level_ge_q[i][level];
+      end
+      upper_above = upper & rr_above_q;
+      level_pool[level] = upper_above != '0 ? upper_above
+          : upper != '0 ? upper : mask_above != '0 ? mask_above : fill_mask_i;
     end
   end
 
-  assign upper_above = upper_in_mask & rr_above_q;
-  assign mask_above  = fill_mask_i & rr_above_q;
-  assign evict_pool  = upper_above != '0 ? upper_above
-      : upper_in_mask != '0 ? upper_in_mask : mask_above != '0 ? mask_above : fill_mask_i;
+  for (genvar level = 1; level <= TOP_LEVEL; level++) begin : g_level_pick
+    pt_prefix_or #(
+        .N(ENTRIES)
+    ) u_below (
+        .bits_i (level_pool[level]),
+        .below_o(level_below[level])
+    );
+  end
 
-  pt_prefix_or #(
-      .N(ENTRIES)
-  ) u_evict_below (
-      .bits_i (evict_pool),
-      .below_o(evict_below)
-  );
-
-  assign rr_grant = evict_pool & ~evict_below;
+  always_comb begin
+    for (int unsigned level = 1; level <= TOP_LEVEL; level++) begin
+      fill_level_pick[level] = fill_level_i == LVL_W'(level);
+    end
+    rr_grant    = '0;
+    evict_below = '0;
+    for (int unsigned level = 1; level <= TOP_LEVEL; level++) begin
+      rr_grant    |= fill_level_pick[level] ? level_pool[level] & ~level_below[level] : '0;
+      evict_below |= fill_level_pick[level] ? level_below[level] : '0;
+    end
+  end
 
   // The pointer is the mask of the entries above the last round-robin victim
   always_ff @(posedge clk_i or negedge rst_ni) begin
