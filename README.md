@@ -220,9 +220,9 @@ each unit of the HYP build at 4 harts, with the units kept apart, from
 
 No data corruption or hang is known in the RTL. The 4-hart HYP layout of
 the final release 1.1 RTL passes at both corners with a hold uncertainty of
-50 ps, its routed netlist is proved against the RTL, and the 16-hart
-whole-design reports at 16 harts were made before the shared walk caches
-and the walk join and were not made again, as listed below.
+50 ps, its routed netlist is proved against the RTL, and the 16-hart HYP
+whole-design report is clean. The 16-hart NATIVE report is not, as listed
+below.
 
 - The layout gives the port delays against the clock at the last register
   of the reset synchronizer (`syn/pnr_ports.sdc`), so each corner times its
@@ -255,27 +255,38 @@ and the walk join and were not made again, as listed below.
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
   on pt_top's resets are therefore not looked for.
-- The 16-hart NATIVE synthesis meets the clock by its estimate (+68 ps),
+- The 16-hart NATIVE synthesis meets the clock by its estimate (+47 ps),
   but its whole-design report, which times the netlist with ideal clocks
-  and without the buffers left to layout, has 493 late endpoints among the
-  worst 1,000, worst -153.3 ps: the distributor's timeout scan
-  (`scan2_slot_q`) into its pending masks and the link unit's trackers, the
-  agent's offer into the DTLB purge's last page (-41.7 ps) and the
-  distributor's stamps (-30.9 ps). The distributor paths have been in the
-  RTL since release 1.0 and were not worked on. The HYP report is clean.
-- The 16-hart syntheses and their whole-design reports, the walker's share
-  of the unit table and the datasheet's timing figures of the walker are
-  those of the RTL before the shared walk caches and the walk join. The
-  walker alone at 4 harts meets by 4 ps (HYP) and 1 ps (NATIVE) by the
-  estimate, against +9.5 and +15.6 ps before, and is about 29% larger in
-  the HYP build (per-slot root bits of every entry). One run of the join
-  alone gave a NATIVE walker netlist report of -29.9 ps on the result
-  arbiter into a credit count; the merged walker's report was not read.
-- The walker's unit bench fails at seed 3 (no first step met a matching
-  walk, a join case that expects the timing to arise) and seed 5 (an ASID
-  purge removed the global path, a check of residency that the victim
-  choice can undo). Seeds 1, 2 and 4 pass, and `make unit` runs seed 1.
-  Neither failure is a wrong answer, and neither was looked into further.
+  and without the buffers left to layout, has no endpoint above zero among
+  its worst 1,000. The walker's VS bank has 411 of them, worst -140.2 ps,
+  from the walk-cache mask register through the victim pick of a full mask
+  into the load enables of the entries, each of which drives close to 200
+  register pins. With the root-tagged banks before this release's repair,
+  the same report had 44 walker endpoints late, worst -13.3 ps, on the fill
+  register into the same entries. Two repairs were synthesized: a
+  thermometer code of each entry's level with the victim pools tested side
+  by side (-244.6 ps), then the round-robin pick made for every fill level
+  from registers (-140.2 ps, the RTL as it is). Both meet in the walker
+  synthesized alone at 16 harts and in the HYP build, so the loss lies in
+  how the whole NATIVE build sizes the enables. The cure that is left is to
+  register the victim and write the entry's wide fields one cycle later,
+  which needs a rule for a purge in that cycle. The other late endpoints
+  are those of release 1.1: the L1 arrays' pair register into their
+  entries (-101.5 ps), the distributor's timeout scan (-42.1 ps) and the
+  link unit's receive state. The HYP report is clean.
+- The walker's unit bench passes at seeds 1 to 8 in both builds (the NATIVE
+  one run by hand, as no make target runs it), and `make unit` runs seed 1.
+  Its join and residency cases expect timings and victims that the draws
+  make likely, not certain: seeds 3 and 5 failed on the RTL before the
+  repair of the late paths (no first step met a matching walk, and an ASID
+  purge removed the global path), and with the draws shifted by one more
+  test, seeds 4, 7 and 8 failed where a level-1 fill evicted, as the victim
+  rule allows, the nested level-4 entry that the Sv57 sharing case expects
+  to stay. None of these is a wrong answer.
+- The L1 unit bench on the NATIVE build, which no make target runs, fails
+  "epoch bump with stale answers" at seed 1 (cycle 368): it expects three
+  miss requests sent again and sees four. It fails the same way at commit
+  8f08918, before the repair of the late paths, and was not looked into.
 - A REQ that the fabric holds up keeps its request's slot after the request
   completes, so a link that stays backed up leaves the cluster 31 slots,
   and one tracker toward that peer until it sends a HELLO.
@@ -358,12 +369,6 @@ and the walk join and were not made again, as listed below.
   in release 1.0 to 169 and 194 in release 1.1 (2 and 4 harts per
   cluster). Release 1.1 changes the L1 wait buffer and which walks a
   shootdown ends, and which change moved it was not looked for.
-- The run of `.ci/run` before landing was made on a clean clone of the
-  final RTL and tests, before the last documentation commits, and passed
-  in about 35 minutes beside 16-hart syntheses: lint and elaboration 134 s,
-  the mutants 137 s (115 killed, 2 waived), the proofs 475 s, `make test`
-  1,094 s and `make coverage` 303 s (HYP 98.7% lines and 98.2% branches,
-  NATIVE 97.7% and 97.3%).
 - The bound of 64 cycles on handling a HELLO, plus one cycle for each
   timeout in that time, is derived by reasoning, not proved. The tests
   measure 8 to 11 cycles under a flooded ACK channel.
