@@ -242,7 +242,7 @@ bool cacheable(const WalkStep& step) {
 
 // A TLB entry can give the answer: a translation of a paged stage, or the
 // page fault of a cacheable first-stage leaf's permissions. A store to a
-// clean page is walked again, so an entry never gives its fault.
+// writable clean page is walked again, so an entry never gives that fault.
 bool entry_answer(const XlateReq& req, const WalkResult& walk) {
   if (!walk.rsp.fault) {
     return walk.page_shift < 64;
@@ -255,7 +255,7 @@ bool entry_answer(const XlateReq& req, const WalkResult& walk) {
   if (last.stage != Stage::First || !(last.value & (PTE_R | PTE_W | PTE_X)) || !cacheable(last)) {
     return false;
   }
-  return req.access != Access::Store || (last.value & PTE_D);
+  return req.access != Access::Store || !(last.value & PTE_W) || (last.value & PTE_D);
 }
 
 // The walk-cache entry that holds the old value is covered by the action
