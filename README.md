@@ -178,15 +178,15 @@ measured again.
 | Line and branch coverage, HYP, 4 harts, release 1.1 before the shared walk caches and the walk join (not measured again) | 90% of lines and of branches | 98.7% lines, 98.2% branches, every plan point hit (82, the 42 of release 1.1 included), 1 RTL cover point unhit, listed with its reason below | `make coverage` (hyp half) |
 | Line and branch coverage, NATIVE, 4 harts, release 1.1 before the shared walk caches and the walk join (not measured again) | 90% of lines and of branches | 97.7% lines, 97.2% branches (the walker's step 100% with its two-stage paths left out of the build), every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat, release 1.0 | 1739 ps | met by 83 ps (estimate), 1,213,435 cells | `make synth-hyp SYNTH_HARTS=4` |
-| Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), release 1.1 | 1739 ps | missed by 125 ps (estimate, on register-to-border paths such as the agent's offer into the ITLB purge; the layout meets), 1,363,056 cells | `make pnr` (its synthesis step) |
-| Synthesis, HYP, 16 harts, slow corner, release 1.1 before the shared walk caches and the walk join | 1739 ps | met by 104 ps (estimate), 4,756,191 cells; whole-design report clean, worst endpoint +82.3 ps (the L2 MSHR window scope's last page) | `make synth-hyp` |
-| Synthesis, NATIVE, 16 harts, slow corner, release 1.1 before the shared walk caches and the walk join | 1739 ps | met by 68 ps (estimate), 2,873,412 cells; whole-design report 493 late endpoints among the worst 1,000, worst -153.3 ps, on the distributor's timeout scan into its pending and tracker state, then the agent's offer into the DTLB purge's last page (-41.7 ps) and the distributor's stamps (-30.9 ps) | `make synth-native` |
+| Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), release 1.1 | 1739 ps | missed by 128 ps (estimate, on register-to-border paths such as the distributor's completion pick; the layout meets), 1,365,838 cells | `make pnr` (its synthesis step) |
+| Synthesis, HYP, 16 harts, slow corner, release 1.1 | 1739 ps | met by 70 ps (estimate), 4,796,327 cells; whole-design report clean, worst endpoint +3.5 ps (a G-stage walk-cache entry's root-equality bit, from the fill's mask register) | `make synth-hyp` |
+| Synthesis, NATIVE, 16 harts, slow corner, release 1.1 | 1739 ps | met by 47 ps (estimate), 2,886,191 cells; whole-design report late at every one of its worst 1,000 endpoints, worst -140.2 ps, 411 of them in the walker's VS bank (the victim pick into the entries), then the L1 arrays' pair register into their entries (-101.5 ps) and the distributor's timeout scan (-42.1 ps) | `make synth-native` |
 | Synthesis, HYP, 16 harts, slow corner, with the longer wires and deeper clock tree of OpenROAD, release 1.1 before the L2 S2 and S3 changes | reported beside the default | missed by 382 ps (estimate; -495 ps in release 1.0), 4,823,462 cells; whole-design report 350 late endpoints, worst -208.3 ps (the agent's offer into the DTLB purge's last-page register), then the window scope's last-page sum and the distributor's timeout | `make synth-hyp SYNTH_WIRES=longer` |
 | Synthesis, NATIVE, 16 harts, slow corner, with the longer wires and deeper clock tree of OpenROAD, release 1.0 | reported beside the default | met by 20 ps (estimate), 2,787,617 cells; whole-design report 7 late endpoints, worst -14.9 ps | `make synth-native SYNTH_WIRES=longer` |
-| Layout, HYP, 4 harts, whole cluster, WC and BC corners, release 1.1, each corner's ports timed against its own clock tree, hold uncertainty 50 ps | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,833,876 signal nets), 0 DRC; setup +110.4 ps (WC), +743.8 ps (BC); hold +2.0 ps (WC), +1.2 ps (BC); no endpoint failing, no total negative slack | `make pnr` |
-| Layout size and run time, HYP, 4 harts, release 1.1 | none set | 1,818,593 cells with 115 RAM macros, 285,700 um2, 45.9% of a 792.9 x 792.9 um die; 1,634 s of flow steps on 6 threads, 18.6 GB peak, and 31 minutes for the whole target from an empty build folder, synthesis included, beside other runs | `make pnr` |
-| Cells from synthesis to the routed layout, HYP, 4 harts, release 1.1 | none set | netlist 1,363,056; floorplan 1,412,303; global placement 1,581,789; resize 1,540,763; detailed placement 1,540,763; clock tree 1,855,064; global route 1,874,111; routed 1,874,111 | `make pnr` (`syn/pnr_check.py`) |
-| Hold buffers at each repair step, HYP, 4 harts, release 1.1 | none set | after the clock tree 309,177; after global route 19,002; none after detailed route, no round of the routed repair needed | `make pnr` (`syn/pnr_check.py`) |
+| Layout, HYP, 4 harts, whole cluster, WC and BC corners, release 1.1, each corner's ports timed against its own clock tree, hold uncertainty 50 ps | every net routed, no router DRC violation, no negative setup or hold slack | every net routed (1,844,480 signal nets), 0 DRC; setup +84.8 ps (WC), +739.6 ps (BC); hold +24.4 ps (WC), +11.1 ps (BC); no endpoint failing, no total negative slack | `make pnr` |
+| Layout size and run time, HYP, 4 harts, release 1.1 | none set | 1,829,156 cells with 115 RAM macros, 286,469 um2, 46.0% of a 793.4 x 793.4 um die; 1,413 s of flow steps on 6 threads, 18.8 GB peak, and 27 minutes for the whole target from an empty build folder, synthesis included | `make pnr` |
+| Cells from synthesis to the routed layout, HYP, 4 harts, release 1.1 | none set | netlist 1,365,838; floorplan 1,414,298; global placement 1,581,110; resize 1,539,933; detailed placement 1,539,933; clock tree 1,857,820; global route 1,876,894; routed 1,877,876 | `make pnr` (`syn/pnr_check.py`) |
+| Hold buffers at each repair step, HYP, 4 harts, release 1.1 | none set | after the clock tree 309,636; after global route 19,022; after detailed route 982, in one round of the routed repair | `make pnr` (`syn/pnr_check.py`) |
 | Routed netlist against the synthesized netlist it was laid out from, release 1.1 | proved | proved register by register, 84 s, 2.7 GB | `make eqcheck-layout` |
 | Layout's synthesized netlist with the units kept in place, HYP, 4 harts, release 1.1: 13 unit modules against their RTL modules with their parameters, the DTLB and the L2 slice each in two links through a synthesis of the unit alone, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 16 proved: the L2 slice alone against its RTL 142 s, 2.9 GB, and the layout's slice against it 24 s; the DTLB alone 20 s, 1.1 GB, and the layout's DTLB 10 s; the ITLB 38 s, the walker 57 s, the others under 11 s, pt_top's own logic 1 s | `make eqcheck-synth` |
 | Netlists from X, 4 harts, release 1.1, the layout's synthesized HYP netlist, its routed netlist and the NATIVE netlist: handshake, interrupt, APB and link outputs known through the cold reset and a cluster reset alone, registers restored, HELLOs of generation 1 then 2 | all known | all known on all three | `make netlist-reset-hyp NETLIST_hyp=...`, `make netlist-reset-native`, `make netlist-reset-routed` |
@@ -232,16 +232,17 @@ below.
   tree's skew to that register shows in port slack.
 - Hold is signed off against a clock uncertainty of 50 ps with no derate,
   and the RAM macros have one Liberty file, used at both corners. The repair
-  on estimated wires aims 15 ps past that uncertainty and adds 309,177 hold
+  on estimated wires aims 15 ps past that uncertainty and adds 309,636 hold
   buffers after the clock tree, nearly all of them on short paths between
-  registers, and 19,002 after global route. The routed wires left every
-  endpoint above the uncertainty, so no routed repair ran, and the hold
-  slack against the 50 ps is small: +2.0 ps at WC and +1.2 ps at BC.
-- Synthesis with the unit boundaries kept misses the clock by 125 ps by its
+  registers, and 19,022 after global route. The routed wires left some
+  endpoints below the aim, and one round of the routed repair added 982
+  buffers. The hold slack against the 50 ps is +24.4 ps at WC and +11.1 ps
+  at BC.
+- Synthesis with the unit boundaries kept misses the clock by 128 ps by its
   estimate. It gives each kept module a share of the period at its
   borders, and its worst paths are short ones from a register to a border
-  (the agent's offer into the ITLB purge port). The paths inside the units
-  meet, and the layout's setup slack after routing is +110.4 ps at WC.
+  (the distributor's completion pick). The paths inside the units meet,
+  and the layout's setup slack after routing is +84.8 ps at WC.
 - The routed netlist is proved against its RTL through the synthesized
   netlist it was laid out from: each unit module of that netlist against
   its RTL module and pt_top's own logic with the units as boxes, then the
