@@ -187,8 +187,8 @@ measured again.
 | Layout size and run time, HYP, 4 harts, release 1.1 | none set | 1,829,156 cells with 115 RAM macros, 286,469 um2, 46.0% of a 793.4 x 793.4 um die; 1,413 s of flow steps on 6 threads, 18.8 GB peak, and 27 minutes for the whole target from an empty build folder, synthesis included | `make pnr` |
 | Cells from synthesis to the routed layout, HYP, 4 harts, release 1.1 | none set | netlist 1,365,838; floorplan 1,414,298; global placement 1,581,110; resize 1,539,933; detailed placement 1,539,933; clock tree 1,857,820; global route 1,876,894; routed 1,877,876 | `make pnr` (`syn/pnr_check.py`) |
 | Hold buffers at each repair step, HYP, 4 harts, release 1.1 | none set | after the clock tree 309,636; after global route 19,022; after detailed route 982, in one round of the routed repair | `make pnr` (`syn/pnr_check.py`) |
-| Routed netlist against the synthesized netlist it was laid out from, release 1.1 | proved | proved register by register, 84 s, 2.7 GB | `make eqcheck-layout` |
-| Layout's synthesized netlist with the units kept in place, HYP, 4 harts, release 1.1: 13 unit modules against their RTL modules with their parameters, the DTLB and the L2 slice each in two links through a synthesis of the unit alone, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 16 proved: the L2 slice alone against its RTL 142 s, 2.9 GB, and the layout's slice against it 24 s; the DTLB alone 20 s, 1.1 GB, and the layout's DTLB 10 s; the ITLB 38 s, the walker 57 s, the others under 11 s, pt_top's own logic 1 s | `make eqcheck-synth` |
+| Routed netlist against the synthesized netlist it was laid out from, release 1.1 | proved | proved register by register, 150 s, 2.9 GB | `make eqcheck-layout` |
+| Layout's synthesized netlist with the units kept in place, HYP, 4 harts, release 1.1: 13 unit modules against their RTL modules with their parameters, the DTLB and the L2 slice each in two links through a synthesis of the unit alone, and pt_top's own logic with the units as boxes | every proof decided and proved | 16 of 16 proved: the L2 slice alone against its RTL 68 s, 3.0 GB, and the layout's slice against it 28 s; the DTLB alone 30 s, 1.3 GB, and the layout's DTLB 4 s; the walker 141 s, the ITLB 30 s, the others under 27 s, pt_top's own logic 5 s | `make eqcheck-synth` |
 | Netlists from X, 4 harts, release 1.1, the layout's synthesized HYP netlist, its routed netlist and the NATIVE netlist: handshake, interrupt, APB and link outputs known through the cold reset and a cluster reset alone, registers restored, HELLOs of generation 1 then 2 | all known | all known on all three | `make netlist-reset-hyp NETLIST_hyp=...`, `make netlist-reset-native`, `make netlist-reset-routed` |
 | One top-level test on the 4-hart netlists, release 1.1, the layout's synthesized HYP netlist, its routed netlist and the NATIVE netlist | passes | passes (page_sizes) on all three | `make netlist-test-hyp NETLIST_hyp=...`, `make netlist-test-native`, `make netlist-test-routed` |
 
@@ -249,9 +249,9 @@ below.
   routed netlist against the synthesized one. The L2 slice and the DTLB go
   through a synthesis of the unit alone (`tools/README.rst`), because on
   release 1.0 the L2 slice's direct proof did not decide in 3,591 s and the
-  DTLB's took 835 s. The two parts of `make eqcheck` were run as
-  `make eqcheck-synth` and `make eqcheck-layout` on the reported layout, and
-  CI does not run them.
+  DTLB's took 835 s. `make eqcheck` was run whole on the reported layout,
+  and CI does not run it. No ECO or metal-change script exists: the
+  routed hold repair is a step of the flow (`syn/pnr_route_repair.tcl`).
 - The proof of pt_top's own logic runs with the checker's control rule off,
   because with it on the checker finds no partner of its own for the last
   stage of the reset synchronizer and leaves the proof undecided. Glitches
