@@ -140,43 +140,43 @@ check are in `syn/`.
 ## Measured results
 
 Figures at 16 harts and 40-cycle memory latency unless stated. The latency
-and throughput figures, and the counts of mutants and proofs, come from a
-run of `.ci/run` on a clean clone of the final RTL and tests (before the
-last documentation commits), which had passed its lint, mutant, proof,
-eight-cluster, Spike and unit stages and the first 187 of its 16-hart
-top-level runs when these figures were written, and the other figures from
-the runs outside CI named in the last column. Rows marked release 1.0 were
-measured on the release 1.0 RTL (commit 6d2d1f5) and have not been
-measured again.
+and throughput figures, the test counts, the mutants, the proofs and the
+coverage come from one run of `.ci/run` to its end on a clean clone of the
+final RTL and tests (commit 26ec38a, before the last documentation commits),
+and the other figures from the runs outside CI named in the last column, all
+on that RTL. The run took 45 minutes: lint and elaboration 152 s, the mutants
+304 s, the proofs 620 s beside those two, `make test` 1,552 s and
+`make coverage` 525 s. Rows marked release 1.0 were measured on the release
+1.0 RTL (commit 6d2d1f5) and have not been measured again.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | L1 hit latency, ITLB and DTLB | 2 cycles, 1 per cycle | 2 cycles, 1 per cycle | `make test` (l1_hit_latency) |
 | L2 hit latency after the L1 slot | 6 cycles, 1 per cycle | 6 cycles | `make test` (l2_hit_latency) |
-| Warm two-stage walk, walk request leaving the L2 slice to result at it | 96 cycles | 91 cycles | `make test` (guest_walk_latency) |
-| The same for Sv57 over Sv57x4 | 96 cycles | 91 cycles, two PTE reads | `make test` (sv57_warm_walk) |
+| Warm two-stage walk, walk request leaving the L2 slice to result at it | 96 cycles | 92 cycles | `make test` (guest_walk_latency) |
+| The same for Sv57 over Sv57x4 | 96 cycles | 92 cycles, two PTE reads | `make test` (sv57_warm_walk) |
 | L1 and L2 hit latency at Sv57, V=0 and V=1 | 2 and 6 cycles | 2 and 6 cycles | `make test` (sv57_hit_latency, sv57_warm_walk) |
 | Cold walk of Sv57 over Sv57x4 | completes, 35 PTE reads | completes, 35 reads in the model's order | `make test` (sv57_cold_walk, 4 harts) |
 | Eight Sv57x4 walks under AXI backpressure | complete | complete, 8 PTE reads outstanding at once | `make test` (sv57_concurrent_walks, 4 harts) |
-| Warm two-stage miss at the hart port | none set | 104 cycles | `make test` (guest_walk_latency) |
+| Warm two-stage miss at the hart port | none set | 105 cycles | `make test` (guest_walk_latency) |
 | Single-page shootdown to 16 harts, last payload beat to completion write | 40 cycles | 24 cycles | `make test` (sd_all_harts) |
 | ASID-wide shootdown to 16 harts | 400 cycles | 278 cycles | `make test` (sd_asid_latency) |
 | Single-page GPA shootdown to 16 harts | 40 cycles | 20 cycles | `make test` (review_gpa_single_page) |
-| Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 0.81% | `make test` (sd_throughput) |
-| The same at full rate, 24 random pages of one Sv48 space, 8 unanswered per TLB, eight draws | 3% | 0.65 to 1.01% (5.3 to 6.5% with walk caches private to each hart) | `make test` (sd_rate_cost, seeds 1 to 8) |
-| The same under walker-bound two-stage traffic | 3% | -0.68% (4.58% in release 1.0) | `make test` (sd_throughput_walker_bound) |
-| Worst load latency under a stream of shootdowns from 8 harts | bounded | 78 cycles from presentation, 68 from acceptance (482 in release 1.0) | `make test` (review_starvation) |
-| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 169 and 194 cycles (163 and 197 in release 1.0) | `make chip` (chip_eight_clusters) |
+| Throughput cost of one shootdown to 16 harts every 2,000 cycles | 3% | 0.85% | `make test` (sd_throughput) |
+| The same at full rate, 24 random pages of one Sv48 space, 8 unanswered per TLB, eight draws | 3% | 0.65 to 1.46% (5.3 to 6.5% with walk caches private to each hart) | `make test` (sd_rate_cost, seeds 1 to 8) |
+| The same under walker-bound two-stage traffic | 3% | -0.29% (4.58% in release 1.0) | `make test` (sd_throughput_walker_bound) |
+| Worst load latency under a stream of shootdowns from 8 harts | bounded | 79 cycles from presentation, 69 from acceptance (482 in release 1.0) | `make test` (review_starvation) |
+| Request to every hart of eight clusters, doorbell to completion, 2 and 4 harts per cluster | none set | 180 and 177 cycles at seed 1 (163 and 197 in release 1.0) | `make chip` (chip_eight_clusters) |
 | Request to one peer cluster that answers after 20 cycles, doorbell to completion | none set | 91 cycles | `make test` (xc_silent_peer) |
 | HELLO behind a flooded ACK channel, from its arrival at the block to its answer | 64 cycles to handle it | 8 to 11 cycles | `make test` (xc_hello_flood, xc_hello_flood_again, xc_hello_flood_timeout) |
-| Top-level runs, both builds | all pass | every list on 4-hart models of the final RTL, outside CI: 547 of 547; the 16-hart runs of `.ci/run` not all finished when this was written (187 passed, none failed) | `make test` (top) |
+| Top-level runs, both builds | all pass | 547 of 547 in the run of `.ci/run` (16 harts, and the 4-hart list on the 4-hart models) | `make test` (top) |
 | Eight-cluster runs: every action kind, HYP and NATIVE, cluster resets once, twice and two at once, and guest-scope actions checked for the removal of V=1 entries | all pass | 65 of 65 in the run of `.ci/run` | `make chip` |
 | Reference model against Spike, single-stage probes of Sv39, Sv48 and Sv57 and two-stage probes of every mode pair | all match | 18,986 of 18,986 | `make spike` |
-| Mutants | 30, half on control lines, at most 2 waived | 126 rows, 65 on control lines; 124 killed and 2 waived as proved equivalent, in the run of `.ci/run` on the final RTL | `make mutants` |
-| Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 668 s beside lint and the mutants in the run of `.ci/run` | `make formal` |
+| Mutants | 30, half on control lines, at most 2 waived | 138 rows, 69 on control lines; 136 killed and 2 waived as proved equivalent, in the run of `.ci/run` | `make mutants` |
+| Block-level proofs of 10 units | proved, bounded ones with their depth | 17 proof tasks pass: 12 full, 5 bounded (agent 10, 10 and 12 cycles, distributor 14, L1 replay bound 13), 620 s beside lint and the mutants in the run of `.ci/run` | `make formal` |
 | Protocol models, as one command | no error, each run decided in 5 minutes | shootdown messages with the walk join, 3 harts and two misses, 5,432,807 states in 140 s (`make model-sd_messages`); the window model with the second page of release 1.1 7,465 states in about 1 s (`make model-sd_window`); the 7 link runs of release 1.0 up to 707,860 states in 74 s, not run again | `make model` |
-| Line and branch coverage, HYP, 4 harts, release 1.1 before the shared walk caches and the walk join (not measured again) | 90% of lines and of branches | 98.7% lines, 98.2% branches, every plan point hit (82, the 42 of release 1.1 included), 1 RTL cover point unhit, listed with its reason below | `make coverage` (hyp half) |
-| Line and branch coverage, NATIVE, 4 harts, release 1.1 before the shared walk caches and the walk join (not measured again) | 90% of lines and of branches | 97.7% lines, 97.2% branches (the walker's step 100% with its two-stage paths left out of the build), every plan point hit, 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
+| Line and branch coverage, HYP, 4 harts, release 1.1 | 90% of lines and of branches | 98.8% lines, 98.3% branches, every plan point hit (82), 1 RTL cover point unhit, listed with its reason below | `make coverage` (hyp half) |
+| Line and branch coverage, NATIVE, 4 harts, release 1.1 | 90% of lines and of branches | 97.8% lines, 97.4% branches, every plan point hit (50), 1 RTL cover point unreachable (listed below) | `make coverage` (native half) |
 | Synthesis, HYP, 4 harts, slow corner, flat, release 1.0 | 1739 ps | met by 83 ps (estimate), 1,213,435 cells | `make synth-hyp SYNTH_HARTS=4` |
 | Synthesis, HYP, 4 harts, slow corner, unit boundaries kept (the layout's netlist), release 1.1 | 1739 ps | missed by 128 ps (estimate, on register-to-border paths such as the distributor's completion pick; the layout meets), 1,365,838 cells | `make pnr` (its synthesis step) |
 | Synthesis, HYP, 16 harts, slow corner, release 1.1 | 1739 ps | met by 70 ps (estimate), 4,796,327 cells; whole-design report clean, worst endpoint +3.5 ps (a G-stage walk-cache entry's root-equality bit, from the fill's mask register) | `make synth-hyp` |
@@ -288,6 +288,14 @@ below.
   "epoch bump with stale answers" at seed 1 (cycle 368): it expects three
   miss requests sent again and sees four. It fails the same way at commit
   8f08918, before the repair of the late paths, and was not looked into.
+- `make random-long` runs its lists at 16 harts. On the 4-hart models, which
+  it does not use, `random_reconfig_long` seed 11 fails the testbench's age
+  limit of 3,000 cycles per hart: an ITLB request is answered 12,267 cycles
+  after its acceptance, under latencies of thousands of cycles all through
+  the run. The same seed of `random_serial_long` in the NATIVE build showed
+  that the scoreboard refused a store fault from a cached entry without W
+  and D, which the specification allows; the scoreboard now takes it. The
+  16-hart lists of `make random-long` were not run on the final RTL.
 - A REQ that the fabric holds up keeps its request's slot after the request
   completes, so a link that stays backed up leaves the cluster 31 slots,
   and one tracker toward that peer until it sends a HELLO.
@@ -367,9 +375,10 @@ below.
   zero (`shuf -n 0` under `pipefail`), after appending its rows, and it
   tells lines that already hold a mutant by line number, not by text.
 - The eight-cluster figure without a target moved from 163 and 197 cycles
-  in release 1.0 to 169 and 194 in release 1.1 (2 and 4 harts per
-  cluster). Release 1.1 changes the L1 wait buffer and which walks a
-  shootdown ends, and which change moved it was not looked for.
+  in release 1.0 to 180 and 177 in release 1.1 (2 and 4 harts per
+  cluster, seed 1). Release 1.1 changes the L1 wait buffer, which walks a
+  shootdown ends, the walk caches, the walker's first step and the L2's
+  PLRU touch, and which change moved it was not looked for.
 - The bound of 64 cycles on handling a HELLO, plus one cycle for each
   timeout in that time, is derived by reasoning, not proved. The tests
   measure 8 to 11 cycles under a flooded ACK channel.
